@@ -1,0 +1,91 @@
+Hillsboro-MBIST design
+======================
+
+This is the inside view of the block, written for the people who work on its RTL. What is
+seen at the ports and registers is in ``interface.rst``; this document covers how the units
+talk to each other.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - instances
+     - job
+   * - ``hb_acc``
+     - 1
+     - TAP, APB slave, clock crossings, TAP and APB arbiter, register file
+   * - ``hb_sched``
+     - 1
+     - engine arbiter, run control, sessions under the power budget, power-on sequence, window requests, watchdog
+   * - ``hb_seq``
+     - 1
+     - program store and parameter table, built-in ROM, element fetch and check, loops, pauses, broadcast, barrier
+   * - ``hb_lane``
+     - per memory
+     - ``hb_agen``, ``hb_dgen``, ``hb_port`` and the lane part of ``hb_cmp``
+   * - ``hb_fuse``, ``hb_rchain``, ``hb_bira``, ``hb_safe``, log part of ``hb_cmp``
+     - 1
+     - not yet built; ``hb_top`` drives their outputs to the reset values of ``interface.rst``
+
+The register file lives inside ``hb_acc`` and is clocked by ``clk``. It owns every
+configuration register and the sticky ``ERR`` bits, which the other units set with one-cycle
+pulses on ``err_set``. Windows (program store, parameter table, log, repair table) belong to
+the unit that uses them. The register file reaches them over a window bus: ``acc_win_rd`` or
+``acc_win_wr`` high for one cycle with ``acc_win_addr``, ``acc_win_wdata`` and ``acc_win_strb``.
+A unit returns read data for addresses in its own window on its ``*_win_rdata`` bus in the
+cycle after ``acc_win_rd`` and drives zero otherwise, so the register file ORs the buses. The
+register file refuses window writes while the engine is busy before they reach the unit.
+
+Engine control
+--------------
+
+``hb_sched`` starts the sequencer with a one-cycle ``sched_seq_start_p``. With it come the
+program select (``sched_seq_alg``, ``sched_seq_ustart``), the run flags and the session's lane
+mask ``sched_lane_act``. These hold until the sequencer has finished. ``sched_seq_abort`` is a
+level that asks the sequencer to stop. The sequencer reports ``seq_done_p`` when every
+operation of the run has been compared (or, after an abort, when every issued operation has
+finished), with ``seq_aborted`` and ``seq_err_prog_p`` alongside. ``seq_progress`` is high in
+every cycle in which some lane has an operation in flight or a pause is counting; the watchdog
+in ``hb_sched`` counts the other busy cycles.
+
+Broadcast and barrier
+---------------------
+
+The sequencer drives one registered broadcast bundle (``seq_bc_*``) to every lane, and each
+lane registers it again on entry, so the fan-out is two register stages deep.
+``seq_bc_start`` is high for one cycle at the start of each element, with every element field
+valid in that cycle, and ``seq_bc_tag`` toggles with each start. ``seq_bc_iter`` carries the
+iteration value that ``ISEL`` selects, and ``seq_bc_bound`` says which per-memory bound limits
+it (0 none, 1 rows, 2 word-oriented backgrounds). ``seq_bc_hammer`` is the hammer count with 0
+already turned into 1. ``seq_bc_run`` is high from the first element to the end of the run,
+and ``seq_bc_abort`` is high from an abort request to the end of the run.
+
+Each lane answers with two levels:
+
+* ``lane_tag`` is the tag of the last element that the lane has issued completely. A lane that
+  is not in the session, or whose bound excludes the element, copies the tag as soon as it
+  registers the start.
+* ``lane_idle`` is high when the lane has no operation issued and not yet compared.
+
+The lane updates both from the same register stage, so a tag and an idle bit seen together
+always describe one moment of that lane. The sequencer's barrier waits until every lane's tag
+equals the current tag, through a registered AND tree of two stages. No hold-off is needed,
+because a stale tag can never match. Run completion and pauses wait for the barrier and for
+every lane idle.
+
+Lane pipeline
+-------------
+
+A lane issues at most one operation per cycle. The issue register drives the data generator,
+then ``stages`` registers toward the memory, the memory's read latency, ``stages`` return
+registers and the compare stage. The expected data travels beside the operation in a shift
+register of matching length, so nothing in the lane ever stalls. A complement-write is issued
+L-1 slots after its read and meets the read data at the port, where the port drives the
+complement of ``mem_rdata`` combinationally.
+
+The port's mux select is the lane's test-mode flag, ``sched_por_tm`` or the window flag. The
+window flag is set one cycle after ``own_gnt`` is seen with ``own_req`` high and falls with
+``own_req``.

@@ -1,0 +1,18 @@
+rtl/lib/hb_sync.v
+rtl/lib/hb_rst_sync.v
+rtl/lib/hb_ram_flop.v
+rtl/acc/hb_tap.v
+rtl/acc/hb_apb.v
+rtl/acc/hb_xing_tx.v
+rtl/acc/hb_xing_rx.v
+rtl/acc/hb_regs.v
+rtl/acc/hb_acc.v
+rtl/sched/hb_sched.v
+rtl/seq/hb_seq_rom.v
+rtl/seq/hb_seq.v
+rtl/lane/hb_agen.v
+rtl/lane/hb_dgen.v
+rtl/lane/hb_port.v
+rtl/lane/hb_cmp_lane.v
+rtl/lane/hb_lane.v
+rtl/hb_top.v

@@ -1,0 +1,506 @@
+// Hillsboro-MBIST top level. One lane per memory, one shared sequencer and scheduler,
+// and the access unit that carries the TAP and APB into the BIST clock domain. The
+// build is chosen by the hb_cfg.vh that the file list puts first on the include path.
+module hb_top (
+    clk,
+    rst_n,
+    tck,
+    trst_n,
+    tms,
+    tdi,
+    tdo,
+    tdo_en,
+    pclk,
+    presetn,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pprot,
+    pstrb,
+    pwdata,
+    prdata,
+    pready,
+    pslverr,
+    por_en,
+    por_repair_en,
+    ready,
+    ready_pass,
+    irq,
+    alarm,
+    fn_ce,
+    fn_we,
+    fn_addr,
+    fn_wdata,
+    fn_bmask,
+    fn_rdata,
+    mem_ce,
+    mem_we,
+    mem_addr,
+    mem_wdata,
+    mem_bmask,
+    mem_rdata,
+    own_req,
+    own_gnt,
+    own_intact,
+    rep_shift,
+    rep_update,
+    rep_capture,
+    rep_sdi,
+    rep_sdo,
+    fuse_addr,
+    fuse_rd,
+    fuse_rdata,
+    fuse_pgm,
+    fuse_pgm_bit,
+    fuse_busy
+);
+  `include "hb_defs.vh"
+  `include "hb_cfg.vh"
+
+  // BIST clock domain
+  input wire clk;
+  input wire rst_n;
+
+  // IEEE 1149.1 TAP
+  input wire tck;
+  input wire trst_n;
+  input wire tms;
+  input wire tdi;
+  output wire tdo;
+  output wire tdo_en;
+
+  // APB4 slave
+  input wire pclk;
+  input wire presetn;
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [HB_REG_AW-1:0] paddr;
+  input wire [2:0] pprot;
+  input wire [3:0] pstrb;
+  input wire [31:0] pwdata;
+  output wire [31:0] prdata;
+  output wire pready;
+  output wire pslverr;
+
+  // Straps and system status
+  input wire por_en;
+  input wire por_repair_en;
+  output wire ready;
+  output wire ready_pass;
+  output wire irq;
+  output wire alarm;
+
+  // Functional masters
+  input wire [HB_NMEM-1:0] fn_ce;
+  input wire [HB_NMEM-1:0] fn_we;
+  input wire [HB_AW_SUM-1:0] fn_addr;
+  input wire [HB_DW_SUM-1:0] fn_wdata;
+  input wire [HB_DW_SUM-1:0] fn_bmask;
+  output wire [HB_DW_SUM-1:0] fn_rdata;
+
+  // Memory pins
+  output wire [HB_NMEM-1:0] mem_ce;
+  output wire [HB_NMEM-1:0] mem_we;
+  output wire [HB_AW_SUM-1:0] mem_addr;
+  output wire [HB_DW_SUM-1:0] mem_wdata;
+  output wire [HB_DW_SUM-1:0] mem_bmask;
+  input wire [HB_DW_SUM-1:0] mem_rdata;
+
+  // Memory ownership
+  output wire [HB_NMEM-1:0] own_req;
+  input wire [HB_NMEM-1:0] own_gnt;
+  output wire [HB_NMEM-1:0] own_intact;
+
+  // Repair chain
+  output wire rep_shift;
+  output wire rep_update;
+  output wire rep_capture;
+  output wire [HB_NMEM-1:0] rep_sdi;
+  input wire [HB_NMEM-1:0] rep_sdo;
+
+  // Fuse macro
+  output wire [HB_FUSE_AW-1:0] fuse_addr;
+  output wire fuse_rd;
+  input wire [31:0] fuse_rdata;
+  output wire fuse_pgm;
+  output wire [4:0] fuse_pgm_bit;
+  input wire fuse_busy;
+
+  // Register file outputs
+  wire acc_cmd_start_p;
+  wire acc_cmd_abort_p;
+  wire acc_cmd_fuse_append_p;
+  wire acc_cmd_repair_apply_p;
+  wire [HB_RUN_ALG_W-1:0] acc_run_alg;
+  wire [HB_RUN_USTART_W-1:0] acc_run_ustart;
+  wire acc_run_log_en;
+  wire acc_run_bira_en;
+  wire acc_run_repair_en;
+  wire [HB_NGRP-1:0] acc_group_en;
+  wire [HB_NMEM-1:0] acc_mem_en;
+  wire [15:0] acc_budget;
+  wire [31:0] acc_wdog;
+  wire acc_safe_en;
+  wire [31:0] acc_safe_ctrl;
+  wire [31:0] acc_safe_period;
+  wire [HB_NMEM-1:0] acc_safe_mask;
+  wire [15:0] acc_safe_gnt_to;
+  wire acc_win_rd;
+  wire acc_win_wr;
+  wire [HB_REG_AW-1:0] acc_win_addr;
+  wire [31:0] acc_win_wdata;
+  wire [3:0] acc_win_strb;
+
+  // Scheduler
+  wire sched_seq_start_p;
+  wire [HB_RUN_ALG_W-1:0] sched_seq_alg;
+  wire [HB_PROG_AW-1:0] sched_seq_ustart;
+  wire sched_seq_abort;
+  wire sched_seq_transparent;
+  wire sched_log_en;
+  wire sched_bira_en;
+  wire [HB_NMEM-1:0] sched_lane_act;
+  wire sched_por_tm;
+  wire [HB_NMEM-1:0] sched_req;
+  wire sched_clr_p;
+  wire sched_busy;
+  wire sched_done;
+  wire sched_pass;
+  wire sched_aborted;
+  wire [1:0] sched_owner;
+  wire [1:0] sched_group;
+  wire sched_por_ran;
+  wire [HB_NMEM-1:0] sched_mem_done;
+  wire [HB_NMEM-1:0] sched_mem_skip;
+  wire [HB_ERR_W-1:0] sched_err_set;
+
+  // Sequencer and its broadcast
+  wire seq_busy;
+  wire seq_done_p;
+  wire seq_aborted;
+  wire seq_err_prog_p;
+  wire seq_progress;
+  wire [HB_PROG_AW-1:0] seq_cur_elem;
+  wire [31:0] seq_win_rdata;
+  wire seq_bc_start;
+  wire seq_bc_tag;
+  wire seq_bc_run;
+  wire seq_bc_abort;
+  wire [HB_EL_OPS_W-1:0] seq_bc_ops;
+  wire [HB_EL_NOPS_W-1:0] seq_bc_nops;
+  wire seq_bc_dir;
+  wire seq_bc_order;
+  wire [HB_EL_AMODE_W-1:0] seq_bc_amode;
+  wire [HB_EL_BG_W-1:0] seq_bc_bg;
+  wire [15:0] seq_bc_hammer;
+  wire [15:0] seq_bc_iter;
+  wire [1:0] seq_bc_bound;
+  wire [HB_PROG_AW-1:0] seq_bc_elem;
+  wire seq_bc_transparent;
+  wire seq_bc_log_en;
+  wire seq_bc_bira_en;
+
+  // Lanes
+  wire [HB_NMEM-1:0] lane_tag;
+  wire [HB_NMEM-1:0] lane_idle;
+  wire [HB_NMEM-1:0] lane_window;
+  wire [HB_NMEM-1:0] lane_port_err_p;
+  wire [HB_NMEM-1:0] lane_fail;
+  wire [HB_NMEM*HB_MS_COUNT_W-1:0] lane_fail_count;
+
+  // Units that land later drive their reset values
+  wire [HB_ERR_W-1:0] err_set;
+  wire [31:0] log_win_rdata;
+  wire [31:0] fuse_win_rdata;
+  wire [HB_NMEM-1:0] bira_unrep;
+  wire [HB_NMEM-1:0] bira_repaired;
+  wire [31:0] log_status;
+  wire [31:0] fuse_status;
+  wire [31:0] safe_status;
+  wire [HB_NMEM-1:0] safe_failed;
+  wire [HB_NMEM-1:0] safe_skipped;
+  wire safe_claim;
+  wire [HB_NMEM-1:0] safe_req;
+  wire [31:0] err_info;
+  reg port_err_any_s1;
+  reg [4:0] port_err_mem_s1;
+  integer port_index;
+
+  assign log_win_rdata = 32'd0;
+  assign fuse_win_rdata = 32'd0;
+  assign bira_unrep = {HB_NMEM{1'b0}};
+  assign bira_repaired = {HB_NMEM{1'b0}};
+  assign log_status = 32'd0;
+  assign fuse_status = 32'd0;
+  assign safe_status = 32'd0;
+  assign safe_failed = {HB_NMEM{1'b0}};
+  assign safe_skipped = {HB_NMEM{1'b0}};
+  assign safe_claim = 1'b0;
+  assign safe_req = {HB_NMEM{1'b0}};
+  assign alarm = 1'b0;
+  assign own_intact = {HB_NMEM{1'b0}};
+  assign rep_shift = 1'b0;
+  assign rep_update = 1'b0;
+  assign rep_capture = 1'b0;
+  assign fuse_addr = {HB_FUSE_AW{1'b0}};
+  assign fuse_rd = 1'b0;
+  assign fuse_pgm = 1'b0;
+  assign fuse_pgm_bit = 5'd0;
+
+  // Repair chain runs through the memories in index order
+  genvar chain_index;
+  assign rep_sdi[0] = 1'b0;
+  generate
+    for (chain_index = 1; chain_index < HB_NMEM; chain_index = chain_index + 1) begin : g_chain
+      assign rep_sdi[chain_index] = rep_sdo[chain_index-1];
+    end
+  endgenerate
+
+  assign own_req = sched_req | safe_req;
+
+  // Port errors
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_err_any_s1 <= 1'b0;
+      port_err_mem_s1 <= 5'd0;
+    end else begin
+      port_err_any_s1 <= |lane_port_err_p;
+      if (|lane_port_err_p) begin
+        for (port_index = HB_NMEM - 1; port_index >= 0; port_index = port_index - 1) begin
+          if (lane_port_err_p[port_index]) port_err_mem_s1 <= port_index[4:0];
+        end
+      end
+    end
+  end
+
+  assign err_info = {27'd0, port_err_mem_s1};
+  assign err_set = sched_err_set | ({{(HB_ERR_W - 1) {1'b0}}, port_err_any_s1} << HB_ERR_PORT) |
+      ({{(HB_ERR_W - 1) {1'b0}}, seq_err_prog_p} << HB_ERR_PROG);
+
+  hb_acc u_acc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tck(tck),
+      .trst_n(trst_n),
+      .tms(tms),
+      .tdi(tdi),
+      .tdo(tdo),
+      .tdo_en(tdo_en),
+      .pclk(pclk),
+      .presetn(presetn),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pprot(pprot),
+      .pstrb(pstrb),
+      .pwdata(pwdata),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .irq(irq),
+      .acc_cmd_start_p(acc_cmd_start_p),
+      .acc_cmd_abort_p(acc_cmd_abort_p),
+      .acc_cmd_fuse_append_p(acc_cmd_fuse_append_p),
+      .acc_cmd_repair_apply_p(acc_cmd_repair_apply_p),
+      .acc_run_alg(acc_run_alg),
+      .acc_run_ustart(acc_run_ustart),
+      .acc_run_log_en(acc_run_log_en),
+      .acc_run_bira_en(acc_run_bira_en),
+      .acc_run_repair_en(acc_run_repair_en),
+      .acc_group_en(acc_group_en),
+      .acc_mem_en(acc_mem_en),
+      .acc_budget(acc_budget),
+      .acc_wdog(acc_wdog),
+      .acc_safe_en(acc_safe_en),
+      .acc_safe_ctrl(acc_safe_ctrl),
+      .acc_safe_period(acc_safe_period),
+      .acc_safe_mask(acc_safe_mask),
+      .acc_safe_gnt_to(acc_safe_gnt_to),
+      .acc_win_rd(acc_win_rd),
+      .acc_win_wr(acc_win_wr),
+      .acc_win_addr(acc_win_addr),
+      .acc_win_wdata(acc_win_wdata),
+      .acc_win_strb(acc_win_strb),
+      .seq_win_rdata(seq_win_rdata),
+      .log_win_rdata(log_win_rdata),
+      .fuse_win_rdata(fuse_win_rdata),
+      .sched_busy(sched_busy),
+      .sched_done(sched_done),
+      .sched_pass(sched_pass),
+      .sched_aborted(sched_aborted),
+      .sched_owner(sched_owner),
+      .sched_group(sched_group),
+      .sched_ready(ready),
+      .sched_ready_pass(ready_pass),
+      .sched_por_ran(sched_por_ran),
+      .seq_cur_elem(seq_cur_elem),
+      .err_set(err_set),
+      .err_info(err_info),
+      .mem_done(sched_mem_done),
+      .mem_fail(lane_fail),
+      .mem_skip(sched_mem_skip),
+      .mem_unrep(bira_unrep),
+      .mem_repaired(bira_repaired),
+      .mem_fail_count(lane_fail_count),
+      .log_status(log_status),
+      .fuse_status(fuse_status),
+      .safe_status(safe_status),
+      .safe_failed(safe_failed),
+      .safe_skipped(safe_skipped)
+  );
+
+  hb_sched u_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .por_en(por_en),
+      .por_repair_en(por_repair_en),
+      .acc_cmd_start_p(acc_cmd_start_p),
+      .acc_cmd_abort_p(acc_cmd_abort_p),
+      .acc_run_alg(acc_run_alg),
+      .acc_run_ustart(acc_run_ustart),
+      .acc_run_log_en(acc_run_log_en),
+      .acc_run_bira_en(acc_run_bira_en),
+      .acc_group_en(acc_group_en),
+      .acc_mem_en(acc_mem_en),
+      .acc_budget(acc_budget),
+      .acc_wdog(acc_wdog),
+      .safe_claim(safe_claim),
+      .seq_busy(seq_busy),
+      .seq_done_p(seq_done_p),
+      .seq_aborted(seq_aborted),
+      .seq_err_prog_p(seq_err_prog_p),
+      .seq_progress(seq_progress),
+      .lane_window(lane_window),
+      .lane_fail(lane_fail),
+      .own_gnt(own_gnt),
+      .sched_seq_start_p(sched_seq_start_p),
+      .sched_seq_alg(sched_seq_alg),
+      .sched_seq_ustart(sched_seq_ustart),
+      .sched_seq_abort(sched_seq_abort),
+      .sched_seq_transparent(sched_seq_transparent),
+      .sched_log_en(sched_log_en),
+      .sched_bira_en(sched_bira_en),
+      .sched_lane_act(sched_lane_act),
+      .sched_por_tm(sched_por_tm),
+      .sched_req(sched_req),
+      .sched_clr_p(sched_clr_p),
+      .sched_busy(sched_busy),
+      .sched_done(sched_done),
+      .sched_pass(sched_pass),
+      .sched_aborted(sched_aborted),
+      .sched_owner(sched_owner),
+      .sched_group(sched_group),
+      .sched_ready(ready),
+      .sched_ready_pass(ready_pass),
+      .sched_por_ran(sched_por_ran),
+      .sched_mem_done(sched_mem_done),
+      .sched_mem_skip(sched_mem_skip),
+      .sched_err_set(sched_err_set)
+  );
+
+  hb_seq u_seq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sched_seq_start_p(sched_seq_start_p),
+      .sched_seq_alg(sched_seq_alg),
+      .sched_seq_ustart(sched_seq_ustart),
+      .sched_seq_abort(sched_seq_abort),
+      .sched_seq_transparent(sched_seq_transparent),
+      .sched_log_en(sched_log_en),
+      .sched_bira_en(sched_bira_en),
+      .sched_lane_act(sched_lane_act),
+      .acc_win_rd(acc_win_rd),
+      .acc_win_wr(acc_win_wr),
+      .acc_win_addr(acc_win_addr),
+      .acc_win_wdata(acc_win_wdata),
+      .acc_win_strb(acc_win_strb),
+      .seq_win_rdata(seq_win_rdata),
+      .lane_tag(lane_tag),
+      .lane_idle(lane_idle),
+      .seq_busy(seq_busy),
+      .seq_done_p(seq_done_p),
+      .seq_aborted(seq_aborted),
+      .seq_err_prog_p(seq_err_prog_p),
+      .seq_progress(seq_progress),
+      .seq_cur_elem(seq_cur_elem),
+      .seq_bc_start(seq_bc_start),
+      .seq_bc_tag(seq_bc_tag),
+      .seq_bc_run(seq_bc_run),
+      .seq_bc_abort(seq_bc_abort),
+      .seq_bc_ops(seq_bc_ops),
+      .seq_bc_nops(seq_bc_nops),
+      .seq_bc_dir(seq_bc_dir),
+      .seq_bc_order(seq_bc_order),
+      .seq_bc_amode(seq_bc_amode),
+      .seq_bc_bg(seq_bc_bg),
+      .seq_bc_hammer(seq_bc_hammer),
+      .seq_bc_iter(seq_bc_iter),
+      .seq_bc_bound(seq_bc_bound),
+      .seq_bc_elem(seq_bc_elem),
+      .seq_bc_transparent(seq_bc_transparent),
+      .seq_bc_log_en(seq_bc_log_en),
+      .seq_bc_bira_en(seq_bc_bira_en)
+  );
+
+  // One lane per memory
+  genvar lane_index;
+  generate
+    for (lane_index = 0; lane_index < HB_NMEM; lane_index = lane_index + 1) begin : g_lane
+      localparam integer AOFF = HB_MEM_AOFF[16*lane_index+:16];
+      localparam integer DOFF = HB_MEM_DOFF[16*lane_index+:16];
+      localparam integer AW = HB_MEM_AW[16*lane_index+:16];
+      localparam integer DW = HB_MEM_WIDTH[16*lane_index+:16];
+
+      hb_lane #(
+          .LANE(lane_index)
+      ) u_lane (
+          .clk(clk),
+          .rst_n(rst_n),
+          .seq_bc_start(seq_bc_start),
+          .seq_bc_tag(seq_bc_tag),
+          .seq_bc_run(seq_bc_run),
+          .seq_bc_abort(seq_bc_abort),
+          .seq_bc_ops(seq_bc_ops),
+          .seq_bc_nops(seq_bc_nops),
+          .seq_bc_dir(seq_bc_dir),
+          .seq_bc_order(seq_bc_order),
+          .seq_bc_amode(seq_bc_amode),
+          .seq_bc_bg(seq_bc_bg),
+          .seq_bc_hammer(seq_bc_hammer),
+          .seq_bc_iter(seq_bc_iter),
+          .seq_bc_bound(seq_bc_bound),
+          .seq_bc_elem(seq_bc_elem),
+          .seq_bc_transparent(seq_bc_transparent),
+          .seq_bc_log_en(seq_bc_log_en),
+          .seq_bc_bira_en(seq_bc_bira_en),
+          .sched_lane_act(sched_lane_act[lane_index]),
+          .sched_por_tm(sched_por_tm),
+          .own_req(own_req[lane_index]),
+          .own_gnt(own_gnt[lane_index]),
+          .sched_clr_p(sched_clr_p),
+          .fn_ce(fn_ce[lane_index]),
+          .fn_we(fn_we[lane_index]),
+          .fn_addr(fn_addr[AOFF+:AW]),
+          .fn_wdata(fn_wdata[DOFF+:DW]),
+          .fn_bmask(fn_bmask[DOFF+:DW]),
+          .fn_rdata(fn_rdata[DOFF+:DW]),
+          .mem_ce(mem_ce[lane_index]),
+          .mem_we(mem_we[lane_index]),
+          .mem_addr(mem_addr[AOFF+:AW]),
+          .mem_wdata(mem_wdata[DOFF+:DW]),
+          .mem_bmask(mem_bmask[DOFF+:DW]),
+          .mem_rdata(mem_rdata[DOFF+:DW]),
+          .lane_tag(lane_tag[lane_index]),
+          .lane_idle(lane_idle[lane_index]),
+          .lane_window(lane_window[lane_index]),
+          .lane_port_err_p(lane_port_err_p[lane_index]),
+          .lane_fail(lane_fail[lane_index]),
+          .lane_fail_count(lane_fail_count[HB_MS_COUNT_W*lane_index+:HB_MS_COUNT_W])
+      );
+    end
+  endgenerate
+
+endmodule

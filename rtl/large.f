@@ -1,0 +1,3 @@
++incdir+rtl/cfg/large
++incdir+rtl/include
+-f rtl/common.f

@@ -1,0 +1,3 @@
++incdir+rtl/cfg/large8
++incdir+rtl/include
+-f rtl/common.f

@@ -1,0 +1,3 @@
++incdir+rtl/cfg/small
++incdir+rtl/include
+-f rtl/common.f
