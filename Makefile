@@ -1,0 +1,111 @@
+# Hillsboro-MBIST build and checks
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+.DEFAULT_GOAL := ci
+
+TOP := hb_top
+BUILDS := small large large8
+SYNTH_BUILDS := small large
+
+BUILD_DIR := build
+LINT_DIR := $(BUILD_DIR)/lint
+ELAB_DIR := $(BUILD_DIR)/elab
+SYNTH_DIR := $(BUILD_DIR)/synth
+
+# Process kit, slow corner
+PDK_ROOT ?= /opt/pdk
+STDCELL_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
+SLOW_LIB := $(STDCELL_DIR)/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+LEF_FILES := $(STDCELL_DIR)/lef/sg13g2_tech.lef $(STDCELL_DIR)/lef/sg13g2_stdcell.lef
+DONT_USE_CELLS := sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2
+SDC := syn/hb_top.sdc
+
+# Bound checkers are linted with the RTL
+SVA_FILES := $(sort $(wildcard dv/sva/*.sv))
+
+# Generated memory tables are left as the generator writes them
+FORMAT_FILES := $(sort $(filter-out rtl/cfg/%,$(shell find rtl dv/sva -name '*.v' -o -name '*.sv' -o -name '*.vh' 2>/dev/null)))
+
+include tools/tools.mk
+
+VERILATOR_FLAGS := --lint-only -Wall --top-module $(TOP) +1364-2005ext+v rtl/lint/hb_verilator.vlt
+SLANG_FLAGS := --top $(TOP) -Wextra -Wunused -Werror --error-limit 0 -q -f rtl/lint/hb_slang.f \
+  --map-keyword-version '1364-2005+$(CURDIR)/rtl/.../*.v,$(CURDIR)/rtl/.../*.vh'
+
+.PHONY: ci lint test elab synth format format-check check-tools versions clean \
+  $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(SYNTH_BUILDS))
+
+# Continuous integration
+ci:
+	@status=0; \
+	for step in lint test elab; do \
+	  $(MAKE) --no-print-directory $$step || { echo "ci: $$step failed"; status=1; }; \
+	done; \
+	exit $$status
+
+# Lint
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@mkdir -p $(LINT_DIR)
+	@echo "lint $*: Verilator -Wall and slang on rtl/$*.f with $(words $(SVA_FILES)) checker files from dv/sva"
+	@status=0; \
+	verilator $(VERILATOR_FLAGS) -f rtl/$*.f $(SVA_FILES) > $(LINT_DIR)/$*.verilator.log 2>&1 \
+	  || { cat $(LINT_DIR)/$*.verilator.log; echo "lint $*: Verilator failed"; status=1; }; \
+	slang $(SLANG_FLAGS) -f rtl/$*.f $(SVA_FILES) > $(LINT_DIR)/$*.slang.log 2>&1 \
+	  || { cat $(LINT_DIR)/$*.slang.log; echo "lint $*: slang failed"; status=1; }; \
+	if [ $$status -eq 0 ]; then echo "lint $*: clean"; fi; \
+	exit $$status
+
+# Tests
+test:
+	@test -f dv/run_tests.py || { echo "test: dv/run_tests.py is missing"; exit 1; }
+	SIM_VERILATE="$(SIM_VERILATE)" SIM_RUN="$(SIM_RUN)" python3 dv/run_tests.py $(TEST_ARGS)
+
+# Elaboration by the synthesis tool
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@mkdir -p $(ELAB_DIR)
+	@echo "elab $*: looking for latches, combinational loops, undriven and multiply driven nets"
+	@$(call elab_build,$*)
+	@echo "elab $*: none found"
+
+# Synthesis at 80 MHz, slow corner
+synth: $(addprefix synth-,$(SYNTH_BUILDS))
+
+$(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
+	@rm -rf $(SYNTH_DIR)/$*
+	@mkdir -p $(SYNTH_DIR)/$*
+	@echo "synth $*: rtl/$*.f with $(SDC)"
+	@start=$$(date +%s); \
+	$(call synth_build,$*); \
+	for report in summary results setup_clk setup_tck setup_pclk; do \
+	  test -s $(SYNTH_DIR)/$*/$$report.txt || { echo "synth $*: $$report.txt is missing"; exit 1; }; \
+	done; \
+	sed 's/^/synth $*: /' $(SYNTH_DIR)/$*/summary.txt; \
+	echo "synth $*: $$(( $$(date +%s) - start )) s, reports in $(SYNTH_DIR)/$*"
+
+# Formatting
+format:
+	verible-verilog-format --inplace $(FORMAT_FILES)
+
+# Verible takes several files only with --inplace, and --verify keeps them unchanged
+format-check:
+	verible-verilog-format --verify --inplace $(FORMAT_FILES)
+
+# Tools
+check-tools:
+	@for tool in $(CI_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "check-tools: $$tool is not installed"; exit 1; }; \
+	done
+
+versions:
+	@$(TOOL_VERSIONS)
+	@verilator --version
+	@slang --version
+	@verible-verilog-format --version
+
+clean:
+	rm -rf $(BUILD_DIR)
