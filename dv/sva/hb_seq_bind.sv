@@ -1,0 +1,17 @@
+// Sequencer checks bound into every hb_seq
+bind hb_seq hb_seq_chk u_seq_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .sched_seq_start_p(sched_seq_start_p),
+    .sched_seq_abort(sched_seq_abort),
+    .lane_tag(lane_tag),
+    .seq_busy(seq_busy),
+    .seq_done_p(seq_done_p),
+    .seq_aborted(seq_aborted),
+    .seq_err_prog_p(seq_err_prog_p),
+    .seq_bc_start(seq_bc_start),
+    .seq_bc_tag(seq_bc_tag),
+    .seq_bc_run(seq_bc_run),
+    .seq_fetch_valid_s1(seq_fetch_valid_s1),
+    .seq_elem_s1(seq_elem_s1)
+);
