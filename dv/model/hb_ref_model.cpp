@@ -1,0 +1,649 @@
+// Reference model of the Hillsboro-MBIST engine: programs, sessions and predicted results.
+#include "hb_ref_model.h"
+
+#include <algorithm>
+#include <stdexcept>
+#include <utility>
+
+namespace {
+
+// Operation codes {kind[1:0], inv}
+constexpr int W0 = 0;
+constexpr int W1 = 1;
+constexpr int R0 = 2;
+constexpr int R1 = 3;
+
+constexpr int UP = 0;
+constexpr int DOWN = 1;
+
+constexpr uint64_t HB_STEP_LIMIT = 1u << 24;
+
+uint64_t field(uint64_t value, int lsb, int width) {
+  return (value >> lsb) & ((1ull << width) - 1);
+}
+
+uint64_t march(std::initializer_list<int> ops, int dir, bool end = false) {
+  hb_element element;
+  int k = 0;
+  for (int code : ops) {
+    element.op_kind[k] = code >> 1;
+    element.op_inv[k] = code & 1;
+    ++k;
+  }
+  element.nops = k;
+  element.dir = dir;
+  element.end = end;
+  return element.encode();
+}
+
+std::vector<uint64_t> finish(std::vector<uint64_t> program) {
+  hb_element last = hb_element::decode(program.back());
+  last.end = 1;
+  program.back() = last.encode();
+  return program;
+}
+
+std::vector<uint64_t> disturb_program() {
+  std::vector<uint64_t> program;
+  program.push_back(march({W1}, UP));
+  program.push_back(march({R1}, UP));
+
+  // One wordline pass per target row t, looped to the rows bound
+  hb_element write_zero = hb_element::decode(march({W0}, UP));
+  write_zero.amode = 1;
+  program.push_back(write_zero.encode());
+
+  hb_element hammer = hb_element::decode(march({R0}, UP));
+  hammer.amode = 1;
+  hammer.hammer = 2;
+  program.push_back(hammer.encode());
+
+  hb_element write_one = hb_element::decode(march({W1}, UP));
+  write_one.amode = 1;
+  program.push_back(write_one.encode());
+
+  hb_element neighbors = hb_element::decode(march({R1}, UP));
+  neighbors.amode = 2;
+  neighbors.loop = 1;
+  neighbors.lvl = 0;
+  neighbors.lstart = 2;
+  neighbors.lcount = 14;
+  program.push_back(neighbors.encode());
+
+  program.push_back(march({R1}, UP, true));
+  return program;
+}
+
+std::vector<std::vector<uint64_t>> make_rom() {
+  std::vector<std::vector<uint64_t>> rom(32);
+  rom[HB_ALG_MATS] = finish({march({W0}, UP), march({R0, W1}, UP), march({R1}, UP)});
+  rom[HB_ALG_MATSP] = finish({march({W0}, UP), march({R0, W1}, UP), march({R1, W0}, DOWN)});
+  rom[HB_ALG_MATSPP] =
+      finish({march({W0}, UP), march({R0, W1}, UP), march({R1, W0, R0}, DOWN)});
+  rom[HB_ALG_MARCHX] = finish(
+      {march({W0}, UP), march({R0, W1}, UP), march({R1, W0}, DOWN), march({R0}, UP)});
+  rom[HB_ALG_MARCHCM] =
+      finish({march({W0}, UP), march({R0, W1}, UP), march({R1, W0}, UP), march({R0, W1}, DOWN),
+              march({R1, W0}, DOWN), march({R0}, UP)});
+  rom[HB_ALG_MARCHC] =
+      finish({march({W0}, UP), march({R0, W1}, UP), march({R1, W0}, UP), march({R0}, UP),
+              march({R0, W1}, DOWN), march({R1, W0}, DOWN), march({R0}, UP)});
+  rom[HB_ALG_MARCHA] = finish({march({W0}, UP), march({R0, W1, W0, W1}, UP),
+                               march({R1, W0, W1}, UP), march({R1, W0, W1, W0}, DOWN),
+                               march({R0, W1, W0}, DOWN)});
+  rom[HB_ALG_MARCHB] = finish({march({W0}, UP), march({R0, W1, R1, W0, R0, W1}, UP),
+                               march({R1, W0, W1}, UP), march({R1, W0, W1, W0}, DOWN),
+                               march({R0, W1, W0}, DOWN)});
+  rom[HB_ALG_PROC1] = finish({march({W0}, UP), march({R0, W1}, UP), march({R1, W0}, UP),
+                              march({R0, W1}, UP), march({R1, W0}, UP), march({R0}, UP),
+                              march({R0, W1, W0}, UP), march({R0}, UP), march({W1}, UP),
+                              march({R1, W0, W1}, UP), march({R1}, UP)});
+  rom[HB_ALG_DISTURB] = disturb_program();
+  return rom;
+}
+
+}  // namespace
+
+// Element format
+
+hb_element hb_element::decode(uint64_t value) {
+  hb_element element;
+  for (int k = 0; k < 8; ++k) {
+    element.op_kind[k] = static_cast<int>(field(value, 3 * k + 1, 2));
+    element.op_inv[k] = static_cast<int>(field(value, 3 * k, 1));
+  }
+  element.nops = static_cast<int>(field(value, 24, 3)) + 1;
+  element.dir = static_cast<int>(field(value, 27, 1));
+  element.order = static_cast<int>(field(value, 28, 1));
+  element.amode = static_cast<int>(field(value, 29, 2));
+  element.end = static_cast<int>(field(value, 31, 1));
+  element.bg = static_cast<int>(field(value, 32, 4));
+  element.isel = static_cast<int>(field(value, 36, 1));
+  element.loop = static_cast<int>(field(value, 37, 1));
+  element.lvl = static_cast<int>(field(value, 38, 1));
+  element.lstart = static_cast<int>(field(value, 39, 6));
+  element.lcount = static_cast<int>(field(value, 45, 4));
+  element.pause = static_cast<int>(field(value, 49, 4));
+  element.hammer = static_cast<int>(field(value, 53, 4));
+  element.reserved = static_cast<int>(field(value, 57, 6));
+  element.parity = static_cast<int>(field(value, 63, 1));
+  return element;
+}
+
+uint64_t hb_element::encode() const {
+  uint64_t value = 0;
+  for (int k = 0; k < 8; ++k) {
+    value |= static_cast<uint64_t>(op_kind[k] & 3) << (3 * k + 1);
+    value |= static_cast<uint64_t>(op_inv[k] & 1) << (3 * k);
+  }
+  value |= static_cast<uint64_t>((nops - 1) & 7) << 24;
+  value |= static_cast<uint64_t>(dir & 1) << 27;
+  value |= static_cast<uint64_t>(order & 1) << 28;
+  value |= static_cast<uint64_t>(amode & 3) << 29;
+  value |= static_cast<uint64_t>(end & 1) << 31;
+  value |= static_cast<uint64_t>(bg & 15) << 32;
+  value |= static_cast<uint64_t>(isel & 1) << 36;
+  value |= static_cast<uint64_t>(loop & 1) << 37;
+  value |= static_cast<uint64_t>(lvl & 1) << 38;
+  value |= static_cast<uint64_t>(lstart & 63) << 39;
+  value |= static_cast<uint64_t>(lcount & 15) << 45;
+  value |= static_cast<uint64_t>(pause & 15) << 49;
+  value |= static_cast<uint64_t>(hammer & 15) << 53;
+  value |= static_cast<uint64_t>(reserved & 63) << 57;
+  if (__builtin_popcountll(value) & 1) value |= 1ull << 63;
+  return value;
+}
+
+const char* hb_element_error_name(hb_element_error error) {
+  switch (error) {
+    case hb_element_error::none:
+      return "none";
+    case hb_element_error::parity:
+      return "parity";
+    case hb_element_error::op_kind:
+      return "reserved operation kind";
+    case hb_element_error::amode:
+      return "reserved address mode";
+    case hb_element_error::background:
+      return "reserved background";
+    case hb_element_error::reserved_bits:
+      return "reserved bits set";
+    case hb_element_error::loop_start:
+      return "loop start above the element";
+    case hb_element_error::past_end:
+      return "program runs past the last element";
+  }
+  return "unknown";
+}
+
+// Construction, program store and parameter table
+
+hb_ref_model::hb_ref_model(const hb_build_cfg& build, const hb_mem_cfg* mems, int count)
+    : build_(build), mems_(mems, mems + count) {
+  reset();
+  build_tables();
+}
+
+hb_ref_model::hb_ref_model(const hb_build_cfg& build, const std::vector<hb_mem_cfg>& mems)
+    : build_(build), mems_(mems) {
+  reset();
+  build_tables();
+}
+
+// Twist and odd-bitline masks per row class (row mod 4) and column position
+void hb_ref_model::build_tables() {
+  twist_words_.assign(mems_.size(), std::vector<hb_word>());
+  odd_words_.assign(mems_.size(), std::vector<hb_word>());
+  for (size_t m = 0; m < mems_.size(); ++m) {
+    const hb_mem_cfg& cfg = mems_[m];
+    for (int row = 0; row < 4; ++row) {
+      for (int c = 0; c < cfg.cmux; ++c) {
+        hb_word twist;
+        for (int b = 0; b < cfg.width; ++b) twist.set_bit(b, hb_twist(cfg, row, hb_bitline(cfg, b, c)) != 0);
+        twist_words_[m].push_back(twist);
+      }
+    }
+    for (int c = 0; c < cfg.cmux; ++c) {
+      hb_word odd;
+      for (int b = 0; b < cfg.width; ++b) odd.set_bit(b, hb_bitline(cfg, b, c) & 1);
+      odd_words_[m].push_back(odd);
+    }
+  }
+}
+
+void hb_ref_model::reset() {
+  std::fill(prog_, prog_ + HB_PROG_DEPTH, 0);
+  std::fill(param_, param_ + HB_PARAM_DEPTH, 0);
+  param_[1] = 16;
+  param_[2] = 1024;
+}
+
+void hb_ref_model::prog_write(int element, uint64_t value) { prog_[element & 63] = value; }
+
+void hb_ref_model::prog_write_word(int element, int word, uint32_t value) {
+  uint64_t& entry = prog_[element & 63];
+  if (word == 0)
+    entry = (entry & 0xFFFFFFFF00000000ull) | value;
+  else
+    entry = (entry & 0x00000000FFFFFFFFull) | (static_cast<uint64_t>(value) << 32);
+}
+
+uint64_t hb_ref_model::prog_read(int element) const { return prog_[element & 63]; }
+
+bool hb_ref_model::param_write(int entry, uint32_t value) {
+  if (entry <= 0 || entry >= HB_PARAM_DEPTH) return false;
+  param_[entry] = value;
+  return true;
+}
+
+uint32_t hb_ref_model::param_read(int entry) const {
+  return entry >= 0 && entry < HB_PARAM_DEPTH ? param_[entry] : 0;
+}
+
+const std::vector<uint64_t>& hb_ref_model::builtin(int alg) {
+  static const std::vector<std::vector<uint64_t>> rom = make_rom();
+  return rom[alg & 31];
+}
+
+bool hb_ref_model::runnable(int alg) { return alg == HB_ALG_USER || !builtin(alg).empty(); }
+
+bool hb_ref_model::parity_ok(uint64_t value) { return (__builtin_popcountll(value) & 1) == 0; }
+
+hb_element_error hb_ref_model::check(uint64_t value, int index) {
+  if (!parity_ok(value)) return hb_element_error::parity;
+  hb_element element = hb_element::decode(value);
+  for (int k = 0; k < element.nops; ++k)
+    if (element.op_kind[k] == 3) return hb_element_error::op_kind;
+  if (element.amode == 3) return hb_element_error::amode;
+  if (element.bg > 6) return hb_element_error::background;
+  if (element.reserved != 0) return hb_element_error::reserved_bits;
+  if (element.loop && element.lstart > index) return hb_element_error::loop_start;
+  return hb_element_error::none;
+}
+
+uint64_t hb_ref_model::fetch(int alg, int index) const {
+  if (alg == HB_ALG_USER) return prog_[index & 63];
+  return builtin(alg).at(static_cast<size_t>(index));
+}
+
+// Sequencing
+
+hb_bounds hb_ref_model::bounds(const std::vector<int>& mems) const {
+  hb_bounds result;
+  for (int m : mems) {
+    result.rows = std::max(result.rows, mems_[m].rows);
+    result.wbg = std::max(result.wbg, mems_[m].wbg);
+  }
+  return result;
+}
+
+hb_bounds hb_ref_model::bounds(int mem) const { return bounds(std::vector<int>{mem}); }
+
+hb_element_error hb_ref_model::schedule(int alg, int ustart, const hb_bounds& session,
+                                        std::vector<hb_step>& steps, int& error_element) const {
+  steps.clear();
+  error_element = 0;
+  int last = alg == HB_ALG_USER ? HB_PROG_DEPTH - 1 : static_cast<int>(builtin(alg).size()) - 1;
+  int pc = alg == HB_ALG_USER ? (ustart & 63) : 0;
+  uint32_t iter[2] = {0, 0};
+  int bound[2] = {HB_BOUND_NONE, HB_BOUND_NONE};
+
+  while (steps.size() < HB_STEP_LIMIT) {
+    uint64_t value = fetch(alg, pc);
+    hb_element_error error = check(value, pc);
+    if (error != hb_element_error::none) {
+      error_element = pc;
+      return error;
+    }
+
+    hb_element element = hb_element::decode(value);
+    hb_step step;
+    step.element = pc;
+    step.value = value;
+    step.iteration = iter[element.isel];
+    step.loop_iter[0] = iter[0];
+    step.loop_iter[1] = iter[1];
+    step.loop_bound[0] = bound[0];
+    step.loop_bound[1] = bound[1];
+    step.pause = param_[element.pause];
+    step.hammer = std::max<uint32_t>(1, param_[element.hammer] & 0xFFFF);
+    steps.push_back(step);
+
+    // Loop closing, END takes effect once the loop falls through
+    if (element.loop) {
+      uint64_t count;
+      int kind = HB_BOUND_NONE;
+      if (element.lcount == 14) {
+        count = static_cast<uint64_t>(session.rows);
+        kind = HB_BOUND_ROWS;
+      } else if (element.lcount == 15) {
+        count = static_cast<uint64_t>(session.wbg);
+        kind = HB_BOUND_WBG;
+      } else {
+        count = param_[element.lcount];
+      }
+      if (iter[element.lvl] + 1ull < count) {
+        ++iter[element.lvl];
+        bound[element.lvl] = kind;
+        pc = element.lstart;
+        continue;
+      }
+      iter[element.lvl] = 0;
+      bound[element.lvl] = HB_BOUND_NONE;
+    }
+    if (element.end) return hb_element_error::none;
+    if (pc == last) {
+      error_element = pc;
+      return hb_element_error::past_end;
+    }
+    ++pc;
+  }
+  error_element = pc;
+  return hb_element_error::past_end;
+}
+
+// Op streams
+
+hb_word hb_ref_model::data_word(int mem, int bg, int row, int position, uint32_t iteration,
+                                bool inverted) const {
+  const hb_mem_cfg& cfg = mems_[mem];
+  hb_word ones = hb_word::ones(cfg.width);
+  const hb_word& odd = odd_words_[mem][position];
+  hb_word value;
+  switch (bg) {
+    case 1:
+      value = (row & 1) ? ~odd : odd;
+      break;
+    case 2:
+      value = (row & 1) ? ones : hb_word();
+      break;
+    case 3:
+      value = odd;
+      break;
+    case 4:
+      if (iteration > 0 && iteration <= 31)
+        for (int b = 0; b < cfg.width; ++b) value.set_bit(b, (b >> (iteration - 1)) & 1);
+      break;
+    default:
+      break;
+  }
+  if (inverted) value = ~value;
+  return (value ^ twist_words_[mem][(row & 3) * cfg.cmux + position]) & ones;
+}
+
+bool hb_ref_model::excluded(int mem, const hb_step& step) const {
+  const hb_mem_cfg& cfg = mems_[mem];
+  for (int level = 0; level < 2; ++level) {
+    if (step.loop_bound[level] == HB_BOUND_ROWS &&
+        static_cast<uint32_t>(cfg.rows) <= step.loop_iter[level])
+      return true;
+    if (step.loop_bound[level] == HB_BOUND_WBG &&
+        static_cast<uint32_t>(cfg.wbg) <= step.loop_iter[level])
+      return true;
+  }
+  return false;
+}
+
+namespace {
+
+// Physical (row, position) sequence of one element on one memory
+void address_sequence(const hb_mem_cfg& cfg, const hb_element& element, uint32_t target,
+                      std::vector<std::pair<int, int>>& sequence) {
+  sequence.clear();
+  if (element.amode == 0) {
+    if (element.order == 0) {
+      for (int r = 0; r < cfg.rows; ++r)
+        for (int c = 0; c < cfg.cmux; ++c) sequence.push_back({r, c});
+    } else {
+      for (int c = 0; c < cfg.cmux; ++c)
+        for (int r = 0; r < cfg.rows; ++r) sequence.push_back({r, c});
+    }
+  } else if (static_cast<uint32_t>(cfg.rows) > target) {
+    int t = static_cast<int>(target);
+    std::vector<int> wordlines;
+    if (element.amode == 1) {
+      wordlines.push_back(t);
+    } else {
+      if (t >= 1) wordlines.push_back(t - 1);
+      if (t + 1 < cfg.rows) wordlines.push_back(t + 1);
+    }
+    for (int r : wordlines)
+      for (int c = 0; c < cfg.cmux; ++c) sequence.push_back({r, c});
+  }
+  if (element.dir == 1) std::reverse(sequence.begin(), sequence.end());
+}
+
+}  // namespace
+
+void hb_ref_model::expand(int mem, const hb_step& step, int step_index,
+                          const std::function<void(const hb_op&)>& visit) const {
+  if (excluded(mem, step)) return;
+  const hb_mem_cfg& cfg = mems_[mem];
+  hb_element element = hb_element::decode(step.value);
+  std::vector<std::pair<int, int>> sequence;
+  address_sequence(cfg, element, step.iteration, sequence);
+
+  hb_op op;
+  op.step = step_index;
+  op.element = step.element;
+  op.iteration = step.iteration;
+  for (const auto& address : sequence) {
+    op.row = address.first;
+    op.position = address.second;
+    op.addr = hb_scramble(cfg, (static_cast<uint32_t>(op.row) << cfg.caw) |
+                                   static_cast<uint32_t>(op.position));
+    hb_word data[2] = {data_word(mem, element.bg, op.row, op.position, step.iteration, false),
+                       data_word(mem, element.bg, op.row, op.position, step.iteration, true)};
+    for (uint32_t pass = 0; pass < step.hammer; ++pass) {
+      op.pass = pass;
+      for (int k = 0; k < element.nops; ++k) {
+        op.kind = static_cast<hb_op_kind>(element.op_kind[k]);
+        op.op_index = k;
+        op.data = data[element.op_inv[k]];
+        visit(op);
+      }
+    }
+  }
+}
+
+hb_element_error hb_ref_model::for_each_op(int mem, int alg, int ustart,
+                                           const hb_bounds& session,
+                                           const std::function<void(const hb_op&)>& visit) const {
+  std::vector<hb_step> steps;
+  int error_element;
+  hb_element_error error = schedule(alg, ustart, session, steps, error_element);
+  for (size_t s = 0; s < steps.size(); ++s) expand(mem, steps[s], static_cast<int>(s), visit);
+  return error;
+}
+
+std::vector<hb_op> hb_ref_model::op_stream(int mem, int alg, int ustart) const {
+  return op_stream(mem, alg, ustart, bounds(mem));
+}
+
+std::vector<hb_op> hb_ref_model::op_stream(int mem, int alg, int ustart,
+                                           const hb_bounds& session) const {
+  std::vector<hb_op> ops;
+  for_each_op(mem, alg, ustart, session, [&ops](const hb_op& op) { ops.push_back(op); });
+  return ops;
+}
+
+// Issue slots
+
+int hb_ref_model::op_slots(int mem, hb_op_kind kind) const {
+  return kind == hb_op_kind::rwc ? mems_[mem].rlat + 1 : 1;
+}
+
+uint64_t hb_ref_model::step_slots(int mem, const hb_step& step) const {
+  if (excluded(mem, step)) return 0;
+  hb_element element = hb_element::decode(step.value);
+  std::vector<std::pair<int, int>> sequence;
+  address_sequence(mems_[mem], element, step.iteration, sequence);
+  uint64_t per_address = 0;
+  for (int k = 0; k < element.nops; ++k)
+    per_address += static_cast<uint64_t>(op_slots(mem, static_cast<hb_op_kind>(element.op_kind[k])));
+  return per_address * step.hammer * sequence.size();
+}
+
+std::vector<uint64_t> hb_ref_model::element_slots(int mem, int alg, int ustart,
+                                                  const hb_bounds& session) const {
+  std::vector<hb_step> steps;
+  int error_element;
+  schedule(alg, ustart, session, steps, error_element);
+  std::vector<uint64_t> slots;
+  for (const hb_step& step : steps) slots.push_back(step_slots(mem, step));
+  return slots;
+}
+
+// Manufacturing run
+
+hb_run_cfg hb_ref_model::default_run_cfg() const {
+  hb_run_cfg cfg;
+  cfg.group_en = build_.ngrp >= 32 ? 0xFFFFFFFFu : ((1u << build_.ngrp) - 1);
+  cfg.mem_en = build_.nmem >= 32 ? 0xFFFFFFFFu : ((1u << build_.nmem) - 1);
+  return cfg;
+}
+
+std::vector<std::vector<int>> hb_ref_model::sessions(const hb_run_cfg& run_cfg,
+                                                     uint32_t& skip) const {
+  std::vector<std::vector<int>> list;
+  skip = 0;
+  for (int group = 0; group < build_.ngrp; ++group) {
+    if (!((run_cfg.group_en >> group) & 1)) continue;
+    std::vector<int> session;
+    uint32_t weight = 0;
+    for (int m = 0; m < memories(); ++m) {
+      if (mems_[m].group != group || !((run_cfg.mem_en >> m) & 1)) continue;
+      uint32_t own = static_cast<uint32_t>(mems_[m].weight);
+      if (own > (run_cfg.budget & 0xFFFF)) {
+        skip |= 1u << m;
+        continue;
+      }
+      if (run_cfg.log_en || weight + own > (run_cfg.budget & 0xFFFF)) {
+        if (!session.empty()) list.push_back(session);
+        session.clear();
+        weight = 0;
+      }
+      session.push_back(m);
+      weight += own;
+    }
+    if (!session.empty()) list.push_back(session);
+  }
+  return list;
+}
+
+hb_run_result hb_ref_model::run(const hb_run_cfg& run_cfg,
+                                const std::vector<hb_mem_model*>& memories) const {
+  hb_run_result result;
+  result.mems.assign(mems_.size(), hb_mem_result());
+  int alg = run_cfg.alg & 31;
+  if (!runnable(alg)) {
+    result.refused = true;
+    return result;
+  }
+
+  // Sessions and budget skips
+  result.sessions = sessions(run_cfg, result.mem_skip);
+  if (result.mem_skip) result.err |= 1u << HB_ERR_BUDGET;
+  for (int m = 0; m < static_cast<int>(mems_.size()); ++m)
+    result.mems[m].skip = (result.mem_skip >> m) & 1;
+
+  uint64_t sequence = 0;
+  for (size_t s = 0; s < result.sessions.size(); ++s) {
+    const std::vector<int>& session = result.sessions[s];
+    for (int m : session) {
+      if (m >= static_cast<int>(memories.size()) || memories[m] == nullptr)
+        throw std::invalid_argument("hb_ref_model::run: no memory model for a tested memory");
+      result.mems[m].tested = true;
+      result.mems[m].session = static_cast<int>(s);
+    }
+
+    std::vector<hb_step> steps;
+    int error_element = 0;
+    hb_element_error error = schedule(alg, run_cfg.ustart, bounds(session), steps, error_element);
+
+    for (size_t k = 0; k < steps.size(); ++k) {
+      const hb_step& step = steps[k];
+      int bg = hb_element::decode(step.value).bg;
+      if (bg == 5 || bg == 6) {
+        result.unmodeled = true;
+        result.note = "neighborhood backgrounds are not specified yet";
+      }
+      if (step.pause)
+        for (int m : session) memories[m]->tick(step.pause);
+
+      // Lanes run the element side by side and meet at the barrier
+      uint64_t longest = 0;
+      std::vector<uint64_t> used(session.size(), 0);
+      for (size_t n = 0; n < session.size(); ++n) {
+        int m = session[n];
+        hb_mem_model& memory = *memories[m];
+        hb_mem_result& stats = result.mems[m];
+        uint64_t slots = 0;
+        expand(m, step, static_cast<int>(k), [&](const hb_op& op) {
+          int cost = op_slots(m, op.kind);
+          ++stats.ops;
+          slots += static_cast<uint64_t>(cost);
+          if (op.kind == hb_op_kind::write) {
+            memory.write(op.addr, op.data);
+            memory.tick(1);
+            return;
+          }
+
+          hb_word actual = memory.read(op.addr);
+          hb_word bits = (actual ^ op.data) & hb_word::ones(mems_[m].width);
+          if (bits.any()) {
+            stats.fail = true;
+            if (stats.count < HB_FAIL_COUNT_MAX) ++stats.count;
+            if (stats.fails.size() < run_cfg.max_fails) {
+              hb_fail fail;
+              fail.sequence = sequence;
+              fail.mem = m;
+              fail.element = op.element;
+              fail.iteration = op.iteration;
+              fail.op_index = op.op_index;
+              fail.addr = op.addr;
+              fail.expected = op.data;
+              fail.actual = actual;
+              fail.bits = bits;
+              stats.fails.push_back(fail);
+            }
+            ++sequence;
+          }
+          if (op.kind == hb_op_kind::rwc) {
+            memory.tick(static_cast<uint64_t>(cost - 1));
+            memory.write(op.addr, ~actual & hb_word::ones(mems_[m].width));
+            memory.tick(1);
+          } else {
+            memory.tick(1);
+          }
+        });
+        used[n] = slots;
+        stats.slots += slots;
+        longest = std::max(longest, slots);
+      }
+      for (size_t n = 0; n < session.size(); ++n) memories[session[n]]->tick(longest - used[n]);
+      result.elem = step.element;
+    }
+
+    if (error == hb_element_error::past_end && steps.size() >= HB_STEP_LIMIT) {
+      result.unmodeled = true;
+      result.note = "loop counts beyond the model's step limit";
+    }
+    if (error != hb_element_error::none) {
+      result.err |= 1u << HB_ERR_PROG;
+      result.prog_error = error;
+      result.elem = error_element;
+      break;
+    }
+    for (int m : session) {
+      result.mems[m].done = true;
+      result.mem_done |= 1u << m;
+    }
+  }
+
+  for (int m = 0; m < static_cast<int>(mems_.size()); ++m)
+    if (result.mems[m].fail) result.mem_fail |= 1u << m;
+  result.done = true;
+  result.pass = result.mem_fail == 0 && result.err == 0;
+  return result;
+}

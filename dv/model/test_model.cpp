@@ -1,0 +1,767 @@
+// Self-test of the reference model and the faulty memory model.
+#include <cstdio>
+#include <map>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "hb_cfg_large.h"
+#include "hb_cfg_large8.h"
+#include "hb_cfg_small.h"
+#include "hb_mem_model.h"
+#include "hb_ref_model.h"
+
+namespace {
+
+int passed = 0;
+int failed = 0;
+
+void check(bool condition, const std::string& name) {
+  if (condition) {
+    ++passed;
+  } else {
+    ++failed;
+    std::printf("FAIL %s\n", name.c_str());
+  }
+}
+
+struct build_entry {
+  const char* name;
+  hb_build_cfg build;
+  std::vector<hb_mem_cfg> mems;
+};
+
+template <size_t N>
+std::vector<hb_mem_cfg> table(const hb_mem_cfg (&mems)[N]) {
+  return std::vector<hb_mem_cfg>(mems, mems + N);
+}
+
+std::vector<build_entry> builds() {
+  return {
+      {"large", hb_cfg_large::build, table(hb_cfg_large::mems)},
+      {"small", hb_cfg_small::build, table(hb_cfg_small::mems)},
+      {"large8", hb_cfg_large8::build, table(hb_cfg_large8::mems)},
+  };
+}
+
+std::string where(const build_entry& entry, int mem) {
+  return std::string(entry.name) + " mem " + std::to_string(mem);
+}
+
+hb_run_cfg single(const hb_ref_model& model, int mem, int alg) {
+  hb_run_cfg cfg = model.default_run_cfg();
+  cfg.alg = alg;
+  cfg.mem_en = 1u << mem;
+  cfg.max_fails = 16;
+  return cfg;
+}
+
+bool detects(const hb_ref_model& model, int mem, int alg, hb_mem_model& memory,
+             const hb_fault& fault, uint64_t seed, bool zero_fill = false) {
+  memory.clear_faults();
+  if (zero_fill)
+    memory.fill(0);
+  else
+    memory.randomize(seed);
+  memory.inject(fault);
+  std::vector<hb_mem_model*> memories(model.memories(), nullptr);
+  memories[mem] = &memory;
+  hb_run_result result = model.run(single(model, mem, alg), memories);
+  return result.mems[mem].fail;
+}
+
+uint64_t element(std::initializer_list<int> ops, int dir = 0) {
+  hb_element value;
+  int k = 0;
+  for (int code : ops) {
+    value.op_kind[k] = code >> 1;
+    value.op_inv[k] = code & 1;
+    ++k;
+  }
+  value.nops = k;
+  value.dir = dir;
+  return value.encode();
+}
+
+uint64_t with(uint64_t value, void (*edit)(hb_element&)) {
+  hb_element decoded = hb_element::decode(value);
+  edit(decoded);
+  return decoded.encode();
+}
+
+}  // namespace
+
+// Scramble and mapping
+
+static void test_mapping() {
+  for (const build_entry& entry : builds()) {
+    for (int m = 0; m < static_cast<int>(entry.mems.size()); ++m) {
+      const hb_mem_cfg& cfg = entry.mems[m];
+      std::vector<uint8_t> hit(cfg.depth, 0);
+      bool in_range = true;
+      bool inverse = true;
+      for (uint32_t physical = 0; physical < static_cast<uint32_t>(cfg.depth); ++physical) {
+        uint32_t pin = hb_scramble(cfg, physical);
+        if (pin >= static_cast<uint32_t>(cfg.depth)) {
+          in_range = false;
+          continue;
+        }
+        hit[pin]++;
+        if (hb_unscramble(cfg, pin) != physical) inverse = false;
+      }
+      bool once = true;
+      for (uint8_t count : hit) once = once && count == 1;
+      check(in_range && once && inverse, "scramble is a bijection on " + where(entry, m));
+
+      std::set<int> columns;
+      for (int b = 0; b < cfg.width; ++b)
+        for (int c = 0; c < cfg.cmux; ++c) columns.insert(hb_bitline(cfg, b, c));
+      check(static_cast<int>(columns.size()) == cfg.width * cfg.cmux &&
+                *columns.rbegin() == cfg.width * cfg.cmux - 1,
+            "layout covers every bitline on " + where(entry, m));
+    }
+  }
+
+  // Large memory 3: perm {1,0,7,6,5,4,3,2}, pin bit 2 inverted, twist 2
+  const hb_mem_cfg& cfg = hb_cfg_large::mems[3];
+  check(hb_scramble(cfg, 0) == 0x04 && hb_scramble(cfg, 1) == 0x06 && hb_scramble(cfg, 2) == 0x05 &&
+            hb_scramble(cfg, 3) == 0x07 && hb_scramble(cfg, 4) == 0x84 &&
+            hb_scramble(cfg, 255) == 0xFB,
+        "hand-computed scramble of large mem 3");
+  check(hb_twist(cfg, 2, 1) == 1 && hb_twist(cfg, 1, 1) == 0 && hb_twist(cfg, 2, 2) == 0,
+        "twist rule 2");
+
+  // Large memory 2 uses layout 1 with cmux 8
+  const hb_mem_cfg& odd = hb_cfg_large::mems[2];
+  check(hb_bitline(odd, 0, 3) == 3 && hb_bitline(odd, 1, 0) == 15 && hb_bitline(odd, 1, 7) == 8,
+        "layout rule 1");
+}
+
+// Built-in programs
+
+static void test_builtins() {
+  const std::map<int, int> ops_per_address = {
+      {HB_ALG_MATS, 4},   {HB_ALG_MATSP, 5},  {HB_ALG_MATSPP, 6}, {HB_ALG_MARCHX, 6},
+      {HB_ALG_MARCHCM, 10}, {HB_ALG_MARCHC, 11}, {HB_ALG_MARCHA, 15}, {HB_ALG_MARCHB, 17},
+      {HB_ALG_PROC1, 19}};
+  const std::map<int, int> element_count = {
+      {HB_ALG_MATS, 3},   {HB_ALG_MATSP, 3},  {HB_ALG_MATSPP, 3}, {HB_ALG_MARCHX, 4},
+      {HB_ALG_MARCHCM, 6}, {HB_ALG_MARCHC, 7}, {HB_ALG_MARCHA, 5}, {HB_ALG_MARCHB, 5},
+      {HB_ALG_PROC1, 11}, {HB_ALG_DISTURB, 7}};
+
+  for (int alg = 0; alg < 32; ++alg) {
+    const std::vector<uint64_t>& program = hb_ref_model::builtin(alg);
+    bool expected = element_count.count(alg) != 0;
+    check(expected == !program.empty(), "built-in " + std::to_string(alg) + " present as specified");
+    if (program.empty()) continue;
+    check(static_cast<int>(program.size()) == element_count.at(alg),
+          "built-in " + std::to_string(alg) + " element count");
+
+    bool parity = true;
+    bool legal = true;
+    bool flips = true;
+    int ends = 0;
+    for (size_t e = 0; e < program.size(); ++e) {
+      parity = parity && hb_ref_model::parity_ok(program[e]);
+      legal = legal && hb_ref_model::check(program[e], static_cast<int>(e)) == hb_element_error::none;
+      for (int bit = 0; bit < 64; ++bit)
+        flips = flips && !hb_ref_model::parity_ok(program[e] ^ (1ull << bit));
+      hb_element decoded = hb_element::decode(program[e]);
+      ends += decoded.end;
+      check(decoded.encode() == program[e], "element round trip");
+      check(decoded.bg == 0 && decoded.order == 0,
+            "built-in " + std::to_string(alg) + " solid and row-fast");
+    }
+    check(parity && legal, "built-in " + std::to_string(alg) + " parity and legality");
+    check(flips, "built-in " + std::to_string(alg) + " single bit flips break parity");
+    check(ends == 1 && hb_element::decode(program.back()).end == 1,
+          "built-in " + std::to_string(alg) + " single END on the last element");
+  }
+
+  // Operation count per address on every memory of both builds
+  for (const build_entry& entry : builds()) {
+    hb_ref_model model(entry.build, entry.mems);
+    for (const auto& item : ops_per_address) {
+      bool all = true;
+      for (int m = 0; m < model.memories(); ++m) {
+        size_t count = model.op_stream(m, item.first).size();
+        all = all && count == static_cast<size_t>(item.second) * entry.mems[m].depth;
+      }
+      check(all, std::string(entry.name) + " built-in " + std::to_string(item.first) + " is " +
+                     std::to_string(item.second) + "N");
+    }
+  }
+
+  // March C- in its element format, element 3 is down (r0, w1)
+  hb_element third = hb_element::decode(hb_ref_model::builtin(HB_ALG_MARCHCM)[3]);
+  check(third.dir == 1 && third.nops == 2 && third.op_kind[0] == 1 && third.op_inv[0] == 0 &&
+            third.op_kind[1] == 0 && third.op_inv[1] == 1 && third.end == 0,
+        "March C- element 3 fields");
+  check(!hb_ref_model::runnable(HB_ALG_PROC2) && !hb_ref_model::runnable(HB_ALG_TMARCHCM) &&
+            hb_ref_model::runnable(HB_ALG_USER),
+        "ALG 9 and 11 refused, user programs accepted");
+}
+
+// March C- op stream order and data
+
+static void test_march_stream() {
+  const int element_ops[6] = {1, 2, 2, 2, 2, 1};
+  const int element_dir[6] = {0, 0, 0, 1, 1, 0};
+  const int element_codes[6][2] = {{0, -1}, {2, 1}, {3, 0}, {2, 1}, {3, 0}, {2, -1}};
+
+  for (const build_entry& entry : builds()) {
+    hb_ref_model model(entry.build, entry.mems);
+    for (int m = 0; m < model.memories(); ++m) {
+      const hb_mem_cfg& cfg = entry.mems[m];
+      std::vector<hb_op> ops = model.op_stream(m, HB_ALG_MARCHCM);
+      check(ops.size() == static_cast<size_t>(10 * cfg.depth), "March C- is 10N on " + where(entry, m));
+
+      size_t at = 0;
+      bool order = true;
+      bool once = true;
+      bool data = true;
+      for (int e = 0; e < 6 && at < ops.size(); ++e) {
+        std::vector<uint8_t> seen(cfg.depth, 0);
+        for (int j = 0; j < cfg.depth; ++j) {
+          int index = element_dir[e] ? cfg.depth - 1 - j : j;
+          int row = index / cfg.cmux;
+          int position = index % cfg.cmux;
+          uint32_t pin = hb_scramble(cfg, static_cast<uint32_t>(index));
+          for (int k = 0; k < element_ops[e]; ++k, ++at) {
+            const hb_op& op = ops[at];
+            order = order && op.element == e && op.op_index == k && op.addr == pin &&
+                    op.row == row && op.position == position;
+            int code = element_codes[e][k];
+            bool inverted = code & 1;
+            hb_word expected;
+            for (int b = 0; b < cfg.width; ++b)
+              expected.set_bit(b, inverted ^ (hb_twist(cfg, row, hb_bitline(cfg, b, position)) != 0));
+            data = data && static_cast<int>(op.kind) == (code >> 1) && op.data == expected;
+          }
+          if (pin < static_cast<uint32_t>(cfg.depth)) seen[pin]++;
+        }
+        for (uint8_t count : seen) once = once && count == 1;
+      }
+      check(order, "March C- order on " + where(entry, m));
+      check(once, "March C- visits each address once per element on " + where(entry, m));
+      check(data, "March C- data and twist on " + where(entry, m));
+
+      std::vector<uint64_t> slots = model.element_slots(m, HB_ALG_MARCHCM, 0, model.bounds(m));
+      uint64_t n = static_cast<uint64_t>(cfg.depth);
+      check(slots == std::vector<uint64_t>{n, 2 * n, 2 * n, 2 * n, 2 * n, n},
+            "March C- issue slots on " + where(entry, m));
+    }
+  }
+
+  // Hand-computed start of large mem 3 and small mem 0
+  hb_ref_model large(hb_cfg_large::build, table(hb_cfg_large::mems));
+  std::vector<hb_op> ops = large.op_stream(3, HB_ALG_MARCHCM);
+  check(ops[0].addr == 0x04 && ops[1].addr == 0x06 && ops[2].addr == 0x05 && ops[3].addr == 0x07 &&
+            ops[4].addr == 0x84,
+        "large mem 3 first addresses 04 06 05 07 84");
+  size_t down = 256 * 5;
+  check(ops[down].addr == 0xFB && ops[down].kind == hb_op_kind::read && ops[down].element == 3,
+        "large mem 3 element 3 starts at FB");
+  // Row 2 position 1 has every bit on an odd bitline of a twisted row
+  size_t row2 = 8 + 1;
+  check(ops[row2].row == 2 && ops[row2].position == 1 && ops[row2].data == hb_word::ones(32),
+        "large mem 3 w0 at row 2 position 1 drives all ones");
+
+  hb_ref_model small(hb_cfg_small::build, table(hb_cfg_small::mems));
+  std::vector<hb_op> first = small.op_stream(0, HB_ALG_MARCHCM);
+  check(first[0].addr == 1 && first[0].data.lo == 0 && first[1].addr == 0 &&
+            first[1].data.lo == 0xFFFFFFFFull,
+        "small mem 0 twist 1 and inverted address bit 0");
+}
+
+// Sessions, budget and results
+
+static void test_sessions() {
+  hb_ref_model small(hb_cfg_small::build, table(hb_cfg_small::mems));
+  hb_run_cfg cfg = small.default_run_cfg();
+  uint32_t skip = 0;
+
+  cfg.budget = 4;
+  std::vector<std::vector<int>> expected = {{0}, {1, 2}, {3}, {4, 5}, {6, 7}};
+  check(small.sessions(cfg, skip) == expected && skip == 0, "small build sessions at budget 4");
+
+  cfg.budget = 3;
+  expected = {{1, 2}, {3}, {4, 5}, {6, 7}};
+  check(small.sessions(cfg, skip) == expected && skip == 1, "small build sessions at budget 3");
+
+  cfg.budget = 0xFFFF;
+  cfg.log_en = true;
+  check(small.sessions(cfg, skip).size() == 8, "one memory per session with logging");
+
+  // Large build: groups in order, memories of each group in index order
+  hb_ref_model large(hb_cfg_large::build, table(hb_cfg_large::mems));
+  hb_run_cfg all = large.default_run_cfg();
+  std::vector<std::vector<int>> sessions = large.sessions(all, skip);
+  bool grouped = sessions.size() == 4;
+  for (size_t g = 0; g < sessions.size() && grouped; ++g)
+    for (size_t k = 0; k < sessions[g].size(); ++k)
+      grouped = grouped && hb_cfg_large::mems[sessions[g][k]].group == static_cast<int>(g) &&
+                (k == 0 || sessions[g][k] > sessions[g][k - 1]);
+  check(grouped, "large build default run is one session per group");
+
+  // Fault-free run of the whole small build, and one with a budget skip
+  std::vector<hb_mem_model> storage;
+  for (const hb_mem_cfg& mem : hb_cfg_small::mems) storage.emplace_back(mem, 1, 0);
+  std::vector<hb_mem_model*> memories;
+  for (size_t m = 0; m < storage.size(); ++m) {
+    storage[m].randomize(100 + m);
+    memories.push_back(&storage[m]);
+  }
+  hb_run_result result = small.run(small.default_run_cfg(), memories);
+  check(result.done && result.pass && result.err == 0 && result.mem_done == 0xFF &&
+            result.mem_fail == 0,
+        "fault-free small build passes March C-");
+
+  hb_run_cfg budget = small.default_run_cfg();
+  budget.budget = 3;
+  result = small.run(budget, memories);
+  check(result.done && !result.pass && result.err == (1u << HB_ERR_BUDGET) &&
+            result.mem_skip == 1 && result.mem_done == 0xFE,
+        "budget skip sets MEM_SKIP and ERR.BUDGET");
+
+  hb_run_cfg refused = small.default_run_cfg();
+  refused.alg = HB_ALG_TMARCHCM;
+  check(small.run(refused, memories).refused, "ALG 11 refused");
+}
+
+// Program legality
+
+static void test_program_errors() {
+  hb_ref_model model(hb_cfg_small::build, table(hb_cfg_small::mems));
+  hb_mem_model memory(hb_cfg_small::mems[1], 1, 0);
+  std::vector<hb_mem_model*> memories(model.memories(), nullptr);
+  memories[1] = &memory;
+  hb_run_cfg cfg = single(model, 1, HB_ALG_USER);
+
+  auto run_with = [&](uint64_t bad) {
+    model.reset();
+    model.prog_write(0, element({0}));
+    model.prog_write(1, element({2, 1}));
+    model.prog_write(2, bad);
+    model.prog_write(3, with(element({2}), [](hb_element& e) { e.end = 1; }));
+    memory.randomize(7);
+    return model.run(cfg, memories);
+  };
+
+  hb_run_result good = run_with(element({3, 0}, 1));
+  check(good.pass && good.mem_done == 2 && good.mems[1].ops == 6 * 64, "legal user program passes");
+
+  struct bad_case {
+    const char* name;
+    uint64_t value;
+    hb_element_error error;
+  };
+  uint64_t base = element({3, 0}, 1);
+  std::vector<bad_case> cases = {
+      {"parity", base ^ (1ull << 63), hb_element_error::parity},
+      {"reserved op", with(base, [](hb_element& e) { e.op_kind[1] = 3; }), hb_element_error::op_kind},
+      {"amode 3", with(base, [](hb_element& e) { e.amode = 3; }), hb_element_error::amode},
+      {"bg 7", with(base, [](hb_element& e) { e.bg = 7; }), hb_element_error::background},
+      {"reserved bits", with(base, [](hb_element& e) { e.reserved = 4; }),
+       hb_element_error::reserved_bits},
+      {"lstart above", with(base, [](hb_element& e) {
+         e.loop = 1;
+         e.lstart = 3;
+       }),
+       hb_element_error::loop_start},
+  };
+  for (const bad_case& item : cases) {
+    hb_run_result result = run_with(item.value);
+    check(result.done && !result.pass && result.err == (1u << HB_ERR_PROG) && result.elem == 2 &&
+              result.prog_error == item.error && result.mem_done == 0 &&
+              result.mems[1].ops == 3 * 64,
+          std::string("program error ") + item.name);
+  }
+
+  // An unused reserved operation past NOPS is legal
+  hb_run_result spare_op = run_with(with(base, [](hb_element& e) { e.op_kind[5] = 3; }));
+  check(spare_op.pass, "reserved kind past NOPS is ignored");
+}
+
+// Loops, bounds, hammer and address modes
+
+static void test_loops() {
+  hb_ref_model model(hb_cfg_large::build, table(hb_cfg_large::mems));
+
+  // Word-oriented backgrounds looped to the session bound
+  model.prog_write(0, with(element({0}), [](hb_element& e) { e.bg = 4; }));
+  model.prog_write(1, with(element({2}), [](hb_element& e) {
+                     e.bg = 4;
+                     e.loop = 1;
+                     e.lstart = 0;
+                     e.lcount = 15;
+                     e.end = 1;
+                   }));
+  hb_bounds session = model.bounds(std::vector<int>{0, 1});
+  check(session.wbg == 8 && session.rows == 512, "session bounds of large mems 0 and 1");
+  std::vector<hb_op> narrow = model.op_stream(0, HB_ALG_USER, 0, session);
+  std::vector<hb_op> wide = model.op_stream(1, HB_ALG_USER, 0, session);
+  check(narrow.size() == 4u * 2 * 64 && wide.size() == 8u * 2 * 8192,
+        "per-memory background bound limits the loop");
+  bool pattern = narrow[2 * 2 * 64].iteration == 2 && narrow[2 * 2 * 64].data.lo == 0xCC;
+  check(pattern, "word-oriented background 2 on 8 bits is CC");
+
+  // Disturb test on large mem 9, 4 rows of 16 words, PARAM[2] = 1024
+  const hb_mem_cfg& tiny = hb_cfg_large::mems[9];
+  std::vector<hb_op> disturb = model.op_stream(9, HB_ALG_DISTURB);
+  check(disturb.size() == 64u * 3 + 4u * (16 + 16 * 1024 + 16) + 6u * 16, "disturb op count on 4 rows");
+  std::vector<hb_op> shared = model.op_stream(9, HB_ALG_DISTURB, 0, hb_bounds{512, 8});
+  check(shared.size() == disturb.size(), "rows bound ends the loop early for a small memory");
+
+  // Neighbor element of wordline 2 visits rows 1 and 3
+  std::vector<int> rows;
+  for (const hb_op& op : disturb)
+    if (op.element == 5 && op.iteration == 2 && (rows.empty() || rows.back() != op.row)) rows.push_back(op.row);
+  check(rows == std::vector<int>{1, 3} && tiny.rows == 4, "NBR element visits t-1 then t+1");
+
+  // Hammer count applies the list at each address before moving on
+  std::vector<hb_op> hammer;
+  for (const hb_op& op : disturb)
+    if (op.element == 3 && op.iteration == 0) hammer.push_back(op);
+  check(hammer.size() == 16u * 1024 && hammer[1023].addr == hammer[0].addr &&
+            hammer[1024].addr != hammer[0].addr && hammer[1023].pass == 1023,
+        "hammered read stays on one address");
+
+  // RWC takes L+1 slots, writes the complement of what was read
+  hb_ref_model user(hb_cfg_large::build, table(hb_cfg_large::mems));
+  user.prog_write(0, element({0}));
+  user.prog_write(1, element({4}));
+  user.prog_write(2, with(element({3}), [](hb_element& e) { e.end = 1; }));
+  std::vector<uint64_t> slots = user.element_slots(1, HB_ALG_USER, 0, user.bounds(1));
+  check(slots == std::vector<uint64_t>{8192, 3 * 8192, 8192}, "RWC takes L+1 slots at L = 2");
+  slots = user.element_slots(0, HB_ALG_USER, 0, user.bounds(0));
+  check(slots == std::vector<uint64_t>{64, 2 * 64, 64}, "RWC takes L+1 slots at L = 1");
+
+  hb_mem_model memory(hb_cfg_large::mems[0], 2, 2);
+  std::vector<hb_mem_model*> memories(user.memories(), nullptr);
+  memories[0] = &memory;
+  memory.randomize(3);
+  check(user.run(single(user, 0, HB_ALG_USER), memories).pass, "w0, rwc0, r1 passes");
+
+  // Column-fast visits every wordline at one position first
+  user.prog_write(0, with(element({0}), [](hb_element& e) {
+                    e.order = 1;
+                    e.end = 1;
+                  }));
+  std::vector<hb_op> column = user.op_stream(4, HB_ALG_USER);
+  check(column[0].row == 0 && column[1].row == 1 && column[1].position == 0 &&
+            column[256].row == 0 && column[256].position == 1,
+        "column-fast order");
+}
+
+// Fault detection
+
+static void test_detection() {
+  for (const build_entry& entry : builds()) {
+    if (std::string(entry.name) == "large8") continue;
+    hb_ref_model model(entry.build, entry.mems);
+    for (int m = 0; m < model.memories(); ++m) {
+      const hb_mem_cfg& cfg = entry.mems[m];
+      hb_mem_model memory(cfg, entry.build.spare_rows, entry.build.spare_cols);
+
+      memory.clear_faults();
+      memory.randomize(11 + m);
+      std::vector<hb_mem_model*> memories(model.memories(), nullptr);
+      memories[m] = &memory;
+      hb_run_result clean = model.run(single(model, m, HB_ALG_MARCHCM), memories);
+      check(clean.pass && clean.mem_done == (1u << m), "fault-free " + where(entry, m) + " passes");
+
+      std::vector<hb_fault> faults = hb_fault_campaign(cfg, entry.build.spare_rows,
+                                                       entry.build.spare_cols, "milestone1");
+      int tried = 0;
+      int missed = 0;
+      int coupling_missed = 0;
+      int marchx_missed = 0;
+      for (size_t f = 0; f < faults.size(); ++f) {
+        const hb_fault& fault = faults[f];
+        bool basic = fault.kind == hb_fault_kind::stuck_at || fault.kind == hb_fault_kind::transition ||
+                     fault.kind == hb_fault_kind::decoder_no_access ||
+                     fault.kind == hb_fault_kind::decoder_many_to_one ||
+                     fault.kind == hb_fault_kind::decoder_one_to_many;
+        bool coupling = fault.kind == hb_fault_kind::coupling_inversion ||
+                        fault.kind == hb_fault_kind::coupling_idempotent;
+        if (basic) {
+          ++tried;
+          if (!detects(model, m, HB_ALG_MARCHCM, memory, fault, 1000 + f)) {
+            ++missed;
+            std::printf("  March C- misses %s on %s\n", fault.label.c_str(), where(entry, m).c_str());
+          }
+        }
+        if (coupling && !detects(model, m, HB_ALG_MARCHCM, memory, fault, 2000 + f)) {
+          ++coupling_missed;
+          std::printf("  March C- misses %s on %s\n", fault.label.c_str(), where(entry, m).c_str());
+        }
+        if (fault.kind == hb_fault_kind::coupling_inversion &&
+            !detects(model, m, HB_ALG_MARCHX, memory, fault, 3000 + f)) {
+          ++marchx_missed;
+          std::printf("  March X misses %s on %s\n", fault.label.c_str(), where(entry, m).c_str());
+        }
+      }
+      check(tried > 40 && missed == 0,
+            "March C- detects every stuck-at, transition and decoder fault on " + where(entry, m));
+      check(coupling_missed == 0, "March C- detects inter-word coupling faults on " + where(entry, m));
+      check(marchx_missed == 0, "March X detects inversion coupling faults on " + where(entry, m));
+    }
+  }
+}
+
+// Table of detected classes, and a class that MATS misses
+
+static void test_algorithm_table() {
+  hb_ref_model model(hb_cfg_large::build, table(hb_cfg_large::mems));
+  const int mems[3] = {0, 2, 7};
+  for (int m : mems) {
+    const hb_mem_cfg& cfg = hb_cfg_large::mems[m];
+    hb_mem_model memory(cfg, 2, 2);
+    std::vector<hb_fault> faults = hb_fault_campaign(cfg, 2, 2, "table");
+    std::string name = "large mem " + std::to_string(m);
+
+    int saf_missed[3] = {0, 0, 0};
+    int tf_missed = 0;
+    int adf_missed[2] = {0, 0};
+    const int algs[3] = {HB_ALG_MATS, HB_ALG_MATSP, HB_ALG_MATSPP};
+    for (size_t f = 0; f < faults.size(); ++f) {
+      const hb_fault& fault = faults[f];
+      if (fault.kind == hb_fault_kind::stuck_at)
+        for (int a = 0; a < 3; ++a) saf_missed[a] += !detects(model, m, algs[a], memory, fault, f);
+      if (fault.kind == hb_fault_kind::transition)
+        tf_missed += !detects(model, m, HB_ALG_MATSPP, memory, fault, f);
+      if (fault.kind == hb_fault_kind::decoder_no_access ||
+          fault.kind == hb_fault_kind::decoder_many_to_one ||
+          fault.kind == hb_fault_kind::decoder_one_to_many) {
+        adf_missed[0] += !detects(model, m, HB_ALG_MATSP, memory, fault, f);
+        adf_missed[1] += !detects(model, m, HB_ALG_MATSPP, memory, fault, f);
+      }
+    }
+    check(saf_missed[0] == 0 && saf_missed[1] == 0 && saf_missed[2] == 0,
+          "MATS, MATS+ and MATS++ detect stuck-at faults on " + name);
+    check(tf_missed == 0, "MATS++ detects transition faults on " + name);
+    check(adf_missed[0] == 0 && adf_missed[1] == 0,
+          "MATS+ and MATS++ detect decoder faults on " + name);
+
+    // Falling transition fault in a cell that starts at 0 is never exercised by MATS
+    hb_fault falling;
+    falling.kind = hb_fault_kind::transition;
+    falling.victim = memory.cell_of(static_cast<uint32_t>(cfg.depth / 2), cfg.width - 1);
+    falling.value = 0;
+    check(!detects(model, m, HB_ALG_MATS, memory, falling, 0, true), "MATS misses a falling TF on " + name);
+    check(detects(model, m, HB_ALG_MATSPP, memory, falling, 0, true), "MATS++ finds it on " + name);
+    check(detects(model, m, HB_ALG_MARCHCM, memory, falling, 0, true), "March C- finds it on " + name);
+  }
+}
+
+// Disturb, retention and pattern faults
+
+static void test_other_faults() {
+  hb_ref_model model(hb_cfg_large::build, table(hb_cfg_large::mems));
+  const hb_mem_cfg& cfg = hb_cfg_large::mems[9];
+  hb_mem_model memory(cfg, 2, 2);
+
+  hb_fault disturb;
+  disturb.kind = hb_fault_kind::disturb;
+  disturb.victim = {2, 5};
+  disturb.aggressor = {1, 0};
+  disturb.count = 1000;
+  disturb.value = 0;
+  check(!detects(model, 9, HB_ALG_MARCHCM, memory, disturb, 5), "March C- misses a 1000-activation disturb");
+  check(detects(model, 9, HB_ALG_DISTURB, memory, disturb, 5), "disturb test finds it");
+
+  hb_fault retention;
+  retention.kind = hb_fault_kind::retention;
+  retention.victim = {3, 7};
+  retention.value = 1;
+  retention.count = 5000;
+  check(!detects(model, 9, HB_ALG_MARCHCM, memory, retention, 6), "March C- misses a 5000-cycle retention fault");
+
+  hb_ref_model paused(hb_cfg_large::build, table(hb_cfg_large::mems));
+  paused.param_write(3, 6000);
+  paused.prog_write(0, element({0}));
+  paused.prog_write(1, with(element({2}), [](hb_element& e) {
+                      e.pause = 3;
+                      e.end = 1;
+                    }));
+  memory.clear_faults();
+  memory.randomize(6);
+  memory.inject(retention);
+  std::vector<hb_mem_model*> memories(paused.memories(), nullptr);
+  memories[9] = &memory;
+  hb_run_result result = paused.run(single(paused, 9, HB_ALG_USER), memories);
+  check(result.mems[9].fail && result.mems[9].count == 1, "a 6000-cycle pause finds it");
+  check(!paused.param_write(0, 5) && paused.param_read(0) == 0, "PARAM entry 0 is read-only zero");
+
+  // Static pattern fault: the victim follows its neighbors only in the named pattern
+  hb_mem_model grid(hb_cfg_large::mems[0], 2, 2);
+  grid.fill(0);
+  hb_fault npsf;
+  npsf.kind = hb_fault_kind::npsf_static;
+  npsf.victim = {10, 3};
+  npsf.pattern = 0x5;
+  npsf.value = 1;
+  grid.inject(npsf);
+  grid.poke({9, 3}, 1);
+  check(grid.stored({10, 3}) == 0, "pattern incomplete leaves the victim");
+  uint32_t south = grid.pin_address(11, 0);
+  hb_word ones = hb_word::ones(8);
+  hb_word only_bit3;
+  only_bit3.set_bit(3, true);
+  grid.write(south, ones, only_bit3);
+  check(grid.stored({11, 3}) == 1 && grid.stored({10, 3}) == 1, "pattern N and S set forces the victim");
+  grid.write(grid.pin_address(10, 0), hb_word(), only_bit3);
+  check(grid.stored({10, 3}) == 1, "victim cannot leave the forced value under the pattern");
+
+  // Coupling: rising write on the aggressor inverts the victim
+  hb_mem_model pair(hb_cfg_large::mems[0], 2, 2);
+  pair.fill(0);
+  hb_fault coupling;
+  coupling.kind = hb_fault_kind::coupling_inversion;
+  coupling.victim = {20, 1};
+  coupling.aggressor = {21, 6};
+  coupling.trigger = 1;
+  pair.inject(coupling);
+  pair.write(pair.pin_address(21, 0), ones);
+  check(pair.stored({20, 1}) == 1, "rising aggressor inverts the victim");
+  pair.write(pair.pin_address(21, 0), hb_word());
+  check(pair.stored({20, 1}) == 1, "falling aggressor leaves it");
+}
+
+// Repair register and spares
+
+static void test_repair() {
+  const hb_mem_cfg& cfg = hb_cfg_large::mems[0];
+  hb_mem_model memory(cfg, 2, 2);
+  check(memory.repair_length() == 22, "large mem 0 repair register is 22 bits");
+  memory.set_spare_row(0, true, 5);
+  memory.set_spare_col(1, true, 7);
+  uint64_t bits = memory.repair_bits();
+  check(bits == (0x45ull | (7ull << 18) | (1ull << 21)), "repair register layout");
+
+  hb_mem_model copy(cfg, 2, 2);
+  copy.set_repair_bits(bits);
+  check(copy.repair_bits() == bits && copy.spare_row(0).valid && copy.spare_row(0).target == 5 &&
+            copy.spare_col(1).valid && copy.spare_col(1).target == 7 && !copy.spare_row(1).valid,
+        "repair register round trip");
+
+  uint64_t state = 12345;
+  bool random_trip = true;
+  for (int k = 0; k < 200; ++k) {
+    state = state * 6364136223846793005ull + 1442695040888963407ull;
+    uint64_t value = (state >> 20) & ((1ull << 22) - 1);
+    copy.set_repair_bits(value);
+    random_trip = random_trip && copy.repair_bits() == value;
+  }
+  check(random_trip, "random repair words round trip");
+
+  hb_mem_model small(hb_cfg_small::mems[2], 1, 0);
+  check(small.repair_length() == 8, "small mem 2 repair register is 8 bits");
+
+  // Spares take over the faulty row and bit, and their own faults show up
+  hb_ref_model model(hb_cfg_large::build, table(hb_cfg_large::mems));
+  const int m = 2;
+  const hb_mem_cfg& mem = hb_cfg_large::mems[m];
+  hb_mem_model target(mem, 2, 2);
+  std::vector<hb_mem_model*> memories(model.memories(), nullptr);
+  memories[m] = &target;
+  auto run = [&]() {
+    target.randomize(77);
+    return model.run(single(model, m, HB_ALG_MARCHCM), memories).mems[m].fail;
+  };
+
+  uint32_t pin = 0x123;
+  int logical_row = static_cast<int>(pin >> mem.caw);
+  hb_cell cell = target.cell_of(pin, 9);
+  hb_fault stuck;
+  stuck.kind = hb_fault_kind::stuck_at;
+  stuck.victim = cell;
+  stuck.value = 1;
+  target.inject(stuck);
+  check(run(), "stuck cell fails before repair");
+  target.set_spare_row(0, true, logical_row);
+  check(!run(), "spare row repairs it");
+  target.set_spare_row(0, false, 0);
+  target.set_spare_col(0, true, 9);
+  check(!run(), "spare column repairs it");
+
+  // Column wins over row, higher-numbered spare wins
+  target.set_spare_row(0, true, logical_row);
+  hb_fault spare_cell = stuck;
+  spare_cell.victim = target.cell_of(pin, 9);
+  check(spare_cell.victim.row == mem.rows && spare_cell.victim.col >= mem.width * mem.cmux,
+        "column wins where a spare row and column cross");
+  target.set_spare_col(0, false, 0);
+  hb_fault in_row0 = stuck;
+  in_row0.victim = target.cell_of(pin, 9);
+  target.inject(in_row0);
+  check(run(), "fault in the used spare row shows at its target");
+  target.set_spare_row(1, true, logical_row);
+  check(!run(), "higher-numbered spare row takes over");
+  check(target.cell_of(pin, 0).row == mem.rows + 1, "spare row 1 selected");
+
+  hb_fault spare_decoder;
+  spare_decoder.kind = hb_fault_kind::decoder_no_access;
+  spare_decoder.victim = {mem.rows + 1, -1};
+  target.inject(spare_decoder);
+  check(run(), "decoder fault on a spare wordline is seen through the repair");
+
+  hb_mem_model range(mem, 2, 2);
+  range.read(static_cast<uint32_t>(mem.depth));
+  check(range.address_errors() == 1, "address at depth is an error");
+}
+
+// Campaign determinism
+
+static void test_campaign() {
+  const hb_mem_cfg& cfg = hb_cfg_large::mems[13];
+  std::vector<hb_fault> one = hb_fault_campaign(cfg, 2, 2, "seed-a", true);
+  std::vector<hb_fault> two = hb_fault_campaign(cfg, 2, 2, "seed-a", true);
+  std::vector<hb_fault> other = hb_fault_campaign(cfg, 2, 2, "seed-b", true);
+  bool same = one.size() == two.size();
+  for (size_t k = 0; k < one.size() && same; ++k) same = one[k].label == two[k].label;
+  bool differs = one.size() != other.size();
+  for (size_t k = 0; k < one.size() && !differs; ++k) differs = one[k].label != other[k].label;
+  check(same, "campaign is deterministic for one seed name");
+  check(differs, "campaign changes with the seed name");
+
+  std::set<hb_fault_kind> kinds;
+  bool last_row = false;
+  bool last_bit = false;
+  for (const hb_fault& fault : one) {
+    kinds.insert(fault.kind);
+    last_row = last_row || (fault.victim.row == cfg.rows - 1);
+    last_bit = last_bit || (fault.kind == hb_fault_kind::stuck_at &&
+                            fault.victim.col == hb_bitline(cfg, cfg.width - 1, 0));
+  }
+  check(kinds.size() == 10, "campaign covers every fault class");
+  check(last_row && last_bit && cfg.rows == 75, "campaign hits the last row of a 75-row memory and the last bit");
+
+  hb_mem_model memory(cfg, 2, 2);
+  bool injectable = true;
+  for (const hb_fault& fault : one) {
+    try {
+      memory.inject(fault);
+    } catch (const std::exception&) {
+      injectable = false;
+    }
+  }
+  check(injectable, "every campaign fault is inside the array");
+}
+
+int main() {
+  test_mapping();
+  test_builtins();
+  test_march_stream();
+  test_sessions();
+  test_program_errors();
+  test_loops();
+  test_detection();
+  test_algorithm_table();
+  test_other_faults();
+  test_repair();
+  test_campaign();
+  std::printf("test_model: %d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
