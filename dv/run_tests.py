@@ -1,0 +1,333 @@
+#!/usr/bin/env python3
+"""Builds and runs the tests of dv/testlist.txt."""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import os
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+import threading
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TB_DIR = os.path.join(ROOT, "dv", "tb")
+MODEL_DIR = os.path.join(ROOT, "dv", "model")
+SVA_DIR = os.path.join(ROOT, "dv", "sva")
+CASES_DIR = os.path.join(ROOT, "dv", "tests", "cases")
+BUILD_DEFINES = {"large": "HB_BUILD_LARGE", "small": "HB_BUILD_SMALL"}
+print_lock = threading.Lock()
+
+
+def say(text):
+    with print_lock:
+        print(text, flush=True)
+
+
+def seed_number(text):
+    """Same hash as the testbench's hash_seed, so +verilator+seed follows +seed."""
+    if text.isdigit():
+        return int(text)
+    value = 1469598103934665603
+    for byte in text.encode():
+        value ^= byte
+        value = (value * 1099511628211) & 0xFFFFFFFFFFFFFFFF
+    return value & 0x7FFFFFFF
+
+
+class Test:
+    def __init__(self, line_number, fields):
+        if len(fields) < 3:
+            raise ValueError(f"testlist line {line_number}: name, kind and target expected")
+        self.name, self.kind, self.target = fields[0], fields[1], fields[2]
+        self.args = fields[3:]
+        if self.kind not in ("top", "unit"):
+            raise ValueError(f"testlist line {line_number}: kind must be top or unit")
+        if self.kind == "unit" and not self.args:
+            raise ValueError(f"testlist line {line_number}: a unit test names its top module")
+
+    def seed_text(self):
+        for arg in self.args:
+            if arg.startswith("+seed="):
+                return arg[len("+seed="):]
+        return self.name
+
+
+def read_testlist(path):
+    tests = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("#", 1)[0].strip()
+            if line:
+                tests.append(Test(number, line.split()))
+    return tests
+
+
+def read_known(path):
+    known = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                line = line.split("#", 1)[0].strip()
+                if line:
+                    name, _, reason = line.partition(" ")
+                    known[name] = reason.strip() or "no reason given"
+    return known
+
+
+def run_logged(command, log_path, cwd, timeout, env=None):
+    """Runs a command into a log; returns (exit code or None on time-out, seconds)."""
+    start = time.time()
+    with open(log_path, "w") as log:
+        log.write("$ " + " ".join(shlex.quote(part) for part in command) + "\n")
+        log.flush()
+        try:
+            process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                                       stdin=subprocess.DEVNULL, env=env, start_new_session=True)
+        except OSError as failure:
+            log.write(f"cannot start: {failure}\n")
+            return 127, time.time() - start
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, 9)
+            process.wait()
+            log.write(f"\nkilled after {timeout} s\n")
+            return None, time.time() - start
+    return code, time.time() - start
+
+
+def tb_sources():
+    sources = sorted(os.path.join(TB_DIR, name) for name in os.listdir(TB_DIR)
+                     if name.endswith(".cpp"))
+    sources += sorted(os.path.join(MODEL_DIR, name) for name in os.listdir(MODEL_DIR)
+                      if name.endswith(".cpp") and not name.startswith("test_"))
+    return sources
+
+
+def sva_sources():
+    if not os.path.isdir(SVA_DIR):
+        return []
+    return sorted(os.path.join(SVA_DIR, name) for name in os.listdir(SVA_DIR)
+                  if name.endswith(".sv"))
+
+
+def build_top(build, tool, verilate, out_dir, jobs):
+    """Verilates hb_top with the C++ testbench; returns (binary or None, log)."""
+    os.makedirs(out_dir, exist_ok=True)
+    obj = os.path.join(out_dir, "obj")
+    log = os.path.join(out_dir, "build.log")
+    filelist = os.path.join(ROOT, "rtl", build + ".f")
+    cflags = " ".join(["-O2", "-std=c++17", "-I" + TB_DIR, "-I" + MODEL_DIR,
+                       "-D" + BUILD_DEFINES[build]])
+    command = shlex.split(verilate) + [
+        "--cc", "--exe", "--build", "--assert", "-j", str(jobs),
+        "--x-initial", "unique", "--top-module", "hb_top",
+        "-Wno-fatal", "-Mdir", obj, "-o", "hb_tb",
+        "-CFLAGS", cflags, "-f", filelist,
+    ] + sva_sources() + tb_sources()
+    if shutil.which(command[0]) is None:
+        with open(log, "w") as handle:
+            handle.write(f"{command[0]} is not installed\n")
+        return None, log
+    code, _ = run_logged(command, log, ROOT, 3600)
+    binary = os.path.join(obj, "hb_tb")
+    if code != 0 or not os.path.exists(binary):
+        return None, log
+    return binary, log
+
+
+def first_error(log_path):
+    try:
+        with open(log_path, errors="replace") as handle:
+            for line in handle:
+                if re.search(r"\bERROR\b|%Error|error:|FAIL|Assertion", line):
+                    return line.strip()[:200]
+    except OSError:
+        pass
+    return ""
+
+
+def run_top(test, binary, run_dir, timeout):
+    os.makedirs(run_dir, exist_ok=True)
+    log = os.path.join(run_dir, "test.log")
+    args = list(test.args)
+    if not any(arg.startswith("+seed=") for arg in args):
+        args.append("+seed=" + test.name)
+    args += ["+verilator+rand+reset+2", f"+verilator+seed+{seed_number(test.seed_text()) or 1}",
+             "+cases=" + CASES_DIR]
+    code, seconds = run_logged([binary] + args, log, run_dir, timeout)
+    if code is None:
+        return "crash", f"time-out after {timeout} s", seconds, log
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    verdict_pass = re.search(r"^PASS \S+$", text, re.M) is not None
+    verdict_fail = re.search(r"^FAIL ", text, re.M) is not None
+    if code == 0 and verdict_pass and not verdict_fail:
+        return "pass", "", seconds, log
+    if code in (0, 1) and (verdict_fail or verdict_pass):
+        return "fail", first_error(log), seconds, log
+    return "crash", f"exit code {code}, no verdict: {first_error(log)}", seconds, log
+
+
+def run_unit(test, tool, sim_run, verilate, run_dir, timeout, jobs):
+    os.makedirs(run_dir, exist_ok=True)
+    log = os.path.join(run_dir, "test.log")
+    filelist = os.path.join(ROOT, test.target)
+    top = test.args[0]
+    extra = test.args[1:]
+    seed = str(seed_number(test.seed_text()) or 1)
+    if not os.path.exists(filelist):
+        with open(log, "w") as handle:
+            handle.write(f"file list {test.target} does not exist\n")
+        return "crash", "missing file list", 0.0, log
+    if tool == "verilator":
+        obj = os.path.join(run_dir, "obj")
+        build_log = os.path.join(run_dir, "build.log")
+        command = shlex.split(verilate) + [
+            "--binary", "--timing", "--assert", "-j", str(jobs), "-Wno-fatal",
+            "--x-initial", "unique", "--top-module", top, "-Mdir", obj, "-o", top,
+            "-f", filelist]
+        if shutil.which(command[0]) is None:
+            return "crash", f"{command[0]} is not installed", 0.0, log
+        code, _ = run_logged(command, build_log, ROOT, 1800)
+        if code != 0:
+            return "crash", "build failed, see " + build_log, 0.0, build_log
+        command = [os.path.join(obj, top), "+verilator+rand+reset+2",
+                   "+verilator+seed+" + seed] + extra
+        code, seconds = run_logged(command, log, ROOT, timeout)
+    else:
+        command = shlex.split(sim_run) + ["-f", filelist, "--top", top, "--seed", seed] + extra
+        if shutil.which(command[0]) is None:
+            return "crash", f"{command[0]} is not installed", 0.0, log
+        code, seconds = run_logged(command, log, ROOT, timeout)
+    if code is None:
+        return "crash", f"time-out after {timeout} s", seconds, log
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    summary = re.findall(r"^\s*" + re.escape(top) + r": (\d+) passed, (\d+) failed\s*$", text, re.M)
+    if not summary:
+        if code == 0:
+            return "crash", "no summary line", seconds, log
+        return "fail", first_error(log) or f"exit code {code}", seconds, log
+    passed, failed = (int(value) for value in summary[-1])
+    if code == 0 and failed == 0 and passed > 0:
+        return "pass", "", seconds, log
+    return "fail", f"{passed} passed, {failed} failed: {first_error(log)}", seconds, log
+
+
+def tool_default(name):
+    """The simulator commands live in tools/tools.mk, which the Makefile includes."""
+    path = os.path.join(ROOT, "tools", "tools.mk")
+    try:
+        with open(path) as handle:
+            for line in handle:
+                match = re.match(r"^\s*" + name + r"\s*[:?]?=\s*(.+?)\s*$", line)
+                if match:
+                    return match.group(1)
+    except OSError:
+        pass
+    return None
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("-k", dest="pattern", help="run tests whose name contains or matches PATTERN")
+    parser.add_argument("--verilator", action="store_true",
+                        help="build and run with Verilator instead of the default simulator")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
+    parser.add_argument("--list", action="store_true", help="list the selected tests and stop")
+    parser.add_argument("--testlist", default=os.path.join(ROOT, "dv", "testlist.txt"))
+    parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_issues.txt"))
+    options = parser.parse_args()
+
+    tool = "verilator" if options.verilator else "sim"
+    verilate = "verilator" if options.verilator else (
+        os.environ.get("SIM_VERILATE") or tool_default("SIM_VERILATE"))
+    sim_run = os.environ.get("SIM_RUN") or tool_default("SIM_RUN")
+    if not verilate or not sim_run:
+        print("the simulator commands are neither in SIM_VERILATE and SIM_RUN nor in tools/tools.mk")
+        print("0 passed, 1 failed")
+        return 1
+    out_root = os.path.join(ROOT, "build", "tb", tool)
+
+    tests = read_testlist(options.testlist)
+    known = read_known(options.known)
+    if options.pattern:
+        tests = [test for test in tests if options.pattern in test.name
+                 or fnmatch.fnmatch(test.name, options.pattern)]
+    if options.list:
+        for test in tests:
+            print(test.name, test.kind, test.target, " ".join(test.args))
+        return 0
+    if not tests:
+        print("no test matches")
+        print("0 passed, 0 failed")
+        return 1
+
+    # Top-level binaries, one per build
+    builds = sorted({test.target for test in tests if test.kind == "top"})
+    binaries = {}
+    for build in builds:
+        if build not in BUILD_DEFINES:
+            binaries[build] = (None, f"unknown build {build}")
+    wanted = [build for build in builds if build in BUILD_DEFINES]
+    if wanted:
+        share = max(1, options.jobs // len(wanted))
+        with concurrent.futures.ThreadPoolExecutor(len(wanted)) as pool:
+            futures = {build: pool.submit(build_top, build, tool, verilate,
+                                          os.path.join(out_root, build), share)
+                       for build in wanted}
+            for build, future in futures.items():
+                binary, log = future.result()
+                binaries[build] = (binary, log)
+                if binary is None:
+                    say(f"BUILD-FAIL {build}: see {log}: {first_error(log)}")
+
+    def one(test):
+        run_dir = os.path.join(out_root, "run", test.name)
+        if os.path.isdir(run_dir):
+            shutil.rmtree(run_dir)
+        if test.kind == "top":
+            binary, log = binaries[test.target]
+            if binary is None:
+                return test, "crash", f"build {test.target} failed", 0.0, log
+            return (test,) + run_top(test, binary, run_dir, options.timeout)
+        return (test,) + run_unit(test, tool, sim_run, verilate, run_dir, options.timeout, 2)
+
+    passed = failed = broken = 0
+    known_failing = now_passing = 0
+    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
+        for test, outcome, detail, seconds, log in pool.map(one, tests):
+            in_known = test.name in known
+            if outcome == "pass":
+                if in_known:
+                    now_passing += 1
+                    say(f"NOW-PASSES {test.name} ({seconds:.1f} s), known issue: {known[test.name]}")
+                else:
+                    passed += 1
+                    say(f"PASS {test.name} ({seconds:.1f} s)")
+                continue
+            if outcome == "crash":
+                broken += 1
+            if in_known and outcome == "fail":
+                known_failing += 1
+                say(f"KNOWN-FAIL {test.name}: {known[test.name]}")
+                continue
+            if not in_known:
+                failed += 1
+            else:
+                known_failing += 1
+            say(f"FAIL {test.name} ({seconds:.1f} s): {detail} [{log}]")
+
+    print(f"{passed} passed, {failed} failed")
+    print(f"{known_failing + now_passing} known issues: {known_failing} still fail, {now_passing} now pass")
+    return 1 if failed or broken else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

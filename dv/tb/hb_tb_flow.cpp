@@ -1,0 +1,169 @@
+// Run helpers: programming, waiting, model prediction and comparison
+#include "hb_tb_flow.h"
+
+#include "hb_tb_apb.h"
+#include "hb_tb_master.h"
+#include "hb_tb_regs.h"
+#include "hb_tb_sram.h"
+#include "hb_tb_tap.h"
+
+uint32_t reg_read(hb_tb_env& env, bool via_tap, uint32_t addr, bool* error) {
+  return via_tap ? env.tap->read(addr, error) : env.apb->read(addr, error);
+}
+
+bool reg_write(hb_tb_env& env, bool via_tap, uint32_t addr, uint32_t data) {
+  return via_tap ? env.tap->write(addr, data) : env.apb->write(addr, data);
+}
+
+hb_run_cfg march_cfg(hb_tb_env& env, uint32_t group_en, uint32_t mem_en) {
+  hb_run_cfg run_cfg;
+  run_cfg.alg = HB_ALG_MARCHCM;
+  run_cfg.group_en = group_en & hb_reg::mem_mask(env.build.ngrp);
+  run_cfg.mem_en = mem_en & hb_reg::mem_mask(env.nmem);
+  run_cfg.budget = 0xFFFF;
+  return run_cfg;
+}
+
+uint32_t groups_of(hb_tb_env& env, uint32_t mem_mask) {
+  uint32_t groups = 0;
+  for (int i = 0; i < env.nmem; i++)
+    if (mem_mask >> i & 1) groups |= 1u << env.mems[i].group;
+  return groups;
+}
+
+hb_run_result predict(hb_tb_env& env, const hb_run_cfg& run_cfg) {
+  hb_ref_model model(env.build, env.mems, env.nmem);
+  std::vector<hb_mem_model> copies;
+  copies.reserve(env.nmem);
+  for (auto& sram : env.srams) copies.push_back(sram->mem);
+  std::vector<hb_mem_model*> pointers;
+  for (auto& copy : copies) pointers.push_back(&copy);
+  hb_run_result result = model.run(run_cfg, pointers);
+  if (result.unmodeled) env.error("the reference model cannot predict this run: %s", result.note.c_str());
+  return result;
+}
+
+uint64_t run_cycle_bound(hb_tb_env& env, const hb_run_result& expected) {
+  uint64_t total = 2000;
+  for (const auto& session : expected.sessions) {
+    uint64_t longest = 0;
+    for (int mem : session)
+      if (expected.mems[mem].slots > longest) longest = expected.mems[mem].slots;
+    total += longest * 5 / 4 + 400;
+  }
+  (void)env;
+  return total;
+}
+
+bool start_run(hb_tb_env& env, const hb_run_cfg& run_cfg, bool via_tap) {
+  uint32_t cfg_value = (run_cfg.alg & 0x1F) | ((run_cfg.ustart & 0x3F) << 8) |
+                       (run_cfg.log_en ? 1u << 16 : 0) | (run_cfg.bira_en ? 1u << 17 : 0) |
+                       (run_cfg.repair_en ? 1u << 18 : 0);
+  bool refused = false;
+  refused |= reg_write(env, via_tap, hb_reg::err, 0x7FF);
+  refused |= reg_write(env, via_tap, hb_reg::run_cfg, cfg_value);
+  refused |= reg_write(env, via_tap, hb_reg::group_en, run_cfg.group_en);
+  refused |= reg_write(env, via_tap, hb_reg::mem_en, run_cfg.mem_en);
+  refused |= reg_write(env, via_tap, hb_reg::budget, run_cfg.budget);
+  refused |= reg_write(env, via_tap, hb_reg::irq_en, 1);
+  if (refused) env.error("run registers were refused while the engine was free");
+  bool start_refused = reg_write(env, via_tap, hb_reg::cmd, hb_reg::cmd_start);
+  return !start_refused;
+}
+
+bool wait_run_done(hb_tb_env& env, uint64_t max_cycles, bool via_tap) {
+  bool done = env.wait_for([&] { return env.top->irq != 0; }, max_cycles);
+  if (!done) {
+    env.error("irq did not rise within %llu cycles of the start",
+              static_cast<unsigned long long>(max_cycles));
+    return false;
+  }
+  uint32_t status = reg_read(env, via_tap, hb_reg::status);
+  return env.check(status & hb_reg::st_done, "irq is high but STATUS 0x%08x has DONE clear",
+                   status);
+}
+
+int compare_results(hb_tb_env& env, const hb_run_result& expected, bool via_tap,
+                    const char* label) {
+  int before = env.errors;
+  const char* port = via_tap ? "TAP" : "APB";
+  uint32_t all = hb_reg::mem_mask(env.nmem);
+  uint32_t status = reg_read(env, via_tap, hb_reg::status);
+  env.check((status & hb_reg::st_done) && !(status & hb_reg::st_busy),
+            "%s: STATUS 0x%08x through %s, DONE set and BUSY clear expected", label, status, port);
+  env.check(!!(status & hb_reg::st_pass) == expected.pass,
+            "%s: STATUS.PASS %d through %s, model says %d", label, !!(status & hb_reg::st_pass),
+            port, expected.pass);
+  env.check(!(status & hb_reg::st_aborted), "%s: STATUS.ABORTED set", label);
+  uint32_t err = reg_read(env, via_tap, hb_reg::err);
+  env.check(err == expected.err, "%s: ERR 0x%03x through %s, model says 0x%03x", label, err, port,
+            expected.err);
+  uint32_t done = reg_read(env, via_tap, hb_reg::mem_done);
+  uint32_t fail = reg_read(env, via_tap, hb_reg::mem_fail);
+  uint32_t skip = reg_read(env, via_tap, hb_reg::mem_skip);
+  env.check(done == (expected.mem_done & all), "%s: MEM_DONE 0x%08x through %s, model says 0x%08x",
+            label, done, port, expected.mem_done & all);
+  env.check(fail == (expected.mem_fail & all), "%s: MEM_FAIL 0x%08x through %s, model says 0x%08x",
+            label, fail, port, expected.mem_fail & all);
+  env.check(skip == (expected.mem_skip & all), "%s: MEM_SKIP 0x%08x through %s, model says 0x%08x",
+            label, skip, port, expected.mem_skip & all);
+  for (int i = 0; i < env.nmem; i++) {
+    const hb_mem_result& mem = expected.mems[i];
+    uint32_t stat = reg_read(env, via_tap, hb_reg::mem_stat + 4 * i);
+    uint32_t count = mem.count > HB_FAIL_COUNT_MAX ? HB_FAIL_COUNT_MAX : mem.count;
+    env.check((stat & 0xFFFF) == count, "%s: mem %d MEM_STAT.COUNT %u through %s, model says %u",
+              label, i, stat & 0xFFFF, port, count);
+    env.check(((stat >> hb_reg::ms_fail) & 1) == mem.fail,
+              "%s: mem %d MEM_STAT.FAIL %u, model says %d", label, i, (stat >> hb_reg::ms_fail) & 1,
+              mem.fail);
+    env.check(((stat >> hb_reg::ms_done) & 1) == mem.done,
+              "%s: mem %d MEM_STAT.DONE %u, model says %d", label, i, (stat >> hb_reg::ms_done) & 1,
+              mem.done);
+    env.check(((stat >> hb_reg::ms_skip) & 1) == mem.skip,
+              "%s: mem %d MEM_STAT.SKIP %u, model says %d", label, i, (stat >> hb_reg::ms_skip) & 1,
+              mem.skip);
+  }
+  return env.errors - before;
+}
+
+int march_and_compare(hb_tb_env& env, const hb_run_cfg& run_cfg, bool start_via_tap,
+                      bool read_via_tap, const char* label) {
+  int before = env.errors;
+  hb_run_result expected = predict(env, run_cfg);
+  if (!start_run(env, run_cfg, start_via_tap)) {
+    env.error("%s: CMD.START was refused", label);
+    return env.errors - before;
+  }
+  if (wait_run_done(env, run_cycle_bound(env, expected), read_via_tap))
+    compare_results(env, expected, read_via_tap, label);
+  return env.errors - before;
+}
+
+std::vector<hb_fault> campaign_faults(hb_tb_env& env, int mem) {
+  std::vector<hb_fault> all = hb_fault_campaign(env.mems[mem], env.build.spare_rows,
+                                                env.build.spare_cols, env.seed_name, false);
+  std::vector<hb_fault> kept;
+  for (const auto& fault : all) {
+    switch (fault.kind) {
+      case hb_fault_kind::stuck_at:
+      case hb_fault_kind::transition:
+      case hb_fault_kind::decoder_no_access:
+      case hb_fault_kind::decoder_many_to_one:
+      case hb_fault_kind::decoder_one_to_many:
+        kept.push_back(fault);
+        break;
+      default:
+        break;
+    }
+  }
+  return kept;
+}
+
+// The masters' copies of a faulty memory are no longer trustworthy once the fault goes
+void clear_faults(hb_tb_env& env) {
+  for (int i = 0; i < env.nmem; i++) {
+    if (env.srams[i]->mem.faults().empty()) continue;
+    env.srams[i]->mem.clear_faults();
+    env.masters[i]->forget();
+  }
+}

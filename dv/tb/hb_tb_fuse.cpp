@@ -1,0 +1,53 @@
+// One-time-programmable fuse array behind the fuse pins
+#include "hb_tb_fuse.h"
+
+#include "hb_tb_bits.h"
+
+hb_tb_fuse::hb_tb_fuse(hb_tb_env& env_ref)
+    : env(env_ref), words(env_ref.build.fuse_words), array(env_ref.build.fuse_words, 0) {}
+
+void hb_tb_fuse::preload_record(int record, int mem, int spare, int target) {
+  uint32_t payload = (mem & 0x1F) | ((spare & 0x3) << 5) | ((target & 0x1FFF) << 7);
+  array.at(2 * record) = payload;
+  array.at(2 * record + 1) = (~payload & 0xFFFFF) | (3u << 30);
+}
+
+void hb_tb_fuse::sample() {
+  const Vhb_top& top = *env.top;
+  int addr = static_cast<int>(top.fuse_addr);
+  start_busy_ = false;
+  if (top.fuse_rd && top.fuse_pgm) env.error("fuse_rd and fuse_pgm are high together");
+  if (top.fuse_rd) {
+    if (addr >= words)
+      env.error("fuse read at word %d, the macro has %d", addr, words);
+    else
+      rdata_ = array[addr];
+    reads++;
+  }
+  if (top.fuse_pgm) {
+    if (busy_) {
+      ignored_programs++;
+    } else if (addr >= words) {
+      env.error("fuse program at word %d, the macro has %d", addr, words);
+    } else {
+      pgm_addr_ = addr;
+      pgm_bit_ = top.fuse_pgm_bit & 31;
+      start_busy_ = true;
+      programs++;
+    }
+  }
+  if (busy_ && --busy_left_ <= 0) {
+    array[pgm_addr_] |= 1u << pgm_bit_;
+    busy_ = false;
+  }
+}
+
+void hb_tb_fuse::drive() {
+  Vhb_top& top = *env.top;
+  if (start_busy_) {
+    busy_ = true;
+    busy_left_ = 16 + static_cast<int>(env.rng() % 185);
+  }
+  top.fuse_busy = busy_;
+  top.fuse_rdata = rdata_;
+}

@@ -1,0 +1,69 @@
+// Functional master of one memory, following the ownership protocol
+#ifndef HB_TB_MASTER_H
+#define HB_TB_MASTER_H
+
+#include <cstdint>
+#include <deque>
+#include <unordered_map>
+
+#include "hb_mem_model.h"
+#include "hb_tb_env.h"
+
+class hb_tb_master {
+ public:
+  hb_tb_master(hb_tb_env& env, int index);
+
+  enum class state { own, draining, granted, releasing };
+
+  void sample();
+  void drive();
+  void forget();
+
+  hb_tb_env& env;
+  int index;
+  const hb_mem_cfg& cfg;
+
+  // Traffic settings
+  bool traffic = true;
+  int access_percent = 40;
+  int grant_delay_max = 6;
+  // Drops the grant this many cycles into a window to ask for early release, 0 never
+  uint64_t release_after = 0;
+
+  state mode = state::own;
+  uint64_t windows = 0;
+  uint64_t intact_windows = 0;
+  uint64_t lost_windows = 0;
+  uint64_t releases_asked = 0;
+  uint64_t checked_reads = 0;
+  uint64_t data_errors = 0;
+  uint64_t last_intact_cycle = 0;
+  bool last_intact = false;
+
+ private:
+  struct pending_read {
+    uint32_t addr;
+    int64_t due;
+    hb_word expect;
+    hb_word known;
+  };
+  struct shadow_word {
+    hb_word value;
+    hb_word known;
+  };
+
+  void drive_idle();
+  void issue();
+
+  bool req_ = false;
+  bool req_prev_ = false;
+  bool gnt_ = false;
+  int grant_wait_ = 0;
+  uint64_t granted_cycles_ = 0;
+  std::deque<pending_read> reads_;
+  std::unordered_map<uint32_t, shadow_word> shadow_;
+  std::vector<uint32_t> hot_;
+  hb_word width_mask_;
+};
+
+#endif

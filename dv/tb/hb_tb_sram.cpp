@@ -1,0 +1,152 @@
+// SRAM pins, read latency, repair port and the functional-mode check
+#include "hb_tb_sram.h"
+
+#include "hb_tb_bits.h"
+
+hb_tb_sram::hb_tb_sram(hb_tb_env& env_ref, int memory)
+    : env(env_ref),
+      index(memory),
+      cfg(env_ref.mems[memory]),
+      mem(env_ref.mems[memory], env_ref.build.spare_rows, env_ref.build.spare_cols) {
+  shift.assign(mem.repair_length(), 0);
+  power_on_reset();
+}
+
+void hb_tb_sram::power_on_reset() {
+  mem.randomize(env.seed * 131 + index);
+  mem.set_repair_bits(0);
+  for (auto& bit : shift) bit = env.rng() & 1;
+  rdata_.lo = env.rng();
+  rdata_.hi = env.rng();
+  rdata_ = rdata_ & hb_word::ones(cfg.width);
+  pipe_valid_ = false;
+  window = false;
+}
+
+bool hb_tb_sram::copy_of_functional() const {
+  const Vhb_top& top = *env.top;
+  if (get_bit(top.mem_ce, index) != get_bit(top.fn_ce, index)) return false;
+  if (get_bit(top.mem_we, index) != get_bit(top.fn_we, index)) return false;
+  if (get_bits(top.mem_addr, cfg.aoff, cfg.aw) != get_bits(top.fn_addr, cfg.aoff, cfg.aw))
+    return false;
+  if (get_word(top.mem_wdata, cfg.doff, cfg.width) != get_word(top.fn_wdata, cfg.doff, cfg.width))
+    return false;
+  if (get_word(top.mem_bmask, cfg.doff, cfg.width) != get_word(top.fn_bmask, cfg.doff, cfg.width))
+    return false;
+  return true;
+}
+
+void hb_tb_sram::sample() {
+  const Vhb_top& top = *env.top;
+  bool req = get_bit(top.own_req, index);
+  bool gnt = get_bit(top.own_gnt, index);
+  bool ce = get_bit(top.mem_ce, index) == (cfg.ce_pol != 0);
+
+  // Which side may drive the pins at this edge
+  if (!req) window = false;
+  bool test_mode;
+  if (!env.rst_n()) {
+    test_mode = false;
+  } else if (!env.ready_seen) {
+    test_mode = true;
+  } else {
+    test_mode = window;
+  }
+  bool must_copy = !test_mode;
+  bool copy = copy_of_functional();
+  if (!must_copy && window && env.ready_seen && env.clk_cycles == window_edge && ce && !copy) {
+    mode_violations++;
+    env.error("mem %d accessed in the first cycle of its window, before access is allowed",
+              index);
+  }
+  if (must_copy && !copy) {
+    mode_violations++;
+    env.error("mem %d pins are not a copy of the functional pins in functional mode (%s)",
+              index, env.rst_n() ? "after ready, no window" : "rst_n low");
+  }
+  if (req && gnt && !window && env.ready_seen) {
+    window = true;
+    window_edge = env.clk_cycles + 1;
+    windows++;
+  }
+
+  perform(test_mode && !copy);
+
+  // Repair port
+  bool shift_pin = top.rep_shift;
+  bool update_pin = top.rep_update;
+  bool capture_pin = top.rep_capture;
+  if (shift_pin + update_pin + capture_pin > 1 && index == 0)
+    env.error("more than one of rep_shift, rep_update and rep_capture is high");
+  int length = static_cast<int>(shift.size());
+  if (shift_pin && length > 0) {
+    for (int k = 0; k < length - 1; k++) shift[k] = shift[k + 1];
+    shift[length - 1] = get_bit(top.rep_sdi, index);
+  } else if (update_pin) {
+    uint64_t bits = 0;
+    for (int k = 0; k < length; k++) bits |= static_cast<uint64_t>(shift[k] & 1) << k;
+    mem.set_repair_bits(bits);
+    updates++;
+  } else if (capture_pin) {
+    uint64_t bits = mem.repair_bits();
+    for (int k = 0; k < length; k++) shift[k] = (bits >> k) & 1;
+    captures++;
+  }
+}
+
+void hb_tb_sram::perform(bool test_access) {
+  const Vhb_top& top = *env.top;
+  bool ce = get_bit(top.mem_ce, index) == (cfg.ce_pol != 0);
+  bool we = get_bit(top.mem_we, index) == (cfg.we_pol != 0);
+  uint32_t addr = static_cast<uint32_t>(get_bits(top.mem_addr, cfg.aoff, cfg.aw));
+  bool read_now = false;
+  hb_word value;
+
+  mem.tick();
+  if (ce) {
+    if (addr >= static_cast<uint32_t>(cfg.depth)) {
+      range_errors++;
+      env.error("mem %d %s at address %u, depth is %d", index, we ? "write" : "read", addr,
+                cfg.depth);
+    } else if (we) {
+      hb_word data = get_word(top.mem_wdata, cfg.doff, cfg.width);
+      hb_word mask = get_word(top.mem_bmask, cfg.doff, cfg.width);
+      if (!cfg.mask_pol) mask = ~mask;
+      mask = mask & hb_word::ones(cfg.width);
+      mem.write(addr, data, mask);
+      if (test_access)
+        test_writes++;
+      else
+        fn_writes++;
+    } else {
+      value = mem.read(addr) & hb_word::ones(cfg.width);
+      read_now = true;
+      if (test_access) {
+        test_reads++;
+        if (corrupt_read && test_reads == corrupt_read) value = value ^ corrupt_bits;
+      } else {
+        fn_reads++;
+      }
+    }
+    if (test_access) {
+      if (!first_test_op_cycle) first_test_op_cycle = env.clk_cycles + 1;
+      last_test_op_cycle = env.clk_cycles + 1;
+    }
+  }
+
+  // Read data appears after this edge for L = 1 and after the next one for L = 2, and
+  // holds until the next read's data replaces it
+  if (cfg.rlat == 1) {
+    if (read_now) rdata_ = value;
+  } else {
+    if (pipe_valid_) rdata_ = pipe_;
+    pipe_valid_ = read_now;
+    pipe_ = value;
+  }
+}
+
+void hb_tb_sram::drive() {
+  Vhb_top& top = *env.top;
+  set_word(top.mem_rdata, cfg.doff, cfg.width, rdata_);
+  set_bit(top.rep_sdo, index, shift.empty() ? 0 : shift[0]);
+}

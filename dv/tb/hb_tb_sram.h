@@ -1,0 +1,57 @@
+// SRAM pin model, repair port and functional-mode checker of one memory
+#ifndef HB_TB_SRAM_H
+#define HB_TB_SRAM_H
+
+#include <cstdint>
+#include <vector>
+
+#include "hb_mem_model.h"
+#include "hb_tb_env.h"
+
+class hb_tb_sram {
+ public:
+  hb_tb_sram(hb_tb_env& env, int index);
+
+  void sample();
+  void drive();
+  void power_on_reset();
+
+  hb_tb_env& env;
+  int index;
+  const hb_mem_cfg& cfg;
+  hb_mem_model mem;
+
+  // Window flag as the protocol defines it, rebuilt from own_req and own_gnt
+  bool window = false;
+  uint64_t window_edge = 0;
+  uint64_t windows = 0;
+
+  // Operation counts
+  uint64_t test_reads = 0;
+  uint64_t test_writes = 0;
+  uint64_t fn_reads = 0;
+  uint64_t fn_writes = 0;
+  uint64_t first_test_op_cycle = 0;
+  uint64_t last_test_op_cycle = 0;
+  uint64_t mode_violations = 0;
+  uint64_t range_errors = 0;
+
+  // Corrupts the data of test read number corrupt_read (1 is the first), 0 off
+  uint64_t corrupt_read = 0;
+  hb_word corrupt_bits;
+
+  // Repair port
+  std::vector<uint8_t> shift;
+  uint64_t updates = 0;
+  uint64_t captures = 0;
+
+ private:
+  bool copy_of_functional() const;
+  void perform(bool test_mode);
+
+  hb_word rdata_;
+  bool pipe_valid_ = false;
+  hb_word pipe_;
+};
+
+#endif

@@ -1,0 +1,417 @@
+// Register, TAP, PSLVERR and crossing tests
+#include <cstdio>
+#include <vector>
+
+#include "hb_tb_apb.h"
+#include "hb_tb_bits.h"
+#include "hb_tb_flow.h"
+#include "hb_tb_master.h"
+#include "hb_tb_regs.h"
+#include "hb_tb_sram.h"
+#include "hb_tb_tap.h"
+#include "hb_tb_tests.h"
+
+namespace {
+
+bool reset_value_matches(const hb_reg::info& info, uint32_t addr, uint32_t value) {
+  // Read after power-on with por_en low, so STATUS shows ready and a loaded, blank fuse
+  // array may show FUSE_STATUS.loaded
+  if (addr == hb_reg::status) return value == (hb_reg::st_ready | hb_reg::st_ready_pass);
+  if (addr == hb_reg::fuse_status) return value == 0 || value == 0x2;
+  return value == info.reset;
+}
+
+void sweep_reset_values(hb_tb_env& env, bool via_tap) {
+  const char* port = via_tap ? "TAP" : "APB";
+  int mapped = 0;
+  int holes = 0;
+  std::vector<uint32_t> addrs;
+  for (uint32_t addr = 0; addr < 0x1000; addr += 4) addrs.push_back(addr);
+
+  auto judge = [&](uint32_t addr, uint32_t value, bool error) {
+    hb_reg::info info = hb_reg::lookup(addr, env.build);
+    if (info.kind == hb_reg::access::none) {
+      holes++;
+      env.check(error, "%s read of unmapped 0x%03x gave no error", port, addr);
+      env.check(value == 0 || via_tap, "%s read of unmapped 0x%03x returned 0x%08x", port, addr,
+                value);
+    } else {
+      mapped++;
+      env.check(!error, "%s read of %s at 0x%03x gave an error", port, info.name, addr);
+      env.check(reset_value_matches(info, addr, value),
+                "%s read of %s at 0x%03x returned 0x%08x, reset value 0x%08x", port, info.name,
+                addr, value, info.reset);
+    }
+  };
+
+  if (!via_tap) {
+    for (uint32_t addr : addrs) {
+      bool error = false;
+      uint32_t value = env.apb->read(addr, &error);
+      judge(addr, value, error);
+    }
+  } else {
+    // Each scan starts the next read and captures the one before it
+    for (size_t k = 0; k <= addrs.size(); k++) {
+      bool go = k < addrs.size();
+      hb_regacc_status status =
+          env.tap->regacc_scan(go, false, go ? addrs[k] : 0, 0, hb_reg::ra_min_idle);
+      if (k == 0) continue;
+      env.check(status.done && !status.busy, "TAP read of 0x%03x not done at the next capture",
+                addrs[k - 1]);
+      judge(addrs[k - 1], status.data, status.error);
+    }
+  }
+  env.info("%s reset sweep: %d mapped words and %d unmapped words read", port, mapped, holes);
+}
+
+uint32_t pack(const std::vector<uint8_t>& bits, size_t from, size_t count) {
+  uint32_t value = 0;
+  for (size_t k = 0; k < count && from + k < bits.size(); k++)
+    value |= (bits[from + k] & 1u) << k;
+  return value;
+}
+
+void check_tap_registers(hb_tb_env& env) {
+  hb_tb_tap& tap = *env.tap;
+
+  // Test-Logic-Reset selects IDCODE
+  tap.wait(tap.queue_reset());
+  std::vector<uint8_t> zeros(32, 0);
+  auto captured = tap.dr_scan(zeros, 1);
+  env.check(pack(captured, 0, 32) == hb_reg::idcode, "DR after Test-Logic-Reset is 0x%08x",
+            pack(captured, 0, 32));
+  env.check(tap.read_idcode() == hb_reg::idcode, "IDCODE instruction reads a wrong value");
+
+  // BYPASS and an unused code both give the one-bit bypass register
+  const uint32_t codes[2] = {hb_reg::ir_bypass, 0x3};
+  for (uint32_t code : codes) {
+    tap.ir_scan(code);
+    std::vector<uint8_t> pattern(24);
+    for (auto& bit : pattern) bit = env.rng() & 1;
+    auto out = tap.dr_scan(pattern, 1);
+    bool ok = out.size() == pattern.size() && out[0] == 0;
+    for (size_t k = 1; ok && k < pattern.size(); k++) ok = out[k] == pattern[k - 1];
+    env.check(ok, "IR 0x%x does not behave as a bypass register capturing 0", code);
+  }
+
+  // trst_n returns the IR to IDCODE
+  env.set_trst_n(false);
+  env.run_tck(3);
+  env.set_trst_n(true);
+  env.run_tck(2);
+  captured = tap.dr_scan(zeros, 1);
+  env.check(pack(captured, 0, 32) == hb_reg::idcode, "DR after trst_n is 0x%08x",
+            pack(captured, 0, 32));
+}
+
+}  // namespace
+
+HB_TB_TEST(regs_reset) {
+  env.watchdog_cycles = 4000000;
+  if (!env.power_up(false)) return;
+  sweep_reset_values(env, false);
+  check_tap_registers(env);
+  sweep_reset_values(env, true);
+}
+
+// PSLVERR cases at the top, and the TAP's ERROR for the same accesses
+
+namespace {
+
+void expect_refused(hb_tb_env& env, bool via_tap, uint32_t addr, uint32_t data, const char* why) {
+  hb_reg::info info = hb_reg::lookup(addr, env.build);
+  bool readable = info.kind != hb_reg::access::none && info.kind != hb_reg::access::wo &&
+                  info.kind != hb_reg::access::w1p;
+  uint32_t before = readable ? reg_read(env, via_tap, addr) : 0;
+  bool error = reg_write(env, via_tap, addr, data);
+  env.check(error, "%s write of 0x%08x to 0x%03x (%s) was not refused", via_tap ? "TAP" : "APB",
+            data, addr, why);
+  if (readable) {
+    uint32_t after = reg_read(env, via_tap, addr);
+    env.check(after == before, "refused write changed 0x%03x from 0x%08x to 0x%08x", addr, before,
+              after);
+  }
+}
+
+void expect_no_run(hb_tb_env& env, const char* why) {
+  env.run_cycles(50);
+  uint32_t status = env.apb->read(hb_reg::status);
+  env.check(!(status & hb_reg::st_busy), "a refused start (%s) left STATUS.BUSY set", why);
+  env.check(get_bits(env.top->own_req, 0, env.nmem) == 0, "a refused start (%s) raised own_req",
+            why);
+}
+
+}  // namespace
+
+HB_TB_TEST(pslverr) {
+  env.watchdog_cycles = 6000000;
+
+  // Power-on client holds the engine: run registers and START are refused
+  env.top->por_en = 1;
+  env.por_en = true;
+  env.run_cycles(5);
+  env.set_trst_n(true);
+  env.set_presetn(true);
+  env.set_rst_n(true);
+  env.run_cycles(40);
+  if (!env.top->ready) {
+    for (int port = 0; port < 2; port++) {
+      expect_refused(env, port, hb_reg::run_cfg, 0x3, "power-on holds the engine");
+      expect_refused(env, port, hb_reg::cmd, hb_reg::cmd_start, "START before ready");
+    }
+  } else {
+    env.error("ready rose 40 cycles into a power-on self-test");
+  }
+  if (!env.wait_ready(env.por_cycle_bound())) {
+    env.error("ready did not rise after the power-on self-test");
+    return;
+  }
+
+  for (int port = 0; port < 2; port++) {
+    bool tap = port;
+    // Unmapped words
+    std::vector<uint32_t> holes = {0x048, 0x04C, 0x058, 0x05C, 0x064, 0x08C, 0x0FC,
+                                   0x100 + 4u * env.nmem, 0x640, 0x7FC,
+                                   0x800 + 32u * env.build.log_depth, 0xFFC};
+    if (env.nmem < 32) holes.push_back(0x200 + 16u * env.nmem);
+    if (env.build.spare_rows + env.build.spare_cols < 4)
+      holes.push_back(0x200 + 4u * (env.build.spare_rows + env.build.spare_cols));
+    for (uint32_t addr : holes) {
+      if (hb_reg::lookup(addr, env.build).kind != hb_reg::access::none) continue;
+      bool error = false;
+      uint32_t value = reg_read(env, tap, addr, &error);
+      env.check(error, "%s read of unmapped 0x%03x was not refused", tap ? "TAP" : "APB", addr);
+      if (!tap) env.check(value == 0, "unmapped read of 0x%03x returned 0x%08x", addr, value);
+      expect_refused(env, tap, addr, 0xFFFFFFFF, "unmapped");
+    }
+
+    // Read-only registers
+    std::vector<uint32_t> read_only = {hb_reg::id,          hb_reg::build,        hb_reg::status,
+                                       hb_reg::mem_done,    hb_reg::mem_fail,     hb_reg::mem_skip,
+                                       hb_reg::mem_unrep,   hb_reg::mem_repaired, hb_reg::err_info,
+                                       hb_reg::log_status,  hb_reg::fuse_status,  hb_reg::safe_status,
+                                       hb_reg::safe_failed, hb_reg::safe_skipped, hb_reg::mem_stat,
+                                       hb_reg::repair,      hb_reg::log,          hb_reg::param};
+    for (uint32_t addr : read_only) expect_refused(env, tap, addr, 0xA5A5A5A5, "read-only");
+
+    // Undefined algorithms and the in-field one
+    const int algs[4] = {HB_ALG_TMARCHCM, 12, 20, 30};
+    for (int alg : algs) {
+      env.check(!reg_write(env, tap, hb_reg::run_cfg, alg), "RUN_CFG write refused while idle");
+      env.check(reg_write(env, tap, hb_reg::cmd, hb_reg::cmd_start),
+                "CMD.START with ALG %d was not refused", alg);
+      expect_no_run(env, "undefined ALG");
+    }
+  }
+  env.apb->write(hb_reg::run_cfg, 0x4);
+
+  // While busy: run registers, program store and parameter table are refused, START too
+  uint32_t deepest = 0;
+  int deep_mem = 0;
+  for (int i = 0; i < env.nmem; i++)
+    if (static_cast<uint32_t>(env.mems[i].depth) > deepest) {
+      deepest = env.mems[i].depth;
+      deep_mem = i;
+    }
+  hb_run_cfg run_cfg = march_cfg(env, 1u << env.mems[deep_mem].group, 1u << deep_mem);
+  hb_run_result expected = predict(env, run_cfg);
+  if (!start_run(env, run_cfg, false)) {
+    env.error("CMD.START refused with the engine free");
+    return;
+  }
+  env.run_cycles(200);
+  for (int port = 0; port < 2; port++) {
+    bool tap = port;
+    expect_refused(env, tap, hb_reg::run_cfg, 0x1, "busy");
+    expect_refused(env, tap, hb_reg::group_en, 0x0, "busy");
+    expect_refused(env, tap, hb_reg::mem_en, 0x0, "busy");
+    expect_refused(env, tap, hb_reg::budget, 0x1, "busy");
+    expect_refused(env, tap, hb_reg::prog, 0x12345678, "busy");
+    expect_refused(env, tap, hb_reg::prog + 12, 0x12345678, "busy");
+    expect_refused(env, tap, hb_reg::param + 4, 0x55, "busy");
+    env.check(reg_write(env, tap, hb_reg::cmd, hb_reg::cmd_start),
+              "CMD.START while busy was not refused");
+    uint32_t value = 0x600DF00Du + port;
+    env.check(!reg_write(env, tap, hb_reg::scratch, value), "SCRATCH write refused while busy");
+    env.check(reg_read(env, tap, hb_reg::scratch) == value, "SCRATCH lost a write while busy");
+  }
+  if (wait_run_done(env, run_cycle_bound(env, expected))) compare_results(env, expected, false, "busy run");
+
+  // BIST domain in reset: PSLVERR within 4 pclk cycles, TAP shows NOT_READY
+  env.set_rst_n(false);
+  env.run_cycles(8);
+  for (int k = 0; k < 4; k++) {
+    auto xfer = env.apb->issue(k & 1, hb_reg::scratch, 0x1234);
+    env.apb->wait(xfer);
+    env.check(xfer->slverr, "APB access during BIST reset completed without PSLVERR");
+    env.check(xfer->waits <= 4, "APB access during BIST reset took %d wait states", xfer->waits);
+  }
+  hb_regacc_status status = env.tap->regacc_scan(true, false, hb_reg::id, 0, hb_reg::ra_min_idle);
+  status = env.tap->regacc_scan(false, false, 0, 0, hb_reg::ra_min_idle);
+  env.check(status.not_ready, "REGACC capture during BIST reset has NOT_READY clear");
+  env.check(!status.done || status.error, "REGACC read during BIST reset completed without ERROR");
+
+  // presetn released while the BIST domain is still in reset
+  env.set_presetn(false);
+  env.run_pclk(3);
+  env.set_presetn(true);
+  env.run_pclk(2);
+  auto xfer = env.apb->issue(false, hb_reg::id);
+  env.apb->wait(xfer);
+  env.check(xfer->slverr && xfer->waits <= 4,
+            "APB read after presetn release during BIST reset: PSLVERR %d after %d waits",
+            xfer->slverr, xfer->waits);
+  env.set_rst_n(true);
+  if (!env.wait_ready(env.por_cycle_bound())) env.error("ready did not return after the BIST reset");
+  bool error = false;
+  env.check(env.apb->read(hb_reg::id, &error) == hb_reg::lookup(hb_reg::id, env.build).reset && !error,
+            "ID not readable after the BIST reset");
+}
+
+// DR-6: reset of one domain at many offsets of an APB or a TAP access
+
+namespace {
+
+enum class domain { bist, apb, tap };
+
+const char* domain_name(domain which) {
+  return which == domain::bist ? "rst_n" : which == domain::apb ? "presetn" : "trst_n";
+}
+
+void pulse_reset(hb_tb_env& env, domain which, int hold) {
+  switch (which) {
+    case domain::bist:
+      env.set_rst_n(false);
+      env.run_cycles(hold);
+      env.set_rst_n(true);
+      break;
+    case domain::apb:
+      env.set_presetn(false);
+      env.run_pclk(hold);
+      env.set_presetn(true);
+      break;
+    case domain::tap:
+      env.set_trst_n(false);
+      env.run_tck(hold);
+      env.set_trst_n(true);
+      break;
+  }
+}
+
+}  // namespace
+
+HB_TB_TEST(dr6_resets) {
+  env.watchdog_cycles = 8000000;
+  if (!env.power_up(false)) return;
+  const uint32_t budget_value = 0x0000BEEF & 0xFFFF;
+  int trials = 0;
+
+  for (domain which : {domain::apb, domain::tap, domain::bist}) {
+    for (int via_tap = 0; via_tap < 2; via_tap++) {
+      int offsets = via_tap ? 64 : 14;
+      for (int offset = 0; offset < offsets; offset += via_tap ? 3 : 1) {
+        uint32_t old_value = static_cast<uint32_t>(env.rng());
+        uint32_t new_value = ~old_value;
+        env.check(!env.apb->write(hb_reg::scratch, old_value) &&
+                      !env.apb->write(hb_reg::budget, budget_value),
+                  "set-up writes before a %s trial were refused", domain_name(which));
+
+        // Start the access, then reset one domain at the offset
+        std::shared_ptr<hb_apb_xfer> xfer;
+        if (!via_tap) {
+          xfer = env.apb->issue(true, hb_reg::scratch, new_value);
+          env.run_pclk(offset);
+        } else {
+          if (env.tap->current_ir != hb_reg::ir_regacc) env.tap->ir_scan(hb_reg::ir_regacc);
+          env.tap->queue_dr(hb_tb_tap::regacc_bits(true, true, hb_reg::scratch, new_value));
+          env.tap->queue_idle(hb_reg::ra_min_idle);
+          env.run_tck(offset);
+        }
+        bool done_before = xfer && xfer->done;
+        pulse_reset(env, which, 2 + static_cast<int>(env.rng() % 4));
+        trials++;
+
+        if (which == domain::bist) {
+          if (xfer && !done_before)
+            env.check(xfer->done && (xfer->slverr || xfer->dropped),
+                      "APB write in flight at rst_n did not complete with PSLVERR");
+          if (!env.wait_ready(40)) {
+            env.error("ready did not return after rst_n");
+            return;
+          }
+        }
+        if (xfer) env.apb->wait(xfer);
+        env.wait_for([&] { return env.apb->idle(); }, 2000);
+        env.run_tck(80);
+        if (which == domain::tap) env.tap->wait(env.tap->queue_reset());
+
+        uint32_t scratch = env.apb->read(hb_reg::scratch);
+        uint32_t budget = env.apb->read(hb_reg::budget);
+        if (which == domain::bist) {
+          env.check(scratch == 0, "SCRATCH 0x%08x after rst_n, reset value 0 expected", scratch);
+          env.check(budget == 0xFFFF, "BUDGET 0x%08x after rst_n, reset value expected", budget);
+        } else {
+          bool other_port_reset = (which == domain::apb) == static_cast<bool>(via_tap);
+          if (other_port_reset)
+            env.check(scratch == new_value,
+                      "%s during a %s write left SCRATCH 0x%08x, the write must land (0x%08x)",
+                      domain_name(which), via_tap ? "TAP" : "APB", scratch, new_value);
+          else
+            env.check(scratch == old_value || scratch == new_value,
+                      "%s at offset %d of a %s write left SCRATCH 0x%08x, old 0x%08x new 0x%08x",
+                      domain_name(which), offset, via_tap ? "TAP" : "APB", scratch, old_value,
+                      new_value);
+          env.check(budget == budget_value, "%s changed BUDGET to 0x%08x", domain_name(which),
+                    budget);
+        }
+        uint32_t status = env.apb->read(hb_reg::status);
+        env.check(!(status & hb_reg::st_busy), "%s at offset %d started a run (STATUS 0x%08x)",
+                  domain_name(which), offset, status);
+        env.check(get_bits(env.top->own_req, 0, env.nmem) == 0, "%s raised own_req",
+                  domain_name(which));
+
+        // Both ports still work
+        uint32_t probe = static_cast<uint32_t>(env.rng());
+        env.check(!env.tap->write(hb_reg::scratch, probe), "TAP write failed after %s",
+                  domain_name(which));
+        env.check(env.apb->read(hb_reg::scratch) == probe, "APB does not see the TAP write after %s",
+                  domain_name(which));
+      }
+    }
+  }
+  env.info("DR-6: %d resets at access offsets", trials);
+}
+
+// DR-11: REGACC with no idle cycles and with the minimum count
+
+HB_TB_TEST(dr11_idle) {
+  env.watchdog_cycles = 6000000;
+  if (!env.power_up(false)) return;
+  for (int idle : {0, hb_reg::ra_min_idle}) {
+    env.tap->idle_count = idle;
+    uint64_t busy_before = env.tap->busy_polls;
+    int first_poll_done = 0;
+    const int rounds = 60;
+    for (int round = 0; round < rounds; round++) {
+      // Background APB reads make TAP accesses wait behind them now and then
+      if (round % 3 == 0) {
+        env.apb->issue(false, hb_reg::id);
+        env.apb->issue(false, hb_reg::status);
+      }
+      uint32_t value = static_cast<uint32_t>(env.rng());
+      env.check(!env.tap->write(hb_reg::scratch, value), "TAP write failed (idle %d)", idle);
+      if (env.tap->last_polls == 1) first_poll_done++;
+      uint32_t got = env.tap->read(hb_reg::scratch);
+      if (env.tap->last_polls == 1) first_poll_done++;
+      env.check(got == value, "TAP read 0x%08x after writing 0x%08x (idle %d)", got, value, idle);
+      env.run_cycles(env.rng() % 7);
+    }
+    env.info("DR-11: idle %d, %d of %d accesses done at the first poll, %llu busy polls", idle,
+             first_poll_done, 2 * rounds,
+             static_cast<unsigned long long>(env.tap->busy_polls - busy_before));
+    if (idle >= hb_reg::ra_min_idle)
+      env.check(first_poll_done == 2 * rounds, "with %d idle cycles every access must be done at the first poll",
+                idle);
+  }
+}

@@ -1,0 +1,553 @@
+// March C- runs, faults, aborts, resets, functional traffic and power-on
+#include <algorithm>
+#include <cstdio>
+#include <vector>
+
+#include "hb_tb_apb.h"
+#include "hb_tb_bits.h"
+#include "hb_tb_flow.h"
+#include "hb_tb_master.h"
+#include "hb_tb_regs.h"
+#include "hb_tb_sram.h"
+#include "hb_tb_tap.h"
+#include "hb_tb_tests.h"
+
+namespace {
+
+uint32_t group_members(hb_tb_env& env, int group) {
+  uint32_t mask = 0;
+  for (int i = 0; i < env.nmem; i++)
+    if (env.mems[i].group == group) mask |= 1u << i;
+  return mask;
+}
+
+// One random campaign fault in about half of the memories in mask
+uint32_t inject_some(hb_tb_env& env, uint32_t mask) {
+  uint32_t injected = 0;
+  for (int i = 0; i < env.nmem; i++) {
+    if (!(mask >> i & 1) || (env.rng() & 1)) continue;
+    std::vector<hb_fault> faults = campaign_faults(env, i);
+    if (faults.empty()) continue;
+    env.srams[i]->mem.inject(faults[env.rng() % faults.size()]);
+    injected |= 1u << i;
+  }
+  return injected;
+}
+
+// March C- applies five reads and five writes to every address
+void check_op_counts(hb_tb_env& env, uint32_t mask, const std::vector<uint64_t>& reads_before,
+                     const std::vector<uint64_t>& writes_before, const char* label) {
+  for (int i = 0; i < env.nmem; i++) {
+    uint64_t reads = env.srams[i]->test_reads - reads_before[i];
+    uint64_t writes = env.srams[i]->test_writes - writes_before[i];
+    uint64_t expected = (mask >> i & 1) ? 5ull * env.mems[i].depth : 0;
+    env.check(reads == expected && writes == expected,
+              "%s: mem %d saw %llu test reads and %llu test writes, March C- needs %llu each",
+              label, i, static_cast<unsigned long long>(reads),
+              static_cast<unsigned long long>(writes), static_cast<unsigned long long>(expected));
+  }
+}
+
+std::vector<uint64_t> snapshot_reads(hb_tb_env& env) {
+  std::vector<uint64_t> counts;
+  for (auto& sram : env.srams) counts.push_back(sram->test_reads);
+  return counts;
+}
+
+std::vector<uint64_t> snapshot_writes(hb_tb_env& env) {
+  std::vector<uint64_t> counts;
+  for (auto& sram : env.srams) counts.push_back(sram->test_writes);
+  return counts;
+}
+
+uint32_t poll_status_done(hb_tb_env& env, bool via_tap, uint64_t max_cycles) {
+  uint64_t end = env.clk_cycles + max_cycles;
+  uint32_t status = 0;
+  while (env.clk_cycles < end) {
+    status = reg_read(env, via_tap, hb_reg::status);
+    if (status & hb_reg::st_done) return status;
+    env.run_cycles(200);
+  }
+  env.error("STATUS.DONE did not rise within %llu cycles", static_cast<unsigned long long>(max_cycles));
+  return status;
+}
+
+}  // namespace
+
+HB_TB_TEST(marchc_group) {
+  env.watchdog_cycles = 20000000;
+  if (!env.power_up(false)) return;
+  for (int group = 0; group < env.build.ngrp; group++) {
+    uint32_t members = group_members(env, group);
+    clear_faults(env);
+    uint32_t injected = inject_some(env, members);
+    hb_run_cfg run_cfg = march_cfg(env, 1u << group, hb_reg::mem_mask(env.nmem));
+    hb_run_result expected = predict(env, run_cfg);
+    auto reads = snapshot_reads(env);
+    auto writes = snapshot_writes(env);
+    char label[64];
+    std::snprintf(label, sizeof label, "group %d", group);
+    if (!start_run(env, run_cfg, group & 1)) {
+      env.error("%s: CMD.START refused", label);
+      continue;
+    }
+    if (!wait_run_done(env, run_cycle_bound(env, expected))) continue;
+    compare_results(env, expected, false, label);
+    compare_results(env, expected, true, label);
+    check_op_counts(env, members, reads, writes, label);
+    env.info("%s: faults in 0x%08x, model fails 0x%08x", label, injected, expected.mem_fail);
+  }
+}
+
+HB_TB_TEST(fault_campaign) {
+  env.watchdog_cycles = 200000000;
+  int shards = static_cast<int>(env.plusarg_int("shards", 1));
+  int shard = static_cast<int>(env.plusarg_int("shard", 0));
+  if (!env.power_up(false)) return;
+  for (auto& master : env.masters) master->access_percent = 10;
+
+  std::vector<std::vector<hb_fault>> lists;
+  size_t longest = 0;
+  for (int i = 0; i < env.nmem; i++) {
+    lists.push_back(campaign_faults(env, i));
+    longest = std::max(longest, lists.back().size());
+  }
+  int injections = 0;
+  int detected = 0;
+  int missed = 0;
+  int mismatched = 0;
+  for (size_t round = shard; round < longest; round += shards) {
+    clear_faults(env);
+    uint32_t mask = 0;
+    for (int i = 0; i < env.nmem; i++) {
+      if (round >= lists[i].size()) continue;
+      env.srams[i]->mem.inject(lists[i][round]);
+      mask |= 1u << i;
+    }
+    hb_run_cfg run_cfg = march_cfg(env, groups_of(env, mask), mask);
+    hb_run_result expected = predict(env, run_cfg);
+    if (!start_run(env, run_cfg, false)) {
+      env.error("round %zu: CMD.START refused", round);
+      continue;
+    }
+    if (!wait_run_done(env, run_cycle_bound(env, expected))) break;
+    uint32_t fail = env.apb->read(hb_reg::mem_fail);
+    for (int i = 0; i < env.nmem; i++) {
+      if (!(mask >> i & 1)) continue;
+      const hb_fault& fault = lists[i][round];
+      injections++;
+      uint32_t stat = env.apb->read(hb_reg::mem_stat + 4 * i);
+      bool fail_bit = fail >> i & 1;
+      uint32_t count = std::min<uint32_t>(expected.mems[i].count, HB_FAIL_COUNT_MAX);
+      if (fail_bit) detected++;
+      if (!fail_bit) {
+        missed++;
+        env.error("round %zu: mem %d missed %s fault %s", round, i, hb_fault_kind_name(fault.kind),
+                  fault.label.c_str());
+      }
+      if (!expected.mems[i].fail)
+        env.error("round %zu: the model does not detect %s fault %s on mem %d", round,
+                  hb_fault_kind_name(fault.kind), fault.label.c_str(), i);
+      if (fail_bit != expected.mems[i].fail || (stat & 0xFFFF) != count) {
+        mismatched++;
+        env.error("round %zu: mem %d %s fault %s: FAIL %d COUNT %u, model FAIL %d COUNT %u", round,
+                  i, hb_fault_kind_name(fault.kind), fault.label.c_str(), fail_bit, stat & 0xFFFF,
+                  expected.mems[i].fail, count);
+      }
+    }
+    uint32_t status = env.apb->read(hb_reg::status);
+    env.check(!(status & hb_reg::st_pass), "round %zu: STATUS.PASS set with faults in every memory",
+              round);
+  }
+  std::printf("INFO  fault campaign shard %d of %d: %d injections ran, %d detected, %d missed, %d differ from the model\n",
+              shard, shards, injections, detected, missed, mismatched);
+  env.check(injections > 0, "the fault campaign ran no injection");
+}
+
+HB_TB_TEST(last_read_fail) {
+  env.watchdog_cycles = 20000000;
+  if (!env.power_up(false)) return;
+
+  // Every memory of the group with the longest pipeline gets one bad read, the last one
+  int chosen = 0;
+  for (int i = 0; i < env.nmem; i++) {
+    const hb_mem_cfg& m = env.mems[i];
+    const hb_mem_cfg& c = env.mems[chosen];
+    if (m.rlat + m.stages > c.rlat + c.stages ||
+        (m.rlat + m.stages == c.rlat + c.stages && m.depth < c.depth))
+      chosen = i;
+  }
+  int group = env.mems[chosen].group;
+  uint32_t members = group_members(env, group);
+  uint32_t victims = 1u << chosen;
+  for (int i = 0; i < env.nmem; i++)
+    if ((members >> i & 1) && env.mems[i].depth <= 4096) victims |= 1u << i;
+  for (int i = 0; i < env.nmem; i++) {
+    if (!(victims >> i & 1)) continue;
+    env.srams[i]->corrupt_read = env.srams[i]->test_reads + 5ull * env.mems[i].depth;
+    env.srams[i]->corrupt_bits = hb_word();
+    env.srams[i]->corrupt_bits.set_bit(static_cast<int>(env.rng() % env.mems[i].width), true);
+  }
+  hb_run_cfg run_cfg = march_cfg(env, 1u << group, victims);
+  auto reads = snapshot_reads(env);
+  auto writes = snapshot_writes(env);
+  hb_run_result clean = predict(env, run_cfg);
+  if (!start_run(env, run_cfg, false)) {
+    env.error("CMD.START refused");
+    return;
+  }
+  if (!wait_run_done(env, run_cycle_bound(env, clean))) return;
+  check_op_counts(env, victims, reads, writes, "last read");
+
+  // The specification fixes the outcome: one fail on each memory, nothing else
+  uint32_t fail = env.apb->read(hb_reg::mem_fail);
+  uint32_t done = env.apb->read(hb_reg::mem_done);
+  uint32_t status = env.apb->read(hb_reg::status);
+  env.check(fail == victims, "MEM_FAIL 0x%08x, 0x%08x expected", fail, victims);
+  env.check(done == victims, "MEM_DONE 0x%08x, 0x%08x expected", done, victims);
+  env.check(!(status & hb_reg::st_pass), "STATUS.PASS set after a failing last read");
+  for (int i = 0; i < env.nmem; i++) {
+    if (!(victims >> i & 1)) continue;
+    uint32_t stat = env.apb->read(hb_reg::mem_stat + 4 * i);
+    env.check((stat & 0xFFFF) == 1, "mem %d (L %d, %d stages) counted %u fails, one expected", i,
+              env.mems[i].rlat, env.mems[i].stages, stat & 0xFFFF);
+    env.srams[i]->corrupt_read = 0;
+  }
+}
+
+HB_TB_TEST(abort_restart) {
+  env.watchdog_cycles = 20000000;
+  if (!env.power_up(false)) return;
+  int deep = 0;
+  for (int i = 0; i < env.nmem; i++)
+    if (env.mems[i].depth > env.mems[deep].depth) deep = i;
+  int group = env.mems[deep].group;
+  uint32_t members = group_members(env, group);
+  clear_faults(env);
+  uint32_t injected = inject_some(env, members);
+  hb_run_cfg run_cfg = march_cfg(env, 1u << group, members);
+
+  // Abort through the TAP in the middle of element 2 of the deepest memory
+  if (!start_run(env, run_cfg, true)) {
+    env.error("CMD.START refused");
+    return;
+  }
+  hb_tb_sram& sram = *env.srams[deep];
+  uint64_t base = sram.test_reads + sram.test_writes;
+  uint64_t target = base + 3ull * env.mems[deep].depth + env.mems[deep].depth / 2;
+  if (!env.wait_for([&] { return sram.test_reads + sram.test_writes >= target; },
+                    20ull * env.mems[deep].depth + 5000)) {
+    env.error("the run never reached element 2 of mem %d", deep);
+    return;
+  }
+  env.check(!env.tap->write(hb_reg::cmd, hb_reg::cmd_abort), "CMD.ABORT refused");
+  uint32_t status = poll_status_done(env, true, 20000);
+  env.check((status & hb_reg::st_aborted) && !(status & hb_reg::st_pass) && !(status & hb_reg::st_busy),
+            "STATUS 0x%08x after abort, DONE and ABORTED set, PASS and BUSY clear expected", status);
+  uint32_t done = env.tap->read(hb_reg::mem_done);
+  env.check((done & members) == 0, "MEM_DONE 0x%08x after aborting the session", done);
+  env.wait_for([&] { return get_bits(env.top->own_req, 0, env.nmem) == 0; }, 200);
+  env.check(get_bits(env.top->own_req, 0, env.nmem) == 0, "own_req still high after the abort");
+  env.check(env.masters[deep]->windows > 0 && !env.masters[deep]->last_intact,
+            "mem %d was released with own_intact high after an aborted march", deep);
+
+  // A fresh start gives the results of a clean run
+  char label[64];
+  std::snprintf(label, sizeof label, "restart after abort, faults 0x%08x", injected);
+  march_and_compare(env, run_cfg, true, true, label);
+}
+
+HB_TB_TEST(mixed_latency) {
+  env.watchdog_cycles = 20000000;
+  if (!env.power_up(false)) return;
+  int pairs = 0;
+  for (int group = 0; group < env.build.ngrp; group++) {
+    int fast = -1;
+    int slow = -1;
+    for (int i = 0; i < env.nmem; i++) {
+      if (env.mems[i].group != group) continue;
+      int& pick = env.mems[i].rlat == 1 ? fast : slow;
+      if (pick < 0 || env.mems[i].depth < env.mems[pick].depth) pick = i;
+    }
+    if (fast < 0 || slow < 0) continue;
+    pairs++;
+    uint32_t mask = (1u << fast) | (1u << slow);
+    clear_faults(env);
+    for (int i : {fast, slow}) {
+      auto faults = campaign_faults(env, i);
+      if (!faults.empty() && (env.rng() % 3)) env.srams[i]->mem.inject(faults[env.rng() % faults.size()]);
+    }
+    auto reads = snapshot_reads(env);
+    auto writes = snapshot_writes(env);
+    char label[96];
+    std::snprintf(label, sizeof label, "group %d, mem %d (L 1) and mem %d (L 2)", group, fast, slow);
+    march_and_compare(env, march_cfg(env, 1u << group, mask), false, false, label);
+    check_op_counts(env, mask, reads, writes, label);
+  }
+  env.check(pairs > 0, "no group holds memories of both latencies");
+}
+
+HB_TB_TEST(domain_reset_run) {
+  env.watchdog_cycles = 30000000;
+  if (!env.power_up(false)) return;
+  int deep = 0;
+  for (int i = 0; i < env.nmem; i++)
+    if (env.mems[i].group == 0 && env.mems[i].depth > env.mems[deep].depth) deep = i;
+  uint32_t members = group_members(env, 0);
+  hb_run_cfg run_cfg = march_cfg(env, 1, members);
+
+  for (int which = 0; which < 3; which++) {
+    const char* name = which == 0 ? "presetn" : which == 1 ? "trst_n" : "rst_n";
+    clear_faults(env);
+    inject_some(env, members);
+    hb_run_result expected = predict(env, run_cfg);
+    if (!start_run(env, run_cfg, false)) {
+      env.error("%s: CMD.START refused", name);
+      continue;
+    }
+    env.run_cycles(2ull * env.mems[deep].depth + env.rng() % 500);
+    if (which == 0) {
+      env.set_presetn(false);
+      env.run_pclk(5);
+      env.set_presetn(true);
+    } else if (which == 1) {
+      env.set_trst_n(false);
+      env.run_tck(3);
+      env.set_trst_n(true);
+    } else {
+      env.set_rst_n(false);
+      env.run_cycles(3);
+      env.check(get_bits(env.top->own_req, 0, env.nmem) == 0 &&
+                    get_bits(env.top->own_intact, 0, env.nmem) == 0 && !env.top->ready,
+                "own_req, own_intact and ready must be low while rst_n is low");
+      hb_regacc_status status = env.tap->regacc_scan(true, false, hb_reg::status, 0, 4);
+      status = env.tap->regacc_scan(false, false, 0, 0, 4);
+      env.check(status.not_ready, "REGACC capture shows NOT_READY clear during rst_n");
+      bool error = false;
+      env.apb->read(hb_reg::status, &error);
+      env.check(error, "APB read during rst_n completed without PSLVERR");
+      env.set_rst_n(true);
+      if (!env.wait_ready(40)) {
+        env.error("ready did not return after rst_n");
+        return;
+      }
+      uint32_t status_value = env.apb->read(hb_reg::status);
+      env.check(status_value == (hb_reg::st_ready | hb_reg::st_ready_pass),
+                "STATUS 0x%08x after rst_n during a run", status_value);
+      env.check(env.apb->read(hb_reg::mem_done) == 0 && env.apb->read(hb_reg::run_cfg) == 4,
+                "MEM_DONE or RUN_CFG not at reset values after rst_n");
+      env.check(!env.masters[deep]->last_intact, "own_intact was high when rst_n ended a window");
+      march_and_compare(env, run_cfg, false, true, "rerun after rst_n");
+      continue;
+    }
+    char label[64];
+    std::snprintf(label, sizeof label, "run across %s", name);
+    if (wait_run_done(env, run_cycle_bound(env, expected), which == 0)) {
+      compare_results(env, expected, false, label);
+      compare_results(env, expected, true, label);
+    }
+  }
+}
+
+HB_TB_TEST(functional_traffic) {
+  env.watchdog_cycles = 20000000;
+  if (!env.power_up(false)) return;
+  for (auto& master : env.masters) master->access_percent = 70;
+  env.run_cycles(3000);
+
+  for (int group = 0; group < env.build.ngrp; group++) {
+    uint32_t members = group_members(env, group);
+    // Leave one member out of MEM_EN, it must stay functional
+    int left_out = -1;
+    for (int i = env.nmem - 1; i >= 0; i--)
+      if (members >> i & 1) {
+        left_out = i;
+        break;
+      }
+    uint32_t tested = members & ~(1u << left_out);
+    if (!tested) tested = members;
+    std::vector<uint64_t> fn_before;
+    for (auto& sram : env.srams) fn_before.push_back(sram->fn_reads + sram->fn_writes);
+    std::vector<uint64_t> windows_before;
+    for (auto& master : env.masters) windows_before.push_back(master->windows);
+    auto reads = snapshot_reads(env);
+    auto writes = snapshot_writes(env);
+    char label[64];
+    std::snprintf(label, sizeof label, "traffic around group %d", group);
+    march_and_compare(env, march_cfg(env, 1u << group, tested), false, false, label);
+    check_op_counts(env, tested, reads, writes, label);
+    for (int i = 0; i < env.nmem; i++) {
+      uint64_t windows = env.masters[i]->windows - windows_before[i];
+      if (tested >> i & 1)
+        env.check(windows >= 1 && !env.masters[i]->last_intact,
+                  "%s: mem %d had %llu windows, last intact %d", label, i,
+                  static_cast<unsigned long long>(windows), env.masters[i]->last_intact);
+      else
+        env.check(windows == 0 && env.srams[i]->fn_reads + env.srams[i]->fn_writes > fn_before[i],
+                  "%s: mem %d outside the run had %llu windows or no functional traffic", label, i,
+                  static_cast<unsigned long long>(windows));
+    }
+
+    // Traffic resumes on the tested memories after the run
+    std::vector<uint64_t> after;
+    for (auto& sram : env.srams) after.push_back(sram->fn_reads + sram->fn_writes);
+    env.run_cycles(2000);
+    for (int i = 0; i < env.nmem; i++)
+      env.check(env.srams[i]->fn_reads + env.srams[i]->fn_writes > after[i],
+                "%s: mem %d has no functional traffic after the run", label, i);
+  }
+  uint64_t checked = 0;
+  uint64_t violations = 0;
+  for (auto& master : env.masters) checked += master->checked_reads;
+  for (auto& sram : env.srams) violations += sram->mode_violations;
+  env.info("functional traffic: %llu reads checked, %llu functional-mode violations",
+           static_cast<unsigned long long>(checked), static_cast<unsigned long long>(violations));
+}
+
+namespace {
+
+void power_on_test(hb_tb_env& env, bool por, bool with_fault) {
+  env.watchdog_cycles = 30000000;
+  uint32_t injected = 0;
+  if (with_fault) {
+    for (int tries = 0; tries < 8 && !injected; tries++)
+      injected = inject_some(env, hb_reg::mem_mask(env.nmem) & (env.rng() | (env.rng() << 16)));
+  }
+  hb_run_cfg run_cfg = march_cfg(env, hb_reg::mem_mask(env.build.ngrp), hb_reg::mem_mask(env.nmem));
+  // The prediction starts from the contents that power_up will load again
+  for (auto& sram : env.srams) sram->power_on_reset();
+  hb_run_result expected;
+  if (por) expected = predict(env, run_cfg);
+  if (!env.power_up(por)) return;
+
+  bool pass = por ? expected.pass : true;
+  env.check(!!env.top->ready_pass == pass, "ready_pass %d, expected %d (faults 0x%08x)",
+            env.top->ready_pass, pass, injected);
+  uint32_t status = env.apb->read(hb_reg::status);
+  env.check(!!(status & hb_reg::st_ready) && !!(status & hb_reg::st_ready_pass) == pass,
+            "STATUS 0x%08x: READY and READY_PASS %d expected", status, pass);
+  env.check(!!(status & hb_reg::st_por_ran) == por, "STATUS.POR_RAN %d with por_en %d",
+            !!(status & hb_reg::st_por_ran), por);
+  env.check(((status >> hb_reg::st_owner_lsb) & 3) == 0, "STATUS.OWNER %u after power-on",
+            (status >> hb_reg::st_owner_lsb) & 3);
+  if (por) {
+    uint32_t all = hb_reg::mem_mask(env.nmem);
+    uint32_t fail = env.apb->read(hb_reg::mem_fail);
+    uint32_t done = env.apb->read(hb_reg::mem_done);
+    env.check(fail == (expected.mem_fail & all), "power-on MEM_FAIL 0x%08x, model says 0x%08x",
+              fail, expected.mem_fail & all);
+    env.check(done == all, "power-on MEM_DONE 0x%08x, every memory expected", done);
+    for (int i = 0; i < env.nmem; i++) {
+      uint64_t expected_ops = 5ull * env.mems[i].depth;
+      env.check(env.srams[i]->test_reads == expected_ops && env.srams[i]->test_writes == expected_ops,
+                "power-on: mem %d saw %llu reads and %llu writes, %llu each expected", i,
+                static_cast<unsigned long long>(env.srams[i]->test_reads),
+                static_cast<unsigned long long>(env.srams[i]->test_writes),
+                static_cast<unsigned long long>(expected_ops));
+      uint32_t stat = env.apb->read(hb_reg::mem_stat + 4 * i);
+      env.check((stat & 0xFFFF) == std::min<uint32_t>(expected.mems[i].count, HB_FAIL_COUNT_MAX),
+                "power-on: mem %d COUNT %u, model says %u", i, stat & 0xFFFF, expected.mems[i].count);
+    }
+    // Groups run in index order
+    for (int i = 0; i < env.nmem; i++)
+      for (int j = 0; j < env.nmem; j++)
+        if (env.mems[i].group < env.mems[j].group)
+          env.check(env.srams[i]->last_test_op_cycle < env.srams[j]->first_test_op_cycle,
+                    "power-on: group %d (mem %d) still running when group %d (mem %d) started",
+                    env.mems[i].group, i, env.mems[j].group, j);
+  } else {
+    for (int i = 0; i < env.nmem; i++)
+      env.check(env.srams[i]->test_reads + env.srams[i]->test_writes == 0,
+                "mem %d got test accesses with por_en low", i);
+  }
+
+  // The memories belong to their masters now
+  env.run_cycles(2000);
+  for (int i = 0; i < env.nmem; i++)
+    env.check(env.srams[i]->fn_reads + env.srams[i]->fn_writes > 0,
+              "mem %d got no functional traffic after ready", i);
+}
+
+}  // namespace
+
+HB_TB_TEST(por_off) { power_on_test(env, false, false); }
+HB_TB_TEST(por_on) { power_on_test(env, true, false); }
+HB_TB_TEST(por_fault) { power_on_test(env, true, true); }
+
+HB_TB_TEST(cycle_target) {
+  env.watchdog_cycles = 20000000;
+  if (!env.power_up(false)) return;
+
+  std::vector<int> candidates;
+  for (int i = 0; i < env.nmem; i++)
+    if (env.mems[i].rlat == 2 && env.mems[i].stages == 2) candidates.push_back(i);
+  if (candidates.empty()) {
+    env.error("no memory with L = 2 and two stages in this build");
+    return;
+  }
+  std::vector<int> picks;
+  auto by_depth = [&](int a, int b) { return env.mems[a].depth < env.mems[b].depth; };
+  std::sort(candidates.begin(), candidates.end(), by_depth);
+  picks.push_back(candidates.front());
+  for (int i : candidates)
+    if (env.mems[i].depth & (env.mems[i].depth - 1)) {
+      picks.push_back(i);
+      break;
+    }
+  picks.push_back(candidates.back());
+  picks.erase(std::unique(picks.begin(), picks.end()), picks.end());
+
+  uint64_t start_edge = 0;
+  uint64_t irq_edge = 0;
+  bool armed = false;
+  env.before_clk.push_back([&] {
+    const Vhb_top& top = *env.top;
+    if (armed && !start_edge && top.psel && top.penable && top.pwrite &&
+        top.paddr == hb_reg::cmd && (top.pwdata & hb_reg::cmd_start))
+      start_edge = env.clk_cycles + 1;
+  });
+  env.after_clk.push_back([&] {
+    if (start_edge && !irq_edge && env.irq_rise_cycle == env.clk_cycles) irq_edge = env.clk_cycles;
+  });
+
+  for (int mem : picks) {
+    hb_tb_master& master = *env.masters[mem];
+    master.traffic = false;
+    master.grant_delay_max = 0;
+    env.run_cycles(20);
+    hb_run_cfg run_cfg = march_cfg(env, 1u << env.mems[mem].group, 1u << mem);
+    hb_run_result expected = predict(env, run_cfg);
+    start_edge = 0;
+    irq_edge = 0;
+
+    uint32_t cfg_value = HB_ALG_MARCHCM;
+    env.apb->write(hb_reg::err, 0x7FF);
+    env.apb->write(hb_reg::run_cfg, cfg_value);
+    env.apb->write(hb_reg::group_en, run_cfg.group_en);
+    env.apb->write(hb_reg::mem_en, run_cfg.mem_en);
+    env.apb->write(hb_reg::budget, run_cfg.budget);
+    env.apb->write(hb_reg::irq_en, 1);
+    armed = true;
+    if (env.apb->write(hb_reg::cmd, hb_reg::cmd_start)) {
+      env.error("CMD.START refused");
+      continue;
+    }
+    uint64_t depth = env.mems[mem].depth;
+    env.wait_for([&] { return irq_edge != 0; }, 12 * depth + 2000);
+    armed = false;
+    if (!irq_edge || !start_edge) {
+      env.error("mem %d: irq did not rise after the start", mem);
+      continue;
+    }
+    uint64_t cycles = irq_edge - start_edge;
+    uint64_t bound = 10 * depth + 64;
+    std::printf("INFO  March C- cycle target: mem %d, N = %llu, L = 2, 2 stages: %llu cycles, bound %llu\n",
+                mem, static_cast<unsigned long long>(depth), static_cast<unsigned long long>(cycles),
+                static_cast<unsigned long long>(bound));
+    env.check(cycles <= bound, "mem %d: March C- took %llu cycles, bound 10N+64 = %llu", mem,
+              static_cast<unsigned long long>(cycles), static_cast<unsigned long long>(bound));
+    compare_results(env, expected, false, "cycle target");
+    master.traffic = true;
+    master.grant_delay_max = 6;
+  }
+}
