@@ -68,7 +68,8 @@ Each lane answers with two levels:
 * ``lane_tag`` is the tag of the last element that the lane has issued completely. A lane that
   is not in the session, or whose bound excludes the element, copies the tag as soon as it
   registers the start.
-* ``lane_idle`` is high when the lane has no operation issued and not yet compared.
+* ``lane_idle`` is high when the lane is not inside an element and has no operation issued
+  and not yet compared.
 
 The lane updates both from the same register stage, so a tag and an idle bit seen together
 always describe one moment of that lane. The sequencer's barrier waits until every lane's tag
@@ -89,3 +90,6 @@ complement of ``mem_rdata`` combinationally.
 The port's mux select is the lane's test-mode flag, ``sched_por_tm`` or the window flag. The
 window flag is set one cycle after ``own_gnt`` is seen with ``own_req`` high and falls with
 ``own_req``.
+
+``sched_clr_p`` takes priority over a compare in the same cycle. The scheduler pulses it only
+while the lanes are idle.

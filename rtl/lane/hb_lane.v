@@ -1,3 +1,7 @@
+// Lane of one memory: the broadcast input register, the address and data generators, the
+// memory port and the lane comparator. The element fields are taken with seq_bc_start and
+// held while the element runs, so the first operation issues two cycles after the start
+// reaches the lane.
 module hb_lane (
     clk,
     rst_n,
@@ -91,5 +95,216 @@ module hb_lane (
   output wire lane_fail;
   output wire [HB_MS_COUNT_W-1:0] lane_fail_count;
 
-  // Port list only: the body lands with the lane units
+  // This memory's row of the tables
+  localparam integer ROWS = HB_MEM_ROWS[16*LANE+:16];
+  localparam integer CMUX = HB_MEM_CMUX[16*LANE+:16];
+  localparam integer RAW = HB_MEM_RAW[16*LANE+:16];
+  localparam integer CAW = HB_MEM_CAW[16*LANE+:16];
+  localparam integer WBG = HB_MEM_WBG[16*LANE+:16];
+  localparam integer RLAT = HB_MEM_RLAT[16*LANE+:16];
+  localparam integer STAGES = HB_MEM_STAGES[16*LANE+:16];
+  localparam integer CE_POL = HB_MEM_CE_POL[16*LANE+:16];
+  localparam integer WE_POL = HB_MEM_WE_POL[16*LANE+:16];
+  localparam integer MASK_POL = HB_MEM_MASK_POL[16*LANE+:16];
+  localparam integer LAYOUT = HB_MEM_LAYOUT[16*LANE+:16];
+  localparam integer TWIST = HB_MEM_TWIST[16*LANE+:16];
+  localparam [63:0] APERM = HB_MEM_APERM[64*LANE+:64];
+  localparam [15:0] AINV = HB_MEM_AINV[16*LANE+:16];
+  localparam integer COL_W = (CAW > 0) ? CAW : 1;
+  localparam integer COUNT_W = 16;
+
+  // The run flag, element index and mode flags are for the log, BIRA and signature units,
+  // which are not built yet.
+  wire lane_bc_unused = ^{seq_bc_run, seq_bc_elem, seq_bc_transparent, seq_bc_log_en, seq_bc_bira_en};
+
+  // Broadcast input register
+  reg lane_bc_start_s0;
+  reg lane_bc_abort_s0;
+  reg lane_act_s0;
+  reg lane_bc_tag_s0;
+  reg [HB_EL_OPS_W-1:0] lane_bc_ops_s0;
+  reg [HB_EL_NOPS_W-1:0] lane_bc_nops_s0;
+  reg lane_bc_dir_s0;
+  reg lane_bc_order_s0;
+  reg [HB_EL_AMODE_W-1:0] lane_bc_amode_s0;
+  reg [HB_EL_BG_W-1:0] lane_bc_bg_s0;
+  reg [COUNT_W-1:0] lane_bc_hammer_s0;
+  reg [COUNT_W-1:0] lane_bc_iter_s0;
+  reg [1:0] lane_bc_bound_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_bc_start_s0 <= 1'b0;
+      lane_bc_abort_s0 <= 1'b0;
+      lane_act_s0 <= 1'b0;
+    end else begin
+      lane_bc_start_s0 <= seq_bc_start;
+      lane_bc_abort_s0 <= seq_bc_abort;
+      lane_act_s0 <= sched_lane_act;
+    end
+  end
+
+  // The element fields are valid only with seq_bc_start, so they load then and hold for
+  // the whole element.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_bc_tag_s0 <= 1'b0;
+      lane_bc_ops_s0 <= {HB_EL_OPS_W{1'b0}};
+      lane_bc_nops_s0 <= {HB_EL_NOPS_W{1'b0}};
+      lane_bc_dir_s0 <= 1'b0;
+      lane_bc_order_s0 <= 1'b0;
+      lane_bc_amode_s0 <= HB_AMODE_ALL;
+      lane_bc_bg_s0 <= HB_BG_SOLID;
+      lane_bc_hammer_s0 <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
+      lane_bc_iter_s0 <= {COUNT_W{1'b0}};
+      lane_bc_bound_s0 <= 2'd0;
+    end else if (seq_bc_start) begin
+      lane_bc_tag_s0 <= seq_bc_tag;
+      lane_bc_ops_s0 <= seq_bc_ops;
+      lane_bc_nops_s0 <= seq_bc_nops;
+      lane_bc_dir_s0 <= seq_bc_dir;
+      lane_bc_order_s0 <= seq_bc_order;
+      lane_bc_amode_s0 <= seq_bc_amode;
+      lane_bc_bg_s0 <= seq_bc_bg;
+      lane_bc_hammer_s0 <= seq_bc_hammer;
+      lane_bc_iter_s0 <= seq_bc_iter;
+      lane_bc_bound_s0 <= seq_bc_bound;
+    end
+  end
+
+  // Issue
+  wire agen_valid_s1;
+  wire agen_rd_s1;
+  wire agen_wr_s1;
+  wire agen_cw_s1;
+  wire agen_inv_s1;
+  wire [RAW-1:0] agen_row_s1;
+  wire [COL_W-1:0] agen_col_s1;
+  wire [AW-1:0] agen_addr_s1;
+  wire agen_busy;
+  wire agen_tag;
+
+  hb_agen #(
+      .ROWS (ROWS),
+      .CMUX (CMUX),
+      .RAW  (RAW),
+      .CAW  (CAW),
+      .AW   (AW),
+      .WBG  (WBG),
+      .RLAT (RLAT),
+      .APERM(APERM),
+      .AINV (AINV)
+  ) u_agen (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lane_bc_start_s0(lane_bc_start_s0),
+      .lane_bc_tag_s0(lane_bc_tag_s0),
+      .lane_bc_abort_s0(lane_bc_abort_s0),
+      .lane_act_s0(lane_act_s0),
+      .lane_bc_ops_s0(lane_bc_ops_s0),
+      .lane_bc_nops_s0(lane_bc_nops_s0),
+      .lane_bc_dir_s0(lane_bc_dir_s0),
+      .lane_bc_order_s0(lane_bc_order_s0),
+      .lane_bc_amode_s0(lane_bc_amode_s0),
+      .lane_bc_hammer_s0(lane_bc_hammer_s0),
+      .lane_bc_iter_s0(lane_bc_iter_s0),
+      .lane_bc_bound_s0(lane_bc_bound_s0),
+      .agen_valid_s1(agen_valid_s1),
+      .agen_rd_s1(agen_rd_s1),
+      .agen_wr_s1(agen_wr_s1),
+      .agen_cw_s1(agen_cw_s1),
+      .agen_inv_s1(agen_inv_s1),
+      .agen_row_s1(agen_row_s1),
+      .agen_col_s1(agen_col_s1),
+      .agen_addr_s1(agen_addr_s1),
+      .agen_busy(agen_busy),
+      .agen_tag(agen_tag)
+  );
+
+  // Data
+  wire [DW-1:0] dgen_data_s1;
+
+  hb_dgen #(
+      .DW    (DW),
+      .CMUX  (CMUX),
+      .RAW   (RAW),
+      .COL_W (COL_W),
+      .LAYOUT(LAYOUT),
+      .TWIST (TWIST)
+  ) u_dgen (
+      .agen_row_s1(agen_row_s1),
+      .agen_col_s1(agen_col_s1),
+      .agen_inv_s1(agen_inv_s1),
+      .lane_bc_bg_s0(lane_bc_bg_s0),
+      .lane_bc_iter_s0(lane_bc_iter_s0),
+      .dgen_data_s1(dgen_data_s1)
+  );
+
+  // Port
+  wire port_ret_valid;
+  wire [DW-1:0] port_ret_rdata;
+  wire [DW-1:0] port_ret_expect;
+  wire port_busy;
+
+  hb_port #(
+      .AW      (AW),
+      .DW      (DW),
+      .STAGES  (STAGES),
+      .RLAT    (RLAT),
+      .CE_POL  (CE_POL),
+      .WE_POL  (WE_POL),
+      .MASK_POL(MASK_POL)
+  ) u_port (
+      .clk(clk),
+      .rst_n(rst_n),
+      .agen_valid_s1(agen_valid_s1),
+      .agen_rd_s1(agen_rd_s1),
+      .agen_wr_s1(agen_wr_s1),
+      .agen_cw_s1(agen_cw_s1),
+      .agen_addr_s1(agen_addr_s1),
+      .dgen_data_s1(dgen_data_s1),
+      .sched_por_tm(sched_por_tm),
+      .own_req(own_req),
+      .own_gnt(own_gnt),
+      .fn_ce(fn_ce),
+      .fn_we(fn_we),
+      .fn_addr(fn_addr),
+      .fn_wdata(fn_wdata),
+      .fn_bmask(fn_bmask),
+      .fn_rdata(fn_rdata),
+      .mem_ce(mem_ce),
+      .mem_we(mem_we),
+      .mem_addr(mem_addr),
+      .mem_wdata(mem_wdata),
+      .mem_bmask(mem_bmask),
+      .mem_rdata(mem_rdata),
+      .lane_window(lane_window),
+      .lane_port_err_p(lane_port_err_p),
+      .port_ret_valid(port_ret_valid),
+      .port_ret_rdata(port_ret_rdata),
+      .port_ret_expect(port_ret_expect),
+      .port_busy(port_busy)
+  );
+
+  // Compare
+  wire cmp_busy;
+
+  hb_cmp_lane #(
+      .DW(DW)
+  ) u_cmp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sched_clr_p(sched_clr_p),
+      .port_ret_valid(port_ret_valid),
+      .port_ret_rdata(port_ret_rdata),
+      .port_ret_expect(port_ret_expect),
+      .cmp_busy(cmp_busy),
+      .lane_fail(lane_fail),
+      .lane_fail_count(lane_fail_count)
+  );
+
+  // Barrier answers, both taken from the registers of one edge
+  assign lane_tag  = agen_tag;
+  assign lane_idle = !(agen_busy || agen_valid_s1 || port_busy || cmp_busy);
+
 endmodule

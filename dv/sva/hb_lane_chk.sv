@@ -1,0 +1,285 @@
+// Lane invariants: every element applies its list once per hammer repeat to every address
+// of its sequence, in order, and reports its tag only after the last issue
+module hb_lane_chk (
+    clk,
+    rst_n,
+    seq_bc_start,
+    seq_bc_tag,
+    seq_bc_run,
+    seq_bc_abort,
+    seq_bc_ops,
+    seq_bc_nops,
+    seq_bc_dir,
+    seq_bc_order,
+    seq_bc_amode,
+    seq_bc_hammer,
+    seq_bc_iter,
+    seq_bc_bound,
+    sched_lane_act,
+    agen_valid_s1,
+    agen_rd_s1,
+    agen_wr_s1,
+    agen_cw_s1,
+    agen_addr_s1,
+    lane_tag,
+    lane_idle,
+    sched_clr_p,
+    lane_fail,
+    lane_fail_count
+);
+  parameter integer LANE = 0;
+  `include "hb_defs.vh"
+  `include "hb_cfg.vh"
+
+  localparam int ROWS = int'(HB_MEM_ROWS[16*LANE+:16]);
+  localparam int CMUX = int'(HB_MEM_CMUX[16*LANE+:16]);
+  localparam int AW = int'(HB_MEM_AW[16*LANE+:16]);
+  localparam int WBG = int'(HB_MEM_WBG[16*LANE+:16]);
+  localparam int RLAT = int'(HB_MEM_RLAT[16*LANE+:16]);
+  localparam logic [63:0] APERM = HB_MEM_APERM[64*LANE+:64];
+  localparam logic [15:0] AINV = HB_MEM_AINV[16*LANE+:16];
+
+  input wire clk;
+  input wire rst_n;
+  input wire seq_bc_start;
+  input wire seq_bc_tag;
+  input wire seq_bc_run;
+  input wire seq_bc_abort;
+  input wire [HB_EL_OPS_W-1:0] seq_bc_ops;
+  input wire [HB_EL_NOPS_W-1:0] seq_bc_nops;
+  input wire seq_bc_dir;
+  input wire seq_bc_order;
+  input wire [HB_EL_AMODE_W-1:0] seq_bc_amode;
+  input wire [15:0] seq_bc_hammer;
+  input wire [15:0] seq_bc_iter;
+  input wire [1:0] seq_bc_bound;
+  input wire sched_lane_act;
+  input wire agen_valid_s1;
+  input wire agen_rd_s1;
+  input wire agen_wr_s1;
+  input wire agen_cw_s1;
+  input wire [AW-1:0] agen_addr_s1;
+  input wire lane_tag;
+  input wire lane_idle;
+  input wire sched_clr_p;
+  input wire lane_fail;
+  input wire [HB_MS_COUNT_W-1:0] lane_fail_count;
+
+  // Issue only inside a session and a run
+  a_issue_active :
+  assert property (@(posedge clk) disable iff (!rst_n) agen_valid_s1 |-> $past(sched_lane_act, 2));
+
+  a_issue_running :
+  assert property (@(posedge clk) disable iff (!rst_n) agen_valid_s1 |-> $past(seq_bc_run, 2));
+
+  // An idle lane has no compare left, so its results hold
+  a_idle_results :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_idle && !sched_clr_p |=> $stable(
+      lane_fail
+  ) && $stable(
+      lane_fail_count
+  ));
+
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_idle |-> !agen_valid_s1);
+
+  // Element fields as broadcast
+  logic [HB_EL_OPS_W-1:0] el_ops;
+  int el_nops;
+  bit el_dir;
+  bit el_order;
+  logic [HB_EL_AMODE_W-1:0] el_amode;
+  int el_hammer;
+  int el_iter;
+  bit el_tag;
+  bit el_skip;
+  bit [1:0] start_delay;
+  bit [1:0] abort_delay;
+
+  // Position in the expected stream: address n of count, operation, repeat and slot
+  bit live;
+  int count;
+  int position;
+  int op_index;
+  int repeat_index;
+  int slot;
+
+  function automatic int scramble(int row, int col);
+    int phys;
+    int pin;
+    phys = row * CMUX + col;
+    pin  = 0;
+    for (int k = 0; k < AW; k++) begin
+      pin |= (((phys >> int'(APERM[4*k+:4])) & 1) ^ int'(AINV[k])) << k;
+    end
+    return pin;
+  endfunction
+
+  // Wordline w of the neighbor list of target t
+  function automatic int neighbor(int t, int w);
+    if (w == 0 && t >= 1) return t - 1;
+    return t + 1;
+  endfunction
+
+  function automatic int expected_pin(int n);
+    int m;
+    int row;
+    int col;
+    m = el_dir ? count - 1 - n : n;
+    if (el_amode == HB_AMODE_WL) begin
+      row = el_iter;
+      col = m;
+    end else if (el_amode == HB_AMODE_NBR) begin
+      row = neighbor(el_iter, m / CMUX);
+      col = m % CMUX;
+    end else if (el_order) begin
+      row = m % ROWS;
+      col = m / ROWS;
+    end else begin
+      row = m / CMUX;
+      col = m % CMUX;
+    end
+    return scramble(row, col);
+  endfunction
+
+  function automatic int element_count(logic [HB_EL_AMODE_W-1:0] amode, int t);
+    if (amode == HB_AMODE_WL) return (t < ROWS) ? CMUX : 0;
+    if (amode == HB_AMODE_NBR) begin
+      if (t >= ROWS) return 0;
+      return (((t >= 1) ? 1 : 0) + ((t + 1 < ROWS) ? 1 : 0)) * CMUX;
+    end
+    return ROWS * CMUX;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live <= 1'b0;
+      start_delay <= 2'b00;
+      abort_delay <= 2'b00;
+    end else begin
+      int kind;
+      bit want_valid;
+      bit want_rd;
+      bit want_wr;
+      bit want_cw;
+
+      start_delay <= {start_delay[0], seq_bc_start};
+      abort_delay <= {abort_delay[0], seq_bc_abort};
+
+      if (seq_bc_start) begin
+        el_ops <= seq_bc_ops;
+        el_nops <= int'(seq_bc_nops);
+        el_dir <= seq_bc_dir;
+        el_order <= seq_bc_order;
+        el_amode <= seq_bc_amode;
+        el_hammer <= (seq_bc_hammer == 16'd0) ? 1 : int'(seq_bc_hammer);
+        el_iter <= int'(seq_bc_iter);
+        el_tag <= seq_bc_tag;
+        count <= element_count(seq_bc_amode, int'(seq_bc_iter));
+        el_skip <= !sched_lane_act || seq_bc_abort ||
+            (seq_bc_bound == 2'd1 && int'(seq_bc_iter) >= ROWS) ||
+            (seq_bc_bound == 2'd2 && int'(seq_bc_iter) >= WBG) ||
+            element_count(
+            seq_bc_amode, int'(seq_bc_iter)
+        ) == 0;
+      end
+
+      if (start_delay[1]) begin
+        a_no_overlap :
+        assert (!live)
+        else $error("hb_lane_chk %0d: element started while the previous one still issues", LANE);
+      end
+
+      if (start_delay[1] && el_skip) begin
+        live <= 1'b0;
+        a_skip_tag :
+        assert (!agen_valid_s1 && lane_tag == el_tag)
+        else $error("hb_lane_chk %0d: excluded element did not echo its tag at once", LANE);
+      end else if (start_delay[1] || live) begin
+        int next_position;
+        int next_op;
+        int next_repeat;
+        int next_slot;
+        bit done;
+        kind = int'(el_ops[HB_OP_W*(start_delay[1]?0 : op_index)+1+:2]);
+        next_position = start_delay[1] ? 0 : position;
+        next_op = start_delay[1] ? 0 : op_index;
+        next_repeat = start_delay[1] ? 0 : repeat_index;
+        next_slot = start_delay[1] ? 0 : slot;
+        if (next_slot == 0 && abort_delay[1]) begin
+          // Cut by an abort at this operation boundary
+          a_abort_stop :
+          assert (!agen_valid_s1 && lane_tag == el_tag)
+          else $error("hb_lane_chk %0d: abort did not stop at the operation boundary", LANE);
+          live <= 1'b0;
+        end else begin
+          want_valid = (next_slot == 0) || (next_slot == RLAT);
+          want_rd = (next_slot == 0) && (kind != int'(HB_OPK_W));
+          want_wr = (next_slot == 0) && (kind == int'(HB_OPK_W));
+          want_cw = (next_slot != 0) && (next_slot == RLAT);
+          a_issue_kind :
+          assert (agen_valid_s1 == want_valid && (!want_valid ||
+              (agen_rd_s1 == want_rd && agen_wr_s1 == want_wr && agen_cw_s1 == want_cw)))
+          else
+            $error(
+                "hb_lane_chk %0d: slot %0d of address %0d issued the wrong kind",
+                LANE,
+                next_slot,
+                next_position
+            );
+          if (want_valid) begin
+            a_issue_address :
+            assert (int'(agen_addr_s1) == expected_pin(next_position))
+            else
+              $error(
+                  "hb_lane_chk %0d: address %0d of the sequence is %0h, expected %0h",
+                  LANE,
+                  next_position,
+                  agen_addr_s1,
+                  expected_pin(
+                      next_position
+                  )
+              );
+          end
+
+          // Advance to the next slot
+          done = 1'b0;
+          if (kind == int'(HB_OPK_RWC) && next_slot < RLAT) begin
+            next_slot = next_slot + 1;
+          end else begin
+            next_slot = 0;
+            next_op   = next_op + 1;
+            if (next_op > el_nops) begin
+              next_op = 0;
+              next_repeat = next_repeat + 1;
+              if (next_repeat >= el_hammer) begin
+                next_repeat = 0;
+                next_position = next_position + 1;
+                done = (next_position >= count);
+              end
+            end
+          end
+          position <= next_position;
+          op_index <= next_op;
+          repeat_index <= next_repeat;
+          slot <= next_slot;
+          live <= !done;
+          if (done) begin
+            a_tag_at_end :
+            assert (lane_tag == el_tag)
+            else $error("hb_lane_chk %0d: tag missing after the last issue", LANE);
+          end else begin
+            a_tag_not_early :
+            assert (lane_tag != el_tag)
+            else $error("hb_lane_chk %0d: tag reported before the last issue", LANE);
+          end
+        end
+      end else begin
+        a_no_stray_issue :
+        assert (!agen_valid_s1)
+        else $error("hb_lane_chk %0d: issue outside an element", LANE);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,5 @@
++incdir+rtl/include
++incdir+rtl/cfg
++incdir+dv/unit/lane
+rtl/lane/hb_agen.v
+dv/unit/lane/tb_agen.sv

@@ -1,0 +1,423 @@
+// Unit test of hb_agen on every memory of the large and small builds
+
+package tb_agen_pkg;
+  int passed = 0;
+  int failed = 0;
+  int reported = 0;
+
+  // Slot kinds of the expected issue stream
+  localparam int SLOT_OP = 0;
+  localparam int SLOT_GAP = 1;
+  localparam int SLOT_CW = 2;
+
+  typedef struct packed {
+    logic [1:0]  kind;
+    logic        rd;
+    logic        wr;
+    logic        inv;
+    logic [15:0] row;
+    logic [15:0] col;
+  } slot_t;
+
+  function automatic void fail(string what);
+    failed++;
+    if (reported < 40) begin
+      reported++;
+      $display("tb_agen: FAIL %s", what);
+    end
+  endfunction
+endpackage
+
+// Expected stream of one memory, built from the address sequence rules at each start
+module tb_agen_check #(
+    parameter int LABEL = 0,
+    parameter int ROWS = 64,
+    parameter int CMUX = 1,
+    parameter int RAW = 6,
+    parameter int CAW = 0,
+    parameter int AW = 6,
+    parameter int WBG = 4,
+    parameter int RLAT = 1,
+    parameter logic [63:0] APERM = 0,
+    parameter logic [15:0] AINV = 0
+) (
+    input logic clk,
+    input logic start,
+    input logic tag,
+    input logic abort,
+    input logic act,
+    input logic [23:0] ops,
+    input logic [2:0] nops,
+    input logic dir,
+    input logic order,
+    input logic [1:0] amode,
+    input logic [15:0] hammer,
+    input logic [15:0] iter,
+    input logic [1:0] bound,
+    input logic valid_s1,
+    input logic rd_s1,
+    input logic wr_s1,
+    input logic cw_s1,
+    input logic inv_s1,
+    input logic [15:0] row_s1,
+    input logic [15:0] col_s1,
+    input logic [AW-1:0] addr_s1,
+    input logic busy,
+    input logic agen_tag
+);
+  import tb_agen_pkg::*;
+
+  localparam int DEPTH = ROWS * CMUX;
+
+  slot_t expected[$];
+  int position;
+  bit running;
+  bit element_bad;
+  bit abort_seen;
+  bit visited[DEPTH];
+  int visits;
+  bit full_sweep;
+  logic element_tag;
+
+  function automatic int pin_address(int row, int col);
+    int phys;
+    int pin;
+    phys = row * CMUX + col;
+    pin = 0;
+    for (int k = 0; k < AW; k++) pin |= (((phys >> APERM[4*k+:4]) & 1) ^ AINV[k]) << k;
+    return pin;
+  endfunction
+
+  function automatic void build();
+    int rows_list[$];
+    int seq_row[$];
+    int seq_col[$];
+    int t;
+    int count;
+    expected.delete();
+    t = iter;
+    if (amode == 0) begin
+      for (int r = 0; r < ROWS; r++) rows_list.push_back(r);
+    end else if (t < ROWS) begin
+      if (amode == 1) rows_list.push_back(t);
+      else begin
+        if (t >= 1) rows_list.push_back(t - 1);
+        if (t + 1 < ROWS) rows_list.push_back(t + 1);
+      end
+    end
+    if (!act || abort) return;
+    if (bound == 1 && t >= ROWS) return;
+    if (bound == 2 && t >= WBG) return;
+
+    // Up order first, reversed for down
+    if (amode == 0 && order) begin
+      for (int c = 0; c < CMUX; c++)
+      foreach (rows_list[i]) begin
+        seq_row.push_back(rows_list[i]);
+        seq_col.push_back(c);
+      end
+    end else begin
+      foreach (rows_list[i])
+      for (int c = 0; c < CMUX; c++) begin
+        seq_row.push_back(rows_list[i]);
+        seq_col.push_back(c);
+      end
+    end
+    count = seq_row.size();
+    for (int n = 0; n < count; n++) begin
+      int index;
+      index = dir ? count - 1 - n : n;
+      for (int h = 0; h < ((hammer == 0) ? 1 : hammer); h++) begin
+        for (int k = 0; k <= nops; k++) begin
+          slot_t slot;
+          logic [1:0] kind;
+          kind = ops[3*k+1+:2];
+          slot.row = seq_row[index];
+          slot.col = seq_col[index];
+          slot.inv = ops[3*k];
+          slot.kind = SLOT_OP;
+          slot.wr = (kind == 0);
+          slot.rd = (kind != 0);
+          expected.push_back(slot);
+          if (kind == 2) begin
+            for (int g = 1; g < RLAT; g++) begin
+              slot.kind = SLOT_GAP;
+              expected.push_back(slot);
+            end
+            slot.kind = SLOT_CW;
+            expected.push_back(slot);
+          end
+        end
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (running) begin
+      if (position < expected.size() && !(abort_seen && expected[position].kind == SLOT_OP)) begin
+        slot_t slot;
+        bit issue;
+        slot  = expected[position];
+        issue = (slot.kind != SLOT_GAP);
+        if (valid_s1 !== issue) element_bad = 1;
+        if (issue) begin
+          if (rd_s1 !== (slot.kind == SLOT_OP && slot.rd)) element_bad = 1;
+          if (wr_s1 !== (slot.kind == SLOT_OP && slot.wr)) element_bad = 1;
+          if (cw_s1 !== (slot.kind == SLOT_CW)) element_bad = 1;
+          if (slot.kind == SLOT_OP && inv_s1 !== slot.inv) element_bad = 1;
+          if (row_s1 !== slot.row || col_s1 !== slot.col) element_bad = 1;
+          if (addr_s1 !== pin_address(slot.row, slot.col)) element_bad = 1;
+          if (slot.kind == SLOT_OP && full_sweep) begin
+            if (addr_s1 >= DEPTH || visited[addr_s1]) element_bad = 1;
+            else visited[addr_s1] = 1;
+            visits++;
+          end
+        end
+        position++;
+        if (position == expected.size()) begin
+          if (agen_tag !== element_tag || busy) element_bad = 1;
+        end else if (agen_tag === element_tag) begin
+          element_bad = 1;
+        end
+        if (element_bad) begin
+          fail($sformatf("memory %0d slot %0d of %0d", LABEL, position - 1, expected.size()));
+          running = 0;
+        end
+      end else begin
+        // Stream done or cut by an abort: nothing more may issue and the tag must be back
+        if (valid_s1 || busy || agen_tag !== element_tag) begin
+          fail($sformatf("memory %0d after the last slot (%0d of %0d)", LABEL, position,
+                         expected.size()));
+        end else if (full_sweep && !abort_seen && visits != DEPTH) begin
+          fail($sformatf("memory %0d visited %0d of %0d addresses", LABEL, visits, DEPTH));
+        end else begin
+          passed++;
+        end
+        running = 0;
+      end
+      if (abort) abort_seen = 1;
+    end
+    if (start) begin
+      build();
+      position = 0;
+      running = 1;
+      element_bad = 0;
+      abort_seen = abort;
+      element_tag = tag;
+      visits = 0;
+      full_sweep = (amode == 0) && (nops == 0) && (hammer <= 1) && expected.size() != 0;
+      foreach (visited[i]) visited[i] = 0;
+    end
+  end
+endmodule
+
+// Every memory of one build's table
+module tb_agen_build #(
+    parameter int BUILD = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic start,
+    input logic tag,
+    input logic abort,
+    input logic act,
+    input logic [23:0] ops,
+    input logic [2:0] nops,
+    input logic dir,
+    input logic order,
+    input logic [1:0] amode,
+    input logic [15:0] hammer,
+    input logic [15:0] iter,
+    input logic [1:0] bound,
+    output logic all_done
+);
+  generate
+    if (BUILD == 0) begin : g_large
+      `include "large/hb_cfg.vh"
+      `include "tb_agen_lanes.svh"
+    end else begin : g_small
+      `include "small/hb_cfg.vh"
+      `include "tb_agen_lanes.svh"
+    end
+  endgenerate
+endmodule
+
+module tb_agen;
+  import tb_agen_pkg::*;
+
+  localparam int WATCHDOG = 3_000_000;
+  localparam logic [1:0] OPK_W = 2'd0;
+  localparam logic [1:0] OPK_R = 2'd1;
+  localparam logic [1:0] OPK_RWC = 2'd2;
+
+  logic clk = 0;
+  logic rst_n = 0;
+  logic start = 0;
+  logic tag = 0;
+  logic abort = 0;
+  logic act = 1;
+  logic [23:0] ops = 0;
+  logic [2:0] nops = 0;
+  logic dir = 0;
+  logic order = 0;
+  logic [1:0] amode = 0;
+  logic [15:0] hammer = 1;
+  logic [15:0] iter = 0;
+  logic [1:0] bound = 0;
+  logic large_done;
+  logic small_done;
+  int cycles = 0;
+  int elements = 0;
+
+  always #5 clk = !clk;
+
+  always @(posedge clk) begin
+    cycles++;
+    if (cycles > WATCHDOG) begin
+      $display("tb_agen: watchdog after %0d cycles", cycles);
+      $display("tb_agen: %0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "tb_agen: watchdog");
+    end
+  end
+
+  tb_agen_build #(
+      .BUILD(0)
+  ) u_large (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(start),
+      .tag(tag),
+      .abort(abort),
+      .act(act),
+      .ops(ops),
+      .nops(nops),
+      .dir(dir),
+      .order(order),
+      .amode(amode),
+      .hammer(hammer),
+      .iter(iter),
+      .bound(bound),
+      .all_done(large_done)
+  );
+
+  tb_agen_build #(
+      .BUILD(1)
+  ) u_small (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(start),
+      .tag(tag),
+      .abort(abort),
+      .act(act),
+      .ops(ops),
+      .nops(nops),
+      .dir(dir),
+      .order(order),
+      .amode(amode),
+      .hammer(hammer),
+      .iter(iter),
+      .bound(bound),
+      .all_done(small_done)
+  );
+
+  function automatic logic [2:0] op(logic [1:0] kind, logic inv);
+    return {kind, inv};
+  endfunction
+
+  // One element: start for a cycle, hold the fields, wait for every memory's tag
+  task automatic run_element(input logic [23:0] e_ops, input int e_nops, input logic e_dir,
+                             input logic e_order, input int e_amode, input int e_hammer,
+                             input int e_iter, input int e_bound, input int abort_after = -1);
+    @(negedge clk);
+    tag = !tag;
+    ops = e_ops;
+    nops = e_nops[2:0];
+    dir = e_dir;
+    order = e_order;
+    amode = e_amode[1:0];
+    hammer = e_hammer[15:0];
+    iter = e_iter[15:0];
+    bound = e_bound[1:0];
+    start = 1;
+    if (abort_after == 0) abort = 1;
+    @(negedge clk);
+    start = 0;
+    for (int n = 1; !(large_done && small_done); n++) begin
+      if (n == abort_after) abort = 1;
+      @(negedge clk);
+    end
+    repeat (3) @(negedge clk);
+    abort = 0;
+    elements++;
+  endtask
+
+  localparam int T_VALUES[20] = '{0, 1, 2, 3, 4, 15, 31, 47, 63, 64, 74, 99, 124, 127, 128, 255,
+                                  319, 383, 511, 512};
+
+  initial begin
+    logic [23:0] mixed;
+    int seed;
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    mixed = {12'd0, op(OPK_R, 0), op(OPK_RWC, 1), op(OPK_RWC, 0), op(OPK_W, 1)};
+    repeat (4) @(negedge clk);
+    rst_n = 1;
+    repeat (2) @(negedge clk);
+
+    // Full sweeps, one read per address
+    for (int o = 0; o < 2; o++)
+    for (int d = 0; d < 2; d++)
+    run_element({21'd0, op(OPK_R, 0)}, 0, d[0], o[0], 0, 1, 0, 0);
+
+    // Full sweep with a mixed list
+    run_element(mixed, 3, 0, 0, 0, 1, 0, 0);
+    run_element(mixed, 3, 1, 1, 0, 1, 0, 0);
+
+    // One wordline and its neighbors at many targets, both directions and orders
+    for (int a = 1; a <= 2; a++)
+    for (int i = 0; i < 20; i++)
+    for (int o = 0; o < 2; o++)
+    for (int d = 0; d < 2; d++)
+    run_element(mixed, 3, d[0], o[0], a, 1 + (i % 3), T_VALUES[i], 0);
+
+    // Per-memory bounds
+    for (int i = 0; i < 20; i++) run_element({21'd0, op(OPK_W, 1)}, 0, 0, 0, 1, 1, T_VALUES[i], 1);
+    for (int i = 0; i < 10; i++) run_element({21'd0, op(OPK_RWC, 0)}, 0, 1, 0, 1, 1, i, 2);
+    run_element({21'd0, op(OPK_R, 1)}, 0, 1, 1, 0, 1, 5, 2);
+
+    // Lane outside the session
+    act = 0;
+    run_element(mixed, 3, 0, 0, 0, 2, 0, 0);
+    run_element(mixed, 3, 1, 0, 1, 1, 3, 0);
+    act = 1;
+
+    // Aborts at the start and at several offsets
+    run_element(mixed, 3, 0, 0, 0, 1, 0, 0, 0);
+    for (int offset = 1; offset < 12; offset++) run_element(mixed, 3, offset[0], 0, 0, 2, 0, 0, offset);
+    run_element({21'd0, op(OPK_R, 0)}, 0, 1, 1, 0, 1, 0, 0, 300);
+
+    // Random short elements
+    for (int n = 0; n < 200; n++) begin
+      logic [23:0] random_ops;
+      int random_nops;
+      random_nops = $urandom_range(7, 0);
+      for (int k = 0; k < 8; k++) random_ops[3*k+:3] = {2'($urandom_range(2, 0)), 1'($urandom())};
+      run_element(random_ops, random_nops, 1'($urandom()), 1'($urandom()),
+                  $urandom_range(2, 1), $urandom_range(3, 1), $urandom_range(520, 0),
+                  $urandom_range(2, 0));
+    end
+
+    // A few random full sweeps with short lists
+    for (int n = 0; n < 4; n++) begin
+      logic [23:0] random_ops;
+      for (int k = 0; k < 8; k++) random_ops[3*k+:3] = {2'($urandom_range(2, 0)), 1'($urandom())};
+      run_element(random_ops, $urandom_range(1, 0), 1'($urandom()), 1'($urandom()), 0, 1, 0, 0);
+    end
+
+    repeat (5) @(negedge clk);
+    $display("tb_agen: %0d elements, %0d cycles", elements, cycles);
+    $display("tb_agen: %0d passed, %0d failed", passed, failed);
+    if (failed != 0 || passed == 0) $fatal(1, "tb_agen failed");
+    $finish;
+  end
+endmodule

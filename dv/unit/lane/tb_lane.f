@@ -1,0 +1,11 @@
++incdir+rtl/cfg/small
++incdir+rtl/include
+rtl/lane/hb_agen.v
+rtl/lane/hb_dgen.v
+rtl/lane/hb_port.v
+rtl/lane/hb_cmp_lane.v
+rtl/lane/hb_lane.v
+dv/sva/hb_port_chk.sv
+dv/sva/hb_lane_chk.sv
+dv/sva/hb_lane_bind.sv
+dv/unit/lane/tb_lane.sv

@@ -1,0 +1,434 @@
+// Lane test on every memory of the small build: backgrounds in the physical array, compares,
+// fail counts, hammer, abort and the broadcast timing, with the bound checkers on
+
+package tb_lane_pkg;
+  int passed = 0;
+  int failed = 0;
+  int reported = 0;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (reported < 40) begin
+        reported++;
+        $display("tb_lane: FAIL %s", what);
+      end
+    end
+  endfunction
+endpackage
+
+// SRAM that keeps physical cell values, with one optional stuck-at cell
+module tb_lane_sram #(
+    parameter int LANE = 0,
+    parameter int ROWS = 64,
+    parameter int CMUX = 1,
+    parameter int CAW = 0,
+    parameter int AW = 6,
+    parameter int DW = 8,
+    parameter int RLAT = 1,
+    parameter int CE_POL = 1,
+    parameter int WE_POL = 1,
+    parameter int MASK_POL = 1,
+    parameter int LAYOUT = 0,
+    parameter int TWIST = 0,
+    parameter logic [63:0] APERM = 0,
+    parameter logic [15:0] AINV = 0
+) (
+    input logic clk,
+    input logic mem_ce,
+    input logic mem_we,
+    input logic [AW-1:0] mem_addr,
+    input logic [DW-1:0] mem_wdata,
+    input logic [DW-1:0] mem_bmask,
+    output logic [DW-1:0] mem_rdata
+);
+  import tb_lane_pkg::*;
+
+  localparam int COLS = DW * CMUX;
+
+  bit cells[ROWS][COLS];
+  bit stuck_on = 0;
+  int stuck_row;
+  int stuck_col;
+  bit stuck_value;
+  logic [DW-1:0] pending;
+  bit pending_valid = 0;
+
+  function automatic int phys_col(int b, int c);
+    if (LAYOUT == 1 && (b % 2) == 1) return b * CMUX + (CMUX - 1 - c);
+    return b * CMUX + c;
+  endfunction
+
+  function automatic bit twist(int r, int pc);
+    if (TWIST == 1) return pc % 2 == 1;
+    if (TWIST == 2) return (pc % 2 == 1) && ((r >> 1) % 2 == 1);
+    return 0;
+  endfunction
+
+  // Inverse scramble: physical bit perm[k] is pin bit k xor inv[k]
+  function automatic int phys_address(int pin);
+    int phys;
+    phys = 0;
+    for (int k = 0; k < AW; k++) phys |= (((pin >> k) & 1) ^ AINV[k]) << APERM[4*k+:4];
+    return phys;
+  endfunction
+
+  function automatic bit read_cell(int r, int pc);
+    if (stuck_on && r == stuck_row && pc == stuck_col) return stuck_value;
+    return cells[r][pc];
+  endfunction
+
+  always @(posedge clk) begin
+    if (pending_valid) mem_rdata <= pending;
+    pending_valid <= 0;
+    if (mem_ce == CE_POL[0]) begin
+      int phys;
+      int r;
+      int c;
+      logic [DW-1:0] word;
+      phys = phys_address(int'(mem_addr));
+      r = phys / CMUX;
+      c = phys % CMUX;
+      check(r < ROWS, $sformatf("lane %0d pin address %0h out of range", LANE, mem_addr));
+      if (mem_we == WE_POL[0]) begin
+        for (int b = 0; b < DW; b++) begin
+          if (mem_bmask[b] == MASK_POL[0]) begin
+            cells[r][phys_col(b, c)] = mem_wdata[b] ^ twist(r, phys_col(b, c));
+          end
+        end
+      end else begin
+        for (int b = 0; b < DW; b++) word[b] = read_cell(r, phys_col(b, c)) ^ twist(r, phys_col(b, c));
+        if (RLAT == 1) mem_rdata <= word;
+        else begin
+          pending <= word;
+          pending_valid <= 1;
+        end
+      end
+    end
+  end
+
+  // Physical pattern of a background, from the background table
+  function automatic bit pattern(int bg, int r, int pc, int b, int i);
+    case (bg)
+      1: return (r + pc) % 2 == 1;
+      2: return r % 2 == 1;
+      3: return pc % 2 == 1;
+      4: return (i == 0) ? 0 : ((b >> (i - 1)) & 1);
+      default: return 0;
+    endcase
+  endfunction
+
+  task automatic check_array(int bg, int iter, bit inv);
+    int bad;
+    bad = 0;
+    for (int r = 0; r < ROWS; r++)
+    for (int c = 0; c < CMUX; c++)
+    for (int b = 0; b < DW; b++) begin
+      if (cells[r][phys_col(b, c)] != (pattern(bg, r, phys_col(b, c), b, iter) ^ inv)) bad++;
+    end
+    check(bad == 0, $sformatf("lane %0d background %0d iteration %0d inv %0d: %0d cells wrong",
+                              LANE, bg, iter, inv, bad));
+  endtask
+endmodule
+
+module tb_lane;
+  import tb_lane_pkg::*;
+  `include "hb_defs.vh"
+  `include "hb_cfg.vh"
+
+  localparam int WATCHDOG = 2_000_000;
+  localparam int NM = HB_NMEM;
+
+  logic clk = 0;
+  logic rst_n = 0;
+  logic seq_bc_start = 0;
+  logic seq_bc_tag = 0;
+  logic seq_bc_run = 0;
+  logic seq_bc_abort = 0;
+  logic [HB_EL_OPS_W-1:0] seq_bc_ops = 0;
+  logic [HB_EL_NOPS_W-1:0] seq_bc_nops = 0;
+  logic seq_bc_dir = 0;
+  logic seq_bc_order = 0;
+  logic [HB_EL_AMODE_W-1:0] seq_bc_amode = 0;
+  logic [HB_EL_BG_W-1:0] seq_bc_bg = 0;
+  logic [15:0] seq_bc_hammer = 1;
+  logic [15:0] seq_bc_iter = 0;
+  logic [1:0] seq_bc_bound = 0;
+  logic [HB_PROG_AW-1:0] seq_bc_elem = 0;
+  logic [NM-1:0] sched_lane_act = 0;
+  logic sched_por_tm = 0;
+  logic sched_clr_p = 0;
+  logic [NM-1:0] own_req = 0;
+  logic [NM-1:0] own_gnt = 0;
+  logic [NM-1:0] lane_tag;
+  logic [NM-1:0] lane_idle;
+  logic [NM-1:0] lane_window;
+  logic [NM-1:0] lane_port_err_p;
+  logic [NM-1:0] lane_fail;
+  logic [NM*HB_MS_COUNT_W-1:0] lane_fail_count;
+  int cycle = 0;
+  int port_error_cycles = 0;
+
+  always #5 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("tb_lane: %0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "tb_lane: watchdog");
+    end
+    if (rst_n && lane_port_err_p != 0) port_error_cycles++;
+  end
+
+  for (genvar lane = 0; lane < NM; lane++) begin : g_lane
+    localparam int AW = HB_MEM_AW[16*lane+:16];
+    localparam int DW = HB_MEM_WIDTH[16*lane+:16];
+    localparam int AOFF = HB_MEM_AOFF[16*lane+:16];
+    localparam int DOFF = HB_MEM_DOFF[16*lane+:16];
+
+    logic mem_ce;
+    logic mem_we;
+    logic [AW-1:0] mem_addr;
+    logic [DW-1:0] mem_wdata;
+    logic [DW-1:0] mem_bmask;
+    logic [DW-1:0] mem_rdata;
+    logic [DW-1:0] fn_rdata;
+
+    hb_lane #(
+        .LANE(lane)
+    ) u_lane (
+        .clk(clk),
+        .rst_n(rst_n),
+        .seq_bc_start(seq_bc_start),
+        .seq_bc_tag(seq_bc_tag),
+        .seq_bc_run(seq_bc_run),
+        .seq_bc_abort(seq_bc_abort),
+        .seq_bc_ops(seq_bc_ops),
+        .seq_bc_nops(seq_bc_nops),
+        .seq_bc_dir(seq_bc_dir),
+        .seq_bc_order(seq_bc_order),
+        .seq_bc_amode(seq_bc_amode),
+        .seq_bc_bg(seq_bc_bg),
+        .seq_bc_hammer(seq_bc_hammer),
+        .seq_bc_iter(seq_bc_iter),
+        .seq_bc_bound(seq_bc_bound),
+        .seq_bc_elem(seq_bc_elem),
+        .seq_bc_transparent(1'b0),
+        .seq_bc_log_en(1'b0),
+        .seq_bc_bira_en(1'b0),
+        .sched_lane_act(sched_lane_act[lane]),
+        .sched_por_tm(sched_por_tm),
+        .own_req(own_req[lane]),
+        .own_gnt(own_gnt[lane]),
+        .sched_clr_p(sched_clr_p),
+        .fn_ce(!HB_MEM_CE_POL[16*lane]),
+        .fn_we(!HB_MEM_WE_POL[16*lane]),
+        .fn_addr({AW{1'b0}}),
+        .fn_wdata({DW{1'b0}}),
+        .fn_bmask({DW{1'b0}}),
+        .fn_rdata(fn_rdata),
+        .mem_ce(mem_ce),
+        .mem_we(mem_we),
+        .mem_addr(mem_addr),
+        .mem_wdata(mem_wdata),
+        .mem_bmask(mem_bmask),
+        .mem_rdata(mem_rdata),
+        .lane_tag(lane_tag[lane]),
+        .lane_idle(lane_idle[lane]),
+        .lane_window(lane_window[lane]),
+        .lane_port_err_p(lane_port_err_p[lane]),
+        .lane_fail(lane_fail[lane]),
+        .lane_fail_count(lane_fail_count[HB_MS_COUNT_W*lane+:HB_MS_COUNT_W])
+    );
+
+    tb_lane_sram #(
+        .LANE(lane),
+        .ROWS(HB_MEM_ROWS[16*lane+:16]),
+        .CMUX(HB_MEM_CMUX[16*lane+:16]),
+        .CAW(HB_MEM_CAW[16*lane+:16]),
+        .AW(AW),
+        .DW(DW),
+        .RLAT(HB_MEM_RLAT[16*lane+:16]),
+        .CE_POL(HB_MEM_CE_POL[16*lane+:16]),
+        .WE_POL(HB_MEM_WE_POL[16*lane+:16]),
+        .MASK_POL(HB_MEM_MASK_POL[16*lane+:16]),
+        .LAYOUT(HB_MEM_LAYOUT[16*lane+:16]),
+        .TWIST(HB_MEM_TWIST[16*lane+:16]),
+        .APERM(HB_MEM_APERM[64*lane+:64]),
+        .AINV(HB_MEM_AINV[16*lane+:16])
+    ) u_sram (
+        .clk(clk),
+        .mem_ce(mem_ce),
+        .mem_we(mem_we),
+        .mem_addr(mem_addr),
+        .mem_wdata(mem_wdata),
+        .mem_bmask(mem_bmask),
+        .mem_rdata(mem_rdata)
+    );
+  end
+
+  function automatic logic [2:0] op(logic [1:0] kind, logic inv);
+    return {kind, inv};
+  endfunction
+
+  // Sequencer stand-in: broadcast, scramble the fields after the start, wait at the barrier
+  task automatic element(logic [23:0] ops, int nops, bit dir, bit order, int amode, int bg,
+                         int hammer, int iter, int bound, int abort_after = -1);
+    @(negedge clk);
+    seq_bc_tag = !seq_bc_tag;
+    seq_bc_ops = ops;
+    seq_bc_nops = nops[2:0];
+    seq_bc_dir = dir;
+    seq_bc_order = order;
+    seq_bc_amode = amode[1:0];
+    seq_bc_bg = bg[3:0];
+    seq_bc_hammer = hammer[15:0];
+    seq_bc_iter = iter[15:0];
+    seq_bc_bound = bound[1:0];
+    seq_bc_start = 1;
+    @(negedge clk);
+    seq_bc_start = 0;
+    seq_bc_ops = 24'($urandom());
+    seq_bc_nops = 3'($urandom());
+    seq_bc_dir = 1'($urandom());
+    seq_bc_order = 1'($urandom());
+    seq_bc_amode = 2'($urandom());
+    seq_bc_bg = 4'($urandom());
+    seq_bc_hammer = 16'($urandom());
+    seq_bc_iter = 16'($urandom());
+    for (int n = 1; !((lane_tag == {NM{seq_bc_tag}}) && (&lane_idle)); n++) begin
+      if (n == abort_after) seq_bc_abort = 1;
+      @(negedge clk);
+    end
+    seq_bc_abort = 0;
+  endtask
+
+  task automatic clear_results();
+    @(negedge clk);
+    sched_clr_p = 1;
+    @(negedge clk);
+    sched_clr_p = 0;
+  endtask
+
+  task automatic expect_counts(int lane_with_fault, int fails, string what);
+    for (int lane = 0; lane < NM; lane++) begin
+      int want;
+      want = (lane == lane_with_fault) ? fails : 0;
+      check(lane_fail[lane] == (want != 0) &&
+                int'(lane_fail_count[HB_MS_COUNT_W*lane+:HB_MS_COUNT_W]) == want,
+            $sformatf("%s: lane %0d fail %0d count %0d, expected %0d", what, lane, lane_fail[lane],
+                      lane_fail_count[HB_MS_COUNT_W*lane+:HB_MS_COUNT_W], want));
+    end
+  endtask
+
+  task automatic check_arrays(int bg, int iter, bit inv);
+    g_lane[0].u_sram.check_array(bg, iter, inv);
+    g_lane[1].u_sram.check_array(bg, iter, inv);
+    g_lane[2].u_sram.check_array(bg, iter, inv);
+    g_lane[3].u_sram.check_array(bg, iter, inv);
+    g_lane[4].u_sram.check_array(bg, iter, inv);
+    g_lane[5].u_sram.check_array(bg, iter, inv);
+    g_lane[6].u_sram.check_array(bg, iter, inv);
+    g_lane[7].u_sram.check_array(bg, iter, inv);
+  endtask
+
+  initial begin
+    logic [23:0] w0;
+    logic [23:0] r0;
+    logic [23:0] r1;
+    logic [23:0] rwc0;
+    w0 = {21'd0, op(HB_OPK_W, 0)};
+    r0 = {21'd0, op(HB_OPK_R, 0)};
+    r1 = {21'd0, op(HB_OPK_R, 1)};
+    rwc0 = {21'd0, op(HB_OPK_RWC, 0)};
+    repeat (4) @(negedge clk);
+    rst_n = 1;
+    sched_por_tm = 1;
+    sched_lane_act = {NM{1'b1}};
+    seq_bc_run = 1;
+    repeat (2) @(negedge clk);
+
+    // Every background lands as its physical pattern and reads back clean
+    for (int bg = 0; bg <= 6; bg++) begin
+      for (int iter = 0; iter < ((bg == 4) ? HB_MAX_WBG : 1); iter++) begin
+        int bound;
+        bound = (bg == 4) ? 2 : 0;
+        element(w0, 0, 0, 0, 0, bg, 1, iter, bound);
+        // Codes 5 and 6 run as solid until the neighborhood patterns are built
+        if (bg != 4) check_arrays((bg >= 5) ? 0 : bg, 0, 0);
+        element(r0, 0, 1, 1, 0, bg, 1, iter, bound);
+        element(rwc0, 0, 0, 1, 0, bg, 1, iter, bound);
+        if (bg != 4) check_arrays((bg >= 5) ? 0 : bg, 0, 1);
+        element(r1, 0, 1, 0, 0, bg, 1, iter, bound);
+      end
+    end
+
+    // Word-oriented backgrounds within each memory's own bound
+    for (int iter = 0; iter < HB_MAX_WBG; iter++) begin
+      element(w0, 0, 0, 0, 0, 4, 1, iter, 0);
+      for (int lane = 0; lane < NM; lane++) begin
+        if (iter < HB_MEM_WBG[16*lane+:16]) begin
+          case (lane)
+            0: g_lane[0].u_sram.check_array(4, iter, 0);
+            1: g_lane[1].u_sram.check_array(4, iter, 0);
+            2: g_lane[2].u_sram.check_array(4, iter, 0);
+            3: g_lane[3].u_sram.check_array(4, iter, 0);
+            4: g_lane[4].u_sram.check_array(4, iter, 0);
+            5: g_lane[5].u_sram.check_array(4, iter, 0);
+            6: g_lane[6].u_sram.check_array(4, iter, 0);
+            default: g_lane[7].u_sram.check_array(4, iter, 0);
+          endcase
+        end
+      end
+    end
+    repeat (12) @(negedge clk);
+    expect_counts(-1, 0, "clean memories");
+
+    // A stuck-at-1 cell: one fail per read of its word, hammer included
+    element(w0, 0, 0, 0, 0, 0, 1, 0, 0);
+    g_lane[3].u_sram.stuck_on = 1;
+    g_lane[3].u_sram.stuck_row = 37;
+    g_lane[3].u_sram.stuck_col = 21;
+    g_lane[3].u_sram.stuck_value = 1;
+    element(r0, 0, 0, 0, 0, 0, 1, 0, 0);
+    element({18'd0, op(HB_OPK_R, 0), op(HB_OPK_R, 0)}, 1, 1, 1, 0, 0, 3, 0, 0);
+    repeat (12) @(negedge clk);
+    expect_counts(3, 7, "stuck-at cell");
+    clear_results();
+    expect_counts(-1, 0, "after clear");
+
+    // The fault on its wordline and the neighbor wordlines
+    element(r0, 0, 0, 0, HB_AMODE_WL, 0, 2, 37, 0);
+    element(r0, 0, 1, 0, HB_AMODE_NBR, 0, 1, 36, 0);
+    element(r0, 0, 0, 0, HB_AMODE_NBR, 0, 1, 37, 0);
+    repeat (12) @(negedge clk);
+    expect_counts(3, 3, "wordline modes");
+    clear_results();
+    g_lane[3].u_sram.stuck_on = 0;
+
+    // Abort in the middle of an element, then the full element again
+    element({21'd0, op(HB_OPK_RWC, 1)}, 0, 0, 0, 0, 0, 1, 0, 0, 300);
+    element({21'd0, op(HB_OPK_RWC, 1)}, 0, 0, 0, 0, 0, 1, 0, 0);
+    repeat (12) @(negedge clk);
+    for (int lane = 0; lane < NM; lane++) check(lane_fail[lane], $sformatf("lane %0d sees the abort", lane));
+    clear_results();
+
+    // Lanes outside the session echo the tag and stay quiet
+    sched_lane_act = 8'b1010_0101;
+    element(w0, 0, 0, 0, 0, 0, 1, 0, 0);
+    element(r0, 0, 0, 0, 0, 0, 1, 0, 0);
+    sched_lane_act = {NM{1'b1}};
+    element(w0, 0, 1, 1, 0, 0, 1, 0, 0);
+    element(r0, 0, 0, 0, 0, 0, 1, 0, 0);
+    repeat (12) @(negedge clk);
+    expect_counts(-1, 0, "partial session");
+
+    repeat (5) @(negedge clk);
+    check(port_error_cycles == 0, $sformatf("%0d cycles with a port error", port_error_cycles));
+    $display("tb_lane: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_lane failed");
+    $finish;
+  end
+endmodule

@@ -1,0 +1,260 @@
+// Address generator of one lane. It sweeps this memory's physical rows and column positions
+// for the current element and loads one operation per cycle into the issue register,
+// repeating the operation list at each address as often as the hammer count asks. We count
+// rows and columns up from zero in every mode and apply the direction only when mapping the
+// counts to a physical address, so the counters are always cleared between elements and the
+// first address of an element needs no load cycle.
+module hb_agen (
+    clk,
+    rst_n,
+    lane_bc_start_s0,
+    lane_bc_tag_s0,
+    lane_bc_abort_s0,
+    lane_act_s0,
+    lane_bc_ops_s0,
+    lane_bc_nops_s0,
+    lane_bc_dir_s0,
+    lane_bc_order_s0,
+    lane_bc_amode_s0,
+    lane_bc_hammer_s0,
+    lane_bc_iter_s0,
+    lane_bc_bound_s0,
+    agen_valid_s1,
+    agen_rd_s1,
+    agen_wr_s1,
+    agen_cw_s1,
+    agen_inv_s1,
+    agen_row_s1,
+    agen_col_s1,
+    agen_addr_s1,
+    agen_busy,
+    agen_tag
+);
+  parameter integer ROWS = 64;
+  parameter integer CMUX = 1;
+  parameter integer RAW = 6;
+  parameter integer CAW = 0;
+  parameter integer AW = 6;
+  parameter integer WBG = 4;
+  parameter integer RLAT = 1;
+  parameter [63:0] APERM = 64'hFEDC_BA98_7654_3210;
+  parameter [15:0] AINV = 16'd0;
+  `include "hb_defs.vh"
+
+  localparam integer COUNT_W = 16;
+  localparam integer COL_W = (CAW > 0) ? CAW : 1;
+  localparam integer ROW_LAST = ROWS - 1;
+  localparam integer COL_LAST = CMUX - 1;
+  localparam integer ROWS_POW2 = (ROWS == (1 << RAW)) ? 1 : 0;
+  localparam [COUNT_W-1:0] ROWS_WIDE = ROWS[COUNT_W-1:0];
+  localparam [COUNT_W-1:0] ROW_LAST_WIDE = ROW_LAST[COUNT_W-1:0];
+  localparam [COUNT_W-1:0] WBG_WIDE = WBG[COUNT_W-1:0];
+
+  // Slot phases of one operation
+  localparam [1:0] PH_OP = 2'd0;
+  localparam [1:0] PH_GAP = 2'd1;
+  localparam [1:0] PH_CW = 2'd2;
+
+  // Bound codes of seq_bc_bound
+  localparam [1:0] BOUND_ROWS = 2'd1;
+  localparam [1:0] BOUND_WBG = 2'd2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire lane_bc_start_s0;
+  input wire lane_bc_tag_s0;
+  input wire lane_bc_abort_s0;
+  input wire lane_act_s0;
+  input wire [HB_EL_OPS_W-1:0] lane_bc_ops_s0;
+  input wire [HB_EL_NOPS_W-1:0] lane_bc_nops_s0;
+  input wire lane_bc_dir_s0;
+  input wire lane_bc_order_s0;
+  input wire [HB_EL_AMODE_W-1:0] lane_bc_amode_s0;
+  input wire [COUNT_W-1:0] lane_bc_hammer_s0;
+  input wire [COUNT_W-1:0] lane_bc_iter_s0;
+  input wire [1:0] lane_bc_bound_s0;
+  output reg agen_valid_s1;
+  output reg agen_rd_s1;
+  output reg agen_wr_s1;
+  output reg agen_cw_s1;
+  output reg agen_inv_s1;
+  output reg [RAW-1:0] agen_row_s1;
+  output reg [COL_W-1:0] agen_col_s1;
+  output wire [AW-1:0] agen_addr_s1;
+  output reg agen_busy;
+  output reg agen_tag;
+
+  reg [RAW-1:0] agen_row_count;
+  reg [COL_W-1:0] agen_col_count;
+  reg [HB_EL_NOPS_W-1:0] agen_op_index;
+  reg [COUNT_W-1:0] agen_hammer_count;
+  reg [1:0] agen_phase;
+
+  // Element exclusion
+  wire amode_all = (lane_bc_amode_s0 != HB_AMODE_WL) && (lane_bc_amode_s0 != HB_AMODE_NBR);
+  wire amode_nbr = (lane_bc_amode_s0 == HB_AMODE_NBR);
+  wire iter_past_rows = (lane_bc_iter_s0 >= ROWS_WIDE);
+  wire bound_excluded = ((lane_bc_bound_s0 == BOUND_ROWS) && iter_past_rows) ||
+      ((lane_bc_bound_s0 == BOUND_WBG) && (lane_bc_iter_s0 >= WBG_WIDE));
+  wire has_below = (lane_bc_iter_s0 != {COUNT_W{1'b0}});
+  wire has_above = (lane_bc_iter_s0 < ROW_LAST_WIDE);
+  wire wordline_excluded = !amode_all && (iter_past_rows || (amode_nbr && !has_below && !has_above));
+  wire elem_skip = !lane_act_s0 || lane_bc_abort_s0 || bound_excluded || wordline_excluded;
+  wire elem_begin = lane_bc_start_s0 && !elem_skip;
+  wire elem_live = agen_busy || elem_begin;
+
+  // Target wordlines in visiting order
+  wire [RAW-1:0] wordline = lane_bc_iter_s0[RAW-1:0];
+  wire [RAW-1:0] wordline_below = wordline - 1'b1;
+  wire [RAW-1:0] wordline_above = wordline + 1'b1;
+  wire nbr_both = amode_nbr && has_below && has_above;
+  reg [RAW-1:0] wordline_first;
+  reg [RAW-1:0] wordline_second;
+
+  always @(*) begin
+    wordline_first  = wordline;
+    wordline_second = wordline;
+    if (amode_nbr) begin
+      if (nbr_both) begin
+        wordline_first  = lane_bc_dir_s0 ? wordline_above : wordline_below;
+        wordline_second = lane_bc_dir_s0 ? wordline_below : wordline_above;
+      end else if (has_below) begin
+        wordline_first = wordline_below;
+      end else begin
+        wordline_first = wordline_above;
+      end
+    end
+  end
+
+  // Physical address of the counts
+  wire [RAW-1:0] row_down;
+  generate
+    if (ROWS_POW2 != 0) begin : g_row_complement
+      assign row_down = ~agen_row_count;
+    end else begin : g_row_adjust
+      assign row_down = ROW_LAST[RAW-1:0] - agen_row_count;
+    end
+  endgenerate
+
+  wire [  RAW-1:0] row_sweep = lane_bc_dir_s0 ? row_down : agen_row_count;
+  wire [  RAW-1:0] row_wordline = agen_row_count[0] ? wordline_second : wordline_first;
+  wire [  RAW-1:0] row_phys = amode_all ? row_sweep : row_wordline;
+  wire [COL_W-1:0] col_phys;
+
+  generate
+    if (CAW > 0) begin : g_col
+      assign col_phys = lane_bc_dir_s0 ? ~agen_col_count : agen_col_count;
+    end else begin : g_no_col
+      assign col_phys = 1'b0;
+    end
+  endgenerate
+
+  // Current operation
+  wire [HB_OP_W-1:0] op_code = lane_bc_ops_s0[HB_OP_W*agen_op_index+:HB_OP_W];
+  wire [1:0] op_kind = op_code[HB_OP_W-1:1];
+  wire op_inv = op_code[0];
+  wire op_slot = elem_live && (agen_phase == PH_OP) && !lane_bc_abort_s0;
+  wire abort_stop = agen_busy && (agen_phase == PH_OP) && lane_bc_abort_s0;
+  wire issue_rwc = op_slot && (op_kind == HB_OPK_RWC);
+  wire issue_cw = agen_busy && (agen_phase == PH_CW);
+  wire op_done = (op_slot && !issue_rwc) || issue_cw;
+
+  // Stepping
+  wire [RAW-1:0] row_limit = amode_all ? ROW_LAST[RAW-1:0] : {{(RAW - 1) {1'b0}}, nbr_both};
+  wire row_last = (agen_row_count == row_limit);
+  wire col_last = (agen_col_count == COL_LAST[COL_W-1:0]);
+  wire col_fast = lane_bc_order_s0 && amode_all;
+  wire last_op = (agen_op_index == lane_bc_nops_s0);
+  wire last_hammer = (agen_hammer_count >= lane_bc_hammer_s0);
+  wire addr_step = op_done && last_op && last_hammer;
+  wire elem_end = addr_step && row_last && col_last;
+  wire [RAW-1:0] row_next = row_last ? {RAW{1'b0}} : agen_row_count + 1'b1;
+  wire [COL_W-1:0] col_next = col_last ? {COL_W{1'b0}} : agen_col_count + 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      agen_valid_s1 <= 1'b0;
+      agen_rd_s1 <= 1'b0;
+      agen_wr_s1 <= 1'b0;
+      agen_cw_s1 <= 1'b0;
+      agen_inv_s1 <= 1'b0;
+      agen_row_s1 <= {RAW{1'b0}};
+      agen_col_s1 <= {COL_W{1'b0}};
+    end else begin
+      agen_valid_s1 <= op_slot || issue_cw;
+      agen_rd_s1 <= op_slot && (op_kind != HB_OPK_W);
+      agen_wr_s1 <= op_slot && (op_kind == HB_OPK_W);
+      agen_cw_s1 <= issue_cw;
+      if (op_slot) agen_inv_s1 <= op_inv;
+      if (op_slot || issue_cw) begin
+        agen_row_s1 <= row_phys;
+        agen_col_s1 <= col_phys;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      agen_phase <= PH_OP;
+    end else if (issue_rwc) begin
+      agen_phase <= (RLAT > 1) ? PH_GAP : PH_CW;
+    end else if (agen_phase == PH_GAP) begin
+      agen_phase <= PH_CW;
+    end else if (issue_cw) begin
+      agen_phase <= PH_OP;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      agen_op_index <= {HB_EL_NOPS_W{1'b0}};
+      agen_hammer_count <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
+      agen_row_count <= {RAW{1'b0}};
+      agen_col_count <= {COL_W{1'b0}};
+    end else if (abort_stop) begin
+      agen_op_index <= {HB_EL_NOPS_W{1'b0}};
+      agen_hammer_count <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
+      agen_row_count <= {RAW{1'b0}};
+      agen_col_count <= {COL_W{1'b0}};
+    end else if (op_done) begin
+      if (!last_op) begin
+        agen_op_index <= agen_op_index + 1'b1;
+      end else if (!last_hammer) begin
+        agen_op_index <= {HB_EL_NOPS_W{1'b0}};
+        agen_hammer_count <= agen_hammer_count + 1'b1;
+      end else begin
+        agen_op_index <= {HB_EL_NOPS_W{1'b0}};
+        agen_hammer_count <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
+        if (col_fast) begin
+          agen_row_count <= row_next;
+          if (row_last) agen_col_count <= col_next;
+        end else begin
+          agen_col_count <= col_next;
+          if (col_last) agen_row_count <= row_next;
+        end
+      end
+    end
+  end
+
+  // Element state and tag
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      agen_busy <= 1'b0;
+      agen_tag  <= 1'b0;
+    end else begin
+      agen_busy <= elem_live && !elem_end && !abort_stop;
+      if ((lane_bc_start_s0 && elem_skip) || elem_end || abort_stop) agen_tag <= lane_bc_tag_s0;
+    end
+  end
+
+  // Scramble to the pin address
+  wire [RAW+COL_W-1:0] phys_ext = {agen_row_s1, agen_col_s1};
+  genvar pin_bit;
+  generate
+    for (pin_bit = 0; pin_bit < AW; pin_bit = pin_bit + 1) begin : g_scramble
+      localparam integer SOURCE = {28'd0, APERM[4*pin_bit+:4]} + COL_W - CAW;
+      assign agen_addr_s1[pin_bit] = phys_ext[SOURCE] ^ AINV[pin_bit];
+    end
+  endgenerate
+
+endmodule

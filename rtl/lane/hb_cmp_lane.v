@@ -1,0 +1,65 @@
+// Lane comparator: sticky fail flag and saturating count of failing reads
+module hb_cmp_lane (
+    clk,
+    rst_n,
+    sched_clr_p,
+    port_ret_valid,
+    port_ret_rdata,
+    port_ret_expect,
+    cmp_busy,
+    lane_fail,
+    lane_fail_count
+);
+  parameter integer DW = 8;
+  `include "hb_defs.vh"
+
+  localparam [HB_MS_COUNT_W-1:0] COUNT_MAX = {HB_MS_COUNT_W{1'b1}};
+
+  input wire clk;
+  input wire rst_n;
+  input wire sched_clr_p;
+  input wire port_ret_valid;
+  input wire [DW-1:0] port_ret_rdata;
+  input wire [DW-1:0] port_ret_expect;
+  output wire cmp_busy;
+  output reg lane_fail;
+  output reg [HB_MS_COUNT_W-1:0] lane_fail_count;
+
+  // Compare stage
+  reg cmp_valid_s1;
+  reg [DW-1:0] cmp_rdata_s1;
+  reg [DW-1:0] cmp_expect_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmp_valid_s1  <= 1'b0;
+      cmp_rdata_s1  <= {DW{1'b0}};
+      cmp_expect_s1 <= {DW{1'b0}};
+    end else begin
+      cmp_valid_s1 <= port_ret_valid;
+      if (port_ret_valid) begin
+        cmp_rdata_s1  <= port_ret_rdata;
+        cmp_expect_s1 <= port_ret_expect;
+      end
+    end
+  end
+
+  wire cmp_mismatch = cmp_valid_s1 && (cmp_rdata_s1 != cmp_expect_s1);
+
+  // Results
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_fail <= 1'b0;
+      lane_fail_count <= {HB_MS_COUNT_W{1'b0}};
+    end else if (sched_clr_p) begin
+      lane_fail <= 1'b0;
+      lane_fail_count <= {HB_MS_COUNT_W{1'b0}};
+    end else if (cmp_mismatch) begin
+      lane_fail <= 1'b1;
+      if (lane_fail_count != COUNT_MAX) lane_fail_count <= lane_fail_count + 1'b1;
+    end
+  end
+
+  assign cmp_busy = cmp_valid_s1;
+
+endmodule
