@@ -1,3 +1,9 @@
+// Scheduler of the engine. It gives the sequencer and lanes to one client at a time and runs
+// the power-on test and manufacturing runs itself. A run hands its memories to hb_sched_pack,
+// which works out the next session under the power budget while the current one runs. For
+// each session we raise the requests, start the sequencer once every window is set, and
+// mark the memories done when it finishes, and aborts, early releases and the watchdog all
+// end the run through the same drain and report steps.
 module hb_sched (
     clk,
     rst_n,
@@ -49,6 +55,17 @@ module hb_sched (
   `include "hb_defs.vh"
   `include "hb_cfg.vh"
 
+  localparam [2:0] ST_STRAP = 3'd0;
+  localparam [2:0] ST_IDLE = 3'd1;
+  localparam [2:0] ST_PACK = 3'd2;
+  localparam [2:0] ST_WINDOW = 3'd3;
+  localparam [2:0] ST_RUN = 3'd4;
+  localparam [2:0] ST_DRAIN = 3'd5;
+  localparam [2:0] ST_REPORT = 3'd6;
+  localparam [HB_NMEM-1:0] MEM_NONE = {HB_NMEM{1'b0}};
+  localparam [HB_NMEM-1:0] MEM_ALL = {HB_NMEM{1'b1}};
+  localparam [15:0] BUDGET_UNLIMITED = 16'hFFFF;
+
   input wire clk;
   input wire rst_n;
   input wire por_en;
@@ -96,5 +113,324 @@ module hb_sched (
   output wire [HB_NMEM-1:0] sched_mem_skip;
   output wire [HB_ERR_W-1:0] sched_err_set;
 
-  // Port list only: the body lands with the scheduler
+  reg [2:0] state_q;
+  reg [1:0] owner_q;
+  reg ready_q;
+  reg ready_pass_q;
+  reg por_ran_q;
+  reg por_tm_q;
+  reg busy_q;
+  reg done_q;
+  reg pass_q;
+  reg aborted_q;
+  reg [HB_RUN_ALG_W-1:0] run_alg_q;
+  reg [HB_PROG_AW-1:0] run_ustart_q;
+  reg run_log_q;
+  reg run_bira_q;
+  reg run_err_q;
+  reg run_abort_q;
+  reg skip_check_q;
+  reg [HB_NMEM-1:0] lane_act_q;
+  reg [HB_NMEM-1:0] req_q;
+  reg [HB_NMEM-1:0] mem_done_q;
+  reg [HB_NMEM-1:0] mem_skip_q;
+  reg [1:0] group_q;
+  reg seq_start_q;
+  reg seq_abort_q;
+  reg clr_q;
+  reg [HB_ERR_W-1:0] err_set_q;
+  reg window_all_q;
+  reg release_q;
+  reg release_seen_q;
+  reg fail_any_q;
+  reg [31:0] wdog_count_q;
+  reg wdog_expired_q;
+
+  wire [HB_NMEM-1:0] group_on;
+  wire [HB_NMEM-1:0] heavy;
+  wire start_ok;
+  wire claim_ok;
+  wire run_mfg;
+  wire run_por;
+  wire run_active;
+  wire cmd_abort;
+  wire release_abort;
+  wire wdog_abort;
+  wire abort_now;
+  wire session_end;
+  wire session_clean;
+  wire issue;
+  wire wdog_count_en;
+  wire sched_unused_repair_strap;
+
+  wire pack_init_p;
+  wire [HB_NMEM-1:0] pack_init_mask;
+  wire [15:0] pack_init_budget;
+  wire pack_init_single;
+  wire pack_take_p;
+  wire pack_valid;
+  wire pack_found;
+  wire [HB_NMEM-1:0] pack_session;
+  wire [1:0] pack_group;
+
+  // Repair during power-on is not built yet, so its strap is read for nothing
+  assign sched_unused_repair_strap = por_repair_en;
+
+  // Per-memory group enable and budget check
+  genvar mem;
+  generate
+    for (mem = 0; mem < HB_NMEM; mem = mem + 1) begin : g_mem
+      localparam integer GROUP = {16'd0, HB_MEM_GROUP[16*mem+:16]};
+      assign group_on[mem] = acc_group_en[GROUP];
+      assign heavy[mem] = HB_MEM_WEIGHT[16*mem+:16] > acc_budget;
+    end
+  endgenerate
+
+  // Engine arbiter
+  assign start_ok = acc_cmd_start_p & ready_q & (owner_q == HB_OWN_NONE) & (state_q == ST_IDLE);
+  assign claim_ok = safe_claim & ready_q & (owner_q == HB_OWN_NONE) & (state_q == ST_IDLE);
+  assign run_mfg = owner_q == HB_OWN_MFG;
+  assign run_por = owner_q == HB_OWN_POR;
+  assign run_active = (state_q == ST_PACK) | (state_q == ST_WINDOW) | (state_q == ST_RUN);
+
+  // Abort sources
+  assign cmd_abort = acc_cmd_abort_p & run_mfg;
+  assign release_abort = release_q & run_mfg;
+  assign wdog_abort = wdog_expired_q;
+  assign abort_now = run_active & (cmd_abort | release_abort | wdog_abort);
+
+  // Session end and issue
+  assign session_end = (state_q == ST_RUN) & (seq_done_p | seq_err_prog_p);
+  assign session_clean = ~seq_aborted & ~seq_err_prog_p;
+  assign issue = (state_q == ST_PACK) & pack_valid & pack_found & ~seq_busy & ~abort_now &
+      ~run_abort_q;
+
+  // Packer
+  assign pack_init_p = ((state_q == ST_STRAP) & por_en) | start_ok;
+  assign pack_init_mask = (state_q == ST_STRAP) ? MEM_ALL : acc_mem_en & group_on & ~heavy;
+  assign pack_init_budget = (state_q == ST_STRAP) ? BUDGET_UNLIMITED : acc_budget;
+  assign pack_init_single = (state_q != ST_STRAP) & acc_run_log_en;
+  assign pack_take_p = issue;
+
+  hb_sched_pack u_pack (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pack_init_p(pack_init_p),
+      .pack_init_mask(pack_init_mask),
+      .pack_init_budget(pack_init_budget),
+      .pack_init_single(pack_init_single),
+      .pack_take_p(pack_take_p),
+      .pack_valid(pack_valid),
+      .pack_found(pack_found),
+      .pack_session(pack_session),
+      .pack_group(pack_group)
+  );
+
+  // Run control
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ST_STRAP;
+      owner_q <= HB_OWN_POR;
+      ready_q <= 1'b0;
+      ready_pass_q <= 1'b0;
+      por_ran_q <= 1'b0;
+      por_tm_q <= 1'b0;
+      busy_q <= 1'b0;
+      done_q <= 1'b0;
+      pass_q <= 1'b0;
+      aborted_q <= 1'b0;
+      run_alg_q <= HB_ALG_MARCHCM;
+      run_ustart_q <= {HB_PROG_AW{1'b0}};
+      run_log_q <= 1'b0;
+      run_bira_q <= 1'b0;
+      run_err_q <= 1'b0;
+      run_abort_q <= 1'b0;
+      skip_check_q <= 1'b0;
+      lane_act_q <= MEM_NONE;
+      req_q <= MEM_NONE;
+      mem_done_q <= MEM_NONE;
+      mem_skip_q <= MEM_NONE;
+      group_q <= 2'd0;
+      seq_start_q <= 1'b0;
+      seq_abort_q <= 1'b0;
+      clr_q <= 1'b0;
+    end else begin
+      seq_start_q <= 1'b0;
+      clr_q <= 1'b0;
+      skip_check_q <= 1'b0;
+
+      if (skip_check_q & (|mem_skip_q)) run_err_q <= 1'b1;
+      if (abort_now) begin
+        run_abort_q <= 1'b1;
+        if (release_abort | wdog_abort) run_err_q <= 1'b1;
+      end
+
+      case (state_q)
+        ST_STRAP: begin
+          por_tm_q <= 1'b1;
+          por_ran_q <= por_en;
+          busy_q <= 1'b1;
+          state_q <= por_en ? ST_PACK : ST_DRAIN;
+        end
+
+        ST_IDLE: begin
+          if (start_ok) begin
+            owner_q <= HB_OWN_MFG;
+            busy_q <= 1'b1;
+            done_q <= 1'b0;
+            pass_q <= 1'b0;
+            aborted_q <= 1'b0;
+            clr_q <= 1'b1;
+            mem_done_q <= MEM_NONE;
+            mem_skip_q <= acc_mem_en & group_on & heavy;
+            skip_check_q <= 1'b1;
+            run_alg_q <= acc_run_alg;
+            run_ustart_q <= acc_run_ustart;
+            run_log_q <= acc_run_log_en;
+            run_bira_q <= acc_run_bira_en;
+            run_err_q <= 1'b0;
+            run_abort_q <= 1'b0;
+            state_q <= ST_PACK;
+          end else if (claim_ok) begin
+            // A run command in the same cycle has already won the engine above
+            owner_q <= HB_OWN_SAFE;
+          end else if ((owner_q == HB_OWN_SAFE) & ~safe_claim) begin
+            owner_q <= HB_OWN_NONE;
+          end
+        end
+
+        ST_PACK: begin
+          if (abort_now | run_abort_q | (pack_valid & ~pack_found)) begin
+            state_q <= ST_DRAIN;
+          end else if (issue) begin
+            lane_act_q <= pack_session;
+            group_q <= pack_group;
+            if (run_por) begin
+              seq_start_q <= 1'b1;
+              state_q <= ST_RUN;
+            end else begin
+              req_q   <= pack_session & ~own_gnt;
+              state_q <= ST_WINDOW;
+            end
+          end
+        end
+
+        // A request rises only while the owner's grant is low
+        ST_WINDOW: begin
+          if (abort_now) begin
+            req_q   <= MEM_NONE;
+            state_q <= ST_DRAIN;
+          end else begin
+            req_q <= req_q | (lane_act_q & ~own_gnt);
+            if (window_all_q) begin
+              seq_start_q <= 1'b1;
+              state_q <= ST_RUN;
+            end
+          end
+        end
+
+        ST_RUN: begin
+          if (session_end) begin
+            req_q <= MEM_NONE;
+            seq_abort_q <= 1'b0;
+            if (session_clean) mem_done_q <= mem_done_q | lane_act_q;
+            if (seq_err_prog_p) run_err_q <= 1'b1;
+            if (seq_aborted) run_abort_q <= 1'b1;
+            if (abort_now | run_abort_q | ~session_clean) state_q <= ST_DRAIN;
+            else state_q <= ST_PACK;
+          end else if (abort_now) begin
+            seq_abort_q <= 1'b1;
+          end
+        end
+
+        // Lets the last fail flags reach the fail summary before the result is taken
+        ST_DRAIN: begin
+          state_q <= ST_REPORT;
+        end
+
+        ST_REPORT: begin
+          busy_q  <= 1'b0;
+          owner_q <= HB_OWN_NONE;
+          if (run_por) begin
+            ready_q <= 1'b1;
+            ready_pass_q <= ~por_ran_q | (~run_err_q & ~run_abort_q & ~fail_any_q);
+            por_tm_q <= 1'b0;
+          end else begin
+            done_q <= 1'b1;
+            pass_q <= ~run_err_q & ~run_abort_q & ~fail_any_q;
+            aborted_q <= run_abort_q;
+          end
+          state_q <= ST_IDLE;
+        end
+
+        default: state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // Window, release and fail summaries
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_all_q <= 1'b0;
+      release_q <= 1'b0;
+      release_seen_q <= 1'b0;
+      fail_any_q <= 1'b0;
+    end else begin
+      window_all_q <= (state_q == ST_WINDOW) & (&(lane_window | ~lane_act_q));
+      release_q <= |(req_q & lane_window & ~own_gnt);
+      release_seen_q <= release_q;
+      fail_any_q <= |lane_fail;
+    end
+  end
+
+  // Progress watchdog
+  assign wdog_count_en = run_active & ~run_abort_q & (acc_wdog != 32'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wdog_count_q   <= 32'd0;
+      wdog_expired_q <= 1'b0;
+    end else begin
+      if (~wdog_count_en | seq_progress) wdog_count_q <= 32'd0;
+      else wdog_count_q <= wdog_count_q + 32'd1;
+      wdog_expired_q <= wdog_count_en & ~abort_now & (wdog_count_q >= acc_wdog);
+    end
+  end
+
+  // Error pulses
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_set_q <= {HB_ERR_W{1'b0}};
+    end else begin
+      err_set_q <= {HB_ERR_W{1'b0}};
+      err_set_q[HB_ERR_BUDGET] <= skip_check_q & (|mem_skip_q);
+      err_set_q[HB_ERR_RELEASE] <= release_q & ~release_seen_q & run_mfg & run_active;
+      err_set_q[HB_ERR_WDOG] <= wdog_abort & run_active & ~run_abort_q;
+    end
+  end
+
+  assign sched_seq_start_p = seq_start_q;
+  assign sched_seq_alg = run_alg_q;
+  assign sched_seq_ustart = run_ustart_q;
+  assign sched_seq_abort = seq_abort_q;
+  assign sched_seq_transparent = 1'b0;
+  assign sched_log_en = run_log_q;
+  assign sched_bira_en = run_bira_q;
+  assign sched_lane_act = lane_act_q;
+  assign sched_por_tm = por_tm_q;
+  assign sched_req = req_q;
+  assign sched_clr_p = clr_q;
+  assign sched_busy = busy_q;
+  assign sched_done = done_q;
+  assign sched_pass = pass_q;
+  assign sched_aborted = aborted_q;
+  assign sched_owner = owner_q;
+  assign sched_group = group_q;
+  assign sched_ready = ready_q;
+  assign sched_ready_pass = ready_pass_q;
+  assign sched_por_ran = por_ran_q;
+  assign sched_mem_done = mem_done_q;
+  assign sched_mem_skip = mem_skip_q;
+  assign sched_err_set = err_set_q;
+
 endmodule

@@ -1,0 +1,871 @@
+// Unit test of hb_sched with a behavioral sequencer, lanes and memory owners
+
+module tb_sched;
+  `include "hb_defs.vh"
+  `include "hb_cfg.vh"
+
+  localparam int NM = HB_NMEM;
+  localparam int NG = HB_NGRP;
+  localparam int TIMEOUT = 20000;
+
+  typedef logic [NM-1:0] mask_t;
+
+  // Clock and DUT ports
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  logic rst_n;
+  logic por_en;
+  logic por_repair_en;
+  logic acc_cmd_start_p;
+  logic acc_cmd_abort_p;
+  logic [HB_RUN_ALG_W-1:0] acc_run_alg;
+  logic [HB_RUN_USTART_W-1:0] acc_run_ustart;
+  logic acc_run_log_en;
+  logic acc_run_bira_en;
+  logic [NG-1:0] acc_group_en;
+  mask_t acc_mem_en;
+  logic [15:0] acc_budget;
+  logic [31:0] acc_wdog;
+  logic safe_claim;
+  logic seq_busy;
+  logic seq_done_p;
+  logic seq_aborted;
+  logic seq_err_prog_p;
+  logic seq_progress;
+  mask_t lane_window;
+  mask_t lane_fail;
+  mask_t own_gnt;
+  logic sched_seq_start_p;
+  logic [HB_RUN_ALG_W-1:0] sched_seq_alg;
+  logic [HB_PROG_AW-1:0] sched_seq_ustart;
+  logic sched_seq_abort;
+  logic sched_seq_transparent;
+  logic sched_log_en;
+  logic sched_bira_en;
+  mask_t sched_lane_act;
+  logic sched_por_tm;
+  mask_t sched_req;
+  logic sched_clr_p;
+  logic sched_busy;
+  logic sched_done;
+  logic sched_pass;
+  logic sched_aborted;
+  logic [1:0] sched_owner;
+  logic [1:0] sched_group;
+  logic sched_ready;
+  logic sched_ready_pass;
+  logic sched_por_ran;
+  mask_t sched_mem_done;
+  mask_t sched_mem_skip;
+  logic [HB_ERR_W-1:0] sched_err_set;
+
+  hb_sched dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .por_en(por_en),
+      .por_repair_en(por_repair_en),
+      .acc_cmd_start_p(acc_cmd_start_p),
+      .acc_cmd_abort_p(acc_cmd_abort_p),
+      .acc_run_alg(acc_run_alg),
+      .acc_run_ustart(acc_run_ustart),
+      .acc_run_log_en(acc_run_log_en),
+      .acc_run_bira_en(acc_run_bira_en),
+      .acc_group_en(acc_group_en),
+      .acc_mem_en(acc_mem_en),
+      .acc_budget(acc_budget),
+      .acc_wdog(acc_wdog),
+      .safe_claim(safe_claim),
+      .seq_busy(seq_busy),
+      .seq_done_p(seq_done_p),
+      .seq_aborted(seq_aborted),
+      .seq_err_prog_p(seq_err_prog_p),
+      .seq_progress(seq_progress),
+      .lane_window(lane_window),
+      .lane_fail(lane_fail),
+      .own_gnt(own_gnt),
+      .sched_seq_start_p(sched_seq_start_p),
+      .sched_seq_alg(sched_seq_alg),
+      .sched_seq_ustart(sched_seq_ustart),
+      .sched_seq_abort(sched_seq_abort),
+      .sched_seq_transparent(sched_seq_transparent),
+      .sched_log_en(sched_log_en),
+      .sched_bira_en(sched_bira_en),
+      .sched_lane_act(sched_lane_act),
+      .sched_por_tm(sched_por_tm),
+      .sched_req(sched_req),
+      .sched_clr_p(sched_clr_p),
+      .sched_busy(sched_busy),
+      .sched_done(sched_done),
+      .sched_pass(sched_pass),
+      .sched_aborted(sched_aborted),
+      .sched_owner(sched_owner),
+      .sched_group(sched_group),
+      .sched_ready(sched_ready),
+      .sched_ready_pass(sched_ready_pass),
+      .sched_por_ran(sched_por_ran),
+      .sched_mem_done(sched_mem_done),
+      .sched_mem_skip(sched_mem_skip),
+      .sched_err_set(sched_err_set)
+  );
+
+  // Results
+  int passed = 0;
+  int failed = 0;
+
+  function automatic void check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %0t: %s", $time, what);
+    end
+  endfunction
+
+  // Memory table
+  function automatic int weight_of(input int index);
+    return int'(HB_MEM_WEIGHT[16*index+:16]);
+  endfunction
+
+  function automatic int group_of(input int index);
+    return int'(HB_MEM_GROUP[16*index+:16]);
+  endfunction
+
+  function automatic mask_t members_of(input int group);
+    mask_t members = '0;
+    for (int index = 0; index < NM; index++) begin
+      if (group_of(index) == group) members[index] = 1'b1;
+    end
+    return members;
+  endfunction
+
+  // Knobs read by the behavioral models
+  int gnt_delay_max = 4;
+  int seq_len_min = 5;
+  int seq_len_max = 40;
+  mask_t never_gnt = '0;
+  mask_t hold_gnt = '0;
+  mask_t release_mem = '0;
+  int release_after = 0;
+  mask_t fail_inject = '0;
+  int stall_session = -1;
+  int stall_cycles = 0;
+  int prog_err_session = -1;
+
+  // Cycle count and event history
+  int cycle = 0;
+  mask_t seen_act[$];
+  int seen_group[$];
+  int seen_alg[$];
+  int seen_cycle[$];
+  bit seen_por_tm[$];
+  bit seen_windows_ok[$];
+  mask_t completed[$];
+  int seq_starts = 0;
+  int seq_aborts_seen = 0;
+  int err_budget_count = 0;
+  int err_release_count = 0;
+  int err_wdog_count = 0;
+  int err_wdog_cycle = 0;
+  int err_wdog_progress = 0;
+  int por_bad = 0;
+  int transparent_bad = 0;
+  bit abort_hits_session = 1'b0;
+  int abort_cycle = 0;
+  int done_rise_cycle = 0;
+  bit done_prev = 1'b0;
+  int reset_bad = 0;
+  bit rst_n_prev = 1'b0;
+  int clr_count = 0;
+  int req_outside = 0;
+  int req_over_gnt = 0;
+  int start_gap_bad = 0;
+  int start_gap_max = 0;
+  int all_window_cycle = 0;
+  int first_req_cycle = -1;
+  int first_req_max = 0;
+  int start_seen_cycle = 0;
+  bit req_wait = 1'b0;
+  int last_progress_cycle = 0;
+  int abort_level_bad = 0;
+  bit all_window_prev = 1'b0;
+  mask_t req_prev = '0;
+  mask_t gnt_prev = '0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // Behavioral owners: grant after a random delay, release on request
+  int gnt_wait[NM];
+  int release_wait[NM];
+  mask_t released;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_gnt  <= hold_gnt;
+      released <= '0;
+      for (int index = 0; index < NM; index++) begin
+        gnt_wait[index] <= 0;
+        release_wait[index] <= 0;
+      end
+    end else begin
+      for (int index = 0; index < NM; index++) begin
+        if (hold_gnt[index]) begin
+          own_gnt[index] <= 1'b1;
+        end else if (!sched_req[index]) begin
+          own_gnt[index] <= 1'b0;
+          released[index] <= 1'b0;
+          gnt_wait[index] <= $urandom_range(gnt_delay_max, 0);
+          release_wait[index] <= release_after;
+        end else if (!own_gnt[index] && !released[index] && !never_gnt[index]) begin
+          if (gnt_wait[index] == 0) own_gnt[index] <= 1'b1;
+          else gnt_wait[index] <= gnt_wait[index] - 1;
+        end else if (own_gnt[index] && lane_window[index] && release_mem[index]) begin
+          if (release_wait[index] == 0) begin
+            own_gnt[index]  <= 1'b0;
+            released[index] <= 1'b1;
+          end else begin
+            release_wait[index] <= release_wait[index] - 1;
+          end
+        end
+      end
+    end
+  end
+
+  // Behavioral lane windows: set after the grant is seen with the request, clear with it
+  mask_t window_flag;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) window_flag <= '0;
+    else window_flag <= sched_req & (window_flag | own_gnt);
+  end
+
+  assign lane_window = window_flag & sched_req;
+
+  // Behavioral sequencer
+  int seq_left;
+  int seq_stall;
+  bit seq_abort_seen;
+  bit seq_prog_err;
+  mask_t seq_act;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_busy <= 1'b0;
+      seq_done_p <= 1'b0;
+      seq_aborted <= 1'b0;
+      seq_err_prog_p <= 1'b0;
+      seq_progress <= 1'b0;
+      lane_fail <= '0;
+      seq_left <= 0;
+      seq_stall <= 0;
+      seq_abort_seen <= 1'b0;
+      seq_prog_err <= 1'b0;
+      seq_act <= '0;
+    end else begin
+      seq_done_p <= 1'b0;
+      seq_err_prog_p <= 1'b0;
+      if (sched_clr_p) lane_fail <= '0;
+      if (sched_seq_start_p) begin
+        seq_busy <= 1'b1;
+        seq_aborted <= 1'b0;
+        seq_abort_seen <= 1'b0;
+        seq_act <= sched_lane_act;
+        seq_left <= $urandom_range(seq_len_max, seq_len_min);
+        seq_stall <= (stall_session == seq_starts) ? stall_cycles : 0;
+        seq_prog_err <= (prog_err_session == seq_starts);
+        seq_progress <= 1'b0;
+        seq_starts <= seq_starts + 1;
+        seen_act.push_back(sched_lane_act);
+        seen_group.push_back(int'(sched_group));
+        seen_alg.push_back(int'(sched_seq_alg));
+        seen_cycle.push_back(cycle);
+        seen_por_tm.push_back(sched_por_tm);
+        seen_windows_ok.push_back((sched_lane_act & ~lane_window) == '0);
+      end else if (seq_busy) begin
+        if (sched_seq_abort && !seq_abort_seen) begin
+          seq_abort_seen <= 1'b1;
+          seq_aborts_seen <= seq_aborts_seen + 1;
+          seq_stall <= 0;
+          if (seq_left > 3) seq_left <= 3;
+          seq_progress <= 1'b1;
+        end else if (seq_stall != 0) begin
+          seq_stall <= seq_stall - 1;
+          seq_progress <= 1'b0;
+        end else if (seq_left != 0) begin
+          seq_left <= seq_left - 1;
+          seq_progress <= 1'b1;
+        end else begin
+          seq_done_p <= 1'b1;
+          seq_busy <= 1'b0;
+          seq_progress <= 1'b0;
+          seq_aborted <= seq_abort_seen;
+          seq_err_prog_p <= seq_prog_err && !seq_abort_seen;
+          lane_fail <= lane_fail | (seq_act & fail_inject);
+          if (!seq_abort_seen && !seq_prog_err) completed.push_back(seq_act);
+        end
+      end
+    end
+  end
+
+  // Monitor
+  always @(posedge clk) begin
+    bit all_window;
+    all_window = (sched_lane_act != '0) && ((lane_window & sched_lane_act) == sched_lane_act);
+    if (all_window && !all_window_prev) all_window_cycle <= cycle;
+    all_window_prev <= all_window;
+    if (sched_seq_start_p && !sched_por_tm) begin
+      if (cycle - all_window_cycle > 2) start_gap_bad <= start_gap_bad + 1;
+      if (cycle - all_window_cycle > start_gap_max) start_gap_max <= cycle - all_window_cycle;
+    end
+    if (rst_n) begin
+      if ((sched_req & ~sched_lane_act) != '0) req_outside <= req_outside + 1;
+      if ((sched_req & ~req_prev & gnt_prev) != '0) req_over_gnt <= req_over_gnt + 1;
+      if (sched_seq_abort && !seq_busy && !seq_done_p) abort_level_bad <= abort_level_bad + 1;
+      if (sched_seq_start_p && sched_seq_transparent) transparent_bad <= transparent_bad + 1;
+      if (rst_n_prev && !sched_ready && (!sched_por_tm || sched_req != '0 ||
+                                         sched_owner != HB_OWN_POR))
+        por_bad <= por_bad + 1;
+    end else begin
+      if (sched_por_tm || sched_req != '0 || sched_ready || sched_busy) reset_bad <= reset_bad + 1;
+    end
+    if (acc_cmd_start_p) begin
+      start_seen_cycle <= cycle;
+      req_wait <= 1'b1;
+    end else if (req_wait && sched_req != '0) begin
+      first_req_cycle <= cycle;
+      req_wait <= 1'b0;
+    end
+    if (seq_progress) last_progress_cycle <= cycle;
+    if (sched_err_set[HB_ERR_BUDGET]) err_budget_count <= err_budget_count + 1;
+    if (sched_err_set[HB_ERR_RELEASE]) err_release_count <= err_release_count + 1;
+    if (sched_err_set[HB_ERR_WDOG]) begin
+      err_wdog_count <= err_wdog_count + 1;
+      err_wdog_cycle <= cycle;
+      err_wdog_progress <= last_progress_cycle;
+    end
+    if (sched_clr_p) clr_count <= clr_count + 1;
+    if (acc_cmd_abort_p) begin
+      abort_cycle <= cycle;
+      abort_hits_session <= seq_busy && (seq_left > 2 || seq_stall > 0);
+    end
+    if (sched_done && !done_prev) done_rise_cycle <= cycle;
+    done_prev  <= sched_done;
+    req_prev   <= sched_req;
+    gnt_prev   <= own_gnt;
+    rst_n_prev <= rst_n;
+  end
+
+  // Independent session plan
+  mask_t plan[$];
+  int plan_group[$];
+  mask_t plan_skip;
+
+  task automatic make_plan(input mask_t mem_en, input logic [NG-1:0] group_en, input int budget,
+                           input bit single);
+    plan.delete();
+    plan_group.delete();
+    plan_skip = '0;
+    for (int group = 0; group < NG; group++) begin
+      mask_t session = '0;
+      int sum = 0;
+      if (!group_en[group]) continue;
+      for (int index = 0; index < NM; index++) begin
+        if (group_of(index) != group || !mem_en[index]) continue;
+        if (weight_of(index) > budget) begin
+          plan_skip[index] = 1'b1;
+          continue;
+        end
+        if (session != '0 && (single || sum + weight_of(index) > budget)) begin
+          plan.push_back(session);
+          plan_group.push_back(group);
+          session = '0;
+          sum = 0;
+        end
+        session[index] = 1'b1;
+        sum += weight_of(index);
+      end
+      if (session != '0) begin
+        plan.push_back(session);
+        plan_group.push_back(group);
+      end
+    end
+  endtask
+
+  function automatic mask_t union_of_plan(input int count);
+    mask_t all = '0;
+    for (int index = 0; index < count && index < plan.size(); index++) all |= plan[index];
+    return all;
+  endfunction
+
+  // Stimulus helpers
+  task automatic idle(input int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic wait_for_done(output bit timed_out);
+    int waited = 0;
+    timed_out = 1'b0;
+    while (!sched_done) begin
+      @(posedge clk);
+      waited++;
+      if (waited > TIMEOUT) begin
+        timed_out = 1'b1;
+        return;
+      end
+    end
+  endtask
+
+  task automatic do_reset(input bit strap, input bit repair_strap);
+    rst_n <= 1'b0;
+    por_en <= strap;
+    por_repair_en <= repair_strap;
+    idle(3);
+    check(!sched_por_tm && !sched_ready && sched_req == '0 && !sched_busy,
+          "outputs idle during reset");
+    rst_n <= 1'b1;
+  endtask
+
+  int run_seen_base;
+  int run_completed_base;
+  int run_budget_base;
+  int run_release_base;
+  int run_wdog_base;
+  int run_clr_base;
+
+  task automatic pulse_start();
+    run_seen_base = seen_act.size();
+    run_completed_base = completed.size();
+    run_budget_base = err_budget_count;
+    run_release_base = err_release_count;
+    run_wdog_base = err_wdog_count;
+    run_clr_base = clr_count;
+    @(posedge clk);
+    acc_cmd_start_p <= 1'b1;
+    @(posedge clk);
+    acc_cmd_start_p <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic setup_run(input mask_t mem_en, input logic [NG-1:0] group_en, input int budget,
+                           input bit single, input int wdog);
+    acc_mem_en <= mem_en;
+    acc_group_en <= group_en;
+    acc_budget <= budget[15:0];
+    acc_run_log_en <= single;
+    acc_run_bira_en <= 1'($urandom_range(1, 0));
+    acc_run_alg <= HB_ALG_MARCHC;
+    acc_run_ustart <= HB_RUN_USTART_W'($urandom_range(HB_PROG_DEPTH - 1, 0));
+    acc_wdog <= wdog;
+    make_plan(mem_en, group_en, budget, single);
+    @(posedge clk);
+  endtask
+
+  // Clean run: sessions, skips, results and throughput against the plan
+  task automatic clean_run(input mask_t mem_en, input logic [NG-1:0] group_en, input int budget,
+                           input bit single, input string name);
+    bit timed_out;
+    bit sessions_match;
+    mask_t tested;
+    bit expect_pass;
+    setup_run(mem_en, group_en, budget, single, 0);
+    pulse_start();
+    check(sched_busy && sched_owner == HB_OWN_MFG && !sched_done, {name, ": busy after start"});
+    check(
+        sched_log_en == single && sched_seq_alg == HB_ALG_MARCHC &&
+          sched_seq_ustart == acc_run_ustart && sched_bira_en == acc_run_bira_en,
+        {name, ": run settings"});
+    wait_for_done(timed_out);
+    check(!timed_out, {name, ": run ends"});
+    if (timed_out) return;
+
+    sessions_match = (seen_act.size() - run_seen_base) == plan.size();
+    for (int index = 0; sessions_match && index < plan.size(); index++) begin
+      if (seen_act[run_seen_base+index] != plan[index] ||
+          seen_group[run_seen_base+index] != plan_group[index] ||
+          seen_alg[run_seen_base+index] != int'(HB_ALG_MARCHC) ||
+          !seen_windows_ok[run_seen_base+index])
+        sessions_match = 1'b0;
+    end
+    if (!sessions_match) begin
+      $display("%s: %0d sessions seen, %0d planned", name, seen_act.size() - run_seen_base,
+               plan.size());
+      for (int index = 0; index < plan.size(); index++) $display("  plan %h", plan[index]);
+      for (int index = run_seen_base; index < seen_act.size(); index++)
+      $display("  seen %h", seen_act[index]);
+    end
+    check(sessions_match, {name, ": sessions match the plan"});
+
+    tested = union_of_plan(plan.size());
+    expect_pass = plan_skip == '0 && (tested & fail_inject) == '0;
+    check(sched_mem_done == tested, {name, ": MEM_DONE"});
+    check(sched_mem_skip == plan_skip, {name, ": MEM_SKIP"});
+    check(err_budget_count - run_budget_base == (plan_skip != '0 ? 1 : 0), {name, ": ERR.BUDGET"});
+    check(err_release_count == run_release_base && err_wdog_count == run_wdog_base, {
+          name, ": no release or watchdog error"});
+    check(clr_count - run_clr_base == 1, {name, ": one clear pulse"});
+    check(sched_pass == expect_pass && !sched_aborted && !sched_busy, {name, ": result"});
+    check(sched_req == '0, {name, ": requests dropped"});
+    if (plan.size() != 0 && hold_gnt == '0) begin
+      if (first_req_cycle - start_seen_cycle > first_req_max)
+        first_req_max = first_req_cycle - start_seen_cycle;
+      check(first_req_cycle >= start_seen_cycle && first_req_cycle - start_seen_cycle <= 6,
+            $sformatf(
+            "%s: first request %0d cycles after start", name, first_req_cycle - start_seen_cycle));
+    end
+    @(posedge clk);
+    check(sched_owner == HB_OWN_NONE && sched_done, {name, ": engine free after the run"});
+  endtask
+
+  // Abort, early release and watchdog runs end aborted with the finished sessions done
+  task automatic check_stopped_run(input string name);
+    mask_t done_sessions = '0;
+    int seen = seen_act.size() - run_seen_base;
+    bit prefix = 1'b1;
+    for (int index = run_completed_base; index < completed.size(); index++)
+      done_sessions |= completed[index];
+    for (int index = 0; index < seen; index++) begin
+      if (index >= plan.size() || seen_act[run_seen_base+index] != plan[index]) prefix = 1'b0;
+    end
+    check(prefix, {name, ": sessions so far follow the plan"});
+    check(sched_done && sched_aborted && !sched_pass && !sched_busy, {name, ": aborted result"});
+    check(sched_mem_done == done_sessions, {name, ": MEM_DONE holds only finished sessions"});
+    check(sched_req == '0 && !sched_seq_abort, {name, ": requests and abort dropped"});
+  endtask
+
+  task automatic abort_run(input int offset, input string name);
+    bit timed_out;
+    int seq_aborts_base;
+    setup_run('1, '1, $urandom_range(12, 4), 1'b0, 0);
+    seq_aborts_base = seq_aborts_seen;
+    pulse_start();
+    idle(offset);
+    acc_cmd_abort_p <= 1'b1;
+    @(posedge clk);
+    acc_cmd_abort_p <= 1'b0;
+    @(posedge clk);
+    wait_for_done(timed_out);
+    check(!timed_out, {name, ": run ends"});
+    if (timed_out) return;
+    if (sched_aborted) begin
+      check_stopped_run(name);
+      if (abort_hits_session)
+        check(seq_aborts_seen - seq_aborts_base == 1 && done_rise_cycle - abort_cycle <= 12, {
+              name, ": running session stopped through the sequencer"});
+    end else begin
+      check(abort_cycle >= done_rise_cycle - 2, {name, ": abort missed only at the end of the run"
+            });
+      check(sched_mem_done == union_of_plan(plan.size()) && sched_mem_skip == plan_skip, {
+            name, ": late abort leaves a complete run"});
+    end
+    check(
+        seq_aborts_seen - seq_aborts_base <= 1 &&
+          seen_act.size() - run_seen_base ==
+          completed.size() - run_completed_base + seq_aborts_seen - seq_aborts_base,
+        {name, ": every started session finished or was aborted"});
+    check(err_release_count == run_release_base && err_wdog_count == run_wdog_base, {
+          name, ": no other error"});
+  endtask
+
+  // Power-on, strap set: every group in one session, in order, without requests
+  task automatic por_run(input mask_t fails, input string name);
+    int waited = 0;
+    bit match;
+    int group_count = 0;
+    int por_bad_base;
+    fail_inject = fails;
+    do_reset(1'b1, 1'($urandom_range(1, 0)));
+    por_bad_base  = por_bad;
+    run_seen_base = seen_act.size();
+    run_clr_base  = clr_count;
+    @(posedge clk);
+    while (!sched_ready && waited < TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+      acc_cmd_start_p <= waited == 3;
+    end
+    check(sched_ready, {name, ": ready rises"});
+    check(por_bad == por_bad_base, {name, ": test mode held by the power-on owner until ready"});
+    check(!sched_por_tm && sched_por_ran && sched_owner == HB_OWN_NONE, {name, ": after ready"});
+    match = 1'b1;
+    for (int group = 0; group < NG; group++) begin
+      if (members_of(group) == '0) continue;
+      if (run_seen_base + group_count >= seen_act.size() ||
+          seen_act[run_seen_base+group_count] != members_of(
+              group
+          ) || seen_alg[run_seen_base+group_count] != int'(HB_ALG_MARCHCM) ||
+              !seen_por_tm[run_seen_base+group_count])
+        match = 1'b0;
+      group_count++;
+    end
+    check(match && seen_act.size() - run_seen_base == group_count, {
+          name, ": one March C- session per group"});
+    check(sched_ready_pass == (fails == '0), {name, ": ready_pass"});
+    check(clr_count == run_clr_base, {name, ": start during power-on refused"});
+    idle(4);
+    check(sched_ready && !sched_busy && !sched_done, {name, ": ready holds"});
+    fail_inject = '0;
+  endtask
+
+  // Main sequence
+  initial begin
+    bit timed_out;
+    int waited;
+    mask_t mem_en;
+    logic [NG-1:0] group_en;
+    int budget;
+    int weight_sum;
+    int weight_max;
+
+    acc_cmd_start_p = 1'b0;
+    acc_cmd_abort_p = 1'b0;
+    acc_run_alg = HB_ALG_MARCHCM;
+    acc_run_ustart = '0;
+    acc_run_log_en = 1'b0;
+    acc_run_bira_en = 1'b0;
+    acc_group_en = '1;
+    acc_mem_en = '1;
+    acc_budget = 16'hFFFF;
+    acc_wdog = 32'h0001_0000;
+    safe_claim = 1'b0;
+    weight_sum = 0;
+    weight_max = 0;
+    for (int index = 0; index < NM; index++) begin
+      weight_sum += weight_of(index);
+      if (weight_of(index) > weight_max) weight_max = weight_of(index);
+    end
+
+    // Power-on with the strap clear
+    do_reset(1'b0, 1'b0);
+    waited = 0;
+    while (!sched_ready && waited < 40) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(sched_ready && waited <= 16, $sformatf("no power-on test: ready after %0d cycles", waited
+          ));
+    check(sched_ready_pass && !sched_por_ran && seen_act.size() == 0,
+          "no power-on test: pass, not ran, no session");
+
+    // Power-on with the strap set, clean and with one failing memory
+    por_run('0, "power-on");
+    por_run(mask_t'(1) << $urandom_range(NM - 1, 0), "power-on with a fail");
+
+    // Power-on watchdog
+    acc_wdog <= 50;
+    stall_session = seq_starts;
+    stall_cycles  = 200;
+    run_wdog_base = err_wdog_count;
+    do_reset(1'b1, 1'b0);
+    waited = 0;
+    while (!sched_ready && waited < TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(sched_ready && !sched_ready_pass && err_wdog_count - run_wdog_base == 1,
+          "power-on watchdog: ready with fail");
+    stall_session = -1;
+    acc_wdog <= 32'h0001_0000;
+    por_run('0, "power-on again");
+
+    // Abort while idle does nothing
+    acc_cmd_abort_p <= 1'b1;
+    @(posedge clk);
+    acc_cmd_abort_p <= 1'b0;
+    idle(3);
+    check(!sched_busy && !sched_done && !sched_aborted && sched_owner == HB_OWN_NONE,
+          "abort while idle");
+
+    // Full budget, single budget, log mode
+    clean_run('1, '1, 65535, 1'b0, "all memories, unlimited budget");
+    clean_run('1, '1, 1, 1'b0, "budget 1");
+    clean_run('1, '1, 65535, 1'b1, "log mode");
+    clean_run('1, '1, 0, 1'b0, "budget 0");
+    clean_run('0, '1, 8, 1'b0, "no memory enabled");
+
+    // Random packing
+    for (int trial = 0; trial < 60; trial++) begin
+      case ($urandom_range(
+          3, 0
+      ))
+        0: mem_en = '1;
+        1: mem_en = mask_t'({$urandom, $urandom});
+        2: mem_en = mask_t'({$urandom, $urandom}) | mask_t'({$urandom, $urandom});
+        default: mem_en = mask_t'({$urandom, $urandom}) & mask_t'({$urandom, $urandom});
+      endcase
+      group_en = ($urandom_range(2, 0) == 0) ? '1 : NG'($urandom);
+      case ($urandom_range(
+          4, 0
+      ))
+        0: budget = $urandom_range(3, 0);
+        1: budget = $urandom_range(10, 1);
+        2: budget = $urandom_range(weight_sum, 1);
+        3: budget = $urandom_range(65535, 0);
+        default: budget = 65535;
+      endcase
+      gnt_delay_max = $urandom_range(12, 0);
+      seq_len_min   = $urandom_range(8, 1);
+      seq_len_max   = seq_len_min + $urandom_range(60, 0);
+      fail_inject   = ($urandom_range(2, 0) == 0) ? (mask_t'(1) << $urandom_range(NM - 1, 0)) : '0;
+      clean_run(mem_en, group_en, budget, $urandom_range(4, 0) == 0, $sformatf(
+                "random run %0d", trial));
+    end
+    fail_inject   = '0;
+    gnt_delay_max = 4;
+    seq_len_min   = 5;
+    seq_len_max   = 40;
+    check(start_gap_bad == 0, $sformatf(
+          "session start at most 2 cycles after the last window (%0d)", start_gap_max));
+    check(req_outside == 0, "requests only inside the session");
+    check(req_over_gnt == 0, "no request rises over a high grant");
+
+    // A grant still high holds its request back
+    hold_gnt = mask_t'(1);
+    idle(2);
+    setup_run('1, '1, 65535, 1'b0, 0);
+    pulse_start();
+    idle(12);
+    check(sched_req[0] == 1'b0 && sched_busy, "request held while grant is high");
+    hold_gnt = '0;
+    wait_for_done(timed_out);
+    check(!timed_out && sched_pass && sched_mem_done == union_of_plan(plan.size()),
+          "run completes after the grant drops");
+    check(req_over_gnt == 0, "no request rose over the held grant");
+
+    // Abort at several points of a run
+    abort_run(0, "abort at once");
+    abort_run(3, "abort while packing");
+    gnt_delay_max = 30;
+    abort_run(8, "abort while waiting for grants");
+    gnt_delay_max = 4;
+    for (int trial = 0; trial < 12; trial++) begin
+      seq_len_min = 20;
+      seq_len_max = 80;
+      abort_run($urandom_range(200, 10), $sformatf("abort random %0d", trial));
+    end
+    seq_len_min = 5;
+    seq_len_max = 40;
+    clean_run('1, '1, 6, 1'b0, "run after aborts");
+    check(abort_level_bad == 0, "abort level only while the sequencer runs");
+
+    // Early release in the first session, before and after the sequencer starts
+    for (int trial = 0; trial < 4; trial++) begin
+      setup_run(members_of(0), '1, 65535, 1'b0, 0);
+      release_mem = (mask_t'(1) << $urandom_range(NM - 1, 0)) & members_of(0);
+      if (release_mem == '0) release_mem = members_of(0) & ~(members_of(0) - 1);
+      release_after = trial * 6;
+      seq_len_min   = 40;
+      seq_len_max   = 60;
+      pulse_start();
+      wait_for_done(timed_out);
+      check(!timed_out, "early release: run ends");
+      check_stopped_run($sformatf("early release %0d", trial));
+      check(err_release_count - run_release_base >= 1, "early release: ERR.RELEASE");
+      release_mem = '0;
+      idle(4);
+    end
+    seq_len_min = 5;
+    seq_len_max = 40;
+
+    // Watchdog on a memory that never grants
+    never_gnt   = mask_t'(1) << $urandom_range(NM - 1, 0);
+    setup_run('1, '1, 65535, 1'b0, 40);
+    pulse_start();
+    wait_for_done(timed_out);
+    check(!timed_out, "watchdog on grant: run ends");
+    check_stopped_run("watchdog on grant");
+    check(err_wdog_count - run_wdog_base == 1, "watchdog on grant: one ERR.WDOG");
+    waited = (err_wdog_progress > start_seen_cycle) ? err_wdog_progress : start_seen_cycle;
+    check(err_wdog_cycle - waited >= 40 && err_wdog_cycle - waited <= 46, $sformatf(
+          "watchdog on grant: fired %0d cycles after the last activity", err_wdog_cycle - waited));
+    never_gnt = '0;
+
+    // Watchdog on a sequencer that stalls
+    setup_run('1, '1, 6, 1'b0, 50);
+    stall_session = seq_starts + 1;
+    stall_cycles  = 300;
+    pulse_start();
+    wait_for_done(timed_out);
+    check(!timed_out, "watchdog on stall: run ends");
+    check_stopped_run("watchdog on stall");
+    check(err_wdog_count - run_wdog_base == 1, "watchdog on stall: one ERR.WDOG");
+    check(err_wdog_cycle - err_wdog_progress >= 50 && err_wdog_cycle - err_wdog_progress <= 56,
+          $sformatf(
+          "watchdog on stall: fired %0d cycles after the last progress",
+          err_wdog_cycle - err_wdog_progress
+          ));
+    stall_session = -1;
+
+    // No watchdog when it is off, or when progress comes in time
+    stall_session = seq_starts;
+    stall_cycles  = 300;
+    clean_run('1, '1, 65535, 1'b0, "long stall with the watchdog off");
+    setup_run('1, '1, weight_max, 1'b0, 60);
+    stall_session = seq_starts + 1;
+    stall_cycles  = 40;
+    pulse_start();
+    wait_for_done(timed_out);
+    check(!timed_out && sched_pass && err_wdog_count == run_wdog_base,
+          "short stall under the watchdog limit");
+    stall_session = -1;
+
+    // Program error in the second session
+    setup_run('1, '1, 5, 1'b0, 0);
+    prog_err_session = seq_starts + 1;
+    pulse_start();
+    wait_for_done(timed_out);
+    check(!timed_out && sched_done && !sched_pass && !sched_aborted,
+          "program error: failed, not aborted");
+    check(sched_mem_done == plan[0] && seen_act.size() - run_seen_base == 2,
+          "program error: only the first session done, no further session");
+    prog_err_session = -1;
+
+    // Arbiter: in-field claim, refused start, tie won by the run
+    safe_claim <= 1'b1;
+    idle(3);
+    check(sched_owner == HB_OWN_SAFE, "claim gives the engine to the in-field client");
+    run_clr_base = clr_count;
+    acc_cmd_start_p <= 1'b1;
+    @(posedge clk);
+    acc_cmd_start_p <= 1'b0;
+    idle(8);
+    check(!sched_busy && clr_count == run_clr_base && sched_owner == HB_OWN_SAFE && sched_req == '0,
+          "start refused while the in-field client holds the engine");
+    safe_claim <= 1'b0;
+    idle(3);
+    check(sched_owner == HB_OWN_NONE, "engine free after the claim drops");
+    setup_run('1, '1, 65535, 1'b0, 0);
+    run_clr_base = clr_count;
+    @(posedge clk);
+    acc_cmd_start_p <= 1'b1;
+    safe_claim <= 1'b1;
+    @(posedge clk);
+    acc_cmd_start_p <= 1'b0;
+    idle(2);
+    check(sched_owner == HB_OWN_MFG && sched_busy, "tie: the run wins");
+    wait_for_done(timed_out);
+    check(!timed_out && sched_pass, "tie: run completes");
+    idle(3);
+    check(sched_owner == HB_OWN_SAFE, "tie: in-field client gets the engine after the run");
+    safe_claim <= 1'b0;
+    idle(3);
+
+    // Reset in the middle of a run, then power-on again
+    setup_run('1, '1, 4, 1'b0, 0);
+    pulse_start();
+    idle(60);
+    por_run('0, "power-on after a reset under traffic");
+    clean_run('1, '1, 7, 1'b0, "run after the reset");
+
+    check(reset_bad == 0, "outputs idle in every reset cycle");
+    check(transparent_bad == 0, "no transparent session outside the in-field client");
+    $display(
+        "throughput: first request at most %0d cycles after start, session start at most %0d cycles after the last window",
+        first_req_max, start_gap_max);
+    $display("tb_sched: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_sched failed");
+    $finish;
+  end
+
+endmodule
