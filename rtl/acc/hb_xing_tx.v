@@ -1,0 +1,116 @@
+// Sending half of a four-phase request/acknowledge crossing. The front end starts a
+// transfer only while request and acknowledge are both low, and the payload flops load
+// only then, so they hold still for the whole time the receiver may sample them. The
+// receiver's link level tells whether the far domain is out of reset. When it drops with
+// a request outstanding, the request is withdrawn and the front end sees an abort.
+module hb_xing_tx (
+    clk,
+    rst_n,
+    tx_start,
+    tx_payload,
+    tx_idle,
+    tx_armed,
+    tx_busy,
+    tx_done,
+    tx_abort,
+    tx_link,
+    tx_response,
+    xing_req,
+    xing_payload,
+    xing_ack,
+    xing_response,
+    xing_link,
+    xing_echo
+);
+  parameter integer PAYLOAD_W = 8;
+  parameter integer RESPONSE_W = 8;
+
+  input wire clk;
+  input wire rst_n;
+  input wire tx_start;
+  input wire [PAYLOAD_W-1:0] tx_payload;
+  output wire tx_idle;
+  output wire tx_armed;
+  output wire tx_busy;
+  output wire tx_done;
+  output wire tx_abort;
+  output wire tx_link;
+  output wire [RESPONSE_W-1:0] tx_response;
+  output wire xing_req;
+  output wire [PAYLOAD_W-1:0] xing_payload;
+  input wire xing_ack;
+  input wire [RESPONSE_W-1:0] xing_response;
+  input wire xing_link;
+  output wire xing_echo;
+
+  wire tx_ack_sync;
+  wire tx_link_sync;
+  reg tx_armed_q;
+  reg tx_req_q;
+  reg tx_req_d1_q;
+  reg tx_echo_q;
+  reg [PAYLOAD_W-1:0] tx_payload_q;
+
+  // Synchronizers
+  // Acknowledge resets high, so a sender leaving reset arms only once it has seen the real
+  // acknowledge low. That also proves both synchronizers have been flushed.
+  hb_sync #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b1)
+  ) u_ack_sync (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sync_in(xing_ack),
+      .sync_out(tx_ack_sync)
+  );
+
+  hb_sync #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b0)
+  ) u_link_sync (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sync_in(xing_link),
+      .sync_out(tx_link_sync)
+  );
+
+  assign tx_idle  = tx_armed_q & ~tx_req_q & ~tx_ack_sync;
+  assign tx_done  = tx_req_q & tx_ack_sync;
+  assign tx_abort = tx_req_q & ~tx_ack_sync & ~tx_link_sync;
+  wire tx_load = tx_start & tx_idle & tx_link_sync;
+
+  // Handshake state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_armed_q  <= 1'b0;
+      tx_req_q    <= 1'b0;
+      tx_req_d1_q <= 1'b0;
+      tx_echo_q   <= 1'b0;
+    end else begin
+      if (!tx_ack_sync) tx_armed_q <= 1'b1;
+
+      if (tx_load) tx_req_q <= 1'b1;
+      else if (tx_done | tx_abort) tx_req_q <= 1'b0;
+
+      tx_req_d1_q <= tx_req_q;
+
+      // The echo of a lost link falls two cycles after the request, so the receiver
+      // always sees the withdrawn request low before it brings the link back up.
+      tx_echo_q   <= tx_link_sync | tx_req_q | tx_req_d1_q;
+    end
+  end
+
+  // Payload, no reset
+  always @(posedge clk) begin
+    if (tx_load) tx_payload_q <= tx_payload;
+  end
+
+  assign tx_armed = tx_armed_q;
+  assign tx_busy = tx_req_q;
+  assign tx_link = tx_link_sync;
+  assign tx_response = xing_response;
+  assign xing_req = tx_req_q;
+  assign xing_payload = tx_payload_q;
+  assign xing_echo = tx_echo_q;
+
+endmodule
