@@ -37,7 +37,9 @@ the unit that uses them. The register file reaches them over a window bus: ``acc
 ``acc_win_wr`` high for one cycle with ``acc_win_addr``, ``acc_win_wdata`` and ``acc_win_strb``.
 A unit returns read data for addresses in its own window on its ``*_win_rdata`` bus in the
 cycle after ``acc_win_rd`` and drives zero otherwise, so the register file ORs the buses. The
-register file refuses window writes while the engine is busy before they reach the unit.
+register file refuses window writes while the engine is busy before they reach the unit. Writes to
+LOG_FREE also go out on the window bus for the log to decode, and they are never refused. The
+log will drive LOG_WAIT on ``log_status[16]``, which the register file shows as STATUS bit 7.
 
 Engine control
 --------------
