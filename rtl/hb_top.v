@@ -260,6 +260,21 @@ module hb_top (
 
   assign own_req = sched_req | safe_req;
 
+  // Outputs of the register file for units that land later
+  wire top_unused = ^{
+    rep_sdo[HB_NMEM-1],
+    fuse_rdata,
+    fuse_busy,
+    acc_cmd_fuse_append_p,
+    acc_cmd_repair_apply_p,
+    acc_run_repair_en,
+    acc_safe_en,
+    acc_safe_ctrl,
+    acc_safe_period,
+    acc_safe_mask,
+    acc_safe_gnt_to
+  };
+
   // Port errors
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -161,7 +161,6 @@ module hb_sched (
   wire session_clean;
   wire issue;
   wire wdog_count_en;
-  wire sched_unused_repair_strap;
 
   wire pack_init_p;
   wire [HB_NMEM-1:0] pack_init_mask;
@@ -174,7 +173,7 @@ module hb_sched (
   wire [1:0] pack_group;
 
   // Repair during power-on is not built yet, so its strap is read for nothing
-  assign sched_unused_repair_strap = por_repair_en;
+  wire sched_unused_repair_strap = por_repair_en;
 
   // Per-memory group enable and budget check
   genvar mem;

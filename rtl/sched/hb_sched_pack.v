@@ -222,10 +222,10 @@ module hb_sched_pack (
   endgenerate
 
   // Groups that still have a memory waiting
-  genvar group;
+  genvar group_gen;
   generate
-    for (group = 0; group < HB_NGRP; group = group + 1) begin : g_group_any
-      assign group_any_s0[group] = |(pack_remain & members_of(group));
+    for (group_gen = 0; group_gen < HB_NGRP; group_gen = group_gen + 1) begin : g_group_any
+      assign group_any_s0[group_gen] = |(pack_remain & members_of(group_gen));
     end
   endgenerate
 
