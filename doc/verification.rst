@@ -1,3 +1,13 @@
+Verification
+============
+
+The block is verified at the top level by a C++ testbench around ``hb_top`` and by one
+transaction-level reference model. Both are written from ``interface.rst`` alone. The
+testbench drives the TAP, the APB slave, the straps and the functional masters, puts a
+faulty SRAM model behind every memory port, and compares what the block reports with what
+the model predicts. A few units also have SystemVerilog testbenches of their own, and the
+bound checkers in ``dv/sva/`` run in every simulation.
+
 Reference model
 ---------------
 
