@@ -12,7 +12,8 @@ bind hb_apb hb_apb_chk u_hb_apb_chk (
     .pready(pready),
     .pslverr(pslverr),
     .tx_armed(tx_armed),
-    .tx_link(tx_link)
+    .tx_link(tx_link),
+    .tx_far_up(tx_far_up)
 );
 
 bind hb_acc hb_xing_chk #(

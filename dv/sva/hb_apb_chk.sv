@@ -2,7 +2,8 @@
 // A transfer whose setup phase meets the completer's reset is left out of the wait-state
 // rules, because the completer answers it at once with PSLVERR.
 module hb_apb_chk #(
-    parameter int MAX_WAIT = 16
+    parameter int MAX_WAIT = 16,
+    parameter int MAX_HOLD = 64
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -16,7 +17,8 @@ module hb_apb_chk #(
     input logic        pready,
     input logic        pslverr,
     input logic        tx_armed,
-    input logic        tx_link
+    input logic        tx_link,
+    input logic        tx_far_up
 );
 
   // Requester
@@ -55,9 +57,19 @@ module hb_apb_chk #(
       rst_n
   ) && tx_armed && tx_link) ##1 (psel && penable) |-> ##[0:MAX_WAIT] pready);
 
+  // An access that waits for the link after a BIST reset still ends
+  a_access_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) (psel && !penable) ##1 (psel && penable)
+      |-> ##[0:MAX_HOLD] pready);
+
   a_error_reads_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
       psel && penable && pready && pslverr |-> prdata == 32'd0);
+
+  c_held_then_served :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (psel && !penable && tx_armed && tx_far_up && !tx_link) ##1 (psel && penable) ##[1:MAX_HOLD]
+      (pready && !pslverr));
 
   c_error_response :
   cover property (@(posedge clk) disable iff (!rst_n) psel && penable && pready && pslverr);

@@ -1,7 +1,8 @@
 // Access unit. The TAP and the APB completer each reach the register file through a
-// four-phase crossing into the BIST clock domain, where APB wins a tie. Each of the three
-// domains can be reset alone, and after a BIST reset a receiver keeps its link low until
-// the sender has seen it, so no request from before the reset is ever served.
+// four-phase crossing into the BIST clock domain, where APB wins a tie. After a BIST reset
+// a receiver keeps its link low until the sender has seen it, so no request from before
+// the reset is served after it. The front ends also see the BIST reset input itself, so
+// they refuse accesses only while it is asserted and hold a later one until the link is up.
 module hb_acc (
     clk,
     rst_n,
@@ -189,6 +190,7 @@ module hb_acc (
   wire tap_tx_done;
   wire tap_tx_abort;
   wire tap_tx_link;
+  wire tap_tx_far_up;
   wire [RESPONSE_W-1:0] tap_tx_response;
   wire tap_xing_req;
   wire [PAYLOAD_W-1:0] tap_xing_payload;
@@ -212,6 +214,7 @@ module hb_acc (
       .tx_done(tap_tx_done),
       .tx_abort(tap_tx_abort),
       .tx_link(tap_tx_link),
+      .tx_far_up(tap_tx_far_up),
       .tx_response(tap_tx_response)
   );
 
@@ -229,7 +232,9 @@ module hb_acc (
       .tx_done(tap_tx_done),
       .tx_abort(tap_tx_abort),
       .tx_link(tap_tx_link),
+      .tx_far_up(tap_tx_far_up),
       .tx_response(tap_tx_response),
+      .xing_rst_n(rst_n),
       .xing_req(tap_xing_req),
       .xing_payload(tap_xing_payload),
       .xing_ack(tap_xing_ack),
@@ -247,6 +252,7 @@ module hb_acc (
   wire apb_tx_done;
   wire apb_tx_abort;
   wire apb_tx_link;
+  wire apb_tx_far_up;
   wire [RESPONSE_W-1:0] apb_tx_response;
   wire apb_xing_req;
   wire [PAYLOAD_W-1:0] apb_xing_payload;
@@ -275,6 +281,7 @@ module hb_acc (
       .tx_done(apb_tx_done),
       .tx_abort(apb_tx_abort),
       .tx_link(apb_tx_link),
+      .tx_far_up(apb_tx_far_up),
       .tx_response(apb_tx_response)
   );
 
@@ -292,7 +299,9 @@ module hb_acc (
       .tx_done(apb_tx_done),
       .tx_abort(apb_tx_abort),
       .tx_link(apb_tx_link),
+      .tx_far_up(apb_tx_far_up),
       .tx_response(apb_tx_response),
+      .xing_rst_n(rst_n),
       .xing_req(apb_xing_req),
       .xing_payload(apb_xing_payload),
       .xing_ack(apb_xing_ack),

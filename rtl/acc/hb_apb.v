@@ -1,7 +1,8 @@
 // APB4 completer in the PCLK domain. Every access is held in wait states while it crosses
 // into the BIST domain and back, and PREADY, PRDATA and PSLVERR are registered. While the
-// BIST domain is in reset the access is refused locally after two wait states, and an
-// access whose request is withdrawn ends with PSLVERR.
+// BIST domain is in reset an access is refused locally after a few wait states. Right
+// after that reset an access waits until the link is up again, and one whose request is
+// withdrawn because the link dropped ends with PSLVERR.
 module hb_apb (
     clk,
     rst_n,
@@ -22,6 +23,7 @@ module hb_apb (
     tx_done,
     tx_abort,
     tx_link,
+    tx_far_up,
     tx_response
 );
   `include "hb_defs.vh"
@@ -49,6 +51,7 @@ module hb_apb (
   input wire tx_done;
   input wire tx_abort;
   input wire tx_link;
+  input wire tx_far_up;
   input wire [RESPONSE_W-1:0] tx_response;
 
   localparam [1:0] APB_IDLE = 2'd0;
@@ -57,6 +60,7 @@ module hb_apb (
   localparam [1:0] APB_CROSS = 2'd3;
 
   reg [1:0] apb_state_q;
+  reg apb_waited_q;
   reg apb_ready_q;
   reg apb_slverr_q;
   reg [31:0] apb_rdata_q;
@@ -64,10 +68,13 @@ module hb_apb (
   // Protection and the byte offset carry nothing here
   wire apb_unused = ^{pprot, paddr[1:0]};
 
+  // An access that finds the link down waits in ISSUE. It is refused only if the BIST
+  // domain still shows as in reset after its first cycle there, because the reset level
+  // can take five PCLK edges to clear after rst_n is released.
   wire apb_setup = psel & ~penable;
   wire apb_issue = ((apb_state_q == APB_ISSUE) | ((apb_state_q == APB_IDLE) & apb_setup)) &
-      tx_idle & tx_link;
-  wire apb_refuse = (apb_state_q == APB_ISSUE) & tx_armed & ~tx_link;
+      tx_idle & tx_link & tx_far_up;
+  wire apb_refuse = (apb_state_q == APB_ISSUE) & apb_waited_q & tx_armed & ~tx_far_up;
   wire apb_response_error = tx_response[RESPONSE_W-1];
   wire [31:0] apb_response_rdata = tx_response[31:0];
 
@@ -77,10 +84,13 @@ module hb_apb (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apb_state_q  <= APB_IDLE;
+      apb_waited_q <= 1'b0;
       apb_ready_q  <= 1'b1;
       apb_slverr_q <= 1'b1;
       apb_rdata_q  <= 32'd0;
     end else begin
+      apb_waited_q <= apb_state_q == APB_ISSUE;
+
       case (apb_state_q)
         APB_IDLE: begin
           if (apb_setup) begin

@@ -1,8 +1,9 @@
 // IEEE 1149.1 TAP controller with IDCODE, BYPASS and the register-access DR. Shifting is
 // on the rising edge of TCK, while TDO, the instruction register and the DR update move
 // on the falling edge. An update with GO hands the access to the crossing, and the next
-// capture reports whether it has completed; the TAP never stalls a scan, so software
-// polls until DONE.
+// capture reports whether it has completed. The TAP never stalls a scan, so software
+// polls until DONE, and an access that arrives while the link comes back up after a BIST
+// reset simply stays BUSY a little longer.
 module hb_tap (
     clk,
     rst_n,
@@ -18,6 +19,7 @@ module hb_tap (
     tx_done,
     tx_abort,
     tx_link,
+    tx_far_up,
     tx_response
 );
   `include "hb_defs.vh"
@@ -40,6 +42,7 @@ module hb_tap (
   input wire tx_done;
   input wire tx_abort;
   input wire tx_link;
+  input wire tx_far_up;
   input wire [RESPONSE_W-1:0] tx_response;
 
   // Controller states
@@ -127,6 +130,7 @@ module hb_tap (
 
   // Register-access status
   reg ra_pending_q;
+  reg ra_waited_q;
   reg ra_done_q;
   reg ra_error_q;
   reg ra_refused_q;
@@ -143,8 +147,12 @@ module hb_tap (
   wire [RA_DATA_W-1:0] ra_arrival_data = tx_abort ? {RA_DATA_W{1'b0}} : ra_response_rdata;
   wire ra_busy = ra_pending_q | tx_busy;
   wire ra_update_event = ra_update_toggle_q != ra_update_seen_q;
-  wire ra_issue = ra_pending_q & tx_idle & tx_link;
-  wire ra_not_ready = ra_pending_q & tx_armed & ~tx_link;
+  wire ra_issue = ra_pending_q & tx_idle & tx_link & tx_far_up;
+
+  // A pending access is refused only if the BIST domain still shows as in reset a TCK
+  // after the update, because the reset level can take five TCK edges to clear after
+  // rst_n is released
+  wire ra_not_ready = ra_pending_q & ra_waited_q & tx_armed & ~tx_far_up;
 
   // Capture takes an arriving result in the same edge, which saves a TCK in the round trip
   wire ra_cap_done = ra_arrives | (ra_done_q & ~ra_busy);
@@ -152,13 +160,14 @@ module hb_tap (
   wire ra_cap_error = ra_arrives ? ra_arrival_error : ra_error_q;
   wire [RA_DATA_W-1:0] ra_cap_data = ra_arrives ? ra_arrival_data : ra_data_q;
   wire [RA_STATUS_W-1:0] ra_cap_status = {
-    ~tx_link, ra_cap_error, ra_refused_q, ra_cap_busy, ra_cap_done
+    ~tx_far_up, ra_cap_error, ra_refused_q, ra_cap_busy, ra_cap_done
   };
   wire [HB_RA_DR_W-1:0] ra_capture = {{RA_PAD_W{1'b0}}, ra_cap_status, ra_cap_data};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ra_pending_q <= 1'b0;
+      ra_waited_q <= 1'b0;
       ra_done_q <= 1'b0;
       ra_error_q <= 1'b0;
       ra_refused_q <= 1'b0;
@@ -168,6 +177,7 @@ module hb_tap (
     end else if (tap_in_reset) begin
       // Test-Logic-Reset forgets the access, and a result still on its way is dropped
       ra_pending_q <= 1'b0;
+      ra_waited_q <= 1'b0;
       ra_done_q <= 1'b0;
       ra_error_q <= 1'b0;
       ra_refused_q <= 1'b0;
@@ -176,6 +186,7 @@ module hb_tap (
       ra_update_seen_q <= ra_update_toggle_q;
     end else begin
       ra_update_seen_q <= ra_update_toggle_q;
+      ra_waited_q <= ra_pending_q;
 
       if (tx_done | tx_abort) ra_discard_q <= 1'b0;
 

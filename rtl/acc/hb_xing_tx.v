@@ -1,8 +1,10 @@
 // Sending half of a four-phase request/acknowledge crossing. The front end starts a
 // transfer only while request and acknowledge are both low, and the payload flops load
 // only then, so they hold still for the whole time the receiver may sample them. The
-// receiver's link level tells whether the far domain is out of reset. When it drops with
-// a request outstanding, the request is withdrawn and the front end sees an abort.
+// receiver's link level says whether the crossing is up, and a synchronized copy of the
+// far domain's reset input says whether that domain is in reset, so after a far reset the
+// front end can hold an access until the link is back. When the link drops with a request
+// outstanding, the request is withdrawn and the front end sees an abort.
 module hb_xing_tx (
     clk,
     rst_n,
@@ -14,7 +16,9 @@ module hb_xing_tx (
     tx_done,
     tx_abort,
     tx_link,
+    tx_far_up,
     tx_response,
+    xing_rst_n,
     xing_req,
     xing_payload,
     xing_ack,
@@ -35,7 +39,9 @@ module hb_xing_tx (
   output wire tx_done;
   output wire tx_abort;
   output wire tx_link;
+  output wire tx_far_up;
   output wire [RESPONSE_W-1:0] tx_response;
+  input wire xing_rst_n;
   output wire xing_req;
   output wire [PAYLOAD_W-1:0] xing_payload;
   input wire xing_ack;
@@ -45,6 +51,8 @@ module hb_xing_tx (
 
   wire tx_ack_sync;
   wire tx_link_sync;
+  wire tx_far_rst_n;
+  wire tx_far_up_sync;
   reg tx_armed_q;
   reg tx_req_q;
   reg tx_req_d1_q;
@@ -72,6 +80,26 @@ module hb_xing_tx (
       .rst_n(rst_n),
       .sync_in(xing_link),
       .sync_out(tx_link_sync)
+  );
+
+  // Far reset level
+  // The far reset passes a reset synchronizer first, so a pulse of any width is caught, and
+  // then a plain synchronizer, which takes away its asynchronous assertion. The second one
+  // resets low and is flushed by the time tx_armed rises.
+  hb_rst_sync u_far_rst_sync (
+      .clk(clk),
+      .rst_in_n(xing_rst_n),
+      .rst_out_n(tx_far_rst_n)
+  );
+
+  hb_sync #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b0)
+  ) u_far_sync (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sync_in(tx_far_rst_n),
+      .sync_out(tx_far_up_sync)
   );
 
   assign tx_idle  = tx_armed_q & ~tx_req_q & ~tx_ack_sync;
@@ -108,6 +136,7 @@ module hb_xing_tx (
   assign tx_armed = tx_armed_q;
   assign tx_busy = tx_req_q;
   assign tx_link = tx_link_sync;
+  assign tx_far_up = tx_far_up_sync;
   assign tx_response = xing_response;
   assign xing_req = tx_req_q;
   assign xing_payload = tx_payload_q;

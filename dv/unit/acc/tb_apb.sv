@@ -484,6 +484,191 @@ module tb_apb;
     end
   endtask
 
+
+  // Accesses whose setup phase starts 1 to 6 PCLK cycles after rst_n is released. From 3
+  // cycles on they must be served, earlier ones may also be refused.
+  localparam realtime PCLK_PERIOD = 2 * PCLK_HALF;
+  localparam int SERVED_FROM = 3;
+
+  task automatic test_after_bist_reset();
+    logic [31:0] old_value;
+    logic [31:0] new_value;
+    logic [31:0] rdata;
+    logic [31:0] expected;
+    realtime released;
+    bit err;
+    bit aborted;
+    int waits;
+    int max_waits;
+    int refused[7];
+    int trials[7];
+    for (int d = 1; d <= 6; d++) begin
+      refused[d] = 0;
+      trials[d]  = 0;
+    end
+    max_waits = 0;
+    for (int round = 0; round < 12; round++) begin
+      for (int d = 1; d <= 6; d++) begin
+        for (int write = 0; write < 2; write++) begin
+          old_value = rnd();
+          new_value = rnd();
+          apb_write(A_SCRATCH, old_value, "setup before a BIST reset");
+
+          // Long and short resets, released at a random phase of both clocks
+          @(posedge clk);
+          wait_tenths(rnd_range(1, 120));
+          rst_n = 1'b0;
+          if (round % 2 == 0) #25ns;
+          else #200ns;
+          wait_tenths(rnd_range(1, 125));
+          rst_n = 1'b1;
+          released = $realtime;
+          model_reset();
+
+          // apb_access drives PSEL 1 ns after the next edge
+          @(posedge pclk);
+          while ($realtime + PCLK_PERIOD + 1ns - released < d * PCLK_PERIOD) @(posedge pclk);
+          if (write == 1) apb_access(1'b1, A_SCRATCH, new_value, 4'hF, rdata, err, aborted, waits);
+          else
+            apb_access(1'b0, (round % 3 == 0) ? A_ID : A_SCRATCH, 32'd0, 4'h0, rdata, err, aborted,
+                       waits);
+          trials[d]++;
+          if (err) refused[d]++;
+          if (waits > max_waits) max_waits = waits;
+          check(!aborted, $sformatf("access %0d PCLK cycles after rst_n completes", d));
+          if (d >= SERVED_FROM)
+            check(!err, $sformatf("access %0d PCLK cycles after rst_n refused", d));
+          if (write == 0) begin
+            expected = (round % 3 == 0) ? model_read(A_ID) : 32'd0;
+            check(rdata == (err ? 32'd0 : expected), $sformatf(
+                  "read %0d PCLK cycles after rst_n gave 0x%08h, PSLVERR %0d", d, rdata, err));
+          end else if (!err) begin
+            m_scratch = new_value;
+          end
+          apb_read(A_SCRATCH, "SCRATCH after an access right after rst_n");
+          apb_read(A_RUN_CFG, "RUN_CFG after an access right after rst_n");
+        end
+      end
+    end
+    for (int d = 1; d <= 6; d++)
+      $display(
+          "%s: setup %0d PCLK cycles after rst_n: %0d of %0d refused",
+          TB_NAME,
+          d,
+          refused[d],
+          trials[d]
+      );
+    $display("%s: at most %0d wait states after rst_n", TB_NAME, max_waits);
+  endtask
+
+  // rst_n asserted at every PCLK offset of an access in flight. A normal completion is
+  // allowed only when the register file had served the access before the reset, and once
+  // an offset completes normally every later one must too.
+  task automatic bist_reset_trial(input bit write, input int offset, input int phase_tenths,
+                                  input realtime hold, input bit behind_reset, output bit normal,
+                                  output bit served);
+    logic [31:0] old_value;
+    logic [31:0] new_value;
+    logic [31:0] rdata;
+    bit err;
+    bit aborted;
+    bit finished;
+    int waits;
+    realtime asserted;
+    old_value = rnd() | 32'h1;
+    new_value = ~old_value;
+    apb_write(A_SCRATCH, old_value, "setup of an in-flight reset");
+    normal   = 1'b0;
+    served   = 1'b0;
+    finished = 1'b0;
+
+    // The access may start while the link is still coming up after an earlier reset
+    if (behind_reset) begin
+      rst_n = 1'b0;
+      #30ns;
+      rst_n = 1'b1;
+      repeat (SERVED_FROM) @(posedge pclk);
+      old_value = 32'd0;
+    end
+    fork
+      begin
+        apb_access(write == 1, A_SCRATCH, new_value, 4'hF, rdata, err, aborted, waits);
+        finished = 1'b1;
+      end
+      begin
+        @(posedge psel);
+        repeat (offset) @(posedge pclk);
+        wait_tenths(phase_tenths);
+        served = write ? (u_acc.u_regs.scratch_q == new_value) : 1'b0;
+        if (finished) served = 1'b1;
+        asserted = $realtime;
+        rst_n = 1'b0;
+        #(hold);
+        rst_n = 1'b1;
+      end
+    join
+    model_reset();
+    check(!aborted, $sformatf("access with rst_n at offset %0d completes", offset));
+    normal = !err;
+    if (write == 0 && !err) begin
+      // A read served before the reset returns the value it found there
+      served = 1'b1;
+      check(rdata == old_value, $sformatf(
+            "read with rst_n at offset %0d gave 0x%08h, expected 0x%08h", offset, rdata, old_value
+            ));
+    end
+    if (write == 1)
+      check(!normal || served, $sformatf(
+            "write with rst_n at offset %0d (%0t) completed normally but was not served",
+            offset,
+            asserted
+            ));
+    settle(8);
+    apb_read(A_SCRATCH, "write in flight at rst_n is cleared or dropped");
+    apb_write(A_SCRATCH, 32'h600D_0000 + 32'(offset), "next access after rst_n");
+    apb_read(A_SCRATCH, "next access after rst_n");
+  endtask
+
+  task automatic test_bist_reset_in_flight();
+    realtime holds[2] = '{25ns, 60ns};
+    int phases[4] = '{5, 33, 71, 118};
+    bit normal;
+    bit served;
+    bit seen_normal;
+    string outcomes;
+    int first_normal;
+    for (int behind = 0; behind < 2; behind++) begin
+      foreach (holds[h]) begin
+        foreach (phases[p]) begin
+          for (int write = 0; write < 2; write++) begin
+            seen_normal = 1'b0;
+            outcomes = "";
+            first_normal = -1;
+            for (int offset = 0; offset < 24; offset++) begin
+              bist_reset_trial(write == 1, offset, phases[p], holds[h], behind == 1, normal,
+                               served);
+              outcomes = {outcomes, normal ? (served ? "S" : "N") : "E"};
+              if (normal && first_normal < 0) first_normal = offset;
+              check(normal || !seen_normal, $sformatf(
+                    "%s at offset %0d refused after an earlier offset completed",
+                    (write == 1) ? "write" : "read",
+                    offset
+                    ));
+              seen_normal |= normal;
+            end
+            check(first_normal > 0, $sformatf(
+                  "some offset of a %s gives PSLVERR and a later one completes, first %0d",
+                  (write == 1) ? "write" : "read",
+                  first_normal
+                  ));
+            $display("%s: rst_n %0t in flight, %s, phase %0d, behind %0d: %s", TB_NAME, holds[h],
+                     (write == 1) ? "write" : "read", phases[p], behind, outcomes);
+          end
+        end
+      end
+    end
+  endtask
+
   initial begin
     start_env();
     test_reset_values();
@@ -497,6 +682,8 @@ module tb_apb;
     test_random(3000);
     test_collision();
     test_domain_resets();
+    test_after_bist_reset();
+    test_bist_reset_in_flight();
     finish_env();
   end
 

@@ -297,6 +297,210 @@ module tb_tap;
     end
   endtask
 
+
+  // GO scans whose Update-DR comes 1 to 6 TCK cycles after rst_n is released. The host
+  // waits in Pause-DR for the release, so the update edge can be placed exactly. From 3
+  // cycles on the access must be served, earlier ones may also end with ERROR.
+  localparam realtime TCK_PERIOD = 2 * TCK_HALF;
+  localparam int SERVED_FROM = 3;
+
+  task automatic go_scan_after_release(input bit write, input logic [11:0] a,
+                                       input logic [31:0] data, input int cycles,
+                                       input bit short_reset, output realtime update_gap);
+    logic [43:0] word;
+    realtime released;
+    realtime phase;
+    bit out_bit;
+    word = {1'b1, write, a[11:2], data};
+    if (!short_reset) rst_n = 1'b0;
+    tck_step(1'b1);
+    tck_step(1'b0);
+    tck_step(1'b0);
+    for (int i = 0; i < 44; i++) tck_cycle(i == 43, word[i], out_bit);
+    tck_step(1'b0);
+    check(tap_state == S_PAUSE_DR, "host waits in Pause-DR");
+    tap_idle(2);
+
+    // The release falls in the first of d + 1 cycles that end with Update-DR, at a random
+    // point, so the update edge is d to d + 1 TCK periods after it
+    if (short_reset) begin
+      rst_n = 1'b0;
+      #25ns;
+    end
+    phase = 0.5ns * rnd_range(1, 99);
+    fork
+      begin
+        #(phase);
+        rst_n = 1'b1;
+        released = $realtime;
+        model_reset();
+      end
+      begin
+        tap_idle(cycles - 1);
+        tck_step(1'b1);
+        tck_cycle(1'b1, 1'b0, out_bit);
+      end
+    join
+    update_gap = $realtime - released;
+    check(tap_state == S_UPDATE_DR, "host reaches Update-DR");
+    tap_idle(1);
+  endtask
+
+  task automatic test_after_bist_reset();
+    logic [31:0] rdata;
+    logic [31:0] expected;
+    logic [31:0] value;
+    realtime gap;
+    bit err;
+    int polls;
+    int max_polls;
+    int refused[7];
+    int trials[7];
+    for (int d = 1; d <= 6; d++) begin
+      refused[d] = 0;
+      trials[d]  = 0;
+    end
+    max_polls = 0;
+    tap_ir(IR_REGACC, ir_captured);
+    for (int round = 0; round < 8; round++) begin
+      for (int d = 1; d <= 6; d++) begin
+        for (int write = 0; write < 2; write++) begin
+          value = rnd();
+          tap_checked(1'b1, A_SCRATCH, value, RA_MIN_IDLE, "setup before a BIST reset");
+          value = rnd();
+          go_scan_after_release(write == 1, (write == 1 || round % 2 == 0) ? A_SCRATCH : A_ID,
+                                value, d, round % 2 == 1, gap);
+          check(gap >= d * TCK_PERIOD && gap < (d + 1) * TCK_PERIOD, $sformatf(
+                "Update-DR %0t after rst_n, %0d TCK cycles wanted", gap, d));
+
+          // Poll until DONE
+          polls = 0;
+          err   = 1'b0;
+          rdata = 32'd0;
+          forever begin
+            regacc_scan(1'b0, 1'b0, 12'd0, 32'd0, RA_MIN_IDLE, captured);
+            polls++;
+            if (captured[32]) begin
+              rdata = captured[31:0];
+              err   = captured[35];
+              break;
+            end
+            if (polls > 20) begin
+              check(0, $sformatf("access %0d TCK cycles after rst_n never completed", d));
+              break;
+            end
+          end
+          trials[d]++;
+          if (err) refused[d]++;
+          if (polls > max_polls) max_polls = polls;
+          if (d >= SERVED_FROM)
+            check(!err, $sformatf("access %0d TCK cycles after rst_n ended with ERROR", d));
+          if (write == 0) begin
+            expected = (round % 2 == 0) ? 32'd0 : model_read(A_ID);
+            check(rdata == (err ? 32'd0 : expected), $sformatf(
+                  "read %0d TCK cycles after rst_n gave 0x%08h, ERROR %0d", d, rdata, err));
+          end else begin
+            check(rdata == 32'd0, "a write captures zero data");
+            if (!err) m_scratch = value;
+          end
+          tap_checked(1'b0, A_SCRATCH, 32'd0, RA_MIN_IDLE, "SCRATCH after an access after rst_n");
+          tap_checked(1'b0, A_BUDGET, 32'd0, RA_MIN_IDLE, "BUDGET after an access after rst_n");
+        end
+      end
+    end
+    for (int d = 1; d <= 6; d++)
+      $display(
+          "%s: Update-DR %0d TCK cycles after rst_n: %0d of %0d refused",
+          TB_NAME,
+          d,
+          refused[d],
+          trials[d]
+      );
+    $display("%s: at most %0d polls after rst_n", TB_NAME, max_polls);
+  endtask
+
+
+  // rst_n asserted at every BIST cycle offset after the Update-DR of an access. It may end
+  // normally only when the register file had served it before the reset, and once an
+  // offset ends normally every later one must too.
+  task automatic bist_reset_trial(input bit write, input int offset, input int phase_tenths,
+                                  input realtime hold, output bit normal, output bit served);
+    logic [31:0] old_value;
+    logic [31:0] new_value;
+    logic [31:0] rdata;
+    bit err;
+    int polls;
+    old_value = rnd() | 32'h1;
+    new_value = ~old_value;
+    tap_checked(1'b1, A_SCRATCH, old_value, RA_MIN_IDLE, "setup of an in-flight reset");
+    served = 1'b0;
+    fork
+      tap_access(write == 1, A_SCRATCH, new_value, RA_MIN_IDLE, rdata, err, polls);
+      begin
+        @(tap_updated);
+        repeat (offset) @(posedge clk);
+        wait_tenths(phase_tenths);
+        served = write ? (u_acc.u_regs.scratch_q == new_value) : 1'b0;
+        rst_n  = 1'b0;
+        #(hold);
+        rst_n = 1'b1;
+      end
+    join
+    model_reset();
+    normal = !err;
+    if (write == 0 && !err) begin
+      served = 1'b1;
+      check(rdata == old_value, $sformatf(
+            "read with rst_n at offset %0d gave 0x%08h, expected 0x%08h", offset, rdata, old_value
+            ));
+    end
+    if (write == 1)
+      check(!normal || served, $sformatf(
+            "write with rst_n at offset %0d completed normally but was not served", offset));
+    tap_idle(8);
+    tap_checked(1'b0, A_SCRATCH, 32'd0, RA_MIN_IDLE, "write in flight at rst_n is cleared");
+    tap_checked(1'b1, A_SCRATCH, 32'h600D_0000 + 32'(offset), RA_MIN_IDLE, "next access");
+    tap_checked(1'b0, A_SCRATCH, 32'd0, RA_MIN_IDLE, "next access");
+  endtask
+
+  task automatic test_bist_reset_in_flight();
+    realtime holds[2] = '{25ns, 60ns};
+    int phases[3] = '{5, 61, 117};
+    bit normal;
+    bit served;
+    bit seen_normal;
+    string outcomes;
+    int first_normal;
+    tap_ir(IR_REGACC, ir_captured);
+    foreach (holds[h]) begin
+      foreach (phases[p]) begin
+        for (int write = 0; write < 2; write++) begin
+          seen_normal = 1'b0;
+          outcomes = "";
+          first_normal = -1;
+          for (int offset = 0; offset < 32; offset++) begin
+            bist_reset_trial(write == 1, offset, phases[p], holds[h], normal, served);
+            outcomes = {outcomes, normal ? (served ? "S" : "N") : "E"};
+            if (normal && first_normal < 0) first_normal = offset;
+            check(normal || !seen_normal, $sformatf(
+                  "%s at offset %0d refused after an earlier offset completed",
+                  (write == 1) ? "write" : "read",
+                  offset
+                  ));
+            seen_normal |= normal;
+          end
+          check(first_normal > 0, $sformatf(
+                "some offset of a %s gives ERROR and a later one completes, first %0d",
+                (write == 1) ? "write" : "read",
+                first_normal
+                ));
+          $display("%s: rst_n %0t in flight, %s, phase %0d: %s", TB_NAME, holds[h],
+                   (write == 1) ? "write" : "read", phases[p], outcomes);
+        end
+      end
+    end
+  endtask
+
   initial begin
     start_env();
     test_ir_and_idcode();
@@ -306,6 +510,8 @@ module tb_tap;
     test_not_ready();
     test_tlr_discard();
     test_domain_resets();
+    test_after_bist_reset();
+    test_bist_reset_in_flight();
     finish_env();
   end
 
