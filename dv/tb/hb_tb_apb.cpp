@@ -7,6 +7,7 @@ void hb_tb_apb::reset() {
   if (current_) {
     current_->dropped = true;
     current_->done = true;
+    current_->done_ps = env.now_ps;
   }
   for (auto& xfer : queue_) {
     xfer->dropped = true;
@@ -47,6 +48,7 @@ void hb_tb_apb::sample() {
                 current_->addr, wait_limit);
       current_->dropped = true;
       current_->done = true;
+      current_->done_ps = env.now_ps;
       phase_ = phase::finished;
     }
     return;
@@ -54,12 +56,13 @@ void hb_tb_apb::sample() {
   current_->slverr = top.pslverr;
   current_->rdata = current_->write ? 0 : top.prdata;
   current_->done = true;
+  current_->done_ps = env.now_ps;
   transfers++;
   if (check_waits && env.rst_n() && !current_->bist_reset_seen) {
     if (!current_->slverr && current_->waits < 2)
       env.error("APB access to 0x%03x completed with %d wait states, at least 2 expected",
                 current_->addr, current_->waits);
-    if (current_->waits > 16)
+    if (current_->waits > 16 && !env.settling_after_rst_n(current_->setup_ps, env.pclk.period))
       env.error("APB access to 0x%03x took %d wait states, at most 16 expected", current_->addr,
                 current_->waits);
   }
@@ -87,7 +90,7 @@ void hb_tb_apb::drive() {
     idle_left_ = max_idle > 0 ? static_cast<int>(env.rng() % (max_idle + 1)) : 0;
     phase_ = phase::idle;
   }
-  if (idle_left_ > 0 || queue_.empty()) {
+  if (idle_left_ > 0 || queue_.empty() || env.now_ps < not_before_ps_) {
     if (idle_left_ > 0) idle_left_--;
     top.psel = 0;
     top.penable = 0;
@@ -101,6 +104,7 @@ void hb_tb_apb::drive() {
   current_ = queue_.front();
   queue_.pop_front();
   current_->setup_pclk = env.pclk_cycles;
+  current_->setup_ps = env.now_ps;
   top.psel = 1;
   top.penable = 0;
   top.pwrite = current_->write;

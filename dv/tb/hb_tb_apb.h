@@ -19,6 +19,8 @@ struct hb_apb_xfer {
   uint32_t rdata = 0;
   int waits = 0;
   uint64_t setup_pclk = 0;
+  uint64_t setup_ps = 0;
+  uint64_t done_ps = 0;
   bool bist_reset_seen = false;
 };
 
@@ -30,6 +32,8 @@ class hb_tb_apb {
   void drive();
   void reset();
   void hold(int cycles) { idle_left_ = cycles; }
+  // No setup phase starts at a pclk edge before time_ps
+  void hold_until(uint64_t time_ps) { not_before_ps_ = time_ps; }
 
   std::shared_ptr<hb_apb_xfer> issue(bool write, uint32_t addr, uint32_t data = 0,
                                      uint8_t strb = 0xF);
@@ -51,6 +55,7 @@ class hb_tb_apb {
 
   phase phase_ = phase::idle;
   int idle_left_ = 0;
+  uint64_t not_before_ps_ = 0;
   std::shared_ptr<hb_apb_xfer> current_;
   std::deque<std::shared_ptr<hb_apb_xfer>> queue_;
 };

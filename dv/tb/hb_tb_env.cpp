@@ -241,11 +241,12 @@ void hb_tb_env::tck_rise() {
   tck_cycles++;
 }
 
+// tms and tdi only matter at the rising edge, so they change with the falling edge in one
+// evaluation
 void hb_tb_env::tck_fall() {
+  tap->fall_drive();
   top->tck = 0;
   tck.level = false;
-  top->eval();
-  tap->fall_drive();
   top->eval();
 }
 
@@ -285,11 +286,26 @@ bool hb_tb_env::wait_for(const std::function<bool()>& done, uint64_t max_cycles)
 
 // Resets
 
+// An APB access is served normally only when its setup phase starts at least 3 pclk cycles
+// after the release, so the requester holds back until then. A TAP scan started after the
+// release reaches Update-DR later than that anyway.
 void hb_tb_env::set_rst_n(bool level) {
   if (!level) ready_seen = false;
-  if (level && !top->rst_n) rst_release_cycle = clk_cycles;
+  if (!level && top->rst_n) rst_assert_ps = now_ps;
+  if (level && !top->rst_n) {
+    rst_release_cycle = clk_cycles;
+    rst_release_ps = now_ps;
+    apb->hold_until(now_ps + 3 * pclk.period);
+    for (auto& sram : srams)
+      if (sram->snapshot_armed()) sram->take_snapshot();
+  }
   top->rst_n = level;
   top->eval();
+}
+
+bool hb_tb_env::settling_after_rst_n(uint64_t time_ps, uint64_t period_ps) const {
+  if (!top->rst_n) return true;
+  return time_ps >= rst_assert_ps && time_ps < rst_release_ps + bist_settle_cycles * period_ps;
 }
 
 // The block releases each reset through a synchronizer, so the requester and the TAP
@@ -334,6 +350,7 @@ bool hb_tb_env::power_up(bool por, bool por_repair) {
   por_en = por;
   top->por_en = por;
   top->por_repair_en = por_repair;
+  if (top->rst_n) rst_assert_ps = now_ps;
   top->rst_n = 0;
   top->presetn = 0;
   top->trst_n = 0;

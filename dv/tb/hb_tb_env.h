@@ -60,6 +60,7 @@ class hb_tb_env {
   bool power_up(bool por_en, bool por_repair_en = false);
   bool wait_ready(uint64_t max_cycles);
   uint64_t por_cycle_bound() const;
+  bool settling_after_rst_n(uint64_t time_ps, uint64_t period_ps) const;
 
   // Reporting
   void error(const char* format, ...) __attribute__((format(printf, 2, 3)));
@@ -93,6 +94,10 @@ class hb_tb_env {
   uint64_t pclk_cycles = 0;
   uint64_t tck_cycles = 0;
 
+  // An access this many cycles of its own clock after the release of rst_n may still
+  // take extra wait states or polls while the crossing comes up
+  static constexpr int bist_settle_cycles = 8;
+
   // Cycle watchdog of the whole test
   uint64_t watchdog_cycles = 2000000;
 
@@ -100,6 +105,8 @@ class hb_tb_env {
   bool ready_seen = false;
   bool por_en = false;
   uint64_t rst_release_cycle = 0;
+  uint64_t rst_assert_ps = 0;
+  uint64_t rst_release_ps = 0;
   uint64_t ready_rise_cycle = 0;
   uint64_t irq_rise_cycle = 0;
   bool irq_last = false;

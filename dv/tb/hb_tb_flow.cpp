@@ -31,27 +31,64 @@ uint32_t groups_of(hb_tb_env& env, uint32_t mem_mask) {
   return groups;
 }
 
-hb_run_result predict(hb_tb_env& env, const hb_run_cfg& run_cfg) {
+void arm_snapshots(hb_tb_env& env) {
+  for (auto& sram : env.srams) sram->arm_snapshot();
+}
+
+namespace {
+
+hb_run_result predict_from(hb_tb_env& env, const hb_run_cfg& run_cfg,
+                           std::vector<hb_mem_model>& copies) {
   hb_ref_model model(env.build, env.mems, env.nmem);
-  std::vector<hb_mem_model> copies;
-  copies.reserve(env.nmem);
-  for (auto& sram : env.srams) copies.push_back(sram->mem);
   std::vector<hb_mem_model*> pointers;
   for (auto& copy : copies) pointers.push_back(&copy);
   hb_run_result result = model.run(run_cfg, pointers);
-  if (result.unmodeled) env.error("the reference model cannot predict this run: %s", result.note.c_str());
+  if (result.unmodeled)
+    env.error("the reference model cannot predict this run: %s", result.note.c_str());
   return result;
 }
 
-uint64_t run_cycle_bound(hb_tb_env& env, const hb_run_result& expected) {
+}  // namespace
+
+hb_run_result predict_run(hb_tb_env& env, const hb_run_cfg& run_cfg) {
+  std::vector<hb_mem_model> copies;
+  copies.reserve(env.nmem);
+  std::vector<int> missing;
+  for (int i = 0; i < env.nmem; i++) {
+    const hb_mem_model* snapshot = env.srams[i]->snapshot();
+    if (!snapshot) missing.push_back(i);
+    copies.push_back(snapshot ? *snapshot : env.srams[i]->mem);
+  }
+  hb_run_result result = predict_from(env, run_cfg, copies);
+  for (int i : missing)
+    if (result.mems[i].tested)
+      env.error("mem %d is tested by the run but its window never opened, so its start "
+                "contents are unknown", i);
+  return result;
+}
+
+hb_run_result predict_now(hb_tb_env& env, const hb_run_cfg& run_cfg) {
+  std::vector<hb_mem_model> copies;
+  copies.reserve(env.nmem);
+  for (auto& sram : env.srams) copies.push_back(sram->mem);
+  return predict_from(env, run_cfg, copies);
+}
+
+uint64_t run_cycle_bound(hb_tb_env& env, const hb_run_cfg& run_cfg) {
+  hb_ref_model model(env.build, env.mems, env.nmem);
+  uint32_t skip = 0;
   uint64_t total = 2000;
-  for (const auto& session : expected.sessions) {
+  for (const auto& session : model.sessions(run_cfg, skip)) {
+    hb_bounds bounds = model.bounds(session);
     uint64_t longest = 0;
-    for (int mem : session)
-      if (expected.mems[mem].slots > longest) longest = expected.mems[mem].slots;
+    for (int mem : session) {
+      uint64_t slots = 0;
+      for (uint64_t step : model.element_slots(mem, run_cfg.alg, run_cfg.ustart, bounds))
+        slots += step;
+      if (slots > longest) longest = slots;
+    }
     total += longest * 5 / 4 + 400;
   }
-  (void)env;
   return total;
 }
 
@@ -59,6 +96,7 @@ bool start_run(hb_tb_env& env, const hb_run_cfg& run_cfg, bool via_tap) {
   uint32_t cfg_value = (run_cfg.alg & 0x1F) | ((run_cfg.ustart & 0x3F) << 8) |
                        (run_cfg.log_en ? 1u << 16 : 0) | (run_cfg.bira_en ? 1u << 17 : 0) |
                        (run_cfg.repair_en ? 1u << 18 : 0);
+  arm_snapshots(env);
   bool refused = false;
   refused |= reg_write(env, via_tap, hb_reg::err, 0x7FF);
   refused |= reg_write(env, via_tap, hb_reg::run_cfg, cfg_value);
@@ -129,13 +167,12 @@ int compare_results(hb_tb_env& env, const hb_run_result& expected, bool via_tap,
 int march_and_compare(hb_tb_env& env, const hb_run_cfg& run_cfg, bool start_via_tap,
                       bool read_via_tap, const char* label) {
   int before = env.errors;
-  hb_run_result expected = predict(env, run_cfg);
   if (!start_run(env, run_cfg, start_via_tap)) {
     env.error("%s: CMD.START was refused", label);
     return env.errors - before;
   }
-  if (wait_run_done(env, run_cycle_bound(env, expected), read_via_tap))
-    compare_results(env, expected, read_via_tap, label);
+  if (wait_run_done(env, run_cycle_bound(env, run_cfg), read_via_tap))
+    compare_results(env, predict_run(env, run_cfg), read_via_tap, label);
   return env.errors - before;
 }
 

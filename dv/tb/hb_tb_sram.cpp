@@ -23,6 +23,17 @@ void hb_tb_sram::power_on_reset() {
   window = false;
 }
 
+void hb_tb_sram::arm_snapshot() {
+  snapshot_.reset();
+  snapshot_armed_ = true;
+}
+
+void hb_tb_sram::take_snapshot() {
+  snapshot_.reset(new hb_mem_model(mem));
+  snapshot_cycle = env.clk_cycles;
+  snapshot_armed_ = false;
+}
+
 bool hb_tb_sram::copy_of_functional() const {
   const Vhb_top& top = *env.top;
   if (get_bit(top.mem_ce, index) != get_bit(top.fn_ce, index)) return false;
@@ -68,6 +79,8 @@ void hb_tb_sram::sample() {
     window = true;
     window_edge = env.clk_cycles + 1;
     windows++;
+    // The owner stopped before it raised grant, so nothing has changed the memory since
+    if (snapshot_armed_) take_snapshot();
   }
 
   perform(test_mode && !copy);

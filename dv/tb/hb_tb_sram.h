@@ -3,6 +3,7 @@
 #define HB_TB_SRAM_H
 
 #include <cstdint>
+#include <memory>
 #include <vector>
 
 #include "hb_mem_model.h"
@@ -15,6 +16,14 @@ class hb_tb_sram {
   void sample();
   void drive();
   void power_on_reset();
+
+  // The prediction of a run starts from the memory as the block finds it, so an armed
+  // snapshot is taken when the window opens, or at the release of rst_n for power-on
+  void arm_snapshot();
+  void take_snapshot();
+  bool snapshot_armed() const { return snapshot_armed_; }
+  const hb_mem_model* snapshot() const { return snapshot_.get(); }
+  uint64_t snapshot_cycle = 0;
 
   hb_tb_env& env;
   int index;
@@ -48,6 +57,9 @@ class hb_tb_sram {
  private:
   bool copy_of_functional() const;
   void perform(bool test_mode);
+
+  bool snapshot_armed_ = false;
+  std::unique_ptr<hb_mem_model> snapshot_;
 
   hb_word rdata_;
   bool pipe_valid_ = false;

@@ -50,17 +50,18 @@ void hb_tb_tap::rise_sample() {
   bool shifting = state == hb_tap_state::shift_dr || state == hb_tap_state::shift_ir;
   if (static_cast<bool>(top.tdo_en) != shifting)
     env.error("tdo_en is %d in TAP state %d", top.tdo_en, static_cast<int>(state));
+  state = hb_tap_next(state, top.tms);
   if (presented_) {
     const hb_tap_bit& bit = presented_->bits[presented_index_];
     if (bit.capture) presented_->captured.push_back(top.tdo);
     presented_->position = presented_index_ + 1;
+    if (state == hb_tap_state::update_dr) presented_->update_ps = env.now_ps;
     if (presented_->position == presented_->bits.size()) {
       presented_->done = true;
       if (!queue_.empty() && queue_.front() == presented_) queue_.pop_front();
     }
     presented_.reset();
   }
-  state = hb_tap_next(state, top.tms);
 }
 
 void hb_tb_tap::fall_drive() {
@@ -161,6 +162,7 @@ std::vector<uint8_t> hb_tb_tap::dr_scan(const std::vector<uint8_t>& bits, int id
   auto idle = queue_idle(idle_after);
   wait(op);
   wait(idle);
+  last_update_ps = op->update_ps;
   return op->captured;
 }
 
@@ -209,6 +211,7 @@ hb_regacc_status hb_tb_tap::regacc_scan(bool go, bool write, uint32_t addr, uint
 
 hb_regacc_status hb_tb_tap::access(bool write, uint32_t addr, uint32_t data) {
   regacc_scan(true, write, addr, data, idle_count);
+  uint64_t started_ps = last_update_ps;
   accesses++;
   hb_regacc_status status;
   int polls = 0;
@@ -220,8 +223,8 @@ hb_regacc_status hb_tb_tap::access(bool write, uint32_t addr, uint32_t data) {
                 write ? "write" : "read", addr);
     if (status.done && !status.busy) break;
     busy_polls++;
-    if (polls == 1 && strict_idle && idle_count >= hb_reg::ra_min_idle && env.rst_n() &&
-        !status.not_ready)
+    if (polls == 1 && strict_idle && idle_count >= hb_reg::ra_min_idle && !status.not_ready &&
+        !env.settling_after_rst_n(started_ps, env.tck.period))
       env.error("REGACC %s of 0x%03x not done after %d Run-Test/Idle cycles (busy %d)",
                 write ? "write" : "read", addr, idle_count, status.busy);
     if (polls >= poll_limit) {

@@ -43,6 +43,8 @@ struct hb_tap_op {
   bool done = false;
   bool aborted = false;
   bool ir = false;
+  // Rising tck edge that entered Update-DR, 0 for an operation that ends elsewhere
+  uint64_t update_ps = 0;
 };
 
 struct hb_regacc_status {
@@ -91,6 +93,7 @@ class hb_tb_tap {
   // A poll after at least HB_RA_MIN_IDLE idle cycles must find the access done
   bool strict_idle = true;
   int last_polls = 0;
+  uint64_t last_update_ps = 0;
   uint64_t accesses = 0;
   uint64_t busy_polls = 0;
 

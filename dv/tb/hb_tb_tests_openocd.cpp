@@ -36,7 +36,10 @@ HB_TB_TEST(openocd) {
   auto faults = campaign_faults(env, victim);
   if (!faults.empty()) env.srams[victim]->mem.inject(faults[env.rng() % faults.size()]);
   hb_run_cfg run_cfg = march_cfg(env, 1, mask);
-  hb_run_result expected = predict(env, run_cfg);
+  // The script checks only MEM_DONE and MEM_FAIL, which March C- gives for these faults
+  // whatever the contents, so it takes them from a prediction made now
+  hb_run_result planned = predict_now(env, run_cfg);
+  arm_snapshots(env);
 
   hb_tb_bitbang server(env);
   int first_port = static_cast<int>(env.plusarg_int("port", 20000 + env.seed % 20000));
@@ -49,7 +52,7 @@ HB_TB_TEST(openocd) {
                 "set hb_port %d; set hb_idle %d; set hb_group_en 0x%x; set hb_mem_en 0x%x; "
                 "set hb_expect_done 0x%x; set hb_expect_fail 0x%x; set hb_expect_id 0x%08x",
                 server.port, hb_reg::ra_min_idle, run_cfg.group_en, run_cfg.mem_en,
-                expected.mem_done, expected.mem_fail, hb_reg::lookup(hb_reg::id, env.build).reset);
+                planned.mem_done, planned.mem_fail, hb_reg::lookup(hb_reg::id, env.build).reset);
   std::string config = cases + "/hb_openocd.cfg";
   std::string script = cases + "/hb_regacc.tcl";
   env.info("starting %s on port %d", openocd.c_str(), server.port);
@@ -78,5 +81,8 @@ HB_TB_TEST(openocd) {
   env.set_trst_n(false);
   env.run_tck(2);
   env.set_trst_n(true);
+  hb_run_result expected = predict_run(env, run_cfg);
+  env.check(expected.mem_done == planned.mem_done && expected.mem_fail == planned.mem_fail,
+            "the prediction for the OpenOCD script changed with the start contents");
   compare_results(env, expected, false, "OpenOCD run");
 }

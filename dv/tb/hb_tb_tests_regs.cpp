@@ -215,7 +215,6 @@ HB_TB_TEST(pslverr) {
       deep_mem = i;
     }
   hb_run_cfg run_cfg = march_cfg(env, 1u << env.mems[deep_mem].group, 1u << deep_mem);
-  hb_run_result expected = predict(env, run_cfg);
   if (!start_run(env, run_cfg, false)) {
     env.error("CMD.START refused with the engine free");
     return;
@@ -236,7 +235,8 @@ HB_TB_TEST(pslverr) {
     env.check(!reg_write(env, tap, hb_reg::scratch, value), "SCRATCH write refused while busy");
     env.check(reg_read(env, tap, hb_reg::scratch) == value, "SCRATCH lost a write while busy");
   }
-  if (wait_run_done(env, run_cycle_bound(env, expected))) compare_results(env, expected, false, "busy run");
+  if (wait_run_done(env, run_cycle_bound(env, run_cfg)))
+    compare_results(env, predict_run(env, run_cfg), false, "busy run");
 
   // BIST domain in reset: PSLVERR within 4 pclk cycles, TAP shows NOT_READY
   env.set_rst_n(false);
@@ -299,13 +299,73 @@ void pulse_reset(hb_tb_env& env, domain which, int hold) {
   }
 }
 
+// Where the start of an access falls against a BIST reset. sample_ps is how long after its
+// start the block first samples the access.
+enum class reset_timing { in_flight, during, early, served };
+
+reset_timing classify(hb_tb_env& env, uint64_t start_ps, uint64_t sample_ps, uint64_t period_ps) {
+  if (start_ps < env.rst_assert_ps) return reset_timing::in_flight;
+  if (start_ps + sample_ps < env.rst_release_ps) return reset_timing::during;
+  if (start_ps < env.rst_release_ps + 3 * period_ps) return reset_timing::early;
+  return reset_timing::served;
+}
+
+const char* timing_name(reset_timing timing) {
+  switch (timing) {
+    case reset_timing::in_flight: return "in flight at the assertion";
+    case reset_timing::during: return "started inside the reset";
+    case reset_timing::early: return "started within 3 cycles of the release";
+    default: return "started 3 or more cycles after the release";
+  }
+}
+
+// Polls REGACC until the last access is done, false when it never is
+bool poll_done(hb_tb_env& env, hb_regacc_status& status) {
+  for (int poll = 0; poll < env.tap->poll_limit; poll++) {
+    status = env.tap->regacc_scan(false, false, 0, 0, hb_reg::ra_min_idle);
+    if (status.done && !status.busy) return true;
+  }
+  return false;
+}
+
+// Outcome of one write across a BIST reset
+void judge_bist_trial(hb_tb_env& env, bool via_tap, int offset, reset_timing timing,
+                      bool completed_before, bool refused, uint32_t scratch, uint32_t new_value) {
+  const char* port = via_tap ? "TAP" : "APB";
+  const char* refusal = via_tap ? "ERROR" : "PSLVERR";
+  if (completed_before)
+    env.check(!refused, "rst_n: %s write at offset %d completed with %s before the reset",
+              port, offset, refusal);
+  if (timing == reset_timing::served) {
+    env.check(!refused, "rst_n: %s write at offset %d %s ended with %s", port, offset,
+              timing_name(timing), refusal);
+    env.check(scratch == new_value,
+              "rst_n: %s write at offset %d %s left SCRATCH 0x%08x, 0x%08x expected", port,
+              offset, timing_name(timing), scratch, new_value);
+  } else if (timing == reset_timing::during) {
+    env.check(refused && scratch == 0,
+              "rst_n: %s write at offset %d %s ended %s and left SCRATCH 0x%08x", port, offset,
+              timing_name(timing), refused ? refusal : "normally", scratch);
+  } else if (timing == reset_timing::in_flight) {
+    // Served before the reset or refused, either way the reset clears the register
+    env.check(scratch == 0, "rst_n: %s write at offset %d %s left SCRATCH 0x%08x, reset value 0 "
+              "expected", port, offset, timing_name(timing), scratch);
+  } else {
+    uint32_t want = refused ? 0 : new_value;
+    env.check(scratch == want,
+              "rst_n: %s write at offset %d %s ended %s but left SCRATCH 0x%08x", port, offset,
+              timing_name(timing), refused ? refusal : "normally", scratch);
+  }
+}
+
 }  // namespace
 
 HB_TB_TEST(dr6_resets) {
   env.watchdog_cycles = 8000000;
   if (!env.power_up(false)) return;
-  const uint32_t budget_value = 0x0000BEEF & 0xFFFF;
+  const uint32_t budget_value = 0x0000BEEF;
   int trials = 0;
+  int outcomes[4][2] = {};
 
   for (domain which : {domain::apb, domain::tap, domain::bist}) {
     for (int via_tap = 0; via_tap < 2; via_tap++) {
@@ -319,38 +379,63 @@ HB_TB_TEST(dr6_resets) {
 
         // Start the access, then reset one domain at the offset
         std::shared_ptr<hb_apb_xfer> xfer;
+        std::shared_ptr<hb_tap_op> scan;
+        std::shared_ptr<hb_tap_op> idle;
         if (!via_tap) {
           xfer = env.apb->issue(true, hb_reg::scratch, new_value);
           env.run_pclk(offset);
         } else {
           if (env.tap->current_ir != hb_reg::ir_regacc) env.tap->ir_scan(hb_reg::ir_regacc);
-          env.tap->queue_dr(hb_tb_tap::regacc_bits(true, true, hb_reg::scratch, new_value));
-          env.tap->queue_idle(hb_reg::ra_min_idle);
+          scan = env.tap->queue_dr(hb_tb_tap::regacc_bits(true, true, hb_reg::scratch, new_value));
+          idle = env.tap->queue_idle(hb_reg::ra_min_idle);
           env.run_tck(offset);
         }
-        bool done_before = xfer && xfer->done;
         pulse_reset(env, which, 2 + static_cast<int>(env.rng() % 4));
         trials++;
 
-        if (which == domain::bist) {
-          if (xfer && !done_before)
-            env.check(xfer->done && (xfer->slverr || xfer->dropped),
-                      "APB write in flight at rst_n did not complete with PSLVERR");
-          if (!env.wait_ready(40)) {
-            env.error("ready did not return after rst_n");
-            return;
-          }
+        if (which == domain::bist && !env.wait_ready(40)) {
+          env.error("ready did not return after rst_n");
+          return;
         }
         if (xfer) env.apb->wait(xfer);
+        if (idle) env.tap->wait(idle);
         env.wait_for([&] { return env.apb->idle(); }, 2000);
         env.run_tck(80);
         if (which == domain::tap) env.tap->wait(env.tap->queue_reset());
 
+        // Outcome of the access itself
+        bool refused = false;
+        bool completed_before = false;
+        reset_timing timing = reset_timing::served;
+        if (which == domain::bist) {
+          if (xfer) {
+            refused = xfer->slverr || xfer->dropped;
+            completed_before = xfer->done_ps < env.rst_assert_ps;
+            timing = classify(env, xfer->setup_ps, env.pclk.period, env.pclk.period);
+          } else {
+            hb_regacc_status status;
+            if (!poll_done(env, status)) {
+              env.error("rst_n: TAP write at offset %d still not done after %d polls", offset,
+                        env.tap->poll_limit);
+              return;
+            }
+            refused = status.error;
+            timing = classify(env, scan->update_ps, env.tck.period / 2, env.tck.period);
+          }
+          outcomes[static_cast<int>(timing)][refused ? 1 : 0]++;
+        }
+
         uint32_t scratch = env.apb->read(hb_reg::scratch);
         uint32_t budget = env.apb->read(hb_reg::budget);
         if (which == domain::bist) {
-          env.check(scratch == 0, "SCRATCH 0x%08x after rst_n, reset value 0 expected", scratch);
+          judge_bist_trial(env, via_tap, offset, timing, completed_before, refused, scratch,
+                           new_value);
           env.check(budget == 0xFFFF, "BUDGET 0x%08x after rst_n, reset value expected", budget);
+          uint32_t run_cfg = env.apb->read(hb_reg::run_cfg);
+          uint32_t err = env.apb->read(hb_reg::err);
+          env.check(run_cfg == 0x4 && err == 0,
+                    "RUN_CFG 0x%08x and ERR 0x%08x after rst_n, reset values expected", run_cfg,
+                    err);
         } else {
           bool other_port_reset = (which == domain::apb) == static_cast<bool>(via_tap);
           if (other_port_reset)
@@ -381,6 +466,63 @@ HB_TB_TEST(dr6_resets) {
     }
   }
   env.info("DR-6: %d resets at access offsets", trials);
+  for (int timing = 0; timing < 4; timing++)
+    env.info("DR-6: rst_n, accesses %s: %d served, %d refused",
+             timing_name(static_cast<reset_timing>(timing)), outcomes[timing][0],
+             outcomes[timing][1]);
+
+  // An APB write whose setup phase starts exactly 3 pclk cycles after the release of rst_n.
+  // The release falls just after a pclk edge is evaluated, so the edge still saw the reset.
+  uint32_t apb_value = static_cast<uint32_t>(env.rng());
+  env.set_rst_n(false);
+  env.run_pclk(6);
+  env.run_until_time(env.pclk.next);
+  uint64_t release_ps = env.now_ps;
+  env.set_rst_n(true);
+  auto xfer = env.apb->issue(true, hb_reg::scratch, apb_value);
+  env.apb->wait(xfer);
+  env.check(xfer->setup_ps == release_ps + 3 * env.pclk.period,
+            "the APB write after the release started %llu ps after it, 3 pclk cycles wanted",
+            static_cast<unsigned long long>(xfer->setup_ps - release_ps));
+  env.check(!xfer->slverr && !xfer->dropped,
+            "APB write 3 pclk cycles after the release of rst_n ended with PSLVERR");
+  if (!env.wait_ready(40)) {
+    env.error("ready did not return after rst_n");
+    return;
+  }
+  uint32_t scratch = env.apb->read(hb_reg::scratch);
+  env.check(scratch == apb_value, "SCRATCH 0x%08x after the APB write 3 pclk cycles after the "
+            "release of rst_n, 0x%08x expected", scratch, apb_value);
+
+  // A TAP write whose Update-DR comes exactly 3 tck cycles after the release. The reset is
+  // asserted and released at rising tck edges inside the scan, 3 edges before Update-DR.
+  uint32_t tap_value = static_cast<uint32_t>(env.rng());
+  if (env.tap->current_ir != hb_reg::ir_regacc) env.tap->ir_scan(hb_reg::ir_regacc);
+  auto scan = env.tap->queue_dr(hb_tb_tap::regacc_bits(true, true, hb_reg::scratch, tap_value));
+  size_t bits = scan->bits.size();
+  env.wait_for([&] { return scan->position >= bits - 5; }, 2000);
+  env.set_rst_n(false);
+  env.wait_for([&] { return scan->position >= bits - 3; }, 2000);
+  release_ps = env.now_ps;
+  env.set_rst_n(true);
+  env.tap->wait(scan);
+  env.tap->wait(env.tap->queue_idle(hb_reg::ra_min_idle));
+  env.check(scan->update_ps == release_ps + 3 * env.tck.period,
+            "the TAP write reached Update-DR %llu ps after the release, 3 tck cycles wanted",
+            static_cast<unsigned long long>(scan->update_ps - release_ps));
+  hb_regacc_status status;
+  if (!poll_done(env, status)) {
+    env.error("TAP write 3 tck cycles after the release of rst_n never completed");
+    return;
+  }
+  env.check(!status.error, "TAP write 3 tck cycles after the release of rst_n ended with ERROR");
+  if (!env.wait_ready(40)) {
+    env.error("ready did not return after rst_n");
+    return;
+  }
+  scratch = env.apb->read(hb_reg::scratch);
+  env.check(scratch == tap_value, "SCRATCH 0x%08x after the TAP write 3 tck cycles after the "
+            "release of rst_n, 0x%08x expected", scratch, tap_value);
 }
 
 // DR-11: REGACC with no idle cycles and with the minimum count

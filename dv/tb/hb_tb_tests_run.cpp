@@ -1,6 +1,9 @@
 // March C- runs, faults, aborts, resets, functional traffic and power-on
 #include <algorithm>
 #include <cstdio>
+#include <set>
+#include <string>
+#include <utility>
 #include <vector>
 
 #include "hb_tb_apb.h"
@@ -82,7 +85,6 @@ HB_TB_TEST(marchc_group) {
     clear_faults(env);
     uint32_t injected = inject_some(env, members);
     hb_run_cfg run_cfg = march_cfg(env, 1u << group, hb_reg::mem_mask(env.nmem));
-    hb_run_result expected = predict(env, run_cfg);
     auto reads = snapshot_reads(env);
     auto writes = snapshot_writes(env);
     char label[64];
@@ -91,13 +93,75 @@ HB_TB_TEST(marchc_group) {
       env.error("%s: CMD.START refused", label);
       continue;
     }
-    if (!wait_run_done(env, run_cycle_bound(env, expected))) continue;
+    if (!wait_run_done(env, run_cycle_bound(env, run_cfg))) continue;
+    hb_run_result expected = predict_run(env, run_cfg);
     compare_results(env, expected, false, label);
     compare_results(env, expected, true, label);
     check_op_counts(env, members, reads, writes, label);
     env.info("%s: faults in 0x%08x, model fails 0x%08x", label, injected, expected.mem_fail);
   }
 }
+
+namespace {
+
+// Word slots (wordline, column position) whose reads a campaign fault can change
+std::set<std::pair<int, int>> fault_slots(const hb_mem_cfg& cfg, const hb_fault& fault) {
+  std::set<std::pair<int, int>> slots;
+  auto add = [&](const hb_cell& slot) {
+    if (slot.col < 0) {
+      for (int position = 0; position < cfg.cmux; position++) slots.insert({slot.row, position});
+    } else {
+      slots.insert({slot.row, slot.col});
+    }
+  };
+  switch (fault.kind) {
+    case hb_fault_kind::stuck_at:
+    case hb_fault_kind::transition: {
+      int bit = fault.victim.col / cfg.cmux;
+      if (bit < cfg.width)
+        for (int position = 0; position < cfg.cmux; position++)
+          if (hb_bitline(cfg, bit, position) == fault.victim.col)
+            slots.insert({fault.victim.row, position});
+      // A cell off the main bitlines takes its whole wordline, to stay on the safe side
+      if (slots.empty()) add({fault.victim.row, -1});
+      break;
+    }
+    default:
+      add(fault.victim);
+      add(fault.aggressor);
+      break;
+  }
+  return slots;
+}
+
+// Faults of one memory packed into rounds, first fit in list order. Faults of one round touch
+// no common word, so under March C- each one fails its own reads only and the model's count
+// is the sum of theirs.
+struct campaign_group {
+  std::vector<hb_fault> faults;
+  std::vector<std::set<std::pair<int, int>>> slots;
+};
+
+std::vector<campaign_group> pack_faults(const hb_mem_cfg& cfg, const std::vector<hb_fault>& list) {
+  std::vector<campaign_group> rounds;
+  for (const hb_fault& fault : list) {
+    auto slots = fault_slots(cfg, fault);
+    size_t round = 0;
+    for (; round < rounds.size(); round++) {
+      bool free = true;
+      for (const auto& taken : rounds[round].slots)
+        for (const auto& slot : slots)
+          if (taken.count(slot)) free = false;
+      if (free) break;
+    }
+    if (round == rounds.size()) rounds.emplace_back();
+    rounds[round].faults.push_back(fault);
+    rounds[round].slots.push_back(slots);
+  }
+  return rounds;
+}
+
+}  // namespace
 
 HB_TB_TEST(fault_campaign) {
   env.watchdog_cycles = 200000000;
@@ -106,12 +170,17 @@ HB_TB_TEST(fault_campaign) {
   if (!env.power_up(false)) return;
   for (auto& master : env.masters) master->access_percent = 10;
 
-  std::vector<std::vector<hb_fault>> lists;
+  std::vector<std::vector<campaign_group>> plans;
   size_t longest = 0;
+  size_t listed = 0;
   for (int i = 0; i < env.nmem; i++) {
-    lists.push_back(campaign_faults(env, i));
-    longest = std::max(longest, lists.back().size());
+    std::vector<hb_fault> list = campaign_faults(env, i);
+    listed += list.size();
+    plans.push_back(pack_faults(env.mems[i], list));
+    longest = std::max(longest, plans.back().size());
   }
+  env.info("fault campaign: %zu faults over %d memories in %zu rounds", listed, env.nmem, longest);
+
   int injections = 0;
   int detected = 0;
   int missed = 0;
@@ -120,46 +189,72 @@ HB_TB_TEST(fault_campaign) {
     clear_faults(env);
     uint32_t mask = 0;
     for (int i = 0; i < env.nmem; i++) {
-      if (round >= lists[i].size()) continue;
-      env.srams[i]->mem.inject(lists[i][round]);
+      if (round >= plans[i].size()) continue;
+      for (const hb_fault& fault : plans[i][round].faults) env.srams[i]->mem.inject(fault);
       mask |= 1u << i;
     }
     hb_run_cfg run_cfg = march_cfg(env, groups_of(env, mask), mask);
-    hb_run_result expected = predict(env, run_cfg);
     if (!start_run(env, run_cfg, false)) {
       env.error("round %zu: CMD.START refused", round);
       continue;
     }
-    if (!wait_run_done(env, run_cycle_bound(env, expected))) break;
+    if (!wait_run_done(env, run_cycle_bound(env, run_cfg))) break;
+    hb_run_result expected = predict_run(env, run_cfg);
+    int round_faults = 0;
+    int round_memories = 0;
+    for (int i = 0; i < env.nmem; i++) {
+      if (!(mask >> i & 1)) continue;
+      round_faults += static_cast<int>(plans[i][round].faults.size());
+      round_memories++;
+    }
+    env.info("round %zu: %d faults on %d memories", round, round_faults, round_memories);
     uint32_t fail = env.apb->read(hb_reg::mem_fail);
     for (int i = 0; i < env.nmem; i++) {
       if (!(mask >> i & 1)) continue;
-      const hb_fault& fault = lists[i][round];
-      injections++;
+      const campaign_group& group = plans[i][round];
+      int count_in_group = static_cast<int>(group.faults.size());
+      injections += count_in_group;
+
+      // Each of the model's fails belongs to the one fault that touches its word
+      std::vector<int> model_fails(group.faults.size(), 0);
+      for (const hb_fail& model_fail : expected.mems[i].fails) {
+        uint32_t physical = hb_unscramble(env.mems[i], model_fail.addr);
+        std::pair<int, int> slot = {static_cast<int>(physical >> env.mems[i].caw),
+                                    static_cast<int>(physical & (env.mems[i].cmux - 1))};
+        for (size_t k = 0; k < group.faults.size(); k++)
+          if (group.slots[k].count(slot)) model_fails[k]++;
+      }
+      std::string labels;
+      for (size_t k = 0; k < group.faults.size(); k++) {
+        const hb_fault& fault = group.faults[k];
+        labels += (k ? ", " : "") + std::string(hb_fault_kind_name(fault.kind)) + " " + fault.label;
+        if (!model_fails[k])
+          env.error("round %zu: the model does not detect %s fault %s on mem %d", round,
+                    hb_fault_kind_name(fault.kind), fault.label.c_str(), i);
+      }
+
       uint32_t stat = env.apb->read(hb_reg::mem_stat + 4 * i);
       bool fail_bit = fail >> i & 1;
       uint32_t count = std::min<uint32_t>(expected.mems[i].count, HB_FAIL_COUNT_MAX);
-      if (fail_bit) detected++;
+      bool same_count = (stat & 0xFFFF) == count;
       if (!fail_bit) {
-        missed++;
-        env.error("round %zu: mem %d missed %s fault %s", round, i, hb_fault_kind_name(fault.kind),
-                  fault.label.c_str());
+        missed += count_in_group;
+        env.error("round %zu: mem %d missed %s", round, i, labels.c_str());
+      } else if (same_count || count_in_group == 1) {
+        detected += count_in_group;
       }
-      if (!expected.mems[i].fail)
-        env.error("round %zu: the model does not detect %s fault %s on mem %d", round,
-                  hb_fault_kind_name(fault.kind), fault.label.c_str(), i);
-      if (fail_bit != expected.mems[i].fail || (stat & 0xFFFF) != count) {
+      if (fail_bit != expected.mems[i].fail || !same_count) {
         mismatched++;
-        env.error("round %zu: mem %d %s fault %s: FAIL %d COUNT %u, model FAIL %d COUNT %u", round,
-                  i, hb_fault_kind_name(fault.kind), fault.label.c_str(), fail_bit, stat & 0xFFFF,
-                  expected.mems[i].fail, count);
+        env.error("round %zu: mem %d with %s: FAIL %d COUNT %u, model FAIL %d COUNT %u", round, i,
+                  labels.c_str(), fail_bit, stat & 0xFFFF, expected.mems[i].fail, count);
       }
     }
     uint32_t status = env.apb->read(hb_reg::status);
     env.check(!(status & hb_reg::st_pass), "round %zu: STATUS.PASS set with faults in every memory",
               round);
   }
-  std::printf("INFO  fault campaign shard %d of %d: %d injections ran, %d detected, %d missed, %d differ from the model\n",
+  std::printf("INFO  fault campaign shard %d of %d: %d injections ran, %d detected, %d missed, "
+              "%d memory rounds differ from the model\n",
               shard, shards, injections, detected, missed, mismatched);
   env.check(injections > 0, "the fault campaign ran no injection");
 }
@@ -191,12 +286,11 @@ HB_TB_TEST(last_read_fail) {
   hb_run_cfg run_cfg = march_cfg(env, 1u << group, victims);
   auto reads = snapshot_reads(env);
   auto writes = snapshot_writes(env);
-  hb_run_result clean = predict(env, run_cfg);
   if (!start_run(env, run_cfg, false)) {
     env.error("CMD.START refused");
     return;
   }
-  if (!wait_run_done(env, run_cycle_bound(env, clean))) return;
+  if (!wait_run_done(env, run_cycle_bound(env, run_cfg))) return;
   check_op_counts(env, victims, reads, writes, "last read");
 
   // The specification fixes the outcome: one fail on each memory, nothing else
@@ -300,7 +394,6 @@ HB_TB_TEST(domain_reset_run) {
     const char* name = which == 0 ? "presetn" : which == 1 ? "trst_n" : "rst_n";
     clear_faults(env);
     inject_some(env, members);
-    hb_run_result expected = predict(env, run_cfg);
     if (!start_run(env, run_cfg, false)) {
       env.error("%s: CMD.START refused", name);
       continue;
@@ -342,7 +435,8 @@ HB_TB_TEST(domain_reset_run) {
     }
     char label[64];
     std::snprintf(label, sizeof label, "run across %s", name);
-    if (wait_run_done(env, run_cycle_bound(env, expected), which == 0)) {
+    if (wait_run_done(env, run_cycle_bound(env, run_cfg), which == 0)) {
+      hb_run_result expected = predict_run(env, run_cfg);
       compare_results(env, expected, false, label);
       compare_results(env, expected, true, label);
     }
@@ -414,11 +508,10 @@ void power_on_test(hb_tb_env& env, bool por, bool with_fault) {
       injected = inject_some(env, hb_reg::mem_mask(env.nmem) & (env.rng() | (env.rng() << 16)));
   }
   hb_run_cfg run_cfg = march_cfg(env, hb_reg::mem_mask(env.build.ngrp), hb_reg::mem_mask(env.nmem));
-  // The prediction starts from the contents that power_up will load again
-  for (auto& sram : env.srams) sram->power_on_reset();
-  hb_run_result expected;
-  if (por) expected = predict(env, run_cfg);
+  arm_snapshots(env);
   if (!env.power_up(por)) return;
+  hb_run_result expected;
+  if (por) expected = predict_run(env, run_cfg);
 
   bool pass = por ? expected.pass : true;
   env.check(!!env.top->ready_pass == pass, "ready_pass %d, expected %d (faults 0x%08x)",
@@ -516,7 +609,7 @@ HB_TB_TEST(cycle_target) {
     master.grant_delay_max = 0;
     env.run_cycles(20);
     hb_run_cfg run_cfg = march_cfg(env, 1u << env.mems[mem].group, 1u << mem);
-    hb_run_result expected = predict(env, run_cfg);
+    arm_snapshots(env);
     start_edge = 0;
     irq_edge = 0;
 
@@ -546,7 +639,7 @@ HB_TB_TEST(cycle_target) {
                 static_cast<unsigned long long>(bound));
     env.check(cycles <= bound, "mem %d: March C- took %llu cycles, bound 10N+64 = %llu", mem,
               static_cast<unsigned long long>(cycles), static_cast<unsigned long long>(bound));
-    compare_results(env, expected, false, "cycle target");
+    compare_results(env, predict_run(env, run_cfg), false, "cycle target");
     master.traffic = true;
     master.grant_delay_max = 6;
   }
