@@ -38,3 +38,6 @@ endef
 # Versions
 TOOL_VERSIONS := $(SIMULATOR) --version; $(SYNTH_TOOL) --version; $(EQUIV_TOOL) --version; \
   $(ROUTER_TOOL) --version
+
+# Random initial state of a unit test's design under test (%SEED% and %DUT% are filled in)
+SIM_RUN_RANDOM_INIT := --two-state=random:%SEED% --two-state-module %DUT%
