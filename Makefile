@@ -61,7 +61,7 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 # Tests
 test:
 	@test -f dv/run_tests.py || { echo "test: dv/run_tests.py is missing"; exit 1; }
-	SIM_VERILATE="$(SIM_VERILATE)" SIM_RUN="$(SIM_RUN)" python3 dv/run_tests.py $(TEST_ARGS)
+	SIM_VERILATE="$(SIM_VERILATE)" SIM_RUN="$(SIM_RUN)" SIM_RUN_RANDOM_INIT="$(SIM_RUN_RANDOM_INIT)" python3 dv/run_tests.py $(TEST_ARGS)
 
 # Elaboration by the synthesis tool
 elab: $(addprefix elab-,$(BUILDS))

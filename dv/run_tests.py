@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import fnmatch
+import glob
 import os
 import re
 import shlex
@@ -44,8 +45,8 @@ class Test:
             raise ValueError(f"testlist line {line_number}: name, kind and target expected")
         self.name, self.kind, self.target = fields[0], fields[1], fields[2]
         self.args = fields[3:]
-        if self.kind not in ("top", "unit"):
-            raise ValueError(f"testlist line {line_number}: kind must be top or unit")
+        if self.kind not in ("top", "unit", "cpp"):
+            raise ValueError(f"testlist line {line_number}: kind must be top, unit or cpp")
         if self.kind == "unit" and not self.args:
             raise ValueError(f"testlist line {line_number}: a unit test names its top module")
 
@@ -173,12 +174,13 @@ def run_top(test, binary, run_dir, timeout):
     return "crash", f"exit code {code}, no verdict: {first_error(log)}", seconds, log
 
 
-def run_unit(test, tool, sim_run, verilate, run_dir, timeout, jobs):
+def run_unit(test, tool, sim_run, verilate, run_dir, timeout, jobs, random_init):
     os.makedirs(run_dir, exist_ok=True)
     log = os.path.join(run_dir, "test.log")
     filelist = os.path.join(ROOT, test.target)
     top = test.args[0]
-    extra = test.args[1:]
+    extra = [arg for arg in test.args[1:] if not arg.startswith("dut=")]
+    duts = [arg[4:] for arg in test.args[1:] if arg.startswith("dut=")]
     seed = str(seed_number(test.seed_text()) or 1)
     if not os.path.exists(filelist):
         with open(log, "w") as handle:
@@ -200,7 +202,10 @@ def run_unit(test, tool, sim_run, verilate, run_dir, timeout, jobs):
                    "+verilator+seed+" + seed] + extra
         code, seconds = run_logged(command, log, ROOT, timeout)
     else:
-        command = shlex.split(sim_run) + ["-f", filelist, "--top", top, "--seed", seed] + extra
+        command = shlex.split(sim_run) + ["-f", filelist, "--top", top, "--seed", seed]
+        for dut in duts:
+            command += shlex.split(random_init.replace("%SEED%", seed).replace("%DUT%", dut))
+        command += extra
         if shutil.which(command[0]) is None:
             return "crash", f"{command[0]} is not installed", 0.0, log
         code, seconds = run_logged(command, log, ROOT, timeout)
@@ -213,6 +218,39 @@ def run_unit(test, tool, sim_run, verilate, run_dir, timeout, jobs):
         if code == 0:
             return "crash", "no summary line", seconds, log
         return "fail", first_error(log) or f"exit code {code}", seconds, log
+    passed, failed = (int(value) for value in summary[-1])
+    if code == 0 and failed == 0 and passed > 0:
+        return "pass", "", seconds, log
+    return "fail", f"{passed} passed, {failed} failed: {first_error(log)}", seconds, log
+
+
+def run_cpp(test, run_dir, timeout):
+    """A self-checking C++ program: target is a source glob, the first argument its name."""
+    os.makedirs(run_dir, exist_ok=True)
+    log = os.path.join(run_dir, "test.log")
+    name = test.args[0]
+    sources = sorted(glob.glob(os.path.join(ROOT, test.target)))
+    if not sources:
+        with open(log, "w") as handle:
+            handle.write(f"no source matches {test.target}\n")
+        return "crash", "no sources", 0.0, log
+    binary = os.path.join(run_dir, name)
+    build_log = os.path.join(run_dir, "build.log")
+    command = ["g++", "-std=c++17", "-O2", "-Wall", "-Werror", "-I" + os.path.join(ROOT, "dv", "tb"),
+               "-I" + os.path.join(ROOT, "dv", "model"), "-o", binary] + sources
+    if shutil.which(command[0]) is None:
+        return "crash", "g++ is not installed", 0.0, log
+    code, _ = run_logged(command, build_log, ROOT, 900)
+    if code != 0:
+        return "crash", "build failed, see " + build_log, 0.0, build_log
+    code, seconds = run_logged([binary] + test.args[1:], log, ROOT, timeout)
+    if code is None:
+        return "crash", f"time-out after {timeout} s", seconds, log
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    summary = re.findall(r"^\s*" + re.escape(name) + r": (\d+) passed, (\d+) failed\s*$", text, re.M)
+    if not summary:
+        return "crash" if code == 0 else "fail", "no summary line", seconds, log
     passed, failed = (int(value) for value in summary[-1])
     if code == 0 and failed == 0 and passed > 0:
         return "pass", "", seconds, log
@@ -254,6 +292,11 @@ def main():
         print("0 passed, 1 failed")
         return 1
     out_root = os.path.join(ROOT, "build", "tb", tool)
+    random_init = os.environ.get("SIM_RUN_RANDOM_INIT") or tool_default("SIM_RUN_RANDOM_INIT")
+    if not random_init:
+        print("the simulator's random initial state option is neither in SIM_RUN_RANDOM_INIT nor in tools/tools.mk")
+        print("0 passed, 1 failed")
+        return 1
 
     tests = read_testlist(options.testlist)
     known = read_known(options.known)
@@ -297,7 +340,10 @@ def main():
             if binary is None:
                 return test, "crash", f"build {test.target} failed", 0.0, log
             return (test,) + run_top(test, binary, run_dir, options.timeout)
-        return (test,) + run_unit(test, tool, sim_run, verilate, run_dir, options.timeout, 2)
+        if test.kind == "cpp":
+            return (test,) + run_cpp(test, run_dir, options.timeout)
+        return (test,) + run_unit(test, tool, sim_run, verilate, run_dir, options.timeout, 2,
+                                  random_init)
 
     passed = failed = broken = 0
     known_failing = now_passing = 0

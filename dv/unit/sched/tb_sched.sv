@@ -175,6 +175,7 @@ module tb_sched;
   int done_rise_cycle = 0;
   bit done_prev = 1'b0;
   int reset_bad = 0;
+  bit reset_held = 1'b0;
   bit rst_n_prev = 1'b0;
   int clr_count = 0;
   int req_outside = 0;
@@ -327,8 +328,11 @@ module tb_sched;
       if (rst_n_prev && !sched_ready && (!sched_por_tm || sched_req != '0 ||
                                          sched_owner != HB_OWN_POR))
         por_bad <= por_bad + 1;
-    end else begin
-      if (sched_por_tm || sched_req != '0 || sched_ready || sched_busy) reset_bad <= reset_bad + 1;
+    end else if (rst_n === 1'b0) begin
+      // From the second reset cycle on, because a reset held from time zero has no edge and
+      // reaches the flops only at the first clock edge in simulation
+      if (reset_held && (sched_por_tm || sched_req != '0 || sched_ready || sched_busy))
+        reset_bad <= reset_bad + 1;
     end
     if (acc_cmd_start_p) begin
       start_seen_cycle <= cycle;
@@ -355,6 +359,7 @@ module tb_sched;
     req_prev   <= sched_req;
     gnt_prev   <= own_gnt;
     rst_n_prev <= rst_n;
+    reset_held <= (rst_n === 1'b0);
   end
 
   // Independent session plan
