@@ -98,17 +98,18 @@ module hb_sched_chk (
   )) == '0);
 
   // Session settings hold while the sequencer runs
-  // The previous value is kept in a register here, because the simulator evaluates the
-  // equivalent $stable() form several times slower.
-  localparam integer SESSION_W = HB_NMEM + HB_RUN_ALG_W + HB_PROG_AW + 2;
-  wire [SESSION_W-1:0] session_now = {
-    sched_lane_act, sched_seq_alg, sched_seq_ustart, sched_log_en, sched_bira_en
-  };
-  reg [SESSION_W-1:0] session_prev;
-  always @(posedge clk) session_prev <= session_now;
-
   a_session_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_busy |-> session_now == session_prev);
+  assert property (@(posedge clk) disable iff (!rst_n) seq_busy |-> $stable(
+      sched_lane_act
+  ) && $stable(
+      sched_seq_alg
+  ) && $stable(
+      sched_seq_ustart
+  ) && $stable(
+      sched_log_en
+  ) && $stable(
+      sched_bira_en
+  ));
 
   a_done_idle :
   assert property (@(posedge clk) disable iff (!rst_n) sched_done |-> !sched_busy);
