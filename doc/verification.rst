@@ -8,6 +8,76 @@ faulty SRAM model behind every memory port, and compares what the block reports 
 the model predicts. A few units also have SystemVerilog testbenches of their own, and the
 bound checkers in ``dv/sva/`` run in every simulation.
 
+Testbench
+---------
+
+The testbench in ``dv/tb/`` is a C++ harness around the Verilated ``hb_top`` of one build,
+built by the simulator's Verilator-compatible front end for ``make test`` and by Verilator
+itself with ``run_tests.py --verilator``. A time-based scheduler drives ``clk`` at 12.5 ns,
+``pclk`` at 15.013 ns and ``tck`` at 50.01 ns with a phase taken from the seed, so the three
+clocks drift against each other during a test, and each domain's reset is driven on its
+own. Every test starts from a random initial state and runs with every bound checker of
+``dv/sva/`` and a cycle watchdog.
+
+Behind every memory port sits a pin model with the memory's polarities, read latency,
+holding read data, address range check and serial repair port, built on the faulty memory
+model below. A fuse macro model stands behind the fuse pins. Each memory has a functional
+master that sends random traffic while the memory is its own, follows the request and grant
+protocol, checks its own data against a shadow copy, and flags any access that reaches the
+memory outside a window. The APB master inserts random wait and idle cycles, and the TAP
+driver performs IR and DR scans and register accesses that poll DONE with a chosen
+Run-Test/Idle count. A remote_bitbang server on the loopback address lets OpenOCD drive the
+TAP pins.
+
+Expected values come from the reference model. A run's prediction starts from a copy of
+each memory taken in the cycle its window opens (at the release of ``rst_n`` for the
+power-on test), because a faulty cell's content before the first write decides some fail
+counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``regs_reset``
+     - reset value and access type of every register, through APB and through the TAP
+   * - ``pslverr``
+     - every PSLVERR case of the specification at the top level
+   * - ``dr6_resets``
+     - a reset of each domain alone at many offsets of an APB write, an APB read and a TAP access, the outcome rules of the specification, register state and the next access
+   * - ``dr11_idle``
+     - register accesses with no and with the minimum Run-Test/Idle count, DONE and BUSY
+   * - ``marchc_group``
+     - built-in March C- on each group with injected faults, pass, fail and counts through APB and the TAP against the model, and the number of reads and writes per memory
+   * - ``fault_campaign``
+     - every stuck-at, transition and decoder fault of the model's campaign on every memory, counts against the model; split into shards
+   * - ``last_read_fail``
+     - a fault seen only by the last read of the last element
+   * - ``abort_restart``
+     - an abort through the TAP inside an element, then a run whose results equal a clean run's
+   * - ``mixed_latency``
+     - memories of read latency 1 and 2 in one session
+   * - ``domain_reset_run``
+     - a reset of each clock domain alone during a run
+   * - ``functional_traffic``
+     - functional traffic on memories outside the session and after the run, with no test access in functional mode
+   * - ``por_off``, ``por_on``, ``por_fault``
+     - the power-on sequence with the strap clear and set, and with a fault
+   * - ``cycle_target``
+     - March C- cycles at L = 2 with two stages on the smallest, a non-power-of-two and the largest such depth, against 10N+64
+   * - ``openocd``
+     - OpenOCD over remote_bitbang reads IDCODE, writes and reads registers polling DONE, runs March C- and reads the results
+
+Unit testbenches in SystemVerilog cover the access unit (``tb_tap``, ``tb_apb``), the
+scheduler (``tb_sched``), the sequencer (``tb_seq``) and the lane (``tb_agen``, ``tb_port``,
+``tb_lane``). Each computes its expected values from the specification, prints one
+"N passed, M failed" line and starts its design under test from a random state.
+
+``dv/run_tests.py`` builds and runs the list in ``dv/testlist.txt`` on every core, prints one
+line per test and a closing "N passed, M failed" line, and fails on any failure, crash,
+time-out or missing tool. A test named in ``dv/known_issues.txt`` is reported but does not
+fail the run. Seeds have names, which the runner hashes into the simulator's seed.
+
 Reference model
 ---------------
 
