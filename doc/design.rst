@@ -95,3 +95,40 @@ window flag is set one cycle after ``own_gnt`` is seen with ``own_req`` high and
 
 ``sched_clr_p`` takes priority over a compare in the same cycle. The scheduler pulses it only
 while the lanes are idle.
+
+Clock crossings
+---------------
+
+Each front end talks to the register file through one four-phase crossing. The sender
+loads its payload only while request and acknowledge are both low and holds it until the
+acknowledge falls, and the receiver latches it in the cycle it first sees the synchronized
+request, so the payload is stable whenever it is sampled. On top of the handshake sits a
+link level owned by the BIST side. A BIST reset drops it, and the receiver raises it again
+only after the sender's echo shows that it has seen the link low and has no request up.
+That way a front end notices every BIST reset, even one shorter than its own clock period,
+and a request from before the reset is never answered with another access's data. Each
+sender also keeps a copy of the raw BIST reset, taken through ``hb_rst_sync`` so that a
+short pulse is never missed. While that copy says the BIST domain is up but the link is
+not back yet, the front end holds the access (APB wait states, TAP BUSY) instead of
+refusing it.
+
+Sessions
+--------
+
+``hb_sched_pack`` works out the next session while the current one runs. It takes the
+memories still waiting, picks the lowest group that has one, and forms running sums of the
+weights in index order with a prefix adder segmented by group and cut into three register
+stages. A memory joins the session while its running sum stays within the budget, and a
+memory heavier than the budget alone is taken out before the sums. For example, with a
+budget of 4 and weights 1, 8, 2, 3 in one group, the second memory is skipped with
+``ERR.BUDGET`` and the sessions are {0, 2} and {3}.
+
+Address generation
+------------------
+
+``hb_agen`` counts rows and column positions up from zero in every mode, and applies the
+direction only when it maps the counts to a physical address. Down order is the complement
+of the count where a dimension is a power of two and "last minus count" otherwise, so both
+give exactly the reverse of the up sequence, and the counters can be cleared between
+elements without a load cycle. The scramble to the pin address is plain wiring from the
+memory table.
