@@ -41,6 +41,8 @@ counts.
      - what it checks
    * - ``regs_reset``
      - reset value and access type of every register, through APB and through the TAP
+   * - ``regs_random``
+     - thousands of random APB accesses with random idle cycles and strobes against a register model, and TAP and APB accesses to one register in flight together (either order accepted)
    * - ``pslverr``
      - every PSLVERR case of the specification at the top level
    * - ``dr6_resets``
