@@ -18,12 +18,12 @@ that covers the finding in this repository. A finding whose test has not landed 
      - The owner drops grant in element 2 of transparent March C- at address 3,000 of 8,192. Test mode followed the raw grant, so the in-flight writes and the restore were dropped and the owner got complemented data back. A BIST-domain reset inside a window gave no sign that data was lost.
      - high
      - A window flag, set on grant with the request high and cleared only when the request drops, drives the mux and the port check. An intact flag, low after reset, travels with the request.
-     - The window flag is built and checked by the port checker and by the functional masters' traffic test. The preemption and restore tests need the in-field manager, which has not landed.
+     - The window flag is built and checked by ``hb_port_chk`` in every simulation and by ``functional_traffic``. The preemption and restore tests need the in-field manager, which has not landed.
    * - DR-2
      - A manufacturing run accepted while the in-field manager waited for grant, or after ``ready`` while functional masters ran, let two programs drive the sequencer and wrote march data into live memory.
      - high
      - One engine arbiter with a stated winner on a tie. The in-field manager claims the engine before it requests a memory. A manufacturing run after ``ready`` takes every memory through request and grant.
-     - Scheduler unit test and the functional-traffic top-level test. The tie with the in-field manager is tested in the scheduler unit test only, because the in-field manager has not landed.
+     - ``tb_sched`` (claims, refused starts and the tie) and ``functional_traffic`` (a run after ``ready`` with busy masters). The tie with a real in-field manager is not tested, because it has not landed.
    * - DR-3
      - A 256 by 16 memory with column mux 2: a bit's east and west neighbors lie in one neighbor word, so word-level writes never apply half of the 16 patterns.
      - high
@@ -33,7 +33,7 @@ that covers the finding in this repository. A finding whose test has not landed 
      - One session with 16-row and 2,048-row memories: a single disturb loop count skipped rows of the large memory or hung the barrier on the small one.
      - medium
      - Loop counts may name a per-memory bound. The sequencer runs to the session maximum, and a lane past its bound reports at once.
-     - Sequencer unit test. The top-level disturb test has not landed.
+     - ``tb_seq`` (the disturb test on lane subsets with different row bounds). No top-level disturb test has landed.
    * - DR-5
      - An 8-entry log with every read failing: with the free count two cycles late, ten reads issued for eight slots and two entries were lost.
      - high
@@ -43,7 +43,7 @@ that covers the finding in this repository. A finding whose test has not landed 
      - ``presetn`` asserted while a write crossed: the payload flops reset under the receiver, which wrote a mixed value. A TAP reset after a read that popped a log entry lost the entry.
      - high
      - Payload flops have no reset and load only while request and acknowledge are low, the receiver latches on first sight of the request, no register has a read side effect, and sticky bits are write-one-to-clear.
-     - Access unit unit tests (reset of each domain at several offsets) and the top-level domain reset test.
+     - ``tb_apb`` and ``tb_tap`` (reset of each domain at every offset), ``dr6_resets`` and ``domain_reset_run``.
    * - DR-7
      - An append cut short after two bits blew gave an even-weight record that passed parity and loaded as a repair for another memory.
      - high
@@ -53,7 +53,7 @@ that covers the finding in this repository. A finding whose test has not landed 
      - Grant drops just after element 1 of an 8,192-word memory: a restore by read-then-write-complement at L+1 slots took 24,602 cycles against 16,448.
      - high
      - The port's complement-write primitive lets the restore issue L reads and then their L complement-writes, two slots per address.
-     - The complement-write primitive is in the port unit test. The release-time measurement needs the in-field manager, which has not landed.
+     - The complement-write primitive is checked in ``tb_port``. The release-time measurement needs the in-field manager, which has not landed.
    * - DR-9
      - A wordline fault with column mux 8 gives 8 fails in 8 cycles, each needing row, column and duplicate matches over 8 store entries, so a single-port store cannot keep up.
      - medium
@@ -68,4 +68,4 @@ that covers the finding in this repository. A finding whose test has not landed 
      - Update-DR to Capture-DR is at least 125 ns at 20 MHz, shorter than the crossing's round trip, so captures returned stale data with no flag.
      - medium
      - The register-access DR captures a done flag with the last completed access, an update while busy is refused and flagged, and the specification gives the minimum Run-Test/Idle count.
-     - TAP unit test with zero and with the minimum idle count, the top-level TAP test and the OpenOCD test.
+     - ``tb_tap`` and ``dr11_idle`` (zero and the minimum idle count), and ``openocd`` (polling DONE).
