@@ -297,6 +297,11 @@ hb_element_error hb_ref_model::schedule(int alg, int ustart, const hb_bounds& se
     }
 
     hb_element element = hb_element::decode(value);
+    if (pc == last && !element.end) {
+      error_element = pc;
+      return hb_element_error::past_end;
+    }
+
     hb_step step;
     step.element = pc;
     step.value = value;
