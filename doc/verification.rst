@@ -51,6 +51,10 @@ counts.
      - register accesses with no and with the minimum Run-Test/Idle count, DONE and BUSY
    * - ``marchc_group``
      - built-in March C- on each group with injected faults, pass, fail and counts through APB and the TAP against the model, and the number of reads and writes per memory
+   * - ``builtins``
+     - every built-in algorithm on mixed groups with stuck-at, transition, decoder, coupling and disturb faults, every memory's result against the model
+   * - ``user_programs``
+     - random user programs with every legal field (orders, directions, address modes, backgrounds 0 to 4, W, R and RWC, hammer, pauses, loops at both levels with parameter and per-memory counts), and illegal programs with their ERR.PROG, STATUS.ELEM and untouched memories
    * - ``fault_campaign``
      - every stuck-at, transition and decoder fault of the model's campaign on every memory, counts against the model; split into shards
    * - ``last_read_fail``
