@@ -60,16 +60,29 @@ The sequencer drives one registered broadcast bundle (``seq_bc_*``) to every lan
 lane registers it again on entry, so the fan-out is two register stages deep.
 ``seq_bc_start`` is high for one cycle at the start of each element, with every element field
 valid in that cycle, and ``seq_bc_tag`` toggles with each start. ``seq_bc_iter`` carries the
-iteration value that ``ISEL`` selects, and ``seq_bc_bound`` says which per-memory bound limits
-it (0 none, 1 rows, 2 word-oriented backgrounds). ``seq_bc_hammer`` is the hammer count with 0
-already turned into 1. ``seq_bc_run`` is high from the first element to the end of the run,
-and ``seq_bc_abort`` is high from an abort request to the end of the run.
+iteration value that ``ISEL`` selects, which is 0 when the element is not inside that loop.
+``seq_bc_skip`` has one bit per lane and tells that lane to issue nothing for the element.
+``seq_bc_hammer`` is the hammer count with 0 already turned into 1. ``seq_bc_run`` is high
+from the first element to the end of the run, and ``seq_bc_abort`` is high from an abort
+request to the end of the run.
+
+We compare the loop counters against the memory bounds in the sequencer rather than in the
+lanes. Each loop level (outer and inner) keeps its current iteration and the kind of
+per-memory bound it runs to (rows, word-oriented backgrounds or none). The kind is set when
+the loop jumps back and cleared when it falls through. At issue, a lane's skip bit is set
+when either level has a bound kind and its iteration is at or above that memory's own bound
+(``HB_MEM_ROWS`` or ``HB_MEM_WBG``), whatever ``ISEL`` says. The compares take registered
+counters and constant bounds only, and the mask is registered with the rest of the bundle.
+For example, with a rows loop at level 0 around an element whose ``ISEL`` is 1, the element
+is broadcast with ``seq_bc_iter`` 0 on every iteration, and in iteration 64 the skip bit of a
+64-row memory is set while that of a 512-row memory is clear. The lane itself still drops a
+wordline or neighbor element whose target row it does not have.
 
 Each lane answers with two levels:
 
 * ``lane_tag`` is the tag of the last element that the lane has issued completely. A lane that
-  is not in the session, or whose bound excludes the element, copies the tag as soon as it
-  registers the start.
+  is not in the session, or whose skip bit is set, copies the tag as soon as it registers
+  the start.
 * ``lane_idle`` is high when the lane is not inside an element and has no operation issued
   and not yet compared.
 

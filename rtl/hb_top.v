@@ -196,7 +196,7 @@ module hb_top (
   wire [HB_EL_BG_W-1:0] seq_bc_bg;
   wire [15:0] seq_bc_hammer;
   wire [15:0] seq_bc_iter;
-  wire [1:0] seq_bc_bound;
+  wire [HB_NMEM-1:0] seq_bc_skip;
   wire [HB_PROG_AW-1:0] seq_bc_elem;
   wire seq_bc_transparent;
   wire seq_bc_log_en;
@@ -453,7 +453,7 @@ module hb_top (
       .seq_bc_bg(seq_bc_bg),
       .seq_bc_hammer(seq_bc_hammer),
       .seq_bc_iter(seq_bc_iter),
-      .seq_bc_bound(seq_bc_bound),
+      .seq_bc_skip(seq_bc_skip),
       .seq_bc_elem(seq_bc_elem),
       .seq_bc_transparent(seq_bc_transparent),
       .seq_bc_log_en(seq_bc_log_en),
@@ -486,7 +486,7 @@ module hb_top (
           .seq_bc_bg(seq_bc_bg),
           .seq_bc_hammer(seq_bc_hammer),
           .seq_bc_iter(seq_bc_iter),
-          .seq_bc_bound(seq_bc_bound),
+          .seq_bc_skip(seq_bc_skip[lane_index]),
           .seq_bc_elem(seq_bc_elem),
           .seq_bc_transparent(seq_bc_transparent),
           .seq_bc_log_en(seq_bc_log_en),

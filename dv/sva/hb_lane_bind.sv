@@ -15,7 +15,7 @@ bind hb_lane hb_lane_chk #(
     .seq_bc_amode(seq_bc_amode),
     .seq_bc_hammer(seq_bc_hammer),
     .seq_bc_iter(seq_bc_iter),
-    .seq_bc_bound(seq_bc_bound),
+    .seq_bc_skip(seq_bc_skip),
     .sched_lane_act(sched_lane_act),
     .agen_valid_s1(agen_valid_s1),
     .agen_rd_s1(agen_rd_s1),

@@ -14,7 +14,7 @@ module hb_lane_chk (
     seq_bc_amode,
     seq_bc_hammer,
     seq_bc_iter,
-    seq_bc_bound,
+    seq_bc_skip,
     sched_lane_act,
     agen_valid_s1,
     agen_rd_s1,
@@ -34,7 +34,6 @@ module hb_lane_chk (
   localparam int ROWS = int'(HB_MEM_ROWS[16*LANE+:16]);
   localparam int CMUX = int'(HB_MEM_CMUX[16*LANE+:16]);
   localparam int AW = int'(HB_MEM_AW[16*LANE+:16]);
-  localparam int WBG = int'(HB_MEM_WBG[16*LANE+:16]);
   localparam int RLAT = int'(HB_MEM_RLAT[16*LANE+:16]);
   localparam logic [63:0] APERM = HB_MEM_APERM[64*LANE+:64];
   localparam logic [15:0] AINV = HB_MEM_AINV[16*LANE+:16];
@@ -52,7 +51,7 @@ module hb_lane_chk (
   input wire [HB_EL_AMODE_W-1:0] seq_bc_amode;
   input wire [15:0] seq_bc_hammer;
   input wire [15:0] seq_bc_iter;
-  input wire [1:0] seq_bc_bound;
+  input wire seq_bc_skip;
   input wire sched_lane_act;
   input wire agen_valid_s1;
   input wire agen_rd_s1;
@@ -176,10 +175,7 @@ module hb_lane_chk (
         el_iter <= int'(seq_bc_iter);
         el_tag <= seq_bc_tag;
         count <= element_count(seq_bc_amode, int'(seq_bc_iter));
-        el_skip <= !sched_lane_act || seq_bc_abort ||
-            (seq_bc_bound == 2'd1 && int'(seq_bc_iter) >= ROWS) ||
-            (seq_bc_bound == 2'd2 && int'(seq_bc_iter) >= WBG) ||
-            element_count(
+        el_skip <= !sched_lane_act || seq_bc_abort || seq_bc_skip || element_count(
             seq_bc_amode, int'(seq_bc_iter)
         ) == 0;
       end

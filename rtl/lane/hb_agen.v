@@ -18,7 +18,7 @@ module hb_agen (
     lane_bc_amode_s0,
     lane_bc_hammer_s0,
     lane_bc_iter_s0,
-    lane_bc_bound_s0,
+    lane_bc_skip_s0,
     agen_valid_s1,
     agen_rd_s1,
     agen_wr_s1,
@@ -35,7 +35,6 @@ module hb_agen (
   parameter integer RAW = 6;
   parameter integer CAW = 0;
   parameter integer AW = 6;
-  parameter integer WBG = 4;
   parameter integer RLAT = 1;
   parameter [63:0] APERM = 64'hFEDC_BA98_7654_3210;
   parameter [15:0] AINV = 16'd0;
@@ -48,16 +47,11 @@ module hb_agen (
   localparam integer ROWS_POW2 = (ROWS == (1 << RAW)) ? 1 : 0;
   localparam [COUNT_W-1:0] ROWS_WIDE = ROWS[COUNT_W-1:0];
   localparam [COUNT_W-1:0] ROW_LAST_WIDE = ROW_LAST[COUNT_W-1:0];
-  localparam [COUNT_W-1:0] WBG_WIDE = WBG[COUNT_W-1:0];
 
   // Slot phases of one operation
   localparam [1:0] PH_OP = 2'd0;
   localparam [1:0] PH_GAP = 2'd1;
   localparam [1:0] PH_CW = 2'd2;
-
-  // Bound codes of seq_bc_bound
-  localparam [1:0] BOUND_ROWS = 2'd1;
-  localparam [1:0] BOUND_WBG = 2'd2;
 
   input wire clk;
   input wire rst_n;
@@ -72,7 +66,7 @@ module hb_agen (
   input wire [HB_EL_AMODE_W-1:0] lane_bc_amode_s0;
   input wire [COUNT_W-1:0] lane_bc_hammer_s0;
   input wire [COUNT_W-1:0] lane_bc_iter_s0;
-  input wire [1:0] lane_bc_bound_s0;
+  input wire lane_bc_skip_s0;
   output reg agen_valid_s1;
   output reg agen_rd_s1;
   output reg agen_wr_s1;
@@ -94,12 +88,10 @@ module hb_agen (
   wire amode_all = (lane_bc_amode_s0 != HB_AMODE_WL) && (lane_bc_amode_s0 != HB_AMODE_NBR);
   wire amode_nbr = (lane_bc_amode_s0 == HB_AMODE_NBR);
   wire iter_past_rows = (lane_bc_iter_s0 >= ROWS_WIDE);
-  wire bound_excluded = ((lane_bc_bound_s0 == BOUND_ROWS) && iter_past_rows) ||
-      ((lane_bc_bound_s0 == BOUND_WBG) && (lane_bc_iter_s0 >= WBG_WIDE));
   wire has_below = (lane_bc_iter_s0 != {COUNT_W{1'b0}});
   wire has_above = (lane_bc_iter_s0 < ROW_LAST_WIDE);
   wire wordline_excluded = !amode_all && (iter_past_rows || (amode_nbr && !has_below && !has_above));
-  wire elem_skip = !lane_act_s0 || lane_bc_abort_s0 || bound_excluded || wordline_excluded;
+  wire elem_skip = !lane_act_s0 || lane_bc_abort_s0 || lane_bc_skip_s0 || wordline_excluded;
   wire elem_begin = lane_bc_start_s0 && !elem_skip;
   wire elem_live = agen_busy || elem_begin;
 

@@ -17,7 +17,7 @@ module hb_lane (
     seq_bc_bg,
     seq_bc_hammer,
     seq_bc_iter,
-    seq_bc_bound,
+    seq_bc_skip,
     seq_bc_elem,
     seq_bc_transparent,
     seq_bc_log_en,
@@ -66,7 +66,7 @@ module hb_lane (
   input wire [HB_EL_BG_W-1:0] seq_bc_bg;
   input wire [15:0] seq_bc_hammer;
   input wire [15:0] seq_bc_iter;
-  input wire [1:0] seq_bc_bound;
+  input wire seq_bc_skip;
   input wire [HB_PROG_AW-1:0] seq_bc_elem;
   input wire seq_bc_transparent;
   input wire seq_bc_log_en;
@@ -100,7 +100,6 @@ module hb_lane (
   localparam integer CMUX = HB_MEM_CMUX[16*LANE+:16];
   localparam integer RAW = HB_MEM_RAW[16*LANE+:16];
   localparam integer CAW = HB_MEM_CAW[16*LANE+:16];
-  localparam integer WBG = HB_MEM_WBG[16*LANE+:16];
   localparam integer RLAT = HB_MEM_RLAT[16*LANE+:16];
   localparam integer STAGES = HB_MEM_STAGES[16*LANE+:16];
   localparam integer CE_POL = HB_MEM_CE_POL[16*LANE+:16];
@@ -130,7 +129,7 @@ module hb_lane (
   reg [HB_EL_BG_W-1:0] lane_bc_bg_s0;
   reg [COUNT_W-1:0] lane_bc_hammer_s0;
   reg [COUNT_W-1:0] lane_bc_iter_s0;
-  reg [1:0] lane_bc_bound_s0;
+  reg lane_bc_skip_s0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -157,7 +156,7 @@ module hb_lane (
       lane_bc_bg_s0 <= HB_BG_SOLID;
       lane_bc_hammer_s0 <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
       lane_bc_iter_s0 <= {COUNT_W{1'b0}};
-      lane_bc_bound_s0 <= 2'd0;
+      lane_bc_skip_s0 <= 1'b0;
     end else if (seq_bc_start) begin
       lane_bc_tag_s0 <= seq_bc_tag;
       lane_bc_ops_s0 <= seq_bc_ops;
@@ -168,7 +167,7 @@ module hb_lane (
       lane_bc_bg_s0 <= seq_bc_bg;
       lane_bc_hammer_s0 <= seq_bc_hammer;
       lane_bc_iter_s0 <= seq_bc_iter;
-      lane_bc_bound_s0 <= seq_bc_bound;
+      lane_bc_skip_s0 <= seq_bc_skip;
     end
   end
 
@@ -190,7 +189,6 @@ module hb_lane (
       .RAW  (RAW),
       .CAW  (CAW),
       .AW   (AW),
-      .WBG  (WBG),
       .RLAT (RLAT),
       .APERM(APERM),
       .AINV (AINV)
@@ -208,7 +206,7 @@ module hb_lane (
       .lane_bc_amode_s0(lane_bc_amode_s0),
       .lane_bc_hammer_s0(lane_bc_hammer_s0),
       .lane_bc_iter_s0(lane_bc_iter_s0),
-      .lane_bc_bound_s0(lane_bc_bound_s0),
+      .lane_bc_skip_s0(lane_bc_skip_s0),
       .agen_valid_s1(agen_valid_s1),
       .agen_rd_s1(agen_rd_s1),
       .agen_wr_s1(agen_wr_s1),

@@ -39,7 +39,7 @@ module hb_seq (
     seq_bc_bg,
     seq_bc_hammer,
     seq_bc_iter,
-    seq_bc_bound,
+    seq_bc_skip,
     seq_bc_elem,
     seq_bc_transparent,
     seq_bc_log_en,
@@ -84,7 +84,7 @@ module hb_seq (
   output wire [HB_EL_BG_W-1:0] seq_bc_bg;
   output wire [15:0] seq_bc_hammer;
   output wire [15:0] seq_bc_iter;
-  output wire [1:0] seq_bc_bound;
+  output wire [HB_NMEM-1:0] seq_bc_skip;
   output wire [HB_PROG_AW-1:0] seq_bc_elem;
   output wire seq_bc_transparent;
   output wire seq_bc_log_en;
@@ -262,6 +262,7 @@ module hb_seq (
   reg [SEQ_CNT_W-1:0] seq_iter_inner_next_q;
   reg [1:0] seq_kind_outer_q;
   reg [1:0] seq_kind_inner_q;
+  wire [HB_NMEM-1:0] seq_skip_d;
 
   // Broadcast bundle
   reg seq_bc_start_q;
@@ -276,7 +277,7 @@ module hb_seq (
   reg [HB_EL_BG_W-1:0] seq_bc_bg_q;
   reg [SEQ_CNT_W-1:0] seq_bc_hammer_q;
   reg [SEQ_CNT_W-1:0] seq_bc_iter_q;
-  reg [1:0] seq_bc_bound_q;
+  reg [HB_NMEM-1:0] seq_bc_skip_q;
   reg [HB_PROG_AW-1:0] seq_bc_elem_q;
   reg seq_bc_transparent_q;
   reg seq_bc_log_en_q;
@@ -554,9 +555,21 @@ module hb_seq (
   wire seq_loop_again = seq_el_loop_s2 & (seq_iter_own_next < seq_count_sel);
   wire seq_prog_end = seq_el_end_s2 & ~seq_loop_again;
   wire [HB_PROG_AW-1:0] seq_next_index = seq_loop_again ? seq_el_lstart_s2 : seq_el_next_s2;
-  wire [1:0] seq_kind_sel = (seq_el_loop_s2 && (seq_el_lvl_s2 == seq_el_isel_s2)) ?
-      seq_el_kind_s2 : seq_el_isel_s2 ? seq_kind_inner_q : seq_kind_outer_q;
-  wire [1:0] seq_bound_sel = (seq_iter_sel == {SEQ_CNT_W{1'b0}}) ? SEQ_BOUND_NONE : seq_kind_sel;
+
+  // A lane skips the element when either running loop has passed that memory's own bound,
+  // whichever loop ISEL names. Inputs are registers only and the compares are against
+  // constants, so the mask settles well ahead of the issue edge.
+  generate
+    for (mem_index = 0; mem_index < HB_NMEM; mem_index = mem_index + 1) begin : g_skip
+      localparam [SEQ_CNT_W-1:0] ROWS_OWN = HB_MEM_ROWS[SEQ_MEM_FIELD_W*mem_index+:SEQ_MEM_FIELD_W];
+      localparam [SEQ_CNT_W-1:0] WBG_OWN = HB_MEM_WBG[SEQ_MEM_FIELD_W*mem_index+:SEQ_MEM_FIELD_W];
+      wire seq_outer_past = ((seq_kind_outer_q == SEQ_BOUND_ROWS) && (seq_iter_outer_q >= ROWS_OWN)) ||
+          ((seq_kind_outer_q == SEQ_BOUND_WBG) && (seq_iter_outer_q >= WBG_OWN));
+      wire seq_inner_past = ((seq_kind_inner_q == SEQ_BOUND_ROWS) && (seq_iter_inner_q >= ROWS_OWN)) ||
+          ((seq_kind_inner_q == SEQ_BOUND_WBG) && (seq_iter_inner_q >= WBG_OWN));
+      assign seq_skip_d[mem_index] = seq_outer_past || seq_inner_past;
+    end
+  endgenerate
 
   // Issue decision
   wire seq_run_ok = (seq_state_q == SEQ_ST_RUN) & ~sched_seq_abort & seq_el_valid_s2;
@@ -651,7 +664,8 @@ module hb_seq (
   end
 
   // Loop counters. Each keeps its successor in a register of its own, so the loop test
-  // at issue is one compare with no adder in front of it.
+  // at issue is one compare with no adder in front of it. The bound kind of a level is
+  // set only while its loop repeats and clears when the loop falls through.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_iter_outer_q <= {SEQ_CNT_W{1'b0}};
@@ -671,11 +685,11 @@ module hb_seq (
       if (seq_el_lvl_s2) begin
         seq_iter_inner_q <= seq_loop_again ? seq_iter_inner_next_q : {SEQ_CNT_W{1'b0}};
         seq_iter_inner_next_q <= seq_loop_again ? seq_iter_inner_next_q + 1'b1 : SEQ_ITER_ONE;
-        seq_kind_inner_q <= seq_el_kind_s2;
+        seq_kind_inner_q <= seq_loop_again ? seq_el_kind_s2 : SEQ_BOUND_NONE;
       end else begin
         seq_iter_outer_q <= seq_loop_again ? seq_iter_outer_next_q : {SEQ_CNT_W{1'b0}};
         seq_iter_outer_next_q <= seq_loop_again ? seq_iter_outer_next_q + 1'b1 : SEQ_ITER_ONE;
-        seq_kind_outer_q <= seq_el_kind_s2;
+        seq_kind_outer_q <= seq_loop_again ? seq_el_kind_s2 : SEQ_BOUND_NONE;
       end
     end
   end
@@ -695,7 +709,7 @@ module hb_seq (
       seq_bc_bg_q <= HB_BG_SOLID;
       seq_bc_hammer_q <= {SEQ_CNT_W{1'b0}};
       seq_bc_iter_q <= {SEQ_CNT_W{1'b0}};
-      seq_bc_bound_q <= SEQ_BOUND_NONE;
+      seq_bc_skip_q <= {HB_NMEM{1'b0}};
       seq_bc_elem_q <= {HB_PROG_AW{1'b0}};
       seq_bc_transparent_q <= 1'b0;
       seq_bc_log_en_q <= 1'b0;
@@ -720,7 +734,7 @@ module hb_seq (
         seq_bc_bg_q <= seq_el_bg_s2;
         seq_bc_hammer_q <= seq_el_hammer_s2;
         seq_bc_iter_q <= seq_iter_sel;
-        seq_bc_bound_q <= seq_bound_sel;
+        seq_bc_skip_q <= seq_skip_d;
         seq_bc_elem_q <= seq_el_index_s2;
       end
 
@@ -753,7 +767,7 @@ module hb_seq (
   assign seq_bc_bg = seq_bc_bg_q;
   assign seq_bc_hammer = seq_bc_hammer_q;
   assign seq_bc_iter = seq_bc_iter_q;
-  assign seq_bc_bound = seq_bc_bound_q;
+  assign seq_bc_skip = seq_bc_skip_q;
   assign seq_bc_elem = seq_bc_elem_q;
   assign seq_bc_transparent = seq_bc_transparent_q;
   assign seq_bc_log_en = seq_bc_log_en_q;

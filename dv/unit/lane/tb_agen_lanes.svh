@@ -24,6 +24,10 @@ for (genvar lane = 0; lane < HB_NMEM; lane++) begin : g_lane
   logic [AW-1:0] addr_s1;
   logic busy;
   logic agen_tag;
+  logic skip;
+
+  // Own bound against the shared bound code
+  assign skip = ((bound == 2'd1) && (int'(iter) >= ROWS)) || ((bound == 2'd2) && (int'(iter) >= WBG));
 
   hb_agen #(
       .ROWS (ROWS),
@@ -31,7 +35,6 @@ for (genvar lane = 0; lane < HB_NMEM; lane++) begin : g_lane
       .RAW  (RAW),
       .CAW  (CAW),
       .AW   (AW),
-      .WBG  (WBG),
       .RLAT (RLAT),
       .APERM(APERM),
       .AINV (AINV)
@@ -49,7 +52,7 @@ for (genvar lane = 0; lane < HB_NMEM; lane++) begin : g_lane
       .lane_bc_amode_s0(amode),
       .lane_bc_hammer_s0(hammer),
       .lane_bc_iter_s0(iter),
-      .lane_bc_bound_s0(bound),
+      .lane_bc_skip_s0(skip),
       .agen_valid_s1(valid_s1),
       .agen_rd_s1(rd_s1),
       .agen_wr_s1(wr_s1),

@@ -99,7 +99,8 @@ module tb_lane_sram #(
           end
         end
       end else begin
-        for (int b = 0; b < DW; b++) word[b] = read_cell(r, phys_col(b, c)) ^ twist(r, phys_col(b, c));
+        for (int b = 0; b < DW; b++)
+        word[b] = read_cell(r, phys_col(b, c)) ^ twist(r, phys_col(b, c));
         if (RLAT == 1) mem_rdata <= word;
         else begin
           pending <= word;
@@ -124,12 +125,13 @@ module tb_lane_sram #(
     int bad;
     bad = 0;
     for (int r = 0; r < ROWS; r++)
-    for (int c = 0; c < CMUX; c++)
-    for (int b = 0; b < DW; b++) begin
-      if (cells[r][phys_col(b, c)] != (pattern(bg, r, phys_col(b, c), b, iter) ^ inv)) bad++;
-    end
-    check(bad == 0, $sformatf("lane %0d background %0d iteration %0d inv %0d: %0d cells wrong",
-                              LANE, bg, iter, inv, bad));
+      for (int c = 0; c < CMUX; c++)
+        for (int b = 0; b < DW; b++) begin
+          if (cells[r][phys_col(b, c)] != (pattern(bg, r, phys_col(b, c), b, iter) ^ inv)) bad++;
+        end
+    check(bad == 0, $sformatf(
+          "lane %0d background %0d iteration %0d inv %0d: %0d cells wrong", LANE, bg, iter, inv, bad
+          ));
   endtask
 endmodule
 
@@ -155,7 +157,7 @@ module tb_lane;
   logic [HB_EL_BG_W-1:0] seq_bc_bg = 0;
   logic [15:0] seq_bc_hammer = 1;
   logic [15:0] seq_bc_iter = 0;
-  logic [1:0] seq_bc_bound = 0;
+  logic [NM-1:0] seq_bc_skip = 0;
   logic [HB_PROG_AW-1:0] seq_bc_elem = 0;
   logic [NM-1:0] sched_lane_act = 0;
   logic sched_por_tm = 0;
@@ -213,7 +215,7 @@ module tb_lane;
         .seq_bc_bg(seq_bc_bg),
         .seq_bc_hammer(seq_bc_hammer),
         .seq_bc_iter(seq_bc_iter),
-        .seq_bc_bound(seq_bc_bound),
+        .seq_bc_skip(seq_bc_skip[lane]),
         .seq_bc_elem(seq_bc_elem),
         .seq_bc_transparent(1'b0),
         .seq_bc_log_en(1'b0),
@@ -275,7 +277,7 @@ module tb_lane;
 
   // Sequencer stand-in: broadcast, scramble the fields after the start, wait at the barrier
   task automatic element(logic [23:0] ops, int nops, bit dir, bit order, int amode, int bg,
-                         int hammer, int iter, int bound, int abort_after = -1);
+                         int hammer, int iter, logic [NM-1:0] skip, int abort_after = -1);
     @(negedge clk);
     seq_bc_tag = !seq_bc_tag;
     seq_bc_ops = ops;
@@ -286,7 +288,7 @@ module tb_lane;
     seq_bc_bg = bg[3:0];
     seq_bc_hammer = hammer[15:0];
     seq_bc_iter = iter[15:0];
-    seq_bc_bound = bound[1:0];
+    seq_bc_skip = skip;
     seq_bc_start = 1;
     @(negedge clk);
     seq_bc_start = 0;
@@ -298,11 +300,32 @@ module tb_lane;
     seq_bc_bg = 4'($urandom());
     seq_bc_hammer = 16'($urandom());
     seq_bc_iter = 16'($urandom());
+    seq_bc_skip = NM'($urandom());
     for (int n = 1; !((lane_tag == {NM{seq_bc_tag}}) && (&lane_idle)); n++) begin
       if (n == abort_after) seq_bc_abort = 1;
       @(negedge clk);
     end
     seq_bc_abort = 0;
+  endtask
+
+  // Lanes whose word-oriented background count is at most the iteration
+  function automatic logic [NM-1:0] past_wbg(int iter);
+    logic [NM-1:0] mask;
+    for (int lane = 0; lane < NM; lane++) mask[lane] = iter >= HB_MEM_WBG[16*lane+:16];
+    return mask;
+  endfunction
+
+  task automatic check_lane(int lane, int bg, int iter, bit inv);
+    case (lane)
+      0: g_lane[0].u_sram.check_array(bg, iter, inv);
+      1: g_lane[1].u_sram.check_array(bg, iter, inv);
+      2: g_lane[2].u_sram.check_array(bg, iter, inv);
+      3: g_lane[3].u_sram.check_array(bg, iter, inv);
+      4: g_lane[4].u_sram.check_array(bg, iter, inv);
+      5: g_lane[5].u_sram.check_array(bg, iter, inv);
+      6: g_lane[6].u_sram.check_array(bg, iter, inv);
+      default: g_lane[7].u_sram.check_array(bg, iter, inv);
+    endcase
   endtask
 
   task automatic clear_results();
@@ -316,10 +339,17 @@ module tb_lane;
     for (int lane = 0; lane < NM; lane++) begin
       int want;
       want = (lane == lane_with_fault) ? fails : 0;
-      check(lane_fail[lane] == (want != 0) &&
+      check(
+          lane_fail[lane] == (want != 0) &&
                 int'(lane_fail_count[HB_MS_COUNT_W*lane+:HB_MS_COUNT_W]) == want,
-            $sformatf("%s: lane %0d fail %0d count %0d, expected %0d", what, lane, lane_fail[lane],
-                      lane_fail_count[HB_MS_COUNT_W*lane+:HB_MS_COUNT_W], want));
+          $sformatf(
+          "%s: lane %0d fail %0d count %0d, expected %0d",
+          what,
+          lane,
+          lane_fail[lane],
+          lane_fail_count[HB_MS_COUNT_W*lane+:HB_MS_COUNT_W],
+          want
+          ));
     end
   endtask
 
@@ -335,13 +365,14 @@ module tb_lane;
   endtask
 
   initial begin
-    logic [23:0] w0;
-    logic [23:0] r0;
-    logic [23:0] r1;
-    logic [23:0] rwc0;
-    w0 = {21'd0, op(HB_OPK_W, 0)};
-    r0 = {21'd0, op(HB_OPK_R, 0)};
-    r1 = {21'd0, op(HB_OPK_R, 1)};
+    logic [  23:0] w0;
+    logic [  23:0] r0;
+    logic [  23:0] r1;
+    logic [  23:0] rwc0;
+    logic [NM-1:0] skip_some;
+    w0   = {21'd0, op(HB_OPK_W, 0)};
+    r0   = {21'd0, op(HB_OPK_R, 0)};
+    r1   = {21'd0, op(HB_OPK_R, 1)};
     rwc0 = {21'd0, op(HB_OPK_RWC, 0)};
     repeat (4) @(negedge clk);
     rst_n = 1;
@@ -353,15 +384,15 @@ module tb_lane;
     // Every background lands as its physical pattern and reads back clean
     for (int bg = 0; bg <= 6; bg++) begin
       for (int iter = 0; iter < ((bg == 4) ? HB_MAX_WBG : 1); iter++) begin
-        int bound;
-        bound = (bg == 4) ? 2 : 0;
-        element(w0, 0, 0, 0, 0, bg, 1, iter, bound);
+        logic [NM-1:0] skip;
+        skip = (bg == 4) ? past_wbg(iter) : '0;
+        element(w0, 0, 0, 0, 0, bg, 1, iter, skip);
         // Codes 5 and 6 run as solid until the neighborhood patterns are built
         if (bg != 4) check_arrays((bg >= 5) ? 0 : bg, 0, 0);
-        element(r0, 0, 1, 1, 0, bg, 1, iter, bound);
-        element(rwc0, 0, 0, 1, 0, bg, 1, iter, bound);
+        element(r0, 0, 1, 1, 0, bg, 1, iter, skip);
+        element(rwc0, 0, 0, 1, 0, bg, 1, iter, skip);
         if (bg != 4) check_arrays((bg >= 5) ? 0 : bg, 0, 1);
-        element(r1, 0, 1, 0, 0, bg, 1, iter, bound);
+        element(r1, 0, 1, 0, 0, bg, 1, iter, skip);
       end
     end
 
@@ -385,6 +416,18 @@ module tb_lane;
     end
     repeat (12) @(negedge clk);
     expect_counts(-1, 0, "clean memories");
+
+    // A skipped lane issues nothing and keeps its old contents
+    skip_some = 8'b0110_1001;
+    element(w0, 0, 0, 0, 0, 0, 1, 0, 0);
+    element({21'd0, op(HB_OPK_W, 1)}, 0, 1, 0, 0, 0, 1, 0, skip_some);
+    for (int lane = 0; lane < NM; lane++) check_lane(lane, 0, 0, !skip_some[lane]);
+    element(r0, 0, 0, 1, 0, 0, 1, 0, ~skip_some);
+    element(r1, 0, 1, 0, 0, 0, 1, 0, skip_some);
+    element({21'd0, op(HB_OPK_W, 1)}, 0, 0, 0, HB_AMODE_WL, 0, 1, 3, {NM{1'b1}});
+    for (int lane = 0; lane < NM; lane++) check_lane(lane, 0, 0, !skip_some[lane]);
+    repeat (12) @(negedge clk);
+    expect_counts(-1, 0, "skipped lanes");
 
     // A stuck-at-1 cell: one fail per read of its word, hammer included
     element(w0, 0, 0, 0, 0, 0, 1, 0, 0);
@@ -412,7 +455,8 @@ module tb_lane;
     element({21'd0, op(HB_OPK_RWC, 1)}, 0, 0, 0, 0, 0, 1, 0, 0, 300);
     element({21'd0, op(HB_OPK_RWC, 1)}, 0, 0, 0, 0, 0, 1, 0, 0);
     repeat (12) @(negedge clk);
-    for (int lane = 0; lane < NM; lane++) check(lane_fail[lane], $sformatf("lane %0d sees the abort", lane));
+    for (int lane = 0; lane < NM; lane++)
+    check(lane_fail[lane], $sformatf("lane %0d sees the abort", lane));
     clear_results();
 
     // Lanes outside the session echo the tag and stay quiet

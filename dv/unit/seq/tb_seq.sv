@@ -25,7 +25,7 @@ module tb_seq;
     int bg;
     int hammer;
     int iter;
-    int bound;
+    logic [NM-1:0] skip;
     longint pause;
   } elem_t;
 
@@ -39,7 +39,7 @@ module tb_seq;
     int bg;
     int hammer;
     int iter;
-    int bound;
+    logic [NM-1:0] skip;
     int cycle;
     int match_cycle;
     int drain_cycle;
@@ -85,7 +85,7 @@ module tb_seq;
   wire [HB_EL_BG_W-1:0] seq_bc_bg;
   wire [15:0] seq_bc_hammer;
   wire [15:0] seq_bc_iter;
-  wire [1:0] seq_bc_bound;
+  wire [NM-1:0] seq_bc_skip;
   wire [HB_PROG_AW-1:0] seq_bc_elem;
   wire seq_bc_transparent;
   wire seq_bc_log_en;
@@ -128,7 +128,7 @@ module tb_seq;
       .seq_bc_bg(seq_bc_bg),
       .seq_bc_hammer(seq_bc_hammer),
       .seq_bc_iter(seq_bc_iter),
-      .seq_bc_bound(seq_bc_bound),
+      .seq_bc_skip(seq_bc_skip),
       .seq_bc_elem(seq_bc_elem),
       .seq_bc_transparent(seq_bc_transparent),
       .seq_bc_log_en(seq_bc_log_en),
@@ -180,27 +180,19 @@ module tb_seq;
   logic in_start;
   logic in_tag;
   logic in_abort;
-  logic [15:0] in_iter;
-  logic [1:0] in_bound;
+  logic [NM-1:0] in_skip;
   int remaining[NM];
   int last_issue[NM];
   int drain[NM];
   bit pending_tag[NM];
   int lane_len_max = LANE_LEN_MAX;
 
-  function automatic bit beyond_bound(int lane, logic [1:0] bound, logic [15:0] iter);
-    if (bound == 2'd1) return int'(iter) >= mem_rows(lane);
-    if (bound == 2'd2) return int'(iter) >= mem_wbg(lane);
-    return 1'b0;
-  endfunction
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_start <= 1'b0;
       in_tag <= 1'b0;
       in_abort <= 1'b0;
-      in_iter <= '0;
-      in_bound <= '0;
+      in_skip <= '0;
       lane_tag <= '0;
       lane_idle <= '1;
       for (int lane = 0; lane < NM; lane++) begin
@@ -213,11 +205,10 @@ module tb_seq;
       in_start <= seq_bc_start;
       in_tag   <= seq_bc_tag;
       in_abort <= seq_bc_abort;
-      in_iter  <= seq_bc_iter;
-      in_bound <= seq_bc_bound;
+      in_skip  <= seq_bc_skip;
       for (int lane = 0; lane < NM; lane++) begin
         if (in_start) begin
-          if (!sched_lane_act[lane] || beyond_bound(lane, in_bound, in_iter)) begin
+          if (!sched_lane_act[lane] || in_skip[lane]) begin
             lane_tag[lane] <= in_tag;
           end else begin
             remaining[lane] = 1 + $urandom_range(lane_len_max - 1);
@@ -280,7 +271,7 @@ module tb_seq;
       item.bg = seq_bc_bg;
       item.hammer = seq_bc_hammer;
       item.iter = seq_bc_iter;
-      item.bound = seq_bc_bound;
+      item.skip = seq_bc_skip;
       item.cycle = cycle;
       item.match_cycle = match_cycle;
       item.drain_cycle = drain_cycle;
@@ -401,13 +392,13 @@ module tb_seq;
     return (lcount == 14) ? 1 : (lcount == 15) ? 2 : 0;
   endfunction
 
-  function automatic int enclosing_bound(int index, bit level);
-    for (int closer = index; closer < HB_PROG_DEPTH; closer++) begin
-      if (prog[closer][37] && prog[closer][38] == level && int'(prog[closer][44:39]) <= index) begin
-        return bound_code(int'(prog[closer][48:45]));
-      end
+  // Lanes whose own bound of this kind is at most the iteration
+  function automatic logic [NM-1:0] past_bound(int kind, int iter);
+    logic [NM-1:0] mask;
+    for (int lane = 0; lane < NM; lane++) begin
+      mask[lane] = (kind == 1 && iter >= mem_rows(lane)) || (kind == 2 && iter >= mem_wbg(lane));
     end
-    return 0;
+    return mask;
   endfunction
 
   function automatic int hammer_of(int entry);
@@ -418,6 +409,7 @@ module tb_seq;
                                     output int error_elem);
     int index = start;
     int iter[2] = '{0, 0};
+    int bound[2] = '{0, 0};
     int steps = 0;
     want.delete();
     error_elem = -1;
@@ -438,7 +430,7 @@ module tb_seq;
       item.amode = word[30:29];
       item.bg = word[35:32];
       item.iter = iter[word[36]];
-      item.bound = (item.iter == 0) ? 0 : enclosing_bound(index, word[36]);
+      item.skip = past_bound(bound[0], iter[0]) | past_bound(bound[1], iter[1]);
       item.hammer = hammer_of(word[56:53]);
       item.pause = param[word[52:49]];
       want.push_back(item);
@@ -449,9 +441,11 @@ module tb_seq;
             max_rows(act) : (lcount == 15) ? max_wbg(act) : int'(param[lcount][15:0]);
         if (iter[word[38]] + 1 < count) begin
           iter[word[38]]++;
+          bound[word[38]] = bound_code(lcount);
           again = 1;
         end else begin
-          iter[word[38]] = 0;
+          iter[word[38]]  = 0;
+          bound[word[38]] = 0;
         end
       end
       if (again) index = word[44:39];
@@ -476,7 +470,7 @@ module tb_seq;
       item.bg = 0;
       item.hammer = 1;
       item.iter = 0;
-      item.bound = 0;
+      item.skip = '0;
       item.pause = 0;
       pos += 2;
       while (text.getc(
@@ -495,7 +489,8 @@ module tb_seq;
     end
   endfunction
 
-  function automatic elem_t single(int elem, string op, int amode, int iter, int bound, int hammer);
+  function automatic elem_t single(int elem, string op, int amode, int iter, logic [NM-1:0] skip,
+                                   int hammer);
     elem_t item;
     item.elem = elem;
     item.ops = {21'd0, 1'b0, op.getc(0) == "r", op.getc(1) == "1"};
@@ -506,7 +501,7 @@ module tb_seq;
     item.bg = 0;
     item.hammer = hammer;
     item.iter = iter;
-    item.bound = bound;
+    item.skip = skip;
     item.pause = 0;
     return item;
   endfunction
@@ -518,10 +513,10 @@ module tb_seq;
     want.push_back(single(0, "w1", 0, 0, 0, 1));
     want.push_back(single(1, "r1", 0, 0, 0, 1));
     for (int t = 0; t < rows; t++) begin
-      want.push_back(single(2, "w0", 1, t, (t != 0) ? 1 : 0, 1));
-      want.push_back(single(3, "r0", 1, t, (t != 0) ? 1 : 0, hammer_of(2)));
-      want.push_back(single(4, "w1", 1, t, (t != 0) ? 1 : 0, 1));
-      want.push_back(single(5, "r1", 2, t, (t != 0) ? 1 : 0, 1));
+      want.push_back(single(2, "w0", 1, t, past_bound(1, t), 1));
+      want.push_back(single(3, "r0", 1, t, past_bound(1, t), hammer_of(2)));
+      want.push_back(single(4, "w1", 1, t, past_bound(1, t), 1));
+      want.push_back(single(5, "r1", 2, t, past_bound(1, t), 1));
     end
     want.push_back(single(6, "r1", 0, 0, 0, 1));
   endfunction
@@ -574,21 +569,21 @@ module tb_seq;
           seen[k].nops != want[k].nops || seen[k].dir != want[k].dir ||
           seen[k].order != want[k].order || seen[k].amode != want[k].amode ||
           seen[k].bg != want[k].bg || seen[k].hammer != want[k].hammer ||
-          seen[k].iter != want[k].iter || seen[k].bound != want[k].bound) begin
+          seen[k].iter != want[k].iter || seen[k].skip != want[k].skip) begin
         if (prefix_ok) begin
           $display(
-              "  %s element %0d: seen elem %0d ops %h nops %0d dir %0d amode %0d hammer %0d iter %0d bound %0d",
+              "  %s element %0d: seen elem %0d ops %h nops %0d dir %0d amode %0d hammer %0d iter %0d skip %h",
               name, k, seen[k].elem, seen[k].ops, seen[k].nops, seen[k].dir, seen[k].amode,
-              seen[k].hammer, seen[k].iter, seen[k].bound);
+              seen[k].hammer, seen[k].iter, seen[k].skip);
           $display(
-              "  %s element %0d: want elem %0d ops %h nops %0d dir %0d amode %0d hammer %0d iter %0d bound %0d",
+              "  %s element %0d: want elem %0d ops %h nops %0d dir %0d amode %0d hammer %0d iter %0d skip %h",
               name, k, want[k].elem, want[k].ops, want[k].nops, want[k].dir, want[k].amode,
-              want[k].hammer, want[k].iter, want[k].bound);
+              want[k].hammer, want[k].iter, want[k].skip);
         end
         prefix_ok = 0;
       end
     end
-    check(prefix_ok, {name, ": element fields, iterations, bounds and hammer counts"});
+    check(prefix_ok, {name, ": element fields, iterations, skip masks and hammer counts"});
 
     // Timing: start to the first element, barrier to the next start, pauses
     for (int k = 0; k < seen.size(); k++) begin
@@ -645,6 +640,13 @@ module tb_seq;
   function automatic logic [NM-1:0] lanes_upto_rows(int rows);
     logic [NM-1:0] act = '0;
     for (int lane = 0; lane < NM; lane++) act[lane] = mem_rows(lane) <= rows;
+    return act;
+  endfunction
+
+  function automatic logic [NM-1:0] lanes_upto_words(int words);
+    logic [NM-1:0] act = '0;
+    for (int lane = 0; lane < NM; lane++)
+    act[lane] = mem_rows(lane) * int'(HB_MEM_CMUX[16*lane+:16]) <= words;
     return act;
   endfunction
 
@@ -758,6 +760,7 @@ module tb_seq;
   task automatic test_loops();
     elem_t want[$];
     int error_elem;
+    int mismatches;
     logic [NM-1:0] act;
     param_write(3, 32'd3);
     param_write(4, 32'd3);
@@ -801,6 +804,40 @@ module tb_seq;
     prog_write(26, element("r0", .isel(0), .loop(1), .lstart(25), .lcount(3), .last(1)));
     interpret(25, '1, want, error_elem);
     run_check("END closing a loop", HB_ALG_USER, 25, '1, want, error_elem);
+
+    // A bounded loop skips a memory past its own bound whichever counter ISEL names
+    prog_write(27, element("w0"));
+    prog_write(28, element("c0", .amode(1), .isel(1), .loop(1), .lstart(28), .lcount(14), .last(1)
+               ));
+    prog_write(29, element("w0", .bg(4), .isel(1)));
+    prog_write(30, element("r0", .bg(4), .isel(1), .loop(1), .lstart(29), .lcount(15), .last(1)));
+    prog_write(31, element("w0", .amode(1), .isel(0)));
+    prog_write(32, element("r0", .isel(1), .loop(1), .lvl(1), .lstart(32), .lcount(3)));
+    prog_write(33, element("r0", .amode(1), .isel(1)));
+    prog_write(34, element("r1", .isel(1), .loop(1), .lstart(31), .lcount(14), .last(1)));
+    prog_write(35, element("w0", .isel(0)));
+    prog_write(36, element("r0", .bg(4), .isel(0), .loop(1), .lvl(1), .lstart(36), .lcount(15)));
+    prog_write(37, element("r0", .isel(1), .loop(1), .lstart(35), .lcount(4), .last(1)));
+    act = lanes_upto_words(1024);
+    interpret(27, act, want, error_elem);
+    run_check("rows loop, ISEL on the inner counter", HB_ALG_USER, 27, act, want, error_elem);
+    interpret(29, act, want, error_elem);
+    run_check("background loop, ISEL on the inner counter", HB_ALG_USER, 29, act, want, error_elem);
+    for (int trial = 0; trial < 2; trial++) begin
+      act = (trial == 0) ? lanes_upto_words(1024) : random_lanes();
+      interpret(31, act, want, error_elem);
+      run_check($sformatf("rows loop around a counted loop %0d", trial), HB_ALG_USER, 31, act, want,
+                error_elem);
+      interpret(35, act, want, error_elem);
+      run_check($sformatf("background loop inside a counted loop %0d", trial), HB_ALG_USER, 35, act,
+                want, error_elem);
+    end
+    interpret(27, '1, want, error_elem);
+    mismatches = 0;
+    foreach (want[k])
+      if (want[k].iter != 0 || want[k].skip[0] != (want[k].elem == 28 && k > 64)) mismatches++;
+    check(want.size() == 1 + HB_MAX_ROWS && mismatches == 0,
+          "reference: rows loop iterations, ISEL value 0 and lane 0 past its bound");
   endtask
 
   // Retention pauses, including one on the first element
