@@ -209,6 +209,13 @@ module hb_top (
   wire [HB_NMEM-1:0] lane_port_err_p;
   wire [HB_NMEM-1:0] lane_fail;
   wire [HB_NMEM*HB_MS_COUNT_W-1:0] lane_fail_count;
+  wire [HB_NMEM-1:0] lane_cmp_valid_s1;
+  wire [HB_NMEM-1:0] lane_cmp_fail_s1;
+  wire [HB_DW_SUM-1:0] lane_cmp_bits_s1;
+  wire [HB_AW_SUM-1:0] lane_cmp_addr_s1;
+  wire [HB_NMEM*HB_EL_NOPS_W-1:0] lane_cmp_op_s1;
+  wire [HB_NMEM*HB_PROG_AW-1:0] lane_cmp_elem_s1;
+  wire [HB_NMEM*16-1:0] lane_cmp_iter_s1;
 
   // Units that land later drive their reset values
   wire [HB_ERR_W-1:0] err_set;
@@ -272,7 +279,14 @@ module hb_top (
     acc_safe_ctrl,
     acc_safe_period,
     acc_safe_mask,
-    acc_safe_gnt_to
+    acc_safe_gnt_to,
+    lane_cmp_valid_s1,
+    lane_cmp_fail_s1,
+    lane_cmp_bits_s1,
+    lane_cmp_addr_s1,
+    lane_cmp_op_s1,
+    lane_cmp_elem_s1,
+    lane_cmp_iter_s1
   };
 
   // Port errors
@@ -513,7 +527,14 @@ module hb_top (
           .lane_window(lane_window[lane_index]),
           .lane_port_err_p(lane_port_err_p[lane_index]),
           .lane_fail(lane_fail[lane_index]),
-          .lane_fail_count(lane_fail_count[HB_MS_COUNT_W*lane_index+:HB_MS_COUNT_W])
+          .lane_fail_count(lane_fail_count[HB_MS_COUNT_W*lane_index+:HB_MS_COUNT_W]),
+          .lane_cmp_valid_s1(lane_cmp_valid_s1[lane_index]),
+          .lane_cmp_fail_s1(lane_cmp_fail_s1[lane_index]),
+          .lane_cmp_bits_s1(lane_cmp_bits_s1[DOFF+:DW]),
+          .lane_cmp_addr_s1(lane_cmp_addr_s1[AOFF+:AW]),
+          .lane_cmp_op_s1(lane_cmp_op_s1[HB_EL_NOPS_W*lane_index+:HB_EL_NOPS_W]),
+          .lane_cmp_elem_s1(lane_cmp_elem_s1[HB_PROG_AW*lane_index+:HB_PROG_AW]),
+          .lane_cmp_iter_s1(lane_cmp_iter_s1[16*lane_index+:16])
       );
     end
   endgenerate

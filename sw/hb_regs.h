@@ -102,6 +102,36 @@
 #define HB_MEM_STAT_UNREP (1u << 19)
 #define HB_MEM_STAT_REPAIRED (1u << 20)
 
+/* IRQ_EN */
+#define HB_IRQ_DONE (1u << 0)
+#define HB_IRQ_LOG (1u << 1)
+
+/* LOG_STATUS, LOG_FREE and the words of a LOG slot */
+#define HB_LOG_STATUS_COUNT(s) ((s) & 0x3Fu)
+#define HB_LOG_STATUS_NEXT(s) (((s) >> 8) & 0xFFu)
+#define HB_LOG_W0_SEQ(w) ((w) & 0xFFu)
+#define HB_LOG_W0_MEM(w) (((w) >> 8) & 0x1Fu)
+#define HB_LOG_W0_ELEM(w) (((w) >> 16) & 0x3Fu)
+#define HB_LOG_W0_OP(w) (((w) >> 24) & 0x7u)
+#define HB_LOG_W0_VALID (1u << 31)
+#define HB_LOG_W1_ADDR(w) ((w) & 0x1FFFu)
+#define HB_LOG_W1_ITER(w) (((w) >> 16) & 0xFFFFu)
+
+/* REPAIR[i][s] */
+#define HB_REPAIR_TARGET(r) ((r) & 0x1FFFu)
+#define HB_REPAIR_VALID (1u << 16)
+#define HB_REPAIR_FUSED (1u << 17)
+
+/* FUSE_STATUS */
+#define HB_FUSE_STATUS_BUSY (1u << 0)
+#define HB_FUSE_STATUS_LOADED (1u << 1)
+#define HB_FUSE_STATUS_USED(s) (((s) >> 8) & 0xFFu)
+#define HB_FUSE_STATUS_BAD(s) (((s) >> 16) & 0xFFu)
+
+/* ERR_INFO */
+#define HB_ERR_INFO_PORT_MEM(i) ((i) & 0x1Fu)
+#define HB_ERR_INFO_REPAIR_MEM(i) (((i) >> 8) & 0x1Fu)
+
 /* Element fields */
 #define HB_OP_W 0u
 #define HB_OP_R 1u

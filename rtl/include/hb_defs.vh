@@ -183,3 +183,54 @@ localparam integer HB_RA_MIN_IDLE = 4;
 // Identification
 localparam [15:0] HB_ID_MAGIC = 16'h4842;
 localparam [7:0] HB_ID_VERSION = 8'h01;
+
+// Interrupt enables (IRQ_EN)
+localparam integer HB_IRQ_DONE = 0;
+localparam integer HB_IRQ_LOG = 1;
+
+// Diagnosis log entry, eight words per slot
+localparam integer HB_LOG_WORDS = 8;
+localparam integer HB_LOG_SEQ_W = 8;
+localparam integer HB_LOG_W0_SEQ_LSB = 0;
+localparam integer HB_LOG_W0_MEM_LSB = 8;
+localparam integer HB_LOG_W0_ELEM_LSB = 16;
+localparam integer HB_LOG_W0_OP_LSB = 24;
+localparam integer HB_LOG_W0_VALID = 31;
+localparam integer HB_LOG_W1_ADDR_LSB = 0;
+localparam integer HB_LOG_W1_ITER_LSB = 16;
+localparam integer HB_LOG_BITS_MAX = 72;
+
+// LOG_STATUS and LOG_FREE
+localparam integer HB_LS_COUNT_LSB = 0;
+localparam integer HB_LS_COUNT_W = 6;
+localparam integer HB_LS_NEXT_LSB = 8;
+
+// Repair table entry as REPAIR[i][s] shows it
+localparam integer HB_TARGET_W = 13;
+localparam integer HB_REP_VALID = 16;
+localparam integer HB_REP_FUSED = 17;
+
+// Fuse record: payload in word 2k, its complement and the commit field in word 2k+1
+localparam integer HB_FR_PAYLOAD_W = 20;
+localparam integer HB_FR_MEM_LSB = 0;
+localparam integer HB_FR_MEM_W = 5;
+localparam integer HB_FR_SPARE_LSB = 5;
+localparam integer HB_FR_SPARE_W = 2;
+localparam integer HB_FR_TARGET_LSB = 7;
+localparam integer HB_FR_COMMIT_LO = 30;
+localparam integer HB_FR_COMMIT_HI = 31;
+localparam integer HB_FUSE_PGM_TIMEOUT = 256;
+
+// FUSE_STATUS
+localparam integer HB_FS_BUSY = 0;
+localparam integer HB_FS_LOADED = 1;
+localparam integer HB_FS_USED_LSB = 8;
+localparam integer HB_FS_BAD_LSB = 16;
+
+// ERR_INFO
+localparam integer HB_EI_PORT_MEM_LSB = 0;
+localparam integer HB_EI_REPAIR_MEM_LSB = 8;
+
+// Lane read tag: element context (a ring of four per lane), operation index, pin address
+localparam integer HB_CTX_W = 2;
+localparam integer HB_CTX_DEPTH = 4;

@@ -24,6 +24,7 @@ module hb_agen (
     agen_wr_s1,
     agen_cw_s1,
     agen_inv_s1,
+    agen_op_s1,
     agen_row_s1,
     agen_col_s1,
     agen_addr_s1,
@@ -72,6 +73,7 @@ module hb_agen (
   output reg agen_wr_s1;
   output reg agen_cw_s1;
   output reg agen_inv_s1;
+  output reg [HB_EL_NOPS_W-1:0] agen_op_s1;
   output reg [RAW-1:0] agen_row_s1;
   output reg [COL_W-1:0] agen_col_s1;
   output wire [AW-1:0] agen_addr_s1;
@@ -170,6 +172,7 @@ module hb_agen (
       agen_wr_s1 <= 1'b0;
       agen_cw_s1 <= 1'b0;
       agen_inv_s1 <= 1'b0;
+      agen_op_s1 <= {HB_EL_NOPS_W{1'b0}};
       agen_row_s1 <= {RAW{1'b0}};
       agen_col_s1 <= {COL_W{1'b0}};
     end else begin
@@ -178,6 +181,7 @@ module hb_agen (
       agen_wr_s1 <= op_slot && (op_kind == HB_OPK_W);
       agen_cw_s1 <= issue_cw;
       if (op_slot) agen_inv_s1 <= op_inv;
+      if (op_slot) agen_op_s1 <= agen_op_index;
       if (op_slot || issue_cw) begin
         agen_row_s1 <= row_phys;
         agen_col_s1 <= col_phys;

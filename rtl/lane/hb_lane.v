@@ -44,7 +44,14 @@ module hb_lane (
     lane_window,
     lane_port_err_p,
     lane_fail,
-    lane_fail_count
+    lane_fail_count,
+    lane_cmp_valid_s1,
+    lane_cmp_fail_s1,
+    lane_cmp_bits_s1,
+    lane_cmp_addr_s1,
+    lane_cmp_op_s1,
+    lane_cmp_elem_s1,
+    lane_cmp_iter_s1
 );
   parameter integer LANE = 0;
   `include "hb_defs.vh"
@@ -94,6 +101,13 @@ module hb_lane (
   output wire lane_port_err_p;
   output wire lane_fail;
   output wire [HB_MS_COUNT_W-1:0] lane_fail_count;
+  output wire lane_cmp_valid_s1;
+  output wire lane_cmp_fail_s1;
+  output wire [DW-1:0] lane_cmp_bits_s1;
+  output wire [AW-1:0] lane_cmp_addr_s1;
+  output wire [HB_EL_NOPS_W-1:0] lane_cmp_op_s1;
+  output wire [HB_PROG_AW-1:0] lane_cmp_elem_s1;
+  output wire [15:0] lane_cmp_iter_s1;
 
   // This memory's row of the tables
   localparam integer ROWS = HB_MEM_ROWS[16*LANE+:16];
@@ -111,10 +125,38 @@ module hb_lane (
   localparam [15:0] AINV = HB_MEM_AINV[16*LANE+:16];
   localparam integer COL_W = (CAW > 0) ? CAW : 1;
   localparam integer COUNT_W = 16;
+  localparam integer RTAG_W = HB_CTX_W + HB_EL_NOPS_W + AW;
 
-  // The run flag, element index and mode flags are for the log, BIRA and signature units,
-  // which are not built yet.
-  wire lane_bc_unused = ^{seq_bc_run, seq_bc_elem, seq_bc_transparent, seq_bc_log_en, seq_bc_bira_en};
+  // The run flag and mode flags are for the log, BIRA and signature units, which are not
+  // built yet.
+  wire lane_bc_unused = ^{seq_bc_run, seq_bc_transparent, seq_bc_log_en, seq_bc_bira_en};
+
+  // Element context ring. A read carries only the two-bit context of its element. The
+  // barrier and broadcast keep element starts at least three cycles apart, so a context is
+  // reused only after the longest issue-to-compare path of eight cycles.
+  reg [HB_CTX_W-1:0] lane_ctx_s0;
+  reg [HB_CTX_W-1:0] lane_ctx_s1;
+  reg [HB_PROG_AW-1:0] lane_ctx_elem[0:HB_CTX_DEPTH-1];
+  reg [COUNT_W-1:0] lane_ctx_iter[0:HB_CTX_DEPTH-1];
+  integer ctx_index;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_ctx_s0 <= {HB_CTX_W{1'b0}};
+      lane_ctx_s1 <= {HB_CTX_W{1'b0}};
+      for (ctx_index = 0; ctx_index < HB_CTX_DEPTH; ctx_index = ctx_index + 1) begin
+        lane_ctx_elem[ctx_index] <= {HB_PROG_AW{1'b0}};
+        lane_ctx_iter[ctx_index] <= {COUNT_W{1'b0}};
+      end
+    end else begin
+      lane_ctx_s1 <= lane_ctx_s0;
+      if (seq_bc_start) begin
+        lane_ctx_s0 <= lane_ctx_s0 + 1'b1;
+        lane_ctx_elem[lane_ctx_s0+1'b1] <= seq_bc_elem;
+        lane_ctx_iter[lane_ctx_s0+1'b1] <= seq_bc_iter;
+      end
+    end
+  end
 
   // Broadcast input register
   reg lane_bc_start_s0;
@@ -177,6 +219,7 @@ module hb_lane (
   wire agen_wr_s1;
   wire agen_cw_s1;
   wire agen_inv_s1;
+  wire [HB_EL_NOPS_W-1:0] agen_op_s1;
   wire [RAW-1:0] agen_row_s1;
   wire [COL_W-1:0] agen_col_s1;
   wire [AW-1:0] agen_addr_s1;
@@ -212,6 +255,7 @@ module hb_lane (
       .agen_wr_s1(agen_wr_s1),
       .agen_cw_s1(agen_cw_s1),
       .agen_inv_s1(agen_inv_s1),
+      .agen_op_s1(agen_op_s1),
       .agen_row_s1(agen_row_s1),
       .agen_col_s1(agen_col_s1),
       .agen_addr_s1(agen_addr_s1),
@@ -242,7 +286,9 @@ module hb_lane (
   wire port_ret_valid;
   wire [DW-1:0] port_ret_rdata;
   wire [DW-1:0] port_ret_expect;
+  wire [RTAG_W-1:0] port_ret_rtag;
   wire port_busy;
+  wire [RTAG_W-1:0] agen_rtag_s1 = {lane_ctx_s1, agen_op_s1, agen_addr_s1};
 
   hb_port #(
       .AW      (AW),
@@ -251,7 +297,8 @@ module hb_lane (
       .RLAT    (RLAT),
       .CE_POL  (CE_POL),
       .WE_POL  (WE_POL),
-      .MASK_POL(MASK_POL)
+      .MASK_POL(MASK_POL),
+      .RTAG_W  (RTAG_W)
   ) u_port (
       .clk(clk),
       .rst_n(rst_n),
@@ -260,6 +307,7 @@ module hb_lane (
       .agen_wr_s1(agen_wr_s1),
       .agen_cw_s1(agen_cw_s1),
       .agen_addr_s1(agen_addr_s1),
+      .agen_rtag_s1(agen_rtag_s1),
       .dgen_data_s1(dgen_data_s1),
       .sched_por_tm(sched_por_tm),
       .own_req(own_req),
@@ -281,14 +329,17 @@ module hb_lane (
       .port_ret_valid(port_ret_valid),
       .port_ret_rdata(port_ret_rdata),
       .port_ret_expect(port_ret_expect),
+      .port_ret_rtag(port_ret_rtag),
       .port_busy(port_busy)
   );
 
   // Compare
   wire cmp_busy;
+  wire [RTAG_W-1:0] cmp_rtag_s1;
 
   hb_cmp_lane #(
-      .DW(DW)
+      .DW(DW),
+      .RTAG_W(RTAG_W)
   ) u_cmp (
       .clk(clk),
       .rst_n(rst_n),
@@ -296,13 +347,26 @@ module hb_lane (
       .port_ret_valid(port_ret_valid),
       .port_ret_rdata(port_ret_rdata),
       .port_ret_expect(port_ret_expect),
+      .port_ret_rtag(port_ret_rtag),
       .cmp_busy(cmp_busy),
+      .cmp_valid_s1(lane_cmp_valid_s1),
+      .cmp_fail_s1(lane_cmp_fail_s1),
+      .cmp_bits_s1(lane_cmp_bits_s1),
+      .cmp_rtag_s1(cmp_rtag_s1),
       .lane_fail(lane_fail),
       .lane_fail_count(lane_fail_count)
   );
 
+  // Compare record
+  wire [HB_CTX_W-1:0] cmp_ctx_s1 = cmp_rtag_s1[RTAG_W-1-:HB_CTX_W];
+
+  assign lane_cmp_addr_s1 = cmp_rtag_s1[0+:AW];
+  assign lane_cmp_op_s1 = cmp_rtag_s1[AW+:HB_EL_NOPS_W];
+  assign lane_cmp_elem_s1 = lane_ctx_elem[cmp_ctx_s1];
+  assign lane_cmp_iter_s1 = lane_ctx_iter[cmp_ctx_s1];
+
   // Barrier answers, both taken from the registers of one edge
-  assign lane_tag  = agen_tag;
+  assign lane_tag = agen_tag;
   assign lane_idle = !(agen_busy || agen_valid_s1 || port_busy || cmp_busy);
 
 endmodule

@@ -11,6 +11,7 @@ module hb_port (
     agen_wr_s1,
     agen_cw_s1,
     agen_addr_s1,
+    agen_rtag_s1,
     dgen_data_s1,
     sched_por_tm,
     own_req,
@@ -32,6 +33,7 @@ module hb_port (
     port_ret_valid,
     port_ret_rdata,
     port_ret_expect,
+    port_ret_rtag,
     port_busy
 );
   parameter integer AW = 6;
@@ -41,21 +43,23 @@ module hb_port (
   parameter integer CE_POL = 1;
   parameter integer WE_POL = 1;
   parameter integer MASK_POL = 1;
+  parameter integer RTAG_W = 1;
 
   localparam CE_ACTIVE = (CE_POL != 0);
   localparam WE_ACTIVE = (WE_POL != 0);
   localparam MASK_ACTIVE = (MASK_POL != 0);
 
-  // Operation word toward the memory: {valid, rd, wr, cw, addr, data}
-  localparam integer OP_W = 4 + AW + DW;
+  // Operation word toward the memory: {valid, rd, wr, cw, read tag, addr, data}
+  localparam integer OP_W = 4 + RTAG_W + AW + DW;
   localparam integer OP_VALID = OP_W - 1;
   localparam integer OP_RD = OP_W - 2;
   localparam integer OP_WR = OP_W - 3;
   localparam integer OP_CW = OP_W - 4;
 
-  // Read in flight: {rd, expected}, and on the way back {rd, expected, rdata}
-  localparam integer LAT_W = 1 + DW;
-  localparam integer RET_W = 1 + 2 * DW;
+  // Read in flight: {rd, read tag, expected}, and on the way back {rd, read tag, expected,
+  // rdata}
+  localparam integer LAT_W = 1 + RTAG_W + DW;
+  localparam integer RET_W = 1 + RTAG_W + 2 * DW;
 
   input wire clk;
   input wire rst_n;
@@ -64,6 +68,7 @@ module hb_port (
   input wire agen_wr_s1;
   input wire agen_cw_s1;
   input wire [AW-1:0] agen_addr_s1;
+  input wire [RTAG_W-1:0] agen_rtag_s1;
   input wire [DW-1:0] dgen_data_s1;
   input wire sched_por_tm;
   input wire own_req;
@@ -85,6 +90,7 @@ module hb_port (
   output wire port_ret_valid;
   output wire [DW-1:0] port_ret_rdata;
   output wire [DW-1:0] port_ret_expect;
+  output wire [RTAG_W-1:0] port_ret_rtag;
   output wire port_busy;
 
   // Window flag
@@ -106,7 +112,7 @@ module hb_port (
   wire [STAGES:0] out_valid;
 
   assign out_chain[0+:OP_W] = {
-    agen_valid_s1, agen_rd_s1, agen_wr_s1, agen_cw_s1, agen_addr_s1, dgen_data_s1
+    agen_valid_s1, agen_rd_s1, agen_wr_s1, agen_cw_s1, agen_rtag_s1, agen_addr_s1, dgen_data_s1
   };
   assign out_valid[0] = 1'b0;
 
@@ -129,6 +135,7 @@ module hb_port (
   wire pin_write = pin_op[OP_WR] || pin_cw;
   wire [AW-1:0] pin_addr = pin_op[DW+:AW];
   wire [DW-1:0] pin_data = pin_op[0+:DW];
+  wire [RTAG_W-1:0] pin_rtag = pin_op[DW+AW+:RTAG_W];
   wire bist_ce = pin_valid ? CE_ACTIVE : !CE_ACTIVE;
   wire bist_we = (pin_valid && pin_write) ? WE_ACTIVE : !WE_ACTIVE;
   wire [DW-1:0] bist_wdata = pin_cw ? ~mem_rdata : pin_data;
@@ -146,7 +153,7 @@ module hb_port (
   wire [(RLAT+1)*LAT_W-1:0] lat_chain;
   wire [RLAT:0] lat_valid;
 
-  assign lat_chain[0+:LAT_W] = {pin_read, pin_data};
+  assign lat_chain[0+:LAT_W] = {pin_read, pin_rtag, pin_data};
   assign lat_valid[0] = 1'b0;
 
   genvar cycle;
@@ -183,6 +190,7 @@ module hb_port (
 
   assign port_ret_valid = ret_chain[STAGES*RET_W+RET_W-1];
   assign port_ret_expect = ret_chain[STAGES*RET_W+DW+:DW];
+  assign port_ret_rtag = ret_chain[STAGES*RET_W+2*DW+:RTAG_W];
   assign port_ret_rdata = ret_chain[STAGES*RET_W+:DW];
   assign port_busy = (|out_valid) || (|lat_valid) || (|ret_valid);
 
