@@ -95,11 +95,16 @@ void hb_tb_sram::sample() {
   if (shift_pin && length > 0) {
     for (int k = 0; k < length - 1; k++) shift[k] = shift[k + 1];
     shift[length - 1] = get_bit(top.rep_sdi, index);
+    if (corrupt_shift_bit >= 0 && corrupt_shift_bit < length) shift[corrupt_shift_bit] ^= 1;
+    shifts++;
   } else if (update_pin) {
     uint64_t bits = 0;
     for (int k = 0; k < length; k++) bits |= static_cast<uint64_t>(shift[k] & 1) << k;
+    if (corrupt_update_bit >= 0 && corrupt_update_bit < length) bits ^= 1ull << corrupt_update_bit;
     mem.set_repair_bits(bits);
     updates++;
+    update_values.push_back(bits);
+    update_cycles.push_back(env.clk_cycles);
   } else if (capture_pin) {
     uint64_t bits = mem.repair_bits();
     for (int k = 0; k < length; k++) shift[k] = (bits >> k) & 1;

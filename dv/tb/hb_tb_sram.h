@@ -49,10 +49,17 @@ class hb_tb_sram {
   uint64_t corrupt_read = 0;
   hb_word corrupt_bits;
 
-  // Repair port
+  // Repair port. corrupt_shift_bit inverts every bit that moves into that position of
+  // the shift register, and corrupt_update_bit inverts that bit on its way from the shift
+  // register into the repair register; -1 is off.
   std::vector<uint8_t> shift;
+  uint64_t shifts = 0;
   uint64_t updates = 0;
   uint64_t captures = 0;
+  int corrupt_shift_bit = -1;
+  int corrupt_update_bit = -1;
+  std::vector<uint64_t> update_values;
+  std::vector<uint64_t> update_cycles;
 
  private:
   bool copy_of_functional() const;
