@@ -1,0 +1,1635 @@
+// Repair path at the top level: power-on repair, fuse load and append, analysis passes, chain
+#include <algorithm>
+#include <cstdio>
+#include <functional>
+#include <memory>
+#include <set>
+#include <string>
+#include <utility>
+#include <vector>
+
+#include "hb_tb_apb.h"
+#include "hb_tb_bits.h"
+#include "hb_tb_flow.h"
+#include "hb_tb_fuse.h"
+#include "hb_tb_master.h"
+#include "hb_tb_regs.h"
+#include "hb_tb_sram.h"
+#include "hb_tb_tests.h"
+
+namespace {
+
+constexpr int rep_valid = 16;
+constexpr int rep_fused = 17;
+constexpr int ms_unrep = 19;
+constexpr int ms_repaired = 20;
+constexpr uint32_t fs_busy = 1u << 0;
+constexpr uint32_t fs_loaded = 1u << 1;
+constexpr uint32_t err_fuse = 1u << HB_ERR_FUSE;
+constexpr uint32_t err_repair = 1u << HB_ERR_REPAIR;
+constexpr uint32_t err_unrep = 1u << HB_ERR_UNREP;
+
+using cell_set = std::set<std::pair<int, int>>;
+
+int spare_count(hb_tb_env& env) { return env.build.spare_rows + env.build.spare_cols; }
+
+bool is_column(hb_tb_env& env, int spare) { return spare >= env.build.spare_rows; }
+
+int target_limit(hb_tb_env& env, int mem, int spare) {
+  return is_column(env, spare) ? env.mems[mem].width : 1 << env.mems[mem].raw;
+}
+
+// Repair table
+
+struct entry {
+  bool valid = false;
+  bool fused = false;
+  int target = 0;
+};
+
+using entries = std::vector<entry>;
+using table = std::vector<entries>;
+
+table empty_table(hb_tb_env& env) { return table(env.nmem, entries(spare_count(env))); }
+
+// Repair register of one memory: spare rows first, each field its target and then valid
+uint64_t bits_of(hb_tb_env& env, int mem, const entries& list) {
+  uint64_t bits = 0;
+  int offset = 0;
+  for (int s = 0; s < spare_count(env); s++) {
+    int width = is_column(env, s) ? env.mems[mem].bw : env.mems[mem].raw;
+    if (list[s].valid) {
+      bits |= static_cast<uint64_t>(list[s].target & ((1 << width) - 1)) << offset;
+      bits |= 1ull << (offset + width);
+    }
+    offset += width + 1;
+  }
+  return bits;
+}
+
+entries entries_of(hb_tb_env& env, int mem, uint64_t bits) {
+  entries list(spare_count(env));
+  int offset = 0;
+  for (int s = 0; s < spare_count(env); s++) {
+    int width = is_column(env, s) ? env.mems[mem].bw : env.mems[mem].raw;
+    list[s].target = static_cast<int>((bits >> offset) & ((1u << width) - 1));
+    list[s].valid = (bits >> (offset + width)) & 1;
+    if (!list[s].valid) list[s].target = 0;
+    offset += width + 1;
+  }
+  return list;
+}
+
+std::string describe(hb_tb_env& env, const entries& list) {
+  std::string text;
+  for (int s = 0; s < spare_count(env); s++) {
+    char part[48];
+    if (list[s].valid)
+      std::snprintf(part, sizeof part, "%s%d=%d%s", is_column(env, s) ? "c" : "r",
+                    is_column(env, s) ? s - env.build.spare_rows : s, list[s].target,
+                    list[s].fused ? "f" : "");
+    else
+      std::snprintf(part, sizeof part, "%s%d=-", is_column(env, s) ? "c" : "r",
+                    is_column(env, s) ? s - env.build.spare_rows : s);
+    text += (s ? " " : "") + std::string(part);
+  }
+  return text;
+}
+
+table read_table(hb_tb_env& env) {
+  table seen = empty_table(env);
+  for (int i = 0; i < env.nmem; i++)
+    for (int s = 0; s < spare_count(env); s++) {
+      uint32_t value = env.apb->read(hb_reg::repair + 16 * i + 4 * s);
+      seen[i][s].valid = (value >> rep_valid) & 1;
+      seen[i][s].fused = (value >> rep_fused) & 1;
+      seen[i][s].target = value & 0x1FFF;
+      if (value & ~0x31FFFu)
+        env.error("REPAIR[%d][%d] 0x%08x has bits set outside its fields", i, s, value);
+    }
+  return seen;
+}
+
+// Compares the REPAIR window and every memory's repair register with the expected table
+int check_table(hb_tb_env& env, const table& expected, const char* label) {
+  int before = env.errors;
+  table seen = read_table(env);
+  for (int i = 0; i < env.nmem; i++) {
+    bool same = true;
+    for (int s = 0; s < spare_count(env); s++) {
+      const entry& a = seen[i][s];
+      const entry& b = expected[i][s];
+      if (a.valid != b.valid || a.fused != b.fused || (b.valid && a.target != b.target)) same = false;
+      if (!a.valid && (a.target || a.fused)) same = false;
+    }
+    env.check(same, "%s: mem %d REPAIR reads %s, expected %s", label, i,
+              describe(env, seen[i]).c_str(), describe(env, expected[i]).c_str());
+    uint64_t bits = env.srams[i]->mem.repair_bits();
+    uint64_t want = bits_of(env, i, expected[i]);
+    env.check(bits == want, "%s: mem %d repair register 0x%llx, the table gives 0x%llx", label, i,
+              static_cast<unsigned long long>(bits), static_cast<unsigned long long>(want));
+  }
+  return env.errors - before;
+}
+
+// Fuse records
+
+enum class record_kind { blank, good, bad };
+
+record_kind classify(hb_tb_env& env, uint32_t even, uint32_t odd, const table& so_far) {
+  if (!even && !odd) return record_kind::blank;
+  bool form = (even >> 20) == 0 && (odd & 0xFFFFF) == (~even & 0xFFFFF) &&
+              ((odd >> 20) & 0x3FF) == 0 && (odd >> 30) == 3;
+  if (!form) return record_kind::bad;
+  int mem = even & 0x1F;
+  int spare = (even >> 5) & 0x3;
+  int target = (even >> 7) & 0x1FFF;
+  if (mem >= env.nmem || spare >= spare_count(env)) return record_kind::bad;
+  if (target >= target_limit(env, mem, spare)) return record_kind::bad;
+  if (so_far[mem][spare].valid) return record_kind::bad;
+  return record_kind::good;
+}
+
+struct fuse_load {
+  table entries;
+  int used = 0;
+  int bad = 0;
+  int reads = 0;
+};
+
+fuse_load expect_load(hb_tb_env& env, const std::vector<uint32_t>& array) {
+  fuse_load load;
+  load.entries = empty_table(env);
+  int records = static_cast<int>(array.size()) / 2;
+  for (int k = 0; k < records; k++) {
+    load.reads += 2;
+    uint32_t even = array[2 * k];
+    uint32_t odd = array[2 * k + 1];
+    record_kind kind = classify(env, even, odd, load.entries);
+    if (kind == record_kind::blank) break;
+    load.used++;
+    if (kind == record_kind::bad) {
+      load.bad++;
+      continue;
+    }
+    entry& slot = load.entries[even & 0x1F][(even >> 5) & 0x3];
+    slot.valid = true;
+    slot.fused = true;
+    slot.target = (even >> 7) & 0x1FFF;
+  }
+  return load;
+}
+
+uint32_t fuse_status_of(const fuse_load& load) {
+  return fs_loaded | (static_cast<uint32_t>(load.used & 0xFF) << 8) |
+         (static_cast<uint32_t>(load.bad & 0xFF) << 16);
+}
+
+// Waits for FUSE_STATUS.BUSY to clear, which a read after the command write must show set
+// until the command has finished
+uint32_t wait_fuse_idle(hb_tb_env& env, uint64_t max_cycles, const char* label) {
+  uint64_t end = env.clk_cycles + max_cycles;
+  uint32_t status = env.apb->read(hb_reg::fuse_status);
+  while ((status & fs_busy) && env.clk_cycles < end) {
+    env.run_cycles(40);
+    status = env.apb->read(hb_reg::fuse_status);
+  }
+  env.check(!(status & fs_busy), "%s: FUSE_STATUS.BUSY still set after %llu cycles", label,
+            static_cast<unsigned long long>(max_cycles));
+  return status;
+}
+
+int chain_length(hb_tb_env& env) {
+  int total = 0;
+  for (auto& sram : env.srams) total += sram->mem.repair_length();
+  return total;
+}
+
+// CMD.REPAIR_APPLY, then the table it must leave
+bool repair_apply(hb_tb_env& env, const char* label) {
+  uint64_t updates = env.srams[0]->updates;
+  if (env.apb->write(hb_reg::cmd, hb_reg::cmd_repair_apply)) {
+    env.error("%s: CMD.REPAIR_APPLY refused", label);
+    return false;
+  }
+  uint32_t status = wait_fuse_idle(env, 2000 + 4 * env.fuse->words + 3 * chain_length(env), label);
+  env.check(status & fs_loaded, "%s: FUSE_STATUS 0x%08x has LOADED clear after REPAIR_APPLY", label,
+            status);
+  env.check(env.srams[0]->updates == updates + 1,
+            "%s: REPAIR_APPLY pulsed rep_update %llu times, once expected", label,
+            static_cast<unsigned long long>(env.srams[0]->updates - updates));
+  return true;
+}
+
+// Expected pulses of one appended record: the 1 bits of word 2k in ascending order, then
+// those of word 2k+1 below bit 30, then bits 30 and 31
+std::vector<std::pair<int, int>> record_pulses(int record, uint32_t payload) {
+  std::vector<std::pair<int, int>> pulses;
+  uint32_t odd = (~payload & 0xFFFFF) | (3u << 30);
+  for (int b = 0; b < 32; b++)
+    if (payload >> b & 1) pulses.push_back({2 * record, b});
+  for (int b = 0; b < 30; b++)
+    if (odd >> b & 1) pulses.push_back({2 * record + 1, b});
+  pulses.push_back({2 * record + 1, 30});
+  pulses.push_back({2 * record + 1, 31});
+  return pulses;
+}
+
+struct soft_entry {
+  int mem;
+  int spare;
+  int target;
+};
+
+std::vector<soft_entry> soft_entries(hb_tb_env& env, const table& current) {
+  std::vector<soft_entry> list;
+  for (int i = 0; i < env.nmem; i++)
+    for (int s = 0; s < spare_count(env); s++)
+      if (current[i][s].valid && !current[i][s].fused) list.push_back({i, s, current[i][s].target});
+  return list;
+}
+
+// Checks the pulses and reads of a complete append that started at the given log positions
+int check_append_trace(hb_tb_env& env, size_t pulse_from, size_t read_from, int first_record,
+                       const std::vector<soft_entry>& list, const char* label) {
+  int before = env.errors;
+  const auto& log = env.fuse->program_log;
+  const auto& reads = env.fuse->read_log;
+  std::vector<std::pair<int, int>> expected;
+  std::vector<size_t> record_ends;
+  for (size_t n = 0; n < list.size(); n++) {
+    auto part = record_pulses(first_record + static_cast<int>(n),
+                              hb_tb_fuse::payload(list[n].mem, list[n].spare, list[n].target));
+    expected.insert(expected.end(), part.begin(), part.end());
+    record_ends.push_back(expected.size());
+  }
+  size_t seen = log.size() - pulse_from;
+  env.check(seen == expected.size(), "%s: the append gave %zu fuse_pgm pulses, %zu expected", label,
+            seen, expected.size());
+  for (size_t n = 0; n < expected.size() && n < seen; n++) {
+    const auto& pulse = log[pulse_from + n];
+    if (!env.check(pulse.addr == expected[n].first && pulse.bit == expected[n].second,
+                   "%s: pulse %zu programs word %d bit %d, word %d bit %d expected", label, n,
+                   pulse.addr, pulse.bit, expected[n].first, expected[n].second))
+      break;
+  }
+
+  // Each word is read back after its last pulse and before the next word's first one
+  if (seen == expected.size()) {
+    auto read_between = [&](int addr, uint64_t after, uint64_t before_cycle) {
+      for (size_t r = read_from; r < reads.size(); r++)
+        if (reads[r].addr == addr && reads[r].cycle > after && reads[r].cycle < before_cycle)
+          return true;
+      return false;
+    };
+    for (size_t n = 0; n + 1 < expected.size(); n++) {
+      bool word_change = expected[n].first != expected[n + 1].first;
+      bool record_end = std::find(record_ends.begin(), record_ends.end(), n + 1) != record_ends.end();
+      if (word_change || record_end)
+        env.check(read_between(expected[n].first, log[pulse_from + n].cycle,
+                               log[pulse_from + n + 1].cycle),
+                  "%s: word %d was not read back between pulses %zu and %zu", label,
+                  expected[n].first, n, n + 1);
+      // The commit field comes after the read-back of the other bits of word 2k+1
+      if (expected[n + 1].second == 30 && expected[n].second != 30 && expected[n].first == expected[n + 1].first)
+        env.check(read_between(expected[n].first, log[pulse_from + n].cycle,
+                               log[pulse_from + n + 1].cycle),
+                  "%s: word %d was not read back before its commit field", label, expected[n].first);
+    }
+    if (!expected.empty())
+      env.check(read_between(expected.back().first, log.back().cycle, ~0ull),
+                "%s: the last record was not read back after its commit field", label);
+  }
+  env.check(env.fuse->ignored_programs == 0, "%s: %llu fuse_pgm pulses came while fuse_busy was high",
+            label, static_cast<unsigned long long>(env.fuse->ignored_programs));
+  env.check(env.fuse->reads_while_busy == 0, "%s: %llu fuse reads came while fuse_busy was high",
+            label, static_cast<unsigned long long>(env.fuse->reads_while_busy));
+  return env.errors - before;
+}
+
+// Analysis
+
+cell_set fail_cells(hb_tb_env& env, int mem, const hb_mem_result& result) {
+  cell_set cells;
+  for (const hb_fail& fail : result.fails)
+    for (int b = 0; b < env.mems[mem].width; b++)
+      if (fail.bits.bit(b)) cells.insert({static_cast<int>(fail.addr >> env.mems[mem].caw), b});
+  return cells;
+}
+
+// One pass of the program on one memory model
+hb_mem_result march_one(hb_tb_env& env, int mem, hb_mem_model& copy, int alg) {
+  hb_ref_model model(env.build, env.mems, env.nmem);
+  hb_run_cfg run_cfg = march_cfg(env, 1u << env.mems[mem].group, 1u << mem);
+  run_cfg.alg = alg;
+  run_cfg.max_fails = 1u << 22;
+  std::vector<hb_mem_model*> pointers(env.nmem, nullptr);
+  pointers[mem] = &copy;
+  hb_run_result result = model.run(run_cfg, pointers);
+  return result.mems[mem];
+}
+
+// The cover rules of the specification: the highest valid spare column with target b serves
+// bit b, and otherwise the highest valid spare row with target r serves the row
+bool cell_covered(hb_tb_env& env, const entries& before, const entries& after, int row, int bit) {
+  int rows = env.build.spare_rows;
+  int column = -1;
+  for (int s = rows; s < spare_count(env); s++)
+    if (after[s].valid && after[s].target == bit) column = s;
+  if (column >= 0) return !before[column].valid;
+  int spare_row = -1;
+  for (int s = 0; s < rows; s++)
+    if (after[s].valid && after[s].target == row) spare_row = s;
+  return spare_row >= 0 && !before[spare_row].valid;
+}
+
+bool covers(hb_tb_env& env, const entries& before, const entries& after, const cell_set& cells) {
+  for (const auto& cell : cells)
+    if (!cell_covered(env, before, after, cell.first, cell.second)) return false;
+  return true;
+}
+
+// Exhaustive search over the free spares, each given no target or one from the fail cells
+bool cover_exists(hb_tb_env& env, const entries& before, const cell_set& cells) {
+  std::vector<int> rows;
+  std::vector<int> bits;
+  for (const auto& cell : cells) {
+    rows.push_back(cell.first);
+    bits.push_back(cell.second);
+  }
+  std::sort(rows.begin(), rows.end());
+  rows.erase(std::unique(rows.begin(), rows.end()), rows.end());
+  std::sort(bits.begin(), bits.end());
+  bits.erase(std::unique(bits.begin(), bits.end()), bits.end());
+  std::vector<int> free;
+  for (int s = 0; s < spare_count(env); s++)
+    if (!before[s].valid) free.push_back(s);
+  entries trial = before;
+  std::function<bool(size_t)> search = [&](size_t n) {
+    if (n == free.size()) return covers(env, before, trial, cells);
+    int s = free[n];
+    const std::vector<int>& choices = is_column(env, s) ? bits : rows;
+    trial[s].valid = false;
+    if (search(n + 1)) return true;
+    for (int target : choices) {
+      trial[s].valid = true;
+      trial[s].target = target;
+      if (search(n + 1)) return true;
+    }
+    trial[s].valid = false;
+    return false;
+  };
+  return search(0);
+}
+
+struct mem_outcome {
+  bool tested = false;
+  uint32_t count = 0;
+  bool fail = false;
+  bool repaired = false;
+  bool unrep = false;
+  int passes = 0;
+  entries final_entries;
+};
+
+// Replays the passes of one memory's session on a copy of the memory. The allocator's
+// choice is free, so each pass takes the next repair register value that the memory saw at
+// a broadcast, checks that it is a legal cover, and predicts the retest from it.
+mem_outcome replay(hb_tb_env& env, int mem, hb_mem_model copy, const entries& start,
+                   const std::vector<uint64_t>& history, size_t from, bool analysis,
+                   bool repair_en, int alg, const char* label) {
+  mem_outcome out;
+  out.tested = true;
+  out.final_entries = start;
+  entries current = start;
+  uint64_t bits = bits_of(env, mem, current);
+  copy.set_repair_bits(bits);
+  size_t position = from;
+  int max_passes = repair_en ? spare_count(env) + 1 : 1;
+  for (int pass = 1;; pass++) {
+    hb_mem_result result = march_one(env, mem, copy, alg);
+    out.passes = pass;
+    out.count += result.count;
+    out.fail |= result.fail;
+    cell_set cells = fail_cells(env, mem, result);
+    if (cells.empty()) {
+      out.repaired = pass > 1;
+      break;
+    }
+    if (!analysis) break;
+    bool possible = cover_exists(env, current, cells);
+    size_t next = position;
+    while (next < history.size() && history[next] == bits) next++;
+    if (pass == max_passes && repair_en) {
+      out.unrep = true;
+      break;
+    }
+    if (!possible) {
+      env.check(next == history.size(),
+                "%s: mem %d has no cover for %zu fail cells in pass %d but got new entries", label,
+                mem, cells.size(), pass);
+      out.unrep = true;
+      break;
+    }
+    if (next == history.size()) {
+      env.error("%s: mem %d failed pass %d with %zu fail cells (first row %d bit %d), a cover "
+                "exists, and no broadcast gave it new entries", label, mem, pass, cells.size(),
+                cells.begin()->first, cells.begin()->second);
+      out.unrep = true;
+      break;
+    }
+    entries after = entries_of(env, mem, history[next]);
+    for (int s = 0; s < spare_count(env); s++) {
+      after[s].fused = current[s].fused;
+      if (current[s].valid)
+        env.check(after[s].valid && after[s].target == current[s].target,
+                  "%s: mem %d spare %d changed from target %d in pass %d", label, mem, s,
+                  current[s].target, pass);
+      else if (after[s].valid)
+        env.check(after[s].target < target_limit(env, mem, s),
+                  "%s: mem %d spare %d got target %d, out of range", label, mem, s, after[s].target);
+    }
+    if (!env.check(covers(env, current, after, cells),
+                   "%s: mem %d entries %s after pass %d do not cover its %zu fail cells", label, mem,
+                   describe(env, after).c_str(), pass, cells.size()))
+      env.info("%s: mem %d entries before the pass: %s", label, mem, describe(env, current).c_str());
+    env.info("%s: mem %d pass %d: %zu fail cells, entries now %s", label, mem, pass, cells.size(),
+             describe(env, after).c_str());
+    current = after;
+    bits = history[next];
+    copy.set_repair_bits(bits);
+    position = next + 1;
+    out.final_entries = current;
+    if (!repair_en) break;
+  }
+
+  // Later broadcasts rewrite the memory with the value it already has
+  for (size_t n = position; n < history.size(); n++)
+    if (!env.check(history[n] == bits, "%s: mem %d repair register changed to 0x%llx after its "
+                   "session, 0x%llx expected", label, mem,
+                   static_cast<unsigned long long>(history[n]),
+                   static_cast<unsigned long long>(bits)))
+      break;
+  return out;
+}
+
+// Faults placed by pin coordinates
+
+hb_cell main_cell(const hb_mem_model& mem, uint32_t pin, int bit) {
+  int row;
+  int position;
+  mem.physical(pin, row, position);
+  return {row, mem.bitline(bit, position)};
+}
+
+hb_cell spare_row_cell(const hb_mem_model& mem, int spare, uint32_t pin, int bit) {
+  int row;
+  int position;
+  mem.physical(pin, row, position);
+  return {mem.cfg().rows + spare, mem.bitline(bit, position)};
+}
+
+hb_cell spare_col_cell(const hb_mem_model& mem, int spare, uint32_t pin) {
+  int row;
+  int position;
+  mem.physical(pin, row, position);
+  return {row, mem.cfg().width * mem.cfg().cmux + spare * mem.cfg().cmux + position};
+}
+
+hb_fault stuck(const hb_cell& cell, int value, const char* what) {
+  hb_fault fault;
+  fault.kind = hb_fault_kind::stuck_at;
+  fault.victim = cell;
+  fault.value = value;
+  fault.label = what;
+  return fault;
+}
+
+uint32_t pin_of(hb_tb_env& env, int mem, int row, int position) {
+  return (static_cast<uint32_t>(row) << env.mems[mem].caw) | static_cast<uint32_t>(position);
+}
+
+// Faults that the memories get later, kept so that the copies used for prediction get
+// them too. Each sits on a spare cell that no access could reach before.
+struct late_faults {
+  std::vector<std::vector<hb_fault>> per_mem;
+};
+
+void inject(hb_tb_env& env, int mem, const hb_fault& fault) { env.srams[mem]->mem.inject(fault); }
+
+// Cells in one pin row on several bits, more than the fail store and the spare columns hold
+void fault_row(hb_tb_env& env, int mem, int row, int cells) {
+  const hb_mem_cfg& cfg = env.mems[mem];
+  for (int n = 0; n < cells; n++) {
+    int bit = (n * 5 + 1) % cfg.width;
+    int position = n % cfg.cmux;
+    inject(env, mem, stuck(main_cell(env.srams[mem]->mem, pin_of(env, mem, row, position), bit),
+                           n & 1, "row cluster"));
+  }
+}
+
+// Cells of one bit in several pin rows
+void fault_column(hb_tb_env& env, int mem, int bit, int cells) {
+  const hb_mem_cfg& cfg = env.mems[mem];
+  for (int n = 0; n < cells; n++) {
+    int row = (n * 7 + 2) % cfg.rows;
+    int position = (n * 3) % cfg.cmux;
+    inject(env, mem, stuck(main_cell(env.srams[mem]->mem, pin_of(env, mem, row, position), bit),
+                           n & 1, "column cluster"));
+  }
+}
+
+void fault_cell(hb_tb_env& env, int mem, int row, int bit, int value = 0) {
+  inject(env, mem, stuck(main_cell(env.srams[mem]->mem, pin_of(env, mem, row, 0), bit), value,
+                         "single cell"));
+}
+
+// A stuck bit in the first spare that the allocation gives the memory, of the kind asked
+// for: the DR-10 case of a defective spare
+void arm_defective_spare(hb_tb_env& env, std::shared_ptr<late_faults> late, int mem, bool column,
+                         int bit) {
+  auto seen = std::make_shared<size_t>(env.srams[mem]->update_values.size());
+  auto done = std::make_shared<bool>(false);
+  env.after_clk.push_back([&env, late, mem, column, bit, seen, done] {
+    hb_tb_sram& sram = *env.srams[mem];
+    if (*done || sram.update_values.size() == *seen) return;
+    uint64_t before = *seen ? sram.update_values[*seen - 1] : 0;
+    *seen = sram.update_values.size();
+    entries old_list = entries_of(env, mem, before);
+    entries new_list = entries_of(env, mem, sram.update_values.back());
+    for (int s = 0; s < spare_count(env); s++) {
+      if (old_list[s].valid || !new_list[s].valid || is_column(env, s) != column) continue;
+      hb_fault fault;
+      if (column) {
+        int k = s - env.build.spare_rows;
+        fault = stuck(spare_col_cell(sram.mem, k, pin_of(env, mem, env.mems[mem].rows - 1, 0)), 0,
+                      "defective spare column");
+      } else {
+        fault = stuck(spare_row_cell(sram.mem, s, pin_of(env, mem, new_list[s].target, 0),
+                                     bit % env.mems[mem].width),
+                      0, "defective spare row");
+      }
+      sram.mem.inject(fault);
+      late->per_mem[mem].push_back(fault);
+      env.info("mem %d: spare %d (target %d) taken first, a stuck bit is placed in it", mem, s,
+               new_list[s].target);
+      *done = true;
+      break;
+    }
+  });
+}
+
+std::shared_ptr<late_faults> new_late(hb_tb_env& env) {
+  auto late = std::make_shared<late_faults>();
+  late->per_mem.resize(env.nmem);
+  return late;
+}
+
+// Run bookkeeping
+
+struct marks {
+  std::vector<size_t> updates;
+  std::vector<uint64_t> reads;
+  std::vector<uint64_t> writes;
+};
+
+marks mark(hb_tb_env& env) {
+  marks m;
+  for (auto& sram : env.srams) {
+    m.updates.push_back(sram->update_values.size());
+    m.reads.push_back(sram->test_reads);
+    m.writes.push_back(sram->test_writes);
+  }
+  return m;
+}
+
+struct prediction {
+  std::vector<mem_outcome> mems;
+  uint32_t tested = 0;
+  uint32_t fail = 0;
+  uint32_t unrep = 0;
+  uint32_t repaired = 0;
+  table final_table;
+  bool pass = true;
+};
+
+std::vector<hb_mem_model> snapshot_copies(hb_tb_env& env, const late_faults* late) {
+  std::vector<hb_mem_model> copies;
+  for (int i = 0; i < env.nmem; i++) {
+    const hb_mem_model* snapshot = env.srams[i]->snapshot();
+    copies.push_back(snapshot ? *snapshot : env.srams[i]->mem);
+    if (late)
+      for (const hb_fault& fault : late->per_mem[i]) copies.back().inject(fault);
+  }
+  return copies;
+}
+
+prediction predict(hb_tb_env& env, const hb_run_cfg& run_cfg, const table& start, const marks& m,
+                   const late_faults* late, bool analysis, const char* label) {
+  prediction p;
+  p.final_table = start;
+  p.mems.resize(env.nmem);
+  std::vector<hb_mem_model> copies = snapshot_copies(env, late);
+  hb_ref_model model(env.build, env.mems, env.nmem);
+  uint32_t skip = 0;
+  for (const auto& session : model.sessions(run_cfg, skip))
+    for (int mem : session) p.tested |= 1u << mem;
+  for (int i = 0; i < env.nmem; i++) {
+    const auto& history = env.srams[i]->update_values;
+    if (!(p.tested >> i & 1)) {
+      uint64_t bits = bits_of(env, i, start[i]);
+      for (size_t n = m.updates[i]; n < history.size(); n++)
+        if (!env.check(history[n] == bits, "%s: mem %d outside the run was remapped to 0x%llx",
+                       label, i, static_cast<unsigned long long>(history[n])))
+          break;
+      continue;
+    }
+    mem_outcome& out = p.mems[i];
+    out = replay(env, i, copies[i], start[i], history, m.updates[i], analysis,
+                 analysis && run_cfg.repair_en, run_cfg.alg, label);
+    if (out.fail) p.fail |= 1u << i;
+    if (out.unrep) p.unrep |= 1u << i;
+    if (out.repaired) p.repaired |= 1u << i;
+    if (out.fail && !out.repaired) p.pass = false;
+    for (int s = 0; s < spare_count(env); s++) p.final_table[i][s] = out.final_entries[s];
+  }
+  return p;
+}
+
+// MEM_* registers, MEM_STAT, the table and every memory's repair register
+int check_outcome(hb_tb_env& env, const prediction& p, const marks& m, const char* label) {
+  int before = env.errors;
+  uint32_t all = hb_reg::mem_mask(env.nmem);
+  uint32_t fail = env.apb->read(hb_reg::mem_fail);
+  uint32_t unrep = env.apb->read(hb_reg::mem_unrep);
+  uint32_t repaired = env.apb->read(hb_reg::mem_repaired);
+  uint32_t done = env.apb->read(hb_reg::mem_done);
+  env.check(fail == (p.fail & all), "%s: MEM_FAIL 0x%08x, expected 0x%08x", label, fail, p.fail);
+  env.check(unrep == (p.unrep & all), "%s: MEM_UNREP 0x%08x, expected 0x%08x", label, unrep, p.unrep);
+  env.check(repaired == (p.repaired & all), "%s: MEM_REPAIRED 0x%08x, expected 0x%08x", label,
+            repaired, p.repaired);
+  env.check(done == (p.tested & all), "%s: MEM_DONE 0x%08x, expected 0x%08x", label, done, p.tested);
+  for (int i = 0; i < env.nmem; i++) {
+    if (!(p.tested >> i & 1)) continue;
+    const mem_outcome& out = p.mems[i];
+    uint32_t stat = env.apb->read(hb_reg::mem_stat + 4 * i);
+    uint32_t count = std::min<uint32_t>(out.count, HB_FAIL_COUNT_MAX);
+    env.check((stat & 0xFFFF) == count, "%s: mem %d MEM_STAT.COUNT %u, expected %u over %d passes",
+              label, i, stat & 0xFFFF, count, out.passes);
+    env.check(((stat >> ms_unrep) & 1) == out.unrep && ((stat >> ms_repaired) & 1) == out.repaired &&
+                  ((stat >> hb_reg::ms_fail) & 1) == out.fail,
+              "%s: mem %d MEM_STAT 0x%08x, UNREP %d REPAIRED %d FAIL %d expected", label, i, stat,
+              out.unrep, out.repaired, out.fail);
+    uint64_t reads = env.srams[i]->test_reads - m.reads[i];
+    uint64_t expected = 5ull * env.mems[i].depth * out.passes;
+    env.check(reads == expected, "%s: mem %d saw %llu test reads, %d passes of March C- give %llu",
+              label, i, static_cast<unsigned long long>(reads), out.passes,
+              static_cast<unsigned long long>(expected));
+  }
+  check_table(env, p.final_table, label);
+  return env.errors - before;
+}
+
+// ready never falls and ready_pass never changes while ready is high, until rst_n
+void watch_ready(hb_tb_env& env) {
+  auto ready_before = std::make_shared<bool>(false);
+  auto pass_before = std::make_shared<bool>(false);
+  env.after_clk.push_back([&env, ready_before, pass_before] {
+    bool ready = env.top->ready;
+    bool pass = env.top->ready_pass;
+    if (env.rst_n() && *ready_before && !ready) env.error("ready fell while rst_n was high");
+    if (env.rst_n() && *ready_before && ready && pass != *pass_before)
+      env.error("ready_pass changed from %d to %d while ready was high", *pass_before, pass);
+    *ready_before = ready && env.rst_n();
+    *pass_before = pass;
+  });
+}
+
+hb_run_cfg por_cfg(hb_tb_env& env, bool repair) {
+  hb_run_cfg run_cfg =
+      march_cfg(env, hb_reg::mem_mask(env.build.ngrp), hb_reg::mem_mask(env.nmem));
+  run_cfg.bira_en = repair;
+  run_cfg.repair_en = repair;
+  return run_cfg;
+}
+
+hb_run_cfg bira_cfg(hb_tb_env& env, uint32_t mask, bool repair_en = true) {
+  hb_run_cfg run_cfg = march_cfg(env, groups_of(env, mask), mask);
+  run_cfg.bira_en = true;
+  run_cfg.repair_en = repair_en;
+  return run_cfg;
+}
+
+uint64_t repair_cycle_bound(hb_tb_env& env, const hb_run_cfg& run_cfg) {
+  return run_cycle_bound(env, run_cfg) * (spare_count(env) + 1) +
+         (spare_count(env) + 1) * 4ull * (chain_length(env) + 200);
+}
+
+// A power-on with por_en high, its checks against the fuse load and the replayed passes
+struct por_outcome {
+  bool up = false;
+  fuse_load load;
+  prediction p;
+};
+
+uint32_t expected_err(const fuse_load& load, const prediction& p, uint32_t extra) {
+  return (load.bad ? err_fuse : 0) | (p.unrep ? err_unrep : 0) | extra;
+}
+
+// A power-on with por_en high, checked against the fuse load and the replayed passes
+por_outcome repair_power_on(hb_tb_env& env, bool por_repair, std::shared_ptr<late_faults> late,
+                            uint32_t extra_err, const char* label) {
+  por_outcome out;
+  out.load = expect_load(env, env.fuse->array);
+  marks m = mark(env);
+  uint64_t reads_before = env.fuse->reads;
+  size_t read_log_before = env.fuse->read_log.size();
+  for (auto& sram : env.srams) sram->first_test_op_cycle = 0;
+  arm_snapshots(env);
+  out.up = env.power_up(true, por_repair);
+  if (!out.up) return out;
+  uint64_t release = env.rst_release_cycle;
+  env.info("%s: ready %llu cycles after the release of rst_n", label,
+           static_cast<unsigned long long>(env.ready_rise_cycle - release));
+
+  // Records are read once, up to the first blank one, before any test access
+  uint64_t reads = env.fuse->reads - reads_before;
+  env.check(reads == static_cast<uint64_t>(out.load.reads),
+            "%s: the load read %llu fuse words, %d expected (%d records used)", label,
+            static_cast<unsigned long long>(reads), out.load.reads, out.load.used);
+  uint64_t first_op = ~0ull;
+  uint64_t last_op = 0;
+  for (auto& sram : env.srams) {
+    if (sram->first_test_op_cycle) first_op = std::min(first_op, sram->first_test_op_cycle);
+    last_op = std::max(last_op, sram->last_test_op_cycle);
+  }
+  const auto& read_log = env.fuse->read_log;
+  if (read_log.size() > read_log_before)
+    env.check(read_log.back().cycle < first_op, "%s: a fuse read at cycle %llu came after the first "
+              "test access at %llu", label, static_cast<unsigned long long>(read_log.back().cycle),
+              static_cast<unsigned long long>(first_op));
+  env.check(last_op <= env.ready_rise_cycle, "%s: a test access at cycle %llu came after ready "
+            "rose at %llu", label, static_cast<unsigned long long>(last_op),
+            static_cast<unsigned long long>(env.ready_rise_cycle));
+  for (int i = 0; i < env.nmem; i++) {
+    const hb_tb_sram& sram = *env.srams[i];
+    if (!env.check(sram.update_values.size() > m.updates[i],
+                   "%s: the loaded table was never broadcast to mem %d", label, i))
+      continue;
+    uint64_t want = bits_of(env, i, out.load.entries[i]);
+    env.check(sram.update_values[m.updates[i]] == want && sram.update_cycles[m.updates[i]] < first_op,
+              "%s: mem %d got 0x%llx from the first broadcast at cycle %llu, the fuse load gives "
+              "0x%llx before the first test access at %llu", label, i,
+              static_cast<unsigned long long>(sram.update_values[m.updates[i]]),
+              static_cast<unsigned long long>(sram.update_cycles[m.updates[i]]),
+              static_cast<unsigned long long>(want), static_cast<unsigned long long>(first_op));
+  }
+
+  out.p = predict(env, por_cfg(env, por_repair), out.load.entries, m, late.get(), por_repair, label);
+  uint32_t err = expected_err(out.load, out.p, extra_err);
+  uint32_t blocking = err & ((1u << HB_ERR_PROG) | (1u << HB_ERR_WDOG) | err_repair | err_unrep);
+  bool pass = out.p.pass && !blocking;
+  env.check(!!env.top->ready_pass == pass, "%s: ready_pass %d, expected %d", label,
+            env.top->ready_pass, pass);
+  uint32_t status = env.apb->read(hb_reg::status);
+  uint32_t want_status = hb_reg::st_ready | hb_reg::st_por_ran | (pass ? hb_reg::st_ready_pass : 0);
+  env.check((status & 0x3FF) == want_status, "%s: STATUS 0x%08x, 0x%03x expected in bits 9:0",
+            label, status, want_status);
+  uint32_t errors = env.apb->read(hb_reg::err);
+  env.check(errors == err, "%s: ERR 0x%03x, expected 0x%03x", label, errors, err);
+  uint32_t fuse_status = env.apb->read(hb_reg::fuse_status);
+  env.check(fuse_status == fuse_status_of(out.load), "%s: FUSE_STATUS 0x%08x, expected 0x%08x",
+            label, fuse_status, fuse_status_of(out.load));
+  check_outcome(env, out.p, m, label);
+  return out;
+}
+
+// CMD.FUSE_APPEND of every soft entry, checked word by word and pulse by pulse
+bool append_and_check(hb_tb_env& env, table& current, const char* label) {
+  std::vector<soft_entry> list = soft_entries(env, current);
+  uint32_t before = env.apb->read(hb_reg::fuse_status);
+  int first = (before >> 8) & 0xFF;
+  std::vector<uint32_t> array = env.fuse->array;
+  size_t pulse_from = env.fuse->program_log.size();
+  size_t read_from = env.fuse->read_log.size();
+  env.fuse->ignored_programs = 0;
+  env.fuse->reads_while_busy = 0;
+  env.apb->write(hb_reg::err, err_fuse);
+  if (env.apb->write(hb_reg::cmd, hb_reg::cmd_fuse_append)) {
+    env.error("%s: CMD.FUSE_APPEND refused", label);
+    return false;
+  }
+  uint32_t status = wait_fuse_idle(env, 2000 + list.size() * 24 * (env.fuse->busy_max + 40), label);
+  check_append_trace(env, pulse_from, read_from, first, list, label);
+  for (size_t n = 0; n < list.size(); n++) {
+    int record = first + static_cast<int>(n);
+    uint32_t payload = hb_tb_fuse::payload(list[n].mem, list[n].spare, list[n].target);
+    array[2 * record] = payload;
+    array[2 * record + 1] = (~payload & 0xFFFFF) | (3u << 30);
+    current[list[n].mem][list[n].spare].fused = true;
+  }
+  for (size_t w = 0; w < array.size(); w++)
+    env.check(env.fuse->array[w] == array[w], "%s: fuse word %zu is 0x%08x, 0x%08x expected", label,
+              w, env.fuse->array[w], array[w]);
+  uint32_t want = (before & ~0xFF02u) | fs_loaded |
+                  (static_cast<uint32_t>(first + list.size()) << 8);
+  env.check(status == want, "%s: FUSE_STATUS 0x%08x after the append, 0x%08x expected", label,
+            status, want);
+  env.check(!(env.apb->read(hb_reg::err) & err_fuse), "%s: ERR.FUSE set by a clean append", label);
+  check_table(env, current, label);
+  env.info("%s: %zu records appended from record %d", label, list.size(), first);
+  return true;
+}
+
+// A manufacturing run with analysis, predicted by replaying its passes
+prediction bira_run(hb_tb_env& env, const hb_run_cfg& run_cfg, std::shared_ptr<late_faults> late,
+                    const char* label) {
+  table start = read_table(env);
+  marks m = mark(env);
+  prediction p;
+  if (!start_run(env, run_cfg, false)) {
+    env.error("%s: CMD.START refused", label);
+    return p;
+  }
+  if (!wait_run_done(env, repair_cycle_bound(env, run_cfg))) return p;
+  p = predict(env, run_cfg, start, m, late.get(), true, label);
+  hb_run_result plain = predict_run(env, run_cfg);
+  uint32_t err = (plain.err & (1u << HB_ERR_BUDGET)) | (p.unrep ? err_unrep : 0);
+  uint32_t status = env.apb->read(hb_reg::status);
+  bool pass = p.pass && !p.unrep && !err;
+  env.check((status & 0xF) == (hb_reg::st_done | (pass ? hb_reg::st_pass : 0)),
+            "%s: STATUS 0x%08x, DONE and PASS %d expected", label, status, pass);
+  uint32_t errors = env.apb->read(hb_reg::err);
+  env.check(errors == err, "%s: ERR 0x%03x, expected 0x%03x", label, errors, err);
+  check_outcome(env, p, m, label);
+  return p;
+}
+
+struct build_picks {
+  bool large;
+  int single;
+  int row_mem;
+  int other;
+  int column_mem;
+  int spare_row_mem;
+  int spare_col_mem;
+};
+
+build_picks picks(hb_tb_env& env) {
+  build_picks b;
+  b.large = env.build.spare_cols > 0;
+  if (b.large) {
+    b.single = 0;
+    b.row_mem = 5;
+    b.other = 23;
+    b.column_mem = 17;
+    b.spare_row_mem = 9;
+    b.spare_col_mem = 17;
+  } else {
+    b.single = 1;
+    b.row_mem = 5;
+    b.other = 3;
+    b.column_mem = -1;
+    b.spare_row_mem = 1;
+    b.spare_col_mem = -1;
+  }
+  return b;
+}
+
+// A bit of the memory that no valid spare column serves
+int free_bit(hb_tb_env& env, int mem, const entries& list, int from) {
+  for (int n = 0; n < env.mems[mem].width; n++) {
+    int bit = (from + n) % env.mems[mem].width;
+    bool taken = false;
+    for (int s = env.build.spare_rows; s < spare_count(env); s++)
+      if (list[s].valid && list[s].target == bit) taken = true;
+    if (!taken) return bit;
+  }
+  return from;
+}
+
+}  // namespace
+
+// Power-on repair with blank fuses, the append of what it found, then a power-on that loads
+// those records with bad ones after them
+HB_TB_TEST(por_repair) {
+  env.watchdog_cycles = 80000000;
+  watch_ready(env);
+  build_picks b = picks(env);
+  auto late = new_late(env);
+  env.fuse->blank();
+
+  fault_cell(env, b.single, env.mems[b.single].rows / 2, env.mems[b.single].width - 1, 1);
+  fault_row(env, b.row_mem, 3, b.large ? 12 : 6);
+  if (b.large) {
+    fault_row(env, b.spare_row_mem, 1, 4);
+    arm_defective_spare(env, late, b.spare_row_mem, false, 5);
+    fault_column(env, b.spare_col_mem, 2, 5);
+    arm_defective_spare(env, late, b.spare_col_mem, true, 2);
+  }
+  por_outcome first = repair_power_on(env, true, late, 0, "power-on with blank fuses");
+  if (!first.up) return;
+  env.check(first.p.repaired & (1u << b.single), "mem %d was not repaired at power-on", b.single);
+  env.check(first.p.repaired & (1u << b.row_mem), "mem %d was not repaired at power-on", b.row_mem);
+  table current = first.p.final_table;
+  append_and_check(env, current, "append after the first power-on");
+
+  // Bad records after the good ones: a complement error on a record that held a repair,
+  // a missing commit bit, targets out of range, a second record for a valid entry and
+  // stray bits in the zero fields
+  uint32_t status = env.apb->read(hb_reg::fuse_status);
+  int next = (status >> 8) & 0xFF;
+  int held_row = 5;
+  int held_bit = 9 % env.mems[b.other].width;
+  fault_cell(env, b.other, held_row, held_bit, 0);
+  uint32_t held = hb_tb_fuse::payload(b.other, 0, held_row);
+  env.fuse->preload_words(next++, held, ((~held & 0xFFFFF) ^ 0x8) | (3u << 30));
+  uint32_t plain = hb_tb_fuse::payload(b.single, spare_count(env) - 1, 1);
+  env.fuse->preload_words(next++, plain, (~plain & 0xFFFFF) | (1u << 30));
+  env.fuse->preload_record(next++, 0, 0, 1 << env.mems[0].raw);
+  if (b.large) {
+    env.fuse->preload_record(next++, 0, env.build.spare_rows, env.mems[0].width);
+  } else {
+    env.fuse->preload_record(next++, env.nmem, 0, 1);
+    env.fuse->preload_record(next++, 2, 1, 1);
+  }
+  for (int s = 0; s < spare_count(env); s++)
+    if (current[b.row_mem][s].valid) {
+      env.fuse->preload_record(next++, b.row_mem, s, (current[b.row_mem][s].target + 1) %
+                                                         target_limit(env, b.row_mem, s));
+      break;
+    }
+  uint32_t stray = hb_tb_fuse::payload(6, 0, 2);
+  env.fuse->preload_words(next++, stray, (~stray & 0xFFFFF) | (1u << 24) | (3u << 30));
+  env.fuse->preload_words(next++, stray | (1u << 23), (~stray & 0xFFFFF) | (3u << 30));
+
+  // A fault inside the fused row stays hidden, and in the large build a fault in that
+  // fused spare row itself needs a new spare
+  int fused_row_spare = -1;
+  for (int s = 0; s < env.build.spare_rows; s++)
+    if (current[b.row_mem][s].valid && current[b.row_mem][s].target == 3) fused_row_spare = s;
+  env.check(fused_row_spare >= 0, "mem %d row 3 was not repaired with a spare row", b.row_mem);
+  if (fused_row_spare >= 0) {
+    int bit = free_bit(env, b.row_mem, current[b.row_mem], 4);
+    inject(env, b.row_mem,
+           stuck(main_cell(env.srams[b.row_mem]->mem, pin_of(env, b.row_mem, 3, 0), bit), 1,
+                 "inside the fused row"));
+    if (b.large)
+      inject(env, b.row_mem,
+             stuck(spare_row_cell(env.srams[b.row_mem]->mem, fused_row_spare,
+                                  pin_of(env, b.row_mem, 3, env.mems[b.row_mem].cmux - 1), bit),
+                   0, "in the fused spare row"));
+  }
+
+  por_outcome second = repair_power_on(env, true, late, 0, "power-on with fused and bad records");
+  if (!second.up) return;
+  env.check(second.p.repaired & (1u << b.other),
+            "mem %d, whose record was bad, was not repaired again by the self-test", b.other);
+  if (fused_row_spare >= 0) {
+    const entries& row_entries = second.p.final_table[b.row_mem];
+    env.check(row_entries[fused_row_spare].valid && row_entries[fused_row_spare].fused,
+              "mem %d lost its fused spare row", b.row_mem);
+    int fresh = 0;
+    for (int s = 0; s < spare_count(env); s++)
+      if (row_entries[s].valid && !row_entries[s].fused) fresh++;
+    env.check(fresh == (b.large ? 1 : 0), "mem %d got %d new entries, %d expected", b.row_mem, fresh,
+              b.large ? 1 : 0);
+  }
+  current = second.p.final_table;
+  std::vector<soft_entry> fresh = soft_entries(env, current);
+  append_and_check(env, current, "append after the second power-on");
+  env.info("second power-on: %d bad records, %zu entries appended", second.load.bad, fresh.size());
+}
+
+// Power-on with a memory that cannot be repaired
+HB_TB_TEST(por_unrep) {
+  env.watchdog_cycles = 60000000;
+  watch_ready(env);
+  build_picks b = picks(env);
+  auto late = new_late(env);
+  env.fuse->blank();
+  int victim = b.single;
+  int cells = spare_count(env) + 1;
+  for (int n = 0; n < cells; n++) fault_cell(env, victim, 2 + 3 * n, n, n & 1);
+  if (!b.large) {
+    // One spare row only: a defect in it leaves the memory unrepairable after the retest
+    fault_row(env, b.row_mem, 6, 3);
+    arm_defective_spare(env, late, b.row_mem, false, 1);
+  }
+  por_outcome out = repair_power_on(env, true, late, 0, "power-on with an unrepairable memory");
+  if (!out.up) return;
+  env.check(out.p.unrep & (1u << victim), "mem %d was not found unrepairable", victim);
+  env.check(!env.top->ready_pass, "ready_pass high with an unrepairable memory");
+  for (int s = 0; s < spare_count(env); s++)
+    env.check(!out.p.final_table[victim][s].valid, "unrepairable mem %d got entry %d", victim, s);
+  if (!b.large)
+    env.check(out.p.unrep & (1u << b.row_mem),
+              "mem %d with a defective spare row was not found unrepairable", b.row_mem);
+}
+
+namespace {
+
+bool bring_up_loaded(hb_tb_env& env, const char* label) {
+  if (!env.power_up(false)) return false;
+  return repair_apply(env, label);
+}
+
+}  // namespace
+
+// DR-10: the first spare given to a memory is itself defective
+HB_TB_TEST(dr10_spare) {
+  env.watchdog_cycles = 40000000;
+  build_picks b = picks(env);
+  auto late = new_late(env);
+  env.fuse->blank();
+  if (!bring_up_loaded(env, "load of blank fuses")) return;
+  uint32_t mask;
+  int row_mem = b.large ? 0 : b.spare_row_mem;
+  fault_row(env, row_mem, 4, b.large ? 4 : 3);
+  arm_defective_spare(env, late, row_mem, false, 3);
+  if (b.large) {
+    fault_column(env, b.other, 9, 5);
+    arm_defective_spare(env, late, b.other, true, 9);
+    mask = (1u << row_mem) | (1u << b.other);
+  } else {
+    fault_cell(env, b.row_mem, 7, 2);
+    mask = (1u << row_mem) | (1u << b.row_mem);
+  }
+  prediction p = bira_run(env, bira_cfg(env, mask), late, "run with a defective spare");
+  if (b.large)
+    env.check(p.repaired & (1u << row_mem), "mem %d was not repaired around its defective spare row",
+              row_mem);
+  else
+    env.check(p.unrep & (1u << row_mem),
+              "mem %d with its only spare row defective was not found unrepairable", row_mem);
+
+  // The repaired memories pass a plain March C- with their new entries
+  if (p.repaired)
+    march_and_compare(env, march_cfg(env, groups_of(env, p.repaired), p.repaired), false, false,
+                      "March C- after repair");
+}
+
+// Fails on one row or one column far past the fail store while spares remain, with and
+// without the retest
+HB_TB_TEST(bira_many_fails) {
+  env.watchdog_cycles = 40000000;
+  build_picks b = picks(env);
+  auto late = new_late(env);
+  env.fuse->blank();
+  if (!bring_up_loaded(env, "load of blank fuses")) return;
+  uint32_t mask;
+  if (b.large) {
+    fault_row(env, 5, 3, 12);
+    fault_column(env, 23, 17, 12);
+    fault_row(env, 8, 10, 12);
+    fault_column(env, 8, 40, 12);
+    mask = (1u << 5) | (1u << 23) | (1u << 8);
+  } else {
+    fault_row(env, 5, 3, 8);
+    fault_row(env, 7, 2, 12);
+    mask = (1u << 5) | (1u << 7);
+  }
+  prediction p = bira_run(env, bira_cfg(env, mask), late, "run with clustered fails");
+  env.check(p.repaired == mask, "MEM_REPAIRED expected for 0x%08x, replay gives 0x%08x", mask,
+            p.repaired);
+  for (int i = 0; i < env.nmem; i++)
+    if (mask >> i & 1)
+      env.info("mem %d: %u fails counted over %d passes", i, p.mems[i].count, p.mems[i].passes);
+
+  // Without REPAIR_EN the spares are given after one pass and nothing is retested
+  int single = b.large ? 17 : b.single;
+  fault_cell(env, single, 9, 1);
+  prediction q = bira_run(env, bira_cfg(env, 1u << single, false), late, "run without REPAIR_EN");
+  env.check(q.mems[single].passes == 1 && !q.repaired, "mem %d: %d passes, repaired 0x%08x", single,
+            q.mems[single].passes, q.repaired);
+  bool got = false;
+  for (int s = 0; s < spare_count(env); s++) got |= q.final_table[single][s].valid;
+  env.check(got, "mem %d got no spare in a run without REPAIR_EN", single);
+}
+
+// Appended words, the busy time-out, the read-back mismatch and a full fuse array
+HB_TB_TEST(fuse_append) {
+  env.watchdog_cycles = 60000000;
+  build_picks b = picks(env);
+  auto late = new_late(env);
+  env.fuse->blank();
+  env.fuse->preload_record(0, 2, 0, 3);
+  env.fuse->preload_record(1, b.other, spare_count(env) - 1, 1);
+  fuse_load load = expect_load(env, env.fuse->array);
+  if (!bring_up_loaded(env, "load of two records")) return;
+  env.check(env.apb->read(hb_reg::fuse_status) == fuse_status_of(load), "FUSE_STATUS after the load");
+  check_table(env, load.entries, "after the load");
+
+  // Three soft entries, programmed in memory order
+  uint32_t mask;
+  if (b.large) {
+    fault_cell(env, 0, 11, 6);
+    fault_row(env, 9, 2, 4);
+    fault_column(env, 17, 5, 5);
+    mask = (1u << 0) | (1u << 9) | (1u << 17);
+  } else {
+    fault_cell(env, 1, 11, 6);
+    fault_cell(env, 5, 20, 2);
+    fault_cell(env, 7, 3, 10);
+    mask = (1u << 1) | (1u << 5) | (1u << 7);
+  }
+  bira_run(env, bira_cfg(env, mask), late, "run before the append");
+  table current = read_table(env);
+  env.check(soft_entries(env, current).size() >= 3, "fewer than three soft entries to append");
+  append_and_check(env, current, "append of three entries");
+
+  // Two more soft entries for the faulty macro cases
+  int first_mem = b.large ? 27 : 3;
+  int second_mem = b.large ? 29 : 4;
+  fault_cell(env, first_mem, 6, 3);
+  fault_cell(env, second_mem, 8, 4);
+  bira_run(env, bira_cfg(env, (1u << first_mem) | (1u << second_mem)), late, "second run");
+  current = read_table(env);
+
+  // Busy time-out: the third pulse never finishes
+  uint32_t status = env.apb->read(hb_reg::fuse_status);
+  int used = (status >> 8) & 0xFF;
+  size_t pulses_before = env.fuse->program_log.size();
+  env.fuse->stuck_program = env.fuse->programs + 3;
+  env.apb->write(hb_reg::err, 0x7FF);
+  env.check(!env.apb->write(hb_reg::cmd, hb_reg::cmd_fuse_append), "FUSE_APPEND refused");
+  if (env.wait_for([&] { return env.fuse->programs == env.fuse->stuck_program; }, 20000)) {
+    uint64_t pulse = env.fuse->program_log.back().cycle;
+    env.run_cycles(pulse + 225 > env.clk_cycles ? pulse + 225 - env.clk_cycles : 0);
+    uint32_t early = env.apb->read(hb_reg::err);
+    uint32_t busy = env.apb->read(hb_reg::fuse_status);
+    env.check(!(early & err_fuse) && (busy & fs_busy),
+              "ERR 0x%03x FUSE_STATUS 0x%08x before 256 cycles of a stuck bit, FUSE clear and "
+              "BUSY set expected", early, busy);
+    env.run_cycles(pulse + 256 + 150 > env.clk_cycles ? pulse + 256 + 150 - env.clk_cycles : 0);
+    uint32_t late_err = env.apb->read(hb_reg::err);
+    status = env.apb->read(hb_reg::fuse_status);
+    env.check(late_err & err_fuse, "ERR 0x%03x 150 cycles after the time-out, FUSE expected", late_err);
+    env.check(!(status & fs_busy) && ((status >> 8) & 0xFF) == static_cast<uint32_t>(used + 1),
+              "FUSE_STATUS 0x%08x after the time-out, BUSY clear and USED %d expected", status,
+              used + 1);
+    env.check(env.fuse->program_log.size() == pulses_before + 3,
+              "the append went on after the time-out (%zu pulses)",
+              env.fuse->program_log.size() - pulses_before);
+  } else {
+    env.error("the append never reached its third pulse");
+  }
+  env.fuse->stuck_program = 0;
+  env.fuse->finish_stuck(false);
+  env.run_cycles(20);
+  check_table(env, current, "entries stay soft after the time-out");
+
+  // Read-back mismatch: the first pulse blows bit 31 of word 2k, which must stay blank
+  status = env.apb->read(hb_reg::fuse_status);
+  used = (status >> 8) & 0xFF;
+  pulses_before = env.fuse->program_log.size();
+  std::vector<soft_entry> list = soft_entries(env, current);
+  uint32_t payload = list.empty() ? 0 : hb_tb_fuse::payload(list[0].mem, list[0].spare, list[0].target);
+  int word_pulses = __builtin_popcount(payload);
+  env.fuse->wrong_program = env.fuse->programs + 1;
+  env.fuse->wrong_bit = 31;
+  env.apb->write(hb_reg::err, 0x7FF);
+  env.check(!env.apb->write(hb_reg::cmd, hb_reg::cmd_fuse_append), "FUSE_APPEND refused");
+  status = wait_fuse_idle(env, 40 * (env.fuse->busy_max + 40), "append with a wrong bit");
+  env.check(env.apb->read(hb_reg::err) & err_fuse, "no ERR.FUSE after a read-back mismatch");
+  env.check(((status >> 8) & 0xFF) == static_cast<uint32_t>(used + 1),
+            "FUSE_STATUS 0x%08x after the mismatch, USED %d expected", status, used + 1);
+  env.check(env.fuse->program_log.size() == pulses_before + word_pulses,
+            "%zu pulses after a mismatch in word 2k, %d expected (the append must stop)",
+            env.fuse->program_log.size() - pulses_before, word_pulses);
+  env.fuse->wrong_program = 0;
+  check_table(env, current, "entries stay soft after the mismatch");
+
+  // A clean append then programs both after the spoiled records
+  append_and_check(env, current, "append after the faults");
+
+  // No record left: the append stops with ERR.FUSE and programs nothing
+  status = env.apb->read(hb_reg::fuse_status);
+  used = (status >> 8) & 0xFF;
+  for (int k = used; k < env.fuse->words / 2; k++) env.fuse->preload_words(k, ~0u, ~0u);
+  fuse_load full = expect_load(env, env.fuse->array);
+  if (!bring_up_loaded(env, "load of a full array")) return;
+  env.check(env.apb->read(hb_reg::fuse_status) == fuse_status_of(full),
+            "FUSE_STATUS 0x%08x after loading a full array, 0x%08x expected",
+            env.apb->read(hb_reg::fuse_status), fuse_status_of(full));
+  int last_mem = b.large ? 13 : 6;
+  fault_cell(env, last_mem, 2, 2);
+  bira_run(env, bira_cfg(env, 1u << last_mem), late, "run with a full array");
+  current = read_table(env);
+  pulses_before = env.fuse->program_log.size();
+  env.apb->write(hb_reg::err, 0x7FF);
+  env.check(!env.apb->write(hb_reg::cmd, hb_reg::cmd_fuse_append), "FUSE_APPEND refused");
+  wait_fuse_idle(env, 5000, "append with no free record");
+  env.check(env.apb->read(hb_reg::err) & err_fuse, "no ERR.FUSE from an append with no free record");
+  env.check(env.fuse->program_log.size() == pulses_before, "an append into a full array programmed "
+            "%zu bits", env.fuse->program_log.size() - pulses_before);
+  check_table(env, current, "entry stays soft with a full array");
+}
+
+namespace {
+
+struct chain_event {
+  uint64_t cycle;
+  char kind;
+  bool sdi;
+};
+
+}  // namespace
+
+// Broadcast bit stream, the repeated REPAIR_APPLY and a corrupted repair port
+HB_TB_TEST(chain_readback) {
+  env.watchdog_cycles = 40000000;
+  build_picks b = picks(env);
+  env.fuse->blank();
+  env.fuse->preload_record(0, 0, 0, 5);
+  env.fuse->preload_record(1, env.nmem - 1, spare_count(env) - 1, 1);
+  env.fuse->preload_record(2, b.row_mem, 0, 7);
+  if (b.large) env.fuse->preload_record(3, b.other, env.build.spare_rows, 20);
+  fuse_load load = expect_load(env, env.fuse->array);
+  if (!env.power_up(false)) return;
+  env.check(env.apb->read(hb_reg::fuse_status) == 0 && env.fuse->reads == 0,
+            "with por_en low the fuses were read or LOADED is set before REPAIR_APPLY");
+
+  auto events = std::make_shared<std::vector<chain_event>>();
+  env.before_clk.push_back([&env, events] {
+    const Vhb_top& top = *env.top;
+    if (top.rep_shift) events->push_back({env.clk_cycles, 's', get_bit(top.rep_sdi, 0)});
+    if (top.rep_update) events->push_back({env.clk_cycles, 'u', false});
+    if (top.rep_capture) events->push_back({env.clk_cycles, 'c', false});
+  });
+
+  // First REPAIR_APPLY: load, then one broadcast of the whole table
+  uint64_t reads_before = env.fuse->reads;
+  if (!repair_apply(env, "first REPAIR_APPLY")) return;
+  env.check(env.fuse->reads - reads_before == static_cast<uint64_t>(load.reads),
+            "REPAIR_APPLY read %llu fuse words, %d expected",
+            static_cast<unsigned long long>(env.fuse->reads - reads_before), load.reads);
+  env.check(env.apb->read(hb_reg::fuse_status) == fuse_status_of(load), "FUSE_STATUS after the load");
+  check_table(env, load.entries, "after REPAIR_APPLY");
+  std::vector<bool> stream;
+  for (int i = env.nmem - 1; i >= 0; i--) {
+    uint64_t bits = bits_of(env, i, load.entries[i]);
+    for (int k = 0; k < env.srams[i]->mem.repair_length(); k++) stream.push_back(bits >> k & 1);
+  }
+  size_t length = stream.size();
+  std::string order;
+  std::vector<bool> first_pass;
+  std::vector<bool> second_pass;
+  for (const auto& event : *events) {
+    if (order.empty() || order.back() != event.kind || event.kind != 's') order.push_back(event.kind);
+    if (event.kind == 's') (order.size() == 1 ? first_pass : second_pass).push_back(event.sdi);
+  }
+  env.check(order == "suc" + std::string("s"), "the broadcast ran the steps '%s', 'sucs' expected",
+            order.c_str());
+  env.check(first_pass == stream && second_pass == stream,
+            "the chain got %zu and %zu bits that differ from the %zu bits of the table",
+            first_pass.size(), second_pass.size(), length);
+  if (!events->empty()) {
+    uint64_t span = events->back().cycle - events->front().cycle + 1;
+    env.check(span <= 2 * length + 16, "the broadcast took %llu cycles, at most %zu allowed",
+              static_cast<unsigned long long>(span), 2 * length + 16);
+  }
+
+  // A second REPAIR_APPLY reads nothing and changes no memory's register
+  std::vector<uint64_t> before;
+  for (auto& sram : env.srams) before.push_back(sram->mem.repair_bits());
+  reads_before = env.fuse->reads;
+  events->clear();
+  repair_apply(env, "second REPAIR_APPLY");
+  env.check(env.fuse->reads == reads_before, "the second REPAIR_APPLY read the fuses again");
+  for (int i = 0; i < env.nmem; i++)
+    env.check(env.srams[i]->mem.repair_bits() == before[i] &&
+                  env.srams[i]->update_values.back() == before[i],
+              "mem %d repair register changed on the second REPAIR_APPLY", i);
+  env.check(env.apb->read(hb_reg::err) == 0, "ERR set by a clean broadcast");
+
+  // A port that spoils one bit of its own register: ERR.REPAIR names that memory. A bad
+  // shift stage in the last memory spoils every bit passing through it, so the first
+  // mismatch is that memory's own bit 0.
+  int victim = env.nmem / 2;
+  for (int pass = 0; pass < 2; pass++) {
+    int named = pass ? env.nmem - 1 : victim;
+    if (pass)
+      env.srams[named]->corrupt_shift_bit = env.srams[named]->mem.repair_length() / 2;
+    else
+      env.srams[named]->corrupt_update_bit = env.srams[named]->mem.repair_length() / 2;
+    const char* how = pass ? "a bad shift stage" : "a bad update bit";
+    env.apb->write(hb_reg::err, 0x7FF);
+    events->clear();
+    repair_apply(env, how);
+    uint32_t err = env.apb->read(hb_reg::err);
+    uint32_t info = env.apb->read(hb_reg::err_info);
+    env.check(err == err_repair, "%s: ERR 0x%03x after a readback mismatch, REPAIR alone expected",
+              how, err);
+    env.check(((info >> 8) & 0x1F) == static_cast<uint32_t>(named),
+              "%s: ERR_INFO 0x%08x names mem %u, mem %d expected", how, info, (info >> 8) & 0x1F,
+              named);
+    int updates = 0;
+    for (const auto& event : *events) updates += event.kind == 'u';
+    env.check(updates == 1, "%s: rep_update pulsed %d times in a broadcast with a mismatch", how,
+              updates);
+    env.srams[named]->corrupt_shift_bit = -1;
+    env.srams[named]->corrupt_update_bit = -1;
+  }
+
+  // Clean again
+  env.apb->write(hb_reg::err, 0x7FF);
+  repair_apply(env, "REPAIR_APPLY after the port is fixed");
+  env.check(env.apb->read(hb_reg::err) == 0, "ERR set after the port is fixed");
+  check_table(env, load.entries, "after the port is fixed");
+
+  // The same mismatch at power-on clears ready_pass
+  env.srams[victim]->corrupt_update_bit = env.srams[victim]->mem.repair_length() - 1;
+  if (!env.power_up(true, false)) return;
+  uint32_t err = env.apb->read(hb_reg::err);
+  uint32_t info = env.apb->read(hb_reg::err_info);
+  env.check(!env.top->ready_pass, "ready_pass high after a readback mismatch at power-on");
+  env.check(err & err_repair, "ERR 0x%03x after a power-on mismatch, REPAIR expected", err);
+  env.check(((info >> 8) & 0x1F) == static_cast<uint32_t>(victim),
+            "ERR_INFO 0x%08x after the power-on mismatch, mem %d expected", info, victim);
+  env.srams[victim]->corrupt_update_bit = -1;
+}
+
+namespace {
+
+// Loads the fuses after a power-up and checks the load against the array as it is
+fuse_load reload(hb_tb_env& env, bool por, const char* label) {
+  fuse_load load = expect_load(env, env.fuse->array);
+  if (por) {
+    repair_power_on(env, true, nullptr, 0, label);
+  } else {
+    if (!bring_up_loaded(env, label)) return load;
+    uint32_t status = env.apb->read(hb_reg::fuse_status);
+    env.check(status == fuse_status_of(load), "%s: FUSE_STATUS 0x%08x, 0x%08x expected", label,
+              status, fuse_status_of(load));
+    uint32_t err = env.apb->read(hb_reg::err);
+    env.check(err == (load.bad ? err_fuse : 0), "%s: ERR 0x%03x after the load, %d bad records",
+              label, err, load.bad);
+    check_table(env, load.entries, label);
+  }
+  return load;
+}
+
+}  // namespace
+
+// DR-7: rst_n at every bit of an append. The cut record must read as bad, the earlier ones
+// still load, and the next append goes after the cut record.
+HB_TB_TEST(dr7_append_cut) {
+  env.watchdog_cycles = 200000000;
+  build_picks b = picks(env);
+  int stride = static_cast<int>(env.plusarg_int("cut_stride", 1));
+  int por_every = static_cast<int>(env.plusarg_int("por_every", 16));
+  env.fuse->busy_min = 16;
+  env.fuse->busy_max = 24;
+  int mem_a = b.large ? 0 : 1;
+  int mem_b = b.large ? 9 : 5;
+  fault_cell(env, mem_a, 3, 2, 1);
+  fault_cell(env, mem_b, 1, 5, 0);
+  uint32_t mask = (1u << mem_a) | (1u << mem_b);
+
+  std::vector<int> cuts;
+  for (int cut = 1; cut <= 44; cut += stride) cuts.push_back(cut);
+  for (int extra : {22, 23, 44})
+    if (std::find(cuts.begin(), cuts.end(), extra) == cuts.end()) cuts.push_back(extra);
+  int iteration = 0;
+  int bad_seen = 0;
+  for (int cut : cuts) {
+    // The case with a blank cut record comes from a reset in the cycle of the pulse itself
+    for (int at_pulse = 0; at_pulse < ((cut == 1 || cut == 23) ? 2 : 1); at_pulse++) {
+      char label[96];
+      std::snprintf(label, sizeof label, "cut at pulse %d%s", cut, at_pulse ? " before the macro" : "");
+      env.fuse->blank();
+      env.fuse->preload_record(0, 2, 0, 3);
+      if (!bring_up_loaded(env, label)) return;
+      bira_run(env, bira_cfg(env, mask), nullptr, label);
+      table current = read_table(env);
+      std::vector<soft_entry> list = soft_entries(env, current);
+      if (!env.check(list.size() == 2, "%s: %zu soft entries, two expected", label, list.size()))
+        continue;
+
+      uint64_t target = env.fuse->programs + cut;
+      env.check(!env.apb->write(hb_reg::cmd, hb_reg::cmd_fuse_append), "%s: FUSE_APPEND refused",
+                label);
+      bool reached;
+      if (at_pulse) {
+        reached = env.wait_for([&] { return env.top->fuse_pgm && env.fuse->programs == target - 1; },
+                               60 * 44);
+      } else {
+        reached = env.wait_for([&] { return env.fuse->programs == target; }, 60 * 44);
+        env.run_cycles(1 + env.rng() % 8);
+      }
+      if (!env.check(reached, "%s: the append never reached that pulse", label)) continue;
+      env.set_rst_n(false);
+      env.run_cycles(3);
+
+      // The array as the cut left it, once the macro has finished the bit it took
+      env.wait_for([&] { return !env.fuse->busy(); }, 400);
+      int blown = cut - at_pulse;
+      table none = empty_table(env);
+      for (int record = 1; record <= 2; record++) {
+        record_kind kind = classify(env, env.fuse->array[2 * record],
+                                    env.fuse->array[2 * record + 1], none);
+        int bits = std::min(std::max(blown - 22 * (record - 1), 0), 22);
+        record_kind want = bits == 22 ? record_kind::good : bits ? record_kind::bad : record_kind::blank;
+        auto name = [](record_kind k) {
+          return k == record_kind::good ? "good" : k == record_kind::bad ? "bad" : "blank";
+        };
+        env.check(kind == want, "%s: record %d reads as %s with %d of its 22 bits, %s expected",
+                  label, record, name(kind), bits, name(want));
+        bad_seen += kind == record_kind::bad;
+      }
+
+      // The next power-on: the earlier records load, the cut one is bad
+      bool por = iteration % por_every == 0;
+      fuse_load load = reload(env, por, label);
+      env.check(load.entries[2][0].valid && load.entries[2][0].fused,
+                "%s: the earlier record did not load", label);
+      iteration++;
+
+      // The next append starts after the cut record
+      if (!por) bira_run(env, bira_cfg(env, mask), nullptr, label);
+      table after = read_table(env);
+      if (soft_entries(env, after).empty()) continue;
+      uint32_t status = env.apb->read(hb_reg::fuse_status);
+      env.check(((status >> 8) & 0xFF) == static_cast<uint32_t>(load.used),
+                "%s: USED %u, the array holds %d records", label, (status >> 8) & 0xFF, load.used);
+      append_and_check(env, after, label);
+    }
+  }
+  env.info("%zu cut points, %d cut records read as bad", cuts.size(), bad_seen);
+  env.check(bad_seen > 0, "no cut left a partly programmed record");
+}
+
+// Ownership during repair: memory 0 holds its window through analysis, broadcast and retest,
+// later broadcasts rewrite it with the same value, and memories outside the run see nothing
+HB_TB_TEST(repair_ownership) {
+  env.watchdog_cycles = 80000000;
+  build_picks b = picks(env);
+  env.fuse->blank();
+  if (!bring_up_loaded(env, "load of blank fuses")) return;
+  int later = b.row_mem;
+  fault_cell(env, 0, env.mems[0].rows / 3, 1, 1);
+  fault_cell(env, later, 5, 3, 0);
+  uint32_t mask = (1u << 0) | (1u << 1) | (1u << later);
+  hb_run_cfg run_cfg = bira_cfg(env, mask);
+  run_cfg.budget = std::max(env.mems[0].weight, env.mems[1].weight);
+  hb_ref_model model(env.build, env.mems, env.nmem);
+  uint32_t skip = 0;
+  auto sessions = model.sessions(run_cfg, skip);
+  env.check(sessions.size() >= 2 && sessions[0] == std::vector<int>{0},
+            "memory 0 is not alone in the first session");
+
+  struct req_trace {
+    std::vector<uint64_t> rises;
+    std::vector<uint64_t> falls;
+    bool last = false;
+    bool intact_at_fall = false;
+  };
+  auto trace = std::make_shared<req_trace>();
+  env.after_clk.push_back([&env, trace] {
+    bool req = get_bit(env.top->own_req, 0);
+    if (req && !trace->last) trace->rises.push_back(env.clk_cycles);
+    if (!req && trace->last) {
+      trace->falls.push_back(env.clk_cycles);
+      trace->intact_at_fall = get_bit(env.top->own_intact, 0);
+    }
+    trace->last = req;
+  });
+
+  std::vector<uint64_t> fn_before;
+  std::vector<uint64_t> violations_before;
+  std::vector<uint64_t> data_errors_before;
+  for (int i = 0; i < env.nmem; i++) {
+    fn_before.push_back(env.srams[i]->fn_reads + env.srams[i]->fn_writes);
+    violations_before.push_back(env.srams[i]->mode_violations);
+    data_errors_before.push_back(env.masters[i]->data_errors);
+  }
+  size_t updates_before = env.srams[0]->update_values.size();
+  uint64_t bits_before = env.srams[0]->mem.repair_bits();
+  uint64_t windows_before = env.masters[0]->windows;
+  env.srams[0]->first_test_op_cycle = 0;
+  prediction p = bira_run(env, run_cfg, nullptr, "run with memory 0 alone in its session");
+  env.check(p.repaired & 1, "memory 0 was not repaired");
+  env.check(p.mems[0].passes == 2, "memory 0 ran %d passes, two expected", p.mems[0].passes);
+
+  // One window for memory 0, from before its first access until after its retest
+  if (env.check(trace->rises.size() == 1 && trace->falls.size() == 1,
+                "own_req[0] rose %zu and fell %zu times during the run", trace->rises.size(),
+                trace->falls.size())) {
+    uint64_t rise = trace->rises[0];
+    uint64_t fall = trace->falls[0];
+    const hb_tb_sram& sram = *env.srams[0];
+    env.check(sram.first_test_op_cycle > rise && sram.last_test_op_cycle <= fall,
+              "memory 0 test accesses from %llu to %llu, its window from %llu to %llu",
+              static_cast<unsigned long long>(sram.first_test_op_cycle),
+              static_cast<unsigned long long>(sram.last_test_op_cycle),
+              static_cast<unsigned long long>(rise), static_cast<unsigned long long>(fall));
+    uint64_t change = 0;
+    int after_return = 0;
+    for (size_t n = updates_before; n < sram.update_values.size(); n++) {
+      if (!change && sram.update_values[n] != bits_before) change = sram.update_cycles[n];
+      if (sram.update_cycles[n] > fall) after_return++;
+    }
+    env.check(change > rise && change < fall && sram.last_test_op_cycle > change,
+              "memory 0 got its new entry at cycle %llu, its window is %llu to %llu and its "
+              "last access at %llu", static_cast<unsigned long long>(change),
+              static_cast<unsigned long long>(rise), static_cast<unsigned long long>(fall),
+              static_cast<unsigned long long>(sram.last_test_op_cycle));
+    env.check(after_return > 0, "no broadcast came after memory 0 was returned");
+    env.check(!trace->intact_at_fall && !env.masters[0]->last_intact,
+              "own_intact high when memory 0 was returned after a repair run");
+  }
+  env.check(env.masters[0]->windows == windows_before + 1, "memory 0 had %llu windows in the run",
+            static_cast<unsigned long long>(env.masters[0]->windows - windows_before));
+
+  // Memories outside the run kept their functional traffic and saw no test access
+  for (int i = 0; i < env.nmem; i++) {
+    if (mask >> i & 1) continue;
+    env.check(env.srams[i]->fn_reads + env.srams[i]->fn_writes > fn_before[i],
+              "mem %d outside the run had no functional traffic", i);
+    env.check(env.srams[i]->mode_violations == violations_before[i] &&
+                  env.masters[i]->data_errors == data_errors_before[i],
+              "mem %d outside the run saw a test access or lost data", i);
+  }
+}
+
+// Commands refused around runs and appends
+HB_TB_TEST(repair_cmds) {
+  env.watchdog_cycles = 40000000;
+  build_picks b = picks(env);
+  env.fuse->blank();
+  if (!env.power_up(false)) return;
+  auto nothing_started = [&](const char* label) {
+    uint32_t status = env.apb->read(hb_reg::status);
+    env.check(!(status & hb_reg::st_busy) && get_bits(env.top->own_req, 0, env.nmem) == 0,
+              "%s: STATUS 0x%08x or own_req shows a run", label, status);
+  };
+  auto refused = [&](uint32_t value, const char* label) {
+    bool error = env.apb->write(hb_reg::cmd, value);
+    env.check(error, "%s: CMD 0x%02x accepted, PSLVERR expected", label, value);
+  };
+
+  // Before the fuses are loaded
+  uint64_t reads = env.fuse->reads;
+  uint64_t updates = env.srams[0]->updates;
+  refused(hb_reg::cmd_fuse_append, "FUSE_APPEND before the load");
+  env.apb->write(hb_reg::run_cfg, HB_ALG_MARCHCM | (1u << 17));
+  refused(hb_reg::cmd_start, "START with BIRA_EN before the load");
+  refused(hb_reg::cmd_start | hb_reg::cmd_repair_apply, "START and REPAIR_APPLY");
+  refused(hb_reg::cmd_start | hb_reg::cmd_fuse_append, "START and FUSE_APPEND");
+  refused(hb_reg::cmd_fuse_append | hb_reg::cmd_repair_apply, "FUSE_APPEND and REPAIR_APPLY");
+  refused(hb_reg::cmd_start | hb_reg::cmd_fuse_append | hb_reg::cmd_repair_apply, "three commands");
+  env.run_cycles(50);
+  nothing_started("before the load");
+  env.check(env.apb->read(hb_reg::fuse_status) == 0 && env.fuse->reads == reads &&
+                env.srams[0]->updates == updates,
+            "a refused command loaded the fuses or broadcast");
+  if (!repair_apply(env, "REPAIR_APPLY")) return;
+
+  // During a run with analysis
+  int deep = b.large ? 10 : 2;
+  fault_cell(env, deep, 7, 3, 1);
+  hb_run_cfg run_cfg = bira_cfg(env, 1u << deep);
+  table start = read_table(env);
+  marks m = mark(env);
+  if (!start_run(env, run_cfg, false)) {
+    env.error("CMD.START refused");
+    return;
+  }
+  uint64_t pulses = env.fuse->programs;
+  reads = env.fuse->reads;
+  env.check(env.apb->read(hb_reg::status) & hb_reg::st_busy, "the run is not busy");
+  refused(hb_reg::cmd_fuse_append, "FUSE_APPEND during a run");
+  refused(hb_reg::cmd_repair_apply, "REPAIR_APPLY during a run");
+  refused(hb_reg::cmd_start, "START during a run");
+  if (!wait_run_done(env, repair_cycle_bound(env, run_cfg))) return;
+  env.check(env.fuse->programs == pulses && env.fuse->reads == reads,
+            "a refused command reached the fuse macro during the run");
+  prediction p = predict(env, run_cfg, start, m, nullptr, true, "run with refused commands");
+  check_outcome(env, p, m, "run with refused commands");
+
+  // During an append
+  env.fuse->busy_min = 150;
+  env.fuse->busy_max = 200;
+  env.apb->write(hb_reg::run_cfg, HB_ALG_MARCHCM);
+  table current = read_table(env);
+  std::vector<soft_entry> list = soft_entries(env, current);
+  size_t pulse_from = env.fuse->program_log.size();
+  size_t read_from = env.fuse->read_log.size();
+  if (!env.check(!env.apb->write(hb_reg::cmd, hb_reg::cmd_fuse_append), "FUSE_APPEND refused"))
+    return;
+  env.check(env.apb->read(hb_reg::fuse_status) & fs_busy, "FUSE_STATUS.BUSY clear during an append");
+  uint64_t windows = 0;
+  for (auto& sram : env.srams) windows += sram->windows;
+  refused(hb_reg::cmd_start, "START during an append");
+  refused(hb_reg::cmd_repair_apply, "REPAIR_APPLY during an append");
+  refused(hb_reg::cmd_fuse_append, "FUSE_APPEND during an append");
+  nothing_started("during an append");
+  wait_fuse_idle(env, 2000 + list.size() * 24 * 260, "append");
+  uint64_t windows_after = 0;
+  for (auto& sram : env.srams) windows_after += sram->windows;
+  env.check(windows_after == windows, "a window opened during the append");
+  check_append_trace(env, pulse_from, read_from, 0, list, "append with refused commands");
+  for (const auto& item : list) current[item.mem][item.spare].fused = true;
+  check_table(env, current, "after the append");
+}
