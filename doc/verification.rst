@@ -69,6 +69,24 @@ counts.
      - functional traffic on memories outside the session and after the run, with no test access in functional mode
    * - ``por_off``, ``por_on``, ``por_fault``
      - the power-on sequence with the strap clear and set, and with a fault
+   * - ``por_repair``
+     - power-on repair with blank fuses, the append of what it found, and a second power-on that loads those records with bad records after them, a hidden fault in a fused row, a fault in a fused spare row and a bad record whose repair the self-test finds again
+   * - ``por_unrep``
+     - power-on with a memory that has no cover (and, on the small build, one whose only spare row is defective), ``ready_pass`` low and ``MEM_UNREP``
+   * - ``dr10_spare``
+     - a stuck bit placed in the first spare row or column that a run gives a memory, the retest and the second allocation, then a plain March C- on the repaired memories
+   * - ``bira_many_fails``
+     - fails on one row or one bit far past the fail store while spares remain, and a run without ``REPAIR_EN``
+   * - ``fuse_append``
+     - appended words and pulse order, the busy time-out, a read-back mismatch and an append into a full array
+   * - ``chain_readback``
+     - the broadcast bit stream and its steps, a repeated ``CMD.REPAIR_APPLY``, a repair port that spoils a bit (``ERR.REPAIR`` and ``ERR_INFO``) and the same at power-on
+   * - ``dr7_append_cut``
+     - ``rst_n`` at each bit of a two-record append, the next load, and the next append after the cut record
+   * - ``repair_ownership``
+     - memory 0 alone in a session of a repair run keeps its window through analysis, broadcast and retest, and later broadcasts and the functional traffic around the run leave it and the other memories alone
+   * - ``repair_cmds``
+     - ``FUSE_APPEND``, ``REPAIR_APPLY`` and ``START`` refused before the load, during a run and during an append, and CMD writes with two commands
    * - ``cycle_target``
      - March C- cycles at L = 2 with two stages on the smallest, a non-power-of-two and the largest such depth, against 10N+64
    * - ``openocd``
@@ -83,6 +101,17 @@ scheduler (``tb_sched``), the sequencer (``tb_seq``) and the lane (``tb_agen``, 
 line per test and a closing "N passed, M failed" line, and fails on any failure, crash,
 time-out or missing tool. A test named in ``dv/known_issues.txt`` is reported but does not
 fail the run. Seeds have names, which the runner hashes into the simulator's seed.
+
+The repair tests cannot know in advance which cover the allocator picks, because the
+choice is free. They replay each memory's passes instead. The SRAM model records the value
+of the repair register at every ``rep_update``, and for each pass the testbench takes the
+next value that differs, checks that it keeps every old entry and covers every fail cell of
+the pass by the rules of the specification, and runs the retest on a copy of the memory
+with that value. An exhaustive search over the free spares tells whether a cover existed,
+so a memory that the block marks unrepairable is checked as well. The fail counts, the
+number of passes (seen as test reads), ``MEM_REPAIRED``, ``MEM_UNREP`` and the final table
+all come from this replay. The fuse model keeps its array across resets of the BIST domain
+and logs every program pulse and read, so an append is checked pulse by pulse.
 
 Reference model
 ---------------

@@ -1298,7 +1298,7 @@ HB_TB_TEST(chain_readback) {
   repair_apply(env, "second REPAIR_APPLY");
   env.check(env.fuse->reads == reads_before, "the second REPAIR_APPLY read the fuses again");
   for (int i = 0; i < env.nmem; i++)
-    env.check(env.srams[i]->mem.repair_bits() == before[i] &&
+    env.check(env.srams[i]->mem.repair_bits() == before[i] && !env.srams[i]->update_values.empty() &&
                   env.srams[i]->update_values.back() == before[i],
               "mem %d repair register changed on the second REPAIR_APPLY", i);
   env.check(env.apb->read(hb_reg::err) == 0, "ERR set by a clean broadcast");
