@@ -1,0 +1,199 @@
+// Repair table, fuse records, repair chain and spare allocation of the reference model.
+#ifndef HB_REPAIR_MODEL_H
+#define HB_REPAIR_MODEL_H
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "hb_cfg_types.h"
+#include "hb_mem_model.h"
+#include "hb_ref_model.h"
+
+constexpr int HB_REP_TARGET_W = 13;
+constexpr int HB_REP_VALID_BIT = 16;
+constexpr int HB_REP_FUSED_BIT = 17;
+
+// One entry of the repair table, as REPAIR[i][s] shows it
+struct hb_repair_entry {
+  bool valid = false;
+  int target = 0;
+  bool fused = false;
+
+  uint32_t reg() const;
+  static hb_repair_entry from_reg(uint32_t value);
+  bool operator==(const hb_repair_entry& other) const;
+  bool operator!=(const hb_repair_entry& other) const { return !(*this == other); }
+};
+
+// Fuse records
+
+struct hb_fuse_record {
+  int mem = 0;
+  int spare = 0;
+  int target = 0;
+};
+
+enum class hb_fuse_form { blank, good, bad };
+
+uint32_t hb_fuse_payload(const hb_fuse_record& record);
+void hb_fuse_encode(const hb_fuse_record& record, uint32_t& word0, uint32_t& word1);
+
+// Form only: good when the two words are exactly a record, whatever its fields say
+hb_fuse_form hb_fuse_decode(uint32_t word0, uint32_t word1, hb_fuse_record& record);
+
+struct hb_fuse_load {
+  int used = 0;
+  int bad = 0;
+  int loaded = 0;
+  bool err = false;
+  std::vector<int> bad_records;
+};
+
+// One fuse_pgm pulse of an append, in program order
+struct hb_fuse_pulse {
+  int record = 0;
+  int word = 0;
+  int bit = 0;
+  int mem = 0;
+  int spare = 0;
+};
+
+struct hb_fuse_append {
+  int first_record = 0;
+  int used_after = 0;
+  bool err = false;
+  std::vector<hb_fuse_record> records;
+  std::vector<hb_fuse_pulse> pulses;
+};
+
+// The table of one build, entry (mem, spare) with spare rows first
+class hb_repair_table {
+ public:
+  hb_repair_table(const hb_build_cfg& build, const hb_mem_cfg* mems, int count);
+  hb_repair_table(const hb_build_cfg& build, const std::vector<hb_mem_cfg>& mems);
+
+  int memories() const { return static_cast<int>(mems_.size()); }
+  int spare_rows() const { return build_.spare_rows; }
+  int spare_cols() const { return build_.spare_cols; }
+  int spares() const { return build_.spare_rows + build_.spare_cols; }
+  int records() const { return build_.fuse_words / 2; }
+  bool is_row(int spare) const { return spare < build_.spare_rows; }
+  const hb_mem_cfg& mem(int index) const { return mems_.at(index); }
+
+  void clear();
+  const hb_repair_entry& entry(int mem, int spare) const;
+  hb_repair_entry& entry(int mem, int spare);
+  std::vector<hb_repair_entry> entries(int mem) const;
+  void set_entries(int mem, const std::vector<hb_repair_entry>& list);
+  bool target_ok(int mem, int spare, int target) const;
+  int soft_count() const;
+
+  // Fuse load of a whole fuse array into an empty or partly filled table
+  hb_fuse_load load(const std::vector<uint32_t>& fuse);
+
+  // Append of every soft entry from record used on. apply_append marks fused the
+  // entries whose records received every pulse among the first pulses_done ones
+  // (all when negative).
+  hb_fuse_append plan_append(int used) const;
+  static std::vector<uint32_t> append_image(const std::vector<uint32_t>& fuse,
+                                            const hb_fuse_append& plan, long pulses_done = -1);
+  void apply_append(const hb_fuse_append& plan, long pulses_done = -1);
+
+  // Repair register of one memory and the chain of every memory
+  int repair_length(int mem) const;
+  uint64_t repair_bits(int mem) const;
+  int chain_length() const;
+  std::vector<uint8_t> chain_stream() const;
+  void apply(int mem, hb_mem_model& memory) const;
+
+ private:
+  hb_build_cfg build_;
+  std::vector<hb_mem_cfg> mems_;
+  std::vector<hb_repair_entry> table_;
+};
+
+// Entries of one memory, spare rows first
+using hb_spare_set = std::vector<hb_repair_entry>;
+
+void hb_apply_spares(const hb_spare_set& entries, int spare_rows, hb_mem_model& memory);
+
+// Analysis and allocation
+
+struct hb_fail_cell {
+  int row = 0;
+  int bit = 0;
+  bool operator<(const hb_fail_cell& other) const {
+    return row != other.row ? row < other.row : bit < other.bit;
+  }
+  bool operator==(const hb_fail_cell& other) const {
+    return row == other.row && bit == other.bit;
+  }
+};
+
+// The cover rule of the specification: is the fail cell covered by one of the new spares
+// (is_new) among the entries
+bool hb_covered(const hb_spare_set& entries, const std::vector<bool>& is_new, int spare_rows,
+                const hb_fail_cell& cell);
+
+struct hb_alloc_result {
+  bool failing = false;
+  bool repairable = false;
+  int passes = 0;
+  int added = 0;
+  int evaluated = 0;
+  std::vector<hb_fail_cell> first_cells;
+  hb_spare_set entries;
+};
+
+struct hb_repair_check {
+  bool pass = false;
+  uint32_t count = 0;
+  std::vector<hb_fail_cell> cells;
+};
+
+// Exhaustive allocator and checker for one memory under March C-
+class hb_repair_alloc {
+ public:
+  hb_repair_alloc(const hb_ref_model& model, int mem);
+
+  int mem() const { return mem_; }
+  int spare_rows() const { return spare_rows_; }
+  int spare_cols() const { return spare_cols_; }
+
+  // Fail cells of one March C- pass with the entries in use. Only the rows that a fault
+  // or a spare touches are run, which gives the same cells as the whole memory.
+  std::vector<hb_fail_cell> fail_cells(const hb_mem_model& memory, const hb_spare_set& entries) const;
+
+  // Tries every cover of each pass's fail cells by the free spares, retests, and repeats
+  // until a pass is clean or no spare is left. old holds the entries valid before the run.
+  hb_alloc_result solve(const hb_mem_model& memory, const hb_spare_set& old) const;
+
+  // Whole-memory March C- of a copy of memory with the entries applied
+  hb_repair_check check(const hb_mem_model& memory, const hb_spare_set& entries) const;
+
+ private:
+  const hb_ref_model& model_;
+  int mem_;
+  hb_mem_cfg cfg_;
+  int spare_rows_;
+  int spare_cols_;
+  std::vector<hb_op> stream_;
+};
+
+// Seeded fault maps
+
+struct hb_fault_map {
+  std::string name;
+  std::string recipe;
+  std::vector<hb_fault> faults;
+};
+
+// One map for one memory: single cells, whole rows and columns, clusters, word decoder
+// faults and faults in spare rows and columns, mixed by the seed name
+hb_fault_map hb_repair_map(const hb_mem_cfg& cfg, int spare_rows, int spare_cols,
+                           const std::string& name);
+
+std::string hb_spare_text(const hb_spare_set& entries, int spare_rows);
+
+#endif
