@@ -46,7 +46,7 @@ void hb_tb_fuse::drive() {
   Vhb_top& top = *env.top;
   if (start_busy_) {
     busy_ = true;
-    busy_left_ = 16 + static_cast<int>(env.rng() % 185);
+    busy_left_ = busy_min + static_cast<int>(env.rng() % (busy_max - busy_min + 1));
   }
   top.fuse_busy = busy_;
   top.fuse_rdata = rdata_;

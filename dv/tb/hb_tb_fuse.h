@@ -24,6 +24,10 @@ class hb_tb_fuse {
   uint64_t programs = 0;
   uint64_t ignored_programs = 0;
 
+  // Programming time of one bit in cycles, within the specified 16 to 200
+  int busy_min = 16;
+  int busy_max = 200;
+
  private:
   uint32_t rdata_ = 0;
   bool busy_ = false;
