@@ -583,8 +583,8 @@ struct map_builder {
 
   // Main-array components
 
-  void single_cells() {
-    int count = 1 + pick(2);
+  void single_cells(int most) {
+    int count = 1 + pick(most);
     for (int k = 0; k < count; ++k) cell_fault(pick(cfg.rows), pick(main_cols), "cell");
     note(count == 1 ? "cell" : "cells");
   }
@@ -706,10 +706,10 @@ hb_fault_map hb_repair_map(const hb_mem_cfg& cfg, int spare_rows, int spare_cols
   for (int k = 0; k < parts; ++k) {
     int roll = builder.pick(100);
     if (spare_cols == 0) {
-      if (k > 0 && roll < 55)
+      if (k > 0 && roll < 60)
         builder.same_row_cells();
-      else if (roll < 70)
-        builder.single_cells();
+      else if (roll < 60)
+        builder.single_cells(1);
       else if (roll < 85)
         builder.whole_row();
       else
@@ -717,7 +717,7 @@ hb_fault_map hb_repair_map(const hb_mem_cfg& cfg, int spare_rows, int spare_cols
       continue;
     }
     if (roll < 26)
-      builder.single_cells();
+      builder.single_cells(2);
     else if (roll < 44)
       builder.whole_row();
     else if (roll < 60)
