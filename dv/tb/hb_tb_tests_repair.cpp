@@ -13,14 +13,13 @@
 #include "hb_tb_flow.h"
 #include "hb_tb_fuse.h"
 #include "hb_tb_master.h"
+#include "hb_repair_model.h"
 #include "hb_tb_regs.h"
 #include "hb_tb_sram.h"
 #include "hb_tb_tests.h"
 
 namespace {
 
-constexpr int rep_valid = 16;
-constexpr int rep_fused = 17;
 constexpr int ms_unrep = 19;
 constexpr int ms_repaired = 20;
 constexpr uint32_t fs_busy = 1u << 0;
@@ -41,30 +40,22 @@ int target_limit(hb_tb_env& env, int mem, int spare) {
 
 // Repair table
 
-struct entry {
-  bool valid = false;
-  bool fused = false;
-  int target = 0;
-};
-
-using entries = std::vector<entry>;
+using entry = hb_repair_entry;
+using entries = hb_spare_set;
 using table = std::vector<entries>;
 
 table empty_table(hb_tb_env& env) { return table(env.nmem, entries(spare_count(env))); }
 
-// Repair register of one memory: spare rows first, each field its target and then valid
+hb_repair_table model_table(hb_tb_env& env, const table& current) {
+  hb_repair_table model(env.build, env.mems, env.nmem);
+  for (int i = 0; i < env.nmem; i++) model.set_entries(i, current[i]);
+  return model;
+}
+
 uint64_t bits_of(hb_tb_env& env, int mem, const entries& list) {
-  uint64_t bits = 0;
-  int offset = 0;
-  for (int s = 0; s < spare_count(env); s++) {
-    int width = is_column(env, s) ? env.mems[mem].bw : env.mems[mem].raw;
-    if (list[s].valid) {
-      bits |= static_cast<uint64_t>(list[s].target & ((1 << width) - 1)) << offset;
-      bits |= 1ull << (offset + width);
-    }
-    offset += width + 1;
-  }
-  return bits;
+  hb_repair_table model(env.build, env.mems, env.nmem);
+  model.set_entries(mem, list);
+  return model.repair_bits(mem);
 }
 
 entries entries_of(hb_tb_env& env, int mem, uint64_t bits) {
@@ -101,9 +92,7 @@ table read_table(hb_tb_env& env) {
   for (int i = 0; i < env.nmem; i++)
     for (int s = 0; s < spare_count(env); s++) {
       uint32_t value = env.apb->read(hb_reg::repair + 16 * i + 4 * s);
-      seen[i][s].valid = (value >> rep_valid) & 1;
-      seen[i][s].fused = (value >> rep_fused) & 1;
-      seen[i][s].target = value & 0x1FFF;
+      seen[i][s] = hb_repair_entry::from_reg(value);
       if (value & ~0x31FFFu)
         env.error("REPAIR[%d][%d] 0x%08x has bits set outside its fields", i, s, value);
     }
@@ -134,22 +123,6 @@ int check_table(hb_tb_env& env, const table& expected, const char* label) {
 
 // Fuse records
 
-enum class record_kind { blank, good, bad };
-
-record_kind classify(hb_tb_env& env, uint32_t even, uint32_t odd, const table& so_far) {
-  if (!even && !odd) return record_kind::blank;
-  bool form = (even >> 20) == 0 && (odd & 0xFFFFF) == (~even & 0xFFFFF) &&
-              ((odd >> 20) & 0x3FF) == 0 && (odd >> 30) == 3;
-  if (!form) return record_kind::bad;
-  int mem = even & 0x1F;
-  int spare = (even >> 5) & 0x3;
-  int target = (even >> 7) & 0x1FFF;
-  if (mem >= env.nmem || spare >= spare_count(env)) return record_kind::bad;
-  if (target >= target_limit(env, mem, spare)) return record_kind::bad;
-  if (so_far[mem][spare].valid) return record_kind::bad;
-  return record_kind::good;
-}
-
 struct fuse_load {
   table entries;
   int used = 0;
@@ -157,26 +130,16 @@ struct fuse_load {
   int reads = 0;
 };
 
+// The load reads both words of every record up to and including the first blank one
 fuse_load expect_load(hb_tb_env& env, const std::vector<uint32_t>& array) {
+  hb_repair_table model(env.build, env.mems, env.nmem);
+  hb_fuse_load result = model.load(array);
   fuse_load load;
   load.entries = empty_table(env);
-  int records = static_cast<int>(array.size()) / 2;
-  for (int k = 0; k < records; k++) {
-    load.reads += 2;
-    uint32_t even = array[2 * k];
-    uint32_t odd = array[2 * k + 1];
-    record_kind kind = classify(env, even, odd, load.entries);
-    if (kind == record_kind::blank) break;
-    load.used++;
-    if (kind == record_kind::bad) {
-      load.bad++;
-      continue;
-    }
-    entry& slot = load.entries[even & 0x1F][(even >> 5) & 0x3];
-    slot.valid = true;
-    slot.fused = true;
-    slot.target = (even >> 7) & 0x1FFF;
-  }
+  for (int i = 0; i < env.nmem; i++) load.entries[i] = model.entries(i);
+  load.used = result.used;
+  load.bad = result.bad;
+  load.reads = 2 * std::min(result.used + 1, model.records());
   return load;
 }
 
@@ -221,20 +184,6 @@ bool repair_apply(hb_tb_env& env, const char* label) {
   return true;
 }
 
-// Expected pulses of one appended record: the 1 bits of word 2k in ascending order, then
-// those of word 2k+1 below bit 30, then bits 30 and 31
-std::vector<std::pair<int, int>> record_pulses(int record, uint32_t payload) {
-  std::vector<std::pair<int, int>> pulses;
-  uint32_t odd = (~payload & 0xFFFFF) | (3u << 30);
-  for (int b = 0; b < 32; b++)
-    if (payload >> b & 1) pulses.push_back({2 * record, b});
-  for (int b = 0; b < 30; b++)
-    if (odd >> b & 1) pulses.push_back({2 * record + 1, b});
-  pulses.push_back({2 * record + 1, 30});
-  pulses.push_back({2 * record + 1, 31});
-  return pulses;
-}
-
 struct soft_entry {
   int mem;
   int spare;
@@ -250,18 +199,17 @@ std::vector<soft_entry> soft_entries(hb_tb_env& env, const table& current) {
 }
 
 // Checks the pulses and reads of a complete append that started at the given log positions
-int check_append_trace(hb_tb_env& env, size_t pulse_from, size_t read_from, int first_record,
-                       const std::vector<soft_entry>& list, const char* label) {
+int check_append_trace(hb_tb_env& env, size_t pulse_from, size_t read_from,
+                       const hb_fuse_append& plan, const char* label) {
   int before = env.errors;
   const auto& log = env.fuse->program_log;
   const auto& reads = env.fuse->read_log;
   std::vector<std::pair<int, int>> expected;
   std::vector<size_t> record_ends;
-  for (size_t n = 0; n < list.size(); n++) {
-    auto part = record_pulses(first_record + static_cast<int>(n),
-                              hb_tb_fuse::payload(list[n].mem, list[n].spare, list[n].target));
-    expected.insert(expected.end(), part.begin(), part.end());
-    record_ends.push_back(expected.size());
+  for (size_t n = 0; n < plan.pulses.size(); n++) {
+    expected.push_back({plan.pulses[n].word, plan.pulses[n].bit});
+    if (n + 1 == plan.pulses.size() || plan.pulses[n + 1].record != plan.pulses[n].record)
+      record_ends.push_back(n + 1);
   }
   size_t seen = log.size() - pulse_from;
   env.check(seen == expected.size(), "%s: the append gave %zu fuse_pgm pulses, %zu expected", label,
@@ -329,18 +277,13 @@ hb_mem_result march_one(hb_tb_env& env, int mem, hb_mem_model& copy, int alg) {
   return result.mems[mem];
 }
 
-// The cover rules of the specification: the highest valid spare column with target b serves
-// bit b, and otherwise the highest valid spare row with target r serves the row
 bool cell_covered(hb_tb_env& env, const entries& before, const entries& after, int row, int bit) {
-  int rows = env.build.spare_rows;
-  int column = -1;
-  for (int s = rows; s < spare_count(env); s++)
-    if (after[s].valid && after[s].target == bit) column = s;
-  if (column >= 0) return !before[column].valid;
-  int spare_row = -1;
-  for (int s = 0; s < rows; s++)
-    if (after[s].valid && after[s].target == row) spare_row = s;
-  return spare_row >= 0 && !before[spare_row].valid;
+  std::vector<bool> is_new(after.size());
+  for (size_t s = 0; s < after.size(); s++) is_new[s] = after[s].valid && !before[s].valid;
+  hb_fail_cell cell;
+  cell.row = row;
+  cell.bit = bit;
+  return hb_covered(after, is_new, env.build.spare_rows, cell);
 }
 
 bool covers(hb_tb_env& env, const entries& before, const entries& after, const cell_set& cells) {
@@ -809,7 +752,9 @@ bool append_and_check(hb_tb_env& env, table& current, const char* label) {
   std::vector<soft_entry> list = soft_entries(env, current);
   uint32_t before = env.apb->read(hb_reg::fuse_status);
   int first = (before >> 8) & 0xFF;
-  std::vector<uint32_t> array = env.fuse->array;
+  hb_repair_table model = model_table(env, current);
+  hb_fuse_append plan = model.plan_append(first);
+  std::vector<uint32_t> array = hb_repair_table::append_image(env.fuse->array, plan);
   size_t pulse_from = env.fuse->program_log.size();
   size_t read_from = env.fuse->read_log.size();
   env.fuse->ignored_programs = 0;
@@ -820,22 +765,17 @@ bool append_and_check(hb_tb_env& env, table& current, const char* label) {
     return false;
   }
   uint32_t status = wait_fuse_idle(env, 2000 + list.size() * 24 * (env.fuse->busy_max + 40), label);
-  check_append_trace(env, pulse_from, read_from, first, list, label);
-  for (size_t n = 0; n < list.size(); n++) {
-    int record = first + static_cast<int>(n);
-    uint32_t payload = hb_tb_fuse::payload(list[n].mem, list[n].spare, list[n].target);
-    array[2 * record] = payload;
-    array[2 * record + 1] = (~payload & 0xFFFFF) | (3u << 30);
-    current[list[n].mem][list[n].spare].fused = true;
-  }
+  check_append_trace(env, pulse_from, read_from, plan, label);
+  model.apply_append(plan);
+  for (int i = 0; i < env.nmem; i++) current[i] = model.entries(i);
   for (size_t w = 0; w < array.size(); w++)
     env.check(env.fuse->array[w] == array[w], "%s: fuse word %zu is 0x%08x, 0x%08x expected", label,
               w, env.fuse->array[w], array[w]);
-  uint32_t want = (before & ~0xFF02u) | fs_loaded |
-                  (static_cast<uint32_t>(first + list.size()) << 8);
+  uint32_t want = (before & ~0xFF02u) | fs_loaded | (static_cast<uint32_t>(plan.used_after) << 8);
   env.check(status == want, "%s: FUSE_STATUS 0x%08x after the append, 0x%08x expected", label,
             status, want);
-  env.check(!(env.apb->read(hb_reg::err) & err_fuse), "%s: ERR.FUSE set by a clean append", label);
+  env.check(!!(env.apb->read(hb_reg::err) & err_fuse) == plan.err, "%s: ERR.FUSE %s expected",
+            label, plan.err ? "set" : "clear");
   check_table(env, current, label);
   env.info("%s: %zu records appended from record %d", label, list.size(), first);
   return true;
@@ -1184,7 +1124,13 @@ HB_TB_TEST(fuse_append) {
   used = (status >> 8) & 0xFF;
   pulses_before = env.fuse->program_log.size();
   std::vector<soft_entry> list = soft_entries(env, current);
-  uint32_t payload = list.empty() ? 0 : hb_tb_fuse::payload(list[0].mem, list[0].spare, list[0].target);
+  hb_fuse_record first_record;
+  if (!list.empty()) {
+    first_record.mem = list[0].mem;
+    first_record.spare = list[0].spare;
+    first_record.target = list[0].target;
+  }
+  uint32_t payload = hb_fuse_payload(first_record);
   int word_pulses = __builtin_popcount(payload);
   env.fuse->wrong_program = env.fuse->programs + 1;
   env.fuse->wrong_bit = 31;
@@ -1267,10 +1213,7 @@ HB_TB_TEST(chain_readback) {
   env.check(env.apb->read(hb_reg::fuse_status) == fuse_status_of(load), "FUSE_STATUS after the load");
   check_table(env, load.entries, "after REPAIR_APPLY");
   std::vector<bool> stream;
-  for (int i = env.nmem - 1; i >= 0; i--) {
-    uint64_t bits = bits_of(env, i, load.entries[i]);
-    for (int k = 0; k < env.srams[i]->mem.repair_length(); k++) stream.push_back(bits >> k & 1);
-  }
+  for (uint8_t bit : model_table(env, load.entries).chain_stream()) stream.push_back(bit);
   size_t length = stream.size();
   std::string order;
   std::vector<bool> first_pass;
@@ -1425,18 +1368,18 @@ HB_TB_TEST(dr7_append_cut) {
       // The array as the cut left it, once the macro has finished the bit it took
       env.wait_for([&] { return !env.fuse->busy(); }, 400);
       int blown = cut - at_pulse;
-      table none = empty_table(env);
       for (int record = 1; record <= 2; record++) {
-        record_kind kind = classify(env, env.fuse->array[2 * record],
-                                    env.fuse->array[2 * record + 1], none);
+        hb_fuse_record fields;
+        hb_fuse_form form = hb_fuse_decode(env.fuse->array[2 * record],
+                                           env.fuse->array[2 * record + 1], fields);
         int bits = std::min(std::max(blown - 22 * (record - 1), 0), 22);
-        record_kind want = bits == 22 ? record_kind::good : bits ? record_kind::bad : record_kind::blank;
-        auto name = [](record_kind k) {
-          return k == record_kind::good ? "good" : k == record_kind::bad ? "bad" : "blank";
+        hb_fuse_form want = bits == 22 ? hb_fuse_form::good : bits ? hb_fuse_form::bad : hb_fuse_form::blank;
+        auto name = [](hb_fuse_form f) {
+          return f == hb_fuse_form::good ? "good" : f == hb_fuse_form::bad ? "bad" : "blank";
         };
-        env.check(kind == want, "%s: record %d reads as %s with %d of its 22 bits, %s expected",
-                  label, record, name(kind), bits, name(want));
-        bad_seen += kind == record_kind::bad;
+        env.check(form == want, "%s: record %d reads as %s with %d of its 22 bits, %s expected",
+                  label, record, name(form), bits, name(want));
+        bad_seen += form == hb_fuse_form::bad;
       }
 
       // The next power-on: the earlier records load, the cut one is bad
@@ -1614,6 +1557,8 @@ HB_TB_TEST(repair_cmds) {
   env.apb->write(hb_reg::run_cfg, HB_ALG_MARCHCM);
   table current = read_table(env);
   std::vector<soft_entry> list = soft_entries(env, current);
+  hb_repair_table model = model_table(env, current);
+  hb_fuse_append plan = model.plan_append(0);
   size_t pulse_from = env.fuse->program_log.size();
   size_t read_from = env.fuse->read_log.size();
   if (!env.check(!env.apb->write(hb_reg::cmd, hb_reg::cmd_fuse_append), "FUSE_APPEND refused"))
@@ -1629,7 +1574,8 @@ HB_TB_TEST(repair_cmds) {
   uint64_t windows_after = 0;
   for (auto& sram : env.srams) windows_after += sram->windows;
   env.check(windows_after == windows, "a window opened during the append");
-  check_append_trace(env, pulse_from, read_from, 0, list, "append with refused commands");
-  for (const auto& item : list) current[item.mem][item.spare].fused = true;
+  check_append_trace(env, pulse_from, read_from, plan, "append with refused commands");
+  model.apply_append(plan);
+  for (int i = 0; i < env.nmem; i++) current[i] = model.entries(i);
   check_table(env, current, "after the append");
 }
