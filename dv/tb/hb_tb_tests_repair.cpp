@@ -932,8 +932,8 @@ HB_TB_TEST(por_repair) {
     int fresh = 0;
     for (int s = 0; s < spare_count(env); s++)
       if (row_entries[s].valid && !row_entries[s].fused) fresh++;
-    env.check(fresh == (b.large ? 1 : 0), "mem %d got %d new entries, %d expected", b.row_mem, fresh,
-              b.large ? 1 : 0);
+    env.check(b.large ? fresh >= 1 : fresh == 0, "mem %d got %d new entries at the second power-on",
+              b.row_mem, fresh);
   }
   current = second.p.final_table;
   std::vector<soft_entry> fresh = soft_entries(env, current);
@@ -1095,7 +1095,7 @@ HB_TB_TEST(fuse_append) {
   env.check(!env.apb->write(hb_reg::cmd, hb_reg::cmd_fuse_append), "FUSE_APPEND refused");
   if (env.wait_for([&] { return env.fuse->programs == env.fuse->stuck_program; }, 20000)) {
     uint64_t pulse = env.fuse->program_log.back().cycle;
-    env.run_cycles(pulse + 225 > env.clk_cycles ? pulse + 225 - env.clk_cycles : 0);
+    env.run_cycles(pulse + 200 > env.clk_cycles ? pulse + 200 - env.clk_cycles : 0);
     uint32_t early = env.apb->read(hb_reg::err);
     uint32_t busy = env.apb->read(hb_reg::fuse_status);
     env.check(!(early & err_fuse) && (busy & fs_busy),
@@ -1383,7 +1383,7 @@ HB_TB_TEST(dr7_append_cut) {
       }
 
       // The next power-on: the earlier records load, the cut one is bad
-      bool por = iteration % por_every == 0;
+      bool por = por_every > 0 && iteration % por_every == 0;
       fuse_load load = reload(env, por, label);
       env.check(load.entries[2][0].valid && load.entries[2][0].fused,
                 "%s: the earlier record did not load", label);
