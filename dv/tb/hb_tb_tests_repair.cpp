@@ -168,14 +168,26 @@ int chain_length(hb_tb_env& env) {
   return total;
 }
 
-// CMD.REPAIR_APPLY, then the table it must leave
+// CMD.REPAIR_APPLY. The first one may remap memories, so the functional masters pause
+// around it and forget what they wrote to a memory whose mapping changed.
 bool repair_apply(hb_tb_env& env, const char* label) {
   uint64_t updates = env.srams[0]->updates;
-  if (env.apb->write(hb_reg::cmd, hb_reg::cmd_repair_apply)) {
+  std::vector<uint64_t> mapping;
+  for (int i = 0; i < env.nmem; i++) {
+    mapping.push_back(env.srams[i]->mem.repair_bits());
+    env.masters[i]->traffic = false;
+  }
+  env.run_cycles(8);
+  bool refused = env.apb->write(hb_reg::cmd, hb_reg::cmd_repair_apply);
+  uint32_t status = refused ? 0 : wait_fuse_idle(env, 2000 + 4 * env.fuse->words + 3 * chain_length(env), label);
+  for (int i = 0; i < env.nmem; i++) {
+    if (env.srams[i]->mem.repair_bits() != mapping[i]) env.masters[i]->forget();
+    env.masters[i]->traffic = true;
+  }
+  if (refused) {
     env.error("%s: CMD.REPAIR_APPLY refused", label);
     return false;
   }
-  uint32_t status = wait_fuse_idle(env, 2000 + 4 * env.fuse->words + 3 * chain_length(env), label);
   env.check(status & fs_loaded, "%s: FUSE_STATUS 0x%08x has LOADED clear after REPAIR_APPLY", label,
             status);
   env.check(env.srams[0]->updates == updates + 1,
@@ -371,6 +383,7 @@ mem_outcome replay(hb_tb_env& env, int mem, hb_mem_model copy, const entries& st
       env.check(next == history.size(),
                 "%s: mem %d has no cover for %zu fail cells in pass %d but got new entries", label,
                 mem, cells.size(), pass);
+      env.info("%s: mem %d pass %d: %zu fail cells and no cover", label, mem, pass, cells.size());
       out.unrep = true;
       break;
     }
@@ -1079,8 +1092,8 @@ HB_TB_TEST(fuse_append) {
   append_and_check(env, current, "append of three entries");
 
   // Two more soft entries for the faulty macro cases
-  int first_mem = b.large ? 27 : 3;
-  int second_mem = b.large ? 29 : 4;
+  int first_mem = b.large ? 27 : 4;
+  int second_mem = b.large ? 29 : 6;
   fault_cell(env, first_mem, 6, 3);
   fault_cell(env, second_mem, 8, 4);
   bira_run(env, bira_cfg(env, (1u << first_mem) | (1u << second_mem)), late, "second run");
@@ -1158,7 +1171,7 @@ HB_TB_TEST(fuse_append) {
   env.check(env.apb->read(hb_reg::fuse_status) == fuse_status_of(full),
             "FUSE_STATUS 0x%08x after loading a full array, 0x%08x expected",
             env.apb->read(hb_reg::fuse_status), fuse_status_of(full));
-  int last_mem = b.large ? 13 : 6;
+  int last_mem = b.large ? 13 : 0;
   fault_cell(env, last_mem, 2, 2);
   bira_run(env, bira_cfg(env, 1u << last_mem), late, "run with a full array");
   current = read_table(env);
