@@ -1294,9 +1294,24 @@ HB_TB_TEST(chain_readback) {
   env.check(env.apb->read(hb_reg::err) == 0, "ERR set after the port is fixed");
   check_table(env, load.entries, "after the port is fixed");
 
-  // The same mismatch at power-on clears ready_pass
+  // The same mismatch at power-on clears ready_pass. Both repair commands are written while
+  // the power-on sequence holds the engine, and both must be refused.
   env.srams[victim]->corrupt_update_bit = env.srams[victim]->mem.repair_length() - 1;
+  auto during = std::make_shared<std::vector<std::shared_ptr<hb_apb_xfer>>>();
+  env.after_clk.push_back([&env, during] {
+    if (during->empty() && env.rst_n() && !env.top->ready &&
+        env.clk_cycles == env.rst_release_cycle + 400) {
+      during->push_back(env.apb->issue(true, hb_reg::cmd, hb_reg::cmd_repair_apply));
+      during->push_back(env.apb->issue(true, hb_reg::cmd, hb_reg::cmd_fuse_append));
+    }
+  });
+  uint64_t pulses = env.fuse->programs;
   if (!env.power_up(true, false)) return;
+  env.check(during->size() == 2, "the commands during power-on were never written");
+  for (const auto& xfer : *during)
+    env.check(xfer->done && xfer->slverr, "a repair command written during power-on was not refused "
+              "(done %d, PSLVERR %d)", xfer->done, xfer->slverr);
+  env.check(env.fuse->programs == pulses, "a command written during power-on programmed a fuse");
   uint32_t err = env.apb->read(hb_reg::err);
   uint32_t info = env.apb->read(hb_reg::err_info);
   env.check(!env.top->ready_pass, "ready_pass high after a readback mismatch at power-on");
@@ -1338,7 +1353,7 @@ HB_TB_TEST(dr7_append_cut) {
   env.fuse->busy_min = 16;
   env.fuse->busy_max = 24;
   int mem_a = b.large ? 0 : 1;
-  int mem_b = b.large ? 9 : 5;
+  int mem_b = 5;
   fault_cell(env, mem_a, 3, 2, 1);
   fault_cell(env, mem_b, 1, 5, 0);
   uint32_t mask = (1u << mem_a) | (1u << mem_b);
