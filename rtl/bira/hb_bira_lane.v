@@ -180,7 +180,6 @@ module hb_bira_lane (
   reg [KV-1:0] b_fresh;
   reg [CW-1:0] b_count;
   reg [EV*KV-1:0] bit_match;
-  reg [CW-1:0] stored_on_bit[0:KV-1];
   reg [BW-1:0] old_col_bit[0:SCV-1];
 
   function col_taken;
@@ -225,9 +224,6 @@ module hb_bira_lane (
     b_open = {KV{1'b0}};
     b_fresh = {KV{1'b0}};
     bit_match = {EV * KV{1'b0}};
-    for (item = 0; item < KV; item = item + 1) begin
-      stored_on_bit[item] = {CW{1'b0}};
-    end
     for (item = 0; item < K; item = item + 1) begin
       b_open[item] = valid_s2 && cell_valid_s2[item] && !row_new &&
           !col_taken(bira_nc_valid_q, bira_nc_bit_q, cell_bit_s2[item*BW+:BW]);
@@ -235,7 +231,6 @@ module hb_bira_lane (
       for (entry = 0; entry < E; entry = entry + 1) begin
         bit_match[entry*KV+item] = bira_st_valid_q[entry] &&
             bira_st_bit_q[entry*BW+:BW] == cell_bit_s2[item*BW+:BW];
-        stored_on_bit[item] = stored_on_bit[item] + {{(CW - 1) {1'b0}}, bit_match[entry*KV+item]};
         if (row_match[entry] && bit_match[entry*KV+item]) b_fresh[item] = 1'b0;
       end
       b_count = b_count + {{(CW - 1) {1'b0}}, b_fresh[item]};
@@ -246,38 +241,30 @@ module hb_bira_lane (
   reg [EV*EV-1:0] same_row;
   reg [EV*EV-1:0] same_bit;
   reg [CW-1:0] row_count[0:EV-1];
-  reg [CW-1:0] bit_count[0:EV-1];
-  reg [EV-1:0] row_closed;
 
   always @(*) begin
     same_row = {EV * EV{1'b0}};
     same_bit = {EV * EV{1'b0}};
-    row_closed = {EV{1'b0}};
     for (entry = 0; entry < EV; entry = entry + 1) begin
       row_count[entry] = {CW{1'b0}};
-      bit_count[entry] = {CW{1'b0}};
     end
     for (entry = 0; entry < E; entry = entry + 1) begin
-      row_closed[entry] = !(|(bira_st_elig_q[entry*SR+:SR] & free_row));
       for (peer = 0; peer < E; peer = peer + 1) begin
         same_row[entry*EV+peer] = bira_st_valid_q[entry] && bira_st_valid_q[peer] &&
             bira_st_row_q[entry*RAW+:RAW] == bira_st_row_q[peer*RAW+:RAW];
         same_bit[entry*EV+peer] = bira_st_valid_q[entry] && bira_st_valid_q[peer] &&
             bira_st_bit_q[entry*BW+:BW] == bira_st_bit_q[peer*BW+:BW];
         row_count[entry] = row_count[entry] + {{(CW - 1) {1'b0}}, same_row[entry*EV+peer]};
-        bit_count[entry] = bit_count[entry] + {{(CW - 1) {1'b0}}, same_bit[entry*EV+peer]};
       end
     end
   end
 
-  // Must-repair requests
+  // Row requests
   // The word row counts its cells on old columns too. Those take columns of their own, so
   // the row needs a spare row once the rest of its cells cannot fit in the columns left.
-  wire word_row_open = |(elig_s2 & free_row);
   reg row_want;
   reg [EV-1:0] entry_row_want;
-  reg [EV-1:0] entry_col_want;
-  reg [KV-1:0] cell_col_want;
+  reg [EV-1:0] entry_row_first;
   reg [CW-1:0] row_cells;
 
   always @(*) begin
@@ -286,35 +273,15 @@ module hb_bira_lane (
         (many_s2 || ((a_count + row_cells > free_cols) && (row_cells != {CW{1'b0}})));
 
     entry_row_want = {EV{1'b0}};
-    entry_col_want = {EV{1'b0}};
     for (entry = 0; entry < E; entry = entry + 1) begin
       entry_row_want[entry] = bira_st_valid_q[entry] && !(valid_s2 && row_match[entry]) &&
           (row_count[entry] > free_cols);
-      entry_col_want[entry] = bira_st_valid_q[entry] &&
-          ((bit_count[entry] > free_rows) || row_closed[entry]);
     end
 
-    cell_col_want = {KV{1'b0}};
-    for (item = 0; item < K; item = item + 1) begin
-      cell_col_want[item] = b_fresh[item] &&
-          ((stored_on_bit[item] + {{(CW - 1) {1'b0}}, 1'b1} > free_rows) || !word_row_open);
-    end
-  end
-
-  // One request per target
-  reg [EV-1:0] entry_row_first;
-  reg [EV-1:0] entry_col_first;
-
-  always @(*) begin
     entry_row_first = entry_row_want;
-    entry_col_first = entry_col_want;
     for (entry = 0; entry < E; entry = entry + 1) begin
       for (peer = 0; peer < entry; peer = peer + 1) begin
         if (entry_row_want[peer] && same_row[entry*EV+peer]) entry_row_first[entry] = 1'b0;
-        if (entry_col_want[peer] && same_bit[entry*EV+peer]) entry_col_first[entry] = 1'b0;
-      end
-      for (item = 0; item < K; item = item + 1) begin
-        if (cell_col_want[item] && bit_match[entry*KV+item]) entry_col_first[entry] = 1'b0;
       end
     end
   end
@@ -388,6 +355,69 @@ module hb_bira_lane (
         end
         row_grant = row_grant | row_pick;
         row_left  = row_left & ~row_pick;
+      end
+    end
+  end
+
+  // Column requests, counted after this step's spare rows
+  // Taking the rows first lets one step follow a row with the columns it forces, which
+  // keeps the longest chain of re-checks after the last fail to three steps.
+  reg [EV-1:0] row_drop;
+  reg [CW-1:0] rows_after;
+  reg [CW-1:0] bit_count[0:EV-1];
+  reg [CW-1:0] stored_on_bit[0:KV-1];
+  reg [EV-1:0] entry_col_want;
+  reg [EV-1:0] entry_col_first;
+  reg [KV-1:0] cell_col_want;
+  reg word_row_open;
+
+  always @(*) begin
+    rows_after = {CW{1'b0}};
+    for (spare = 0; spare < SR; spare = spare + 1) begin
+      rows_after = rows_after + {{(CW - 1) {1'b0}}, row_left[spare]};
+    end
+    word_row_open = |(elig_s2 & row_left);
+
+    row_drop = {EV{1'b0}};
+    for (entry = 0; entry < E; entry = entry + 1) begin
+      row_drop[entry] = bira_st_valid_q[entry] &&
+          (entry_row_want[entry] || (row_want && row_match[entry]));
+    end
+
+    entry_col_want = {EV{1'b0}};
+    for (entry = 0; entry < EV; entry = entry + 1) begin
+      bit_count[entry] = {CW{1'b0}};
+    end
+    for (entry = 0; entry < E; entry = entry + 1) begin
+      for (peer = 0; peer < E; peer = peer + 1) begin
+        bit_count[entry] = bit_count[entry] +
+            {{(CW - 1) {1'b0}}, same_bit[entry*EV+peer] && !row_drop[peer]};
+      end
+      entry_col_want[entry] = bira_st_valid_q[entry] && !row_drop[entry] &&
+          ((bit_count[entry] > rows_after) ||
+           !(|(bira_st_elig_q[entry*SR+:SR] & row_left)));
+    end
+
+    cell_col_want = {KV{1'b0}};
+    for (item = 0; item < KV; item = item + 1) begin
+      stored_on_bit[item] = {CW{1'b0}};
+    end
+    for (item = 0; item < K; item = item + 1) begin
+      for (entry = 0; entry < E; entry = entry + 1) begin
+        stored_on_bit[item] = stored_on_bit[item] +
+            {{(CW - 1) {1'b0}}, bit_match[entry*KV+item] && !row_drop[entry]};
+      end
+      cell_col_want[item] = b_fresh[item] && !row_want &&
+          ((stored_on_bit[item] + {{(CW - 1) {1'b0}}, 1'b1} > rows_after) || !word_row_open);
+    end
+
+    entry_col_first = entry_col_want;
+    for (entry = 0; entry < E; entry = entry + 1) begin
+      for (peer = 0; peer < entry; peer = peer + 1) begin
+        if (entry_col_want[peer] && same_bit[entry*EV+peer]) entry_col_first[entry] = 1'b0;
+      end
+      for (item = 0; item < K; item = item + 1) begin
+        if (cell_col_want[item] && bit_match[entry*KV+item]) entry_col_first[entry] = 1'b0;
       end
     end
   end
@@ -467,7 +497,7 @@ module hb_bira_lane (
   always @(*) begin
     drop = {EV{1'b0}};
     for (entry = 0; entry < E; entry = entry + 1) begin
-      drop[entry] = entry_row_want[entry] || (row_want && row_match[entry]);
+      drop[entry] = row_drop[entry];
       for (peer = 0; peer < E; peer = peer + 1) begin
         if (entry_col_want[peer] && same_bit[entry*EV+peer]) drop[entry] = 1'b1;
       end

@@ -1,0 +1,7 @@
++incdir+rtl/cfg/large
++incdir+rtl/include
+rtl/bira/hb_bira_word.v
+rtl/bira/hb_bira_lane.v
+dv/sva/hb_bira_lane_chk.sv
+dv/sva/hb_bira_lane_bind.sv
+dv/unit/bira/tb_bira_lane.sv
