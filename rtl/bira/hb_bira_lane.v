@@ -262,6 +262,8 @@ module hb_bira_lane (
   // Row requests
   // The word row counts its cells on old columns too. Those take columns of their own, so
   // the row needs a spare row once the rest of its cells cannot fit in the columns left.
+  // With no other cell in the row the request is harmless, because the old-column cells
+  // alone then need more columns than are free and the step gives up anyway.
   reg row_want;
   reg [EV-1:0] entry_row_want;
   reg [EV-1:0] entry_row_first;
@@ -269,8 +271,7 @@ module hb_bira_lane (
 
   always @(*) begin
     row_cells = b_count + stored_in_row;
-    row_want = valid_s2 && !row_new &&
-        (many_s2 || ((a_count + row_cells > free_cols) && (row_cells != {CW{1'b0}})));
+    row_want = valid_s2 && !row_new && (many_s2 || (a_count + row_cells > free_cols));
 
     entry_row_want = {EV{1'b0}};
     for (entry = 0; entry < E; entry = entry + 1) begin

@@ -53,6 +53,7 @@ module tb_bira_shape #(
   localparam int TW = 13;
   localparam int SBW = 7;
   localparam int ROWS = 1 << RAW;
+  localparam int DIRECTED = 16;
 
   logic sched_bira_clr_p = 1'b0;
   logic bira_en = 1'b0;
@@ -285,9 +286,9 @@ module tb_bira_shape #(
       old_valid[s]  = 0;
       old_target[s] = 0;
     end
-    if ($urandom_range(0, 1) == 0) return;
+    if ($urandom_range(0, 2) != 0) return;
     for (int s = 0; s < S; s++) begin
-      old_valid[s] = ($urandom_range(0, 9) < 4);
+      old_valid[s] = ($urandom_range(0, 9) < 3);
       old_target[s] = (s < SR) ? pick_row() : pick_bit();
     end
     if ($urandom_range(0, 5) == 0 && SR > 1) old_target[1] = old_target[0];
@@ -295,7 +296,7 @@ module tb_bira_shape #(
   endfunction
 
   function automatic void make_random_pass();
-    int kind = $urandom_range(0, 9);
+    int kind = $urandom_range(0, 12);
     word_t word;
     make_pools();
     make_old_table();
@@ -347,7 +348,7 @@ module tb_bira_shape #(
         if (words.size() == 0) add_cell(pick_row(), pick_bit());
       end
       7: begin
-        int count = $urandom_range(E + 1, E + 4);
+        int count = (E > 1) ? $urandom_range(E - 1, E + 2) : $urandom_range(1, 3);
         label = "store overflow";
         for (int index = 0; index < count; index++) begin
           add_cell((index * 7 + 3) % ROWS, (index * 5 + 1) % DW);
@@ -364,7 +365,7 @@ module tb_bira_shape #(
           words.push_back(word);
         end
       end
-      default: begin
+      9: begin
         label = "fails on old spares";
         for (int s = 0; s < S; s++) begin
           old_valid[s] = ($urandom_range(0, 1) == 0);
@@ -373,6 +374,28 @@ module tb_bira_shape #(
         for (int s = 0; s < SR; s++) if (old_valid[s] != 0) add_cell(old_target[s], pick_bit());
         for (int s = SR; s < S; s++) if (old_valid[s] != 0) add_cell(pick_row(), old_target[s]);
         repeat ($urandom_range(0, 3)) add_cell(pick_row(), pick_bit());
+      end
+      default: begin
+        // Cells only on as many rows and bits as there are spares, so a cover exists
+        int rows_used = $urandom_range(0, SR);
+        int bits_used = $urandom_range(0, SC);
+        int map_rows[$];
+        int map_bits[$];
+        label = "repairable map";
+        repeat (rows_used) map_rows.push_back($urandom_range(0, ROWS - 1));
+        repeat (bits_used) map_bits.push_back($urandom_range(0, DW - 1));
+        if (map_rows.size() == 0 && map_bits.size() == 0) map_rows.push_back(pick_row());
+        repeat ($urandom_range(1, 24)) begin
+          if (map_bits.size() == 0 || (map_rows.size() > 0 && $urandom_range(0, 1) == 0)) begin
+            word.row = map_rows[$urandom_range(0, map_rows.size() - 1)];
+            word.col = $urandom_range(0, (1 << CAW) - 1);
+            word.bits = '0;
+            repeat ($urandom_range(1, 4)) word.bits[$urandom_range(0, DW - 1)] = 1'b1;
+            words.push_back(word);
+          end else begin
+            add_cell($urandom_range(0, ROWS - 1), map_bits[$urandom_range(0, map_bits.size() - 1)]);
+          end
+        end
       end
     endcase
     shuffle_words();
@@ -473,6 +496,30 @@ module tb_bira_shape #(
         label = "two failing rows";
         add_cell(2, 0);
         add_cell(3, 0);
+      end
+      13: begin
+        label = "must-repair before the store fills";
+        for (int n = 0; n < 4; n++) begin
+          add_cell(1, (n * 2 + 1) % DW);
+          add_cell(6, (n * 2 + 2) % DW);
+        end
+        for (int n = 0; n < 3; n++) begin
+          add_cell((n + 2) % ROWS, 0);
+          add_cell((n + 2) % ROWS, DW - 1);
+        end
+        shuffle_words();
+      end
+      14: begin
+        // After the last word: a column, then a row with the column it forces, then a row
+        label = "three-step chain";
+        add_cell(1, 0);
+        add_cell(2, 0);
+        add_cell(3, 1);
+        add_cell(3, 2);
+        add_cell(6, 4);
+        add_cell(7, 4);
+        add_cell(4, 3);
+        add_cell(5, 0);
       end
       default: begin
         label = "old spares without fails";
@@ -648,6 +695,33 @@ module tb_bira_shape #(
                             cells[index].row, cells[index].data_bit));
     end
 
+    // No must-repair is left undone: every stored row fits the free columns, every stored
+    // bit fits the free rows, and each stored cell could still take either kind
+    begin
+      int rows_free = 0;
+      int cols_free = 0;
+      for (int k = 0; k < SR; k++) if (old_valid[k] == 0 && !bira_new_valid[k]) rows_free++;
+      for (int j = 0; j < SC; j++) if (old_valid[SR+j] == 0 && !bira_new_valid[SR+j]) cols_free++;
+      foreach (stored[index]) begin
+        int in_row = 0;
+        int on_bit = 0;
+        bit row_ok = 0;
+        bit col_ok = 0;
+        foreach (stored[other]) begin
+          if (stored[other].row == stored[index].row) in_row++;
+          if (stored[other].data_bit == stored[index].data_bit) on_bit++;
+        end
+        for (int k = old_row_top(stored[index].row) + 1; k < SR; k++)
+          if (old_valid[k] == 0 && !bira_new_valid[k]) row_ok = 1;
+        for (int j = old_col_top(stored[index].data_bit) + 1; j < SC; j++)
+          if (old_valid[SR+j] == 0 && !bira_new_valid[SR+j]) col_ok = 1;
+        check(in_row <= cols_free && on_bit <= rows_free && row_ok && col_ok &&
+              old_col_top(stored[index].data_bit) < 0, $sformatf(
+              "%s %s: stored cell (%0d, %0d) is a must-repair left undone", NAME, label,
+              stored[index].row, stored[index].data_bit));
+      end
+    end
+
     // The allocator's view decides exactly as the whole fail map does
     view = cover_exists(stored, rows_new, cols_new, -1, -1);
     check(view == truth, $sformatf("%s %s: cover from the results %0b, from all cells %0b", NAME,
@@ -658,7 +732,7 @@ module tb_bira_shape #(
     done = 1'b0;
     wait (rst_n);
     repeat (2) @(negedge clk);
-    for (int index = 0; index < 14; index++) begin
+    for (int index = 0; index < DIRECTED; index++) begin
       make_directed_pass(index);
       run_pass(1'b1);
     end
@@ -667,7 +741,7 @@ module tb_bira_shape #(
       run_pass($urandom_range(0, 19) != 0);
     end
     $display("tb_bira_lane: %s %0d passes, %0d unrepairable, %0d new spares, %0d stored cells, %0d full stores, busy at most %0d cycles",
-             NAME, PASSES + 14, unrep_passes, new_spares_seen, stored_seen, overflow_like,
+             NAME, PASSES + DIRECTED, unrep_passes, new_spares_seen, stored_seen, overflow_like,
              max_settle);
     done = 1'b1;
   end
