@@ -86,8 +86,11 @@ module hb_bira_lane_chk (
     ));
 
     a_old_untouched :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        $rose(bira_new_valid[spare]) |-> !$past(tab_valid[spare]));
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        bira_new_valid[spare]
+    ) |-> !$past(
+        tab_valid[spare]
+    ));
   end
 
   // No target is given to two spares of one kind
@@ -125,12 +128,19 @@ module hb_bira_lane_chk (
 
   // Quiet means final
   a_idle_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !bira_busy && !sched_bira_clr_p |=> $stable(results));
+  assert property (@(posedge clk) disable iff (!rst_n) !bira_busy && !sched_bira_clr_p |=> $stable(
+      results
+  ));
 
   a_four_cycles :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !accept_s1 && !$past(accept_s1) && !$past(accept_s1, 2) && !$past(accept_s1, 3) &&
-      !sched_bira_clr_p |=> $stable(results));
+  assert property (@(posedge clk) disable iff (!rst_n) !accept_s1 && !$past(
+      accept_s1
+  ) && !$past(
+      accept_s1, 2
+  ) && !$past(
+      accept_s1, 3
+  ) && !sched_bira_clr_p |=> $stable(
+      results
+  ));
 
 endmodule

@@ -238,26 +238,41 @@ module hb_bira_lane (
   end
 
   // Stored cells among themselves
-  reg [EV*EV-1:0] same_row;
-  reg [EV*EV-1:0] same_bit;
-  reg [CW-1:0] row_count[0:EV-1];
+  wire [EV*EV-1:0] same_row;
+  wire [EV*EV-1:0] same_bit;
+  wire [EV*CW-1:0] row_count;
 
-  always @(*) begin
-    same_row = {EV * EV{1'b0}};
-    same_bit = {EV * EV{1'b0}};
-    for (entry = 0; entry < EV; entry = entry + 1) begin
-      row_count[entry] = {CW{1'b0}};
-    end
-    for (entry = 0; entry < E; entry = entry + 1) begin
-      for (peer = 0; peer < E; peer = peer + 1) begin
-        same_row[entry*EV+peer] = bira_st_valid_q[entry] && bira_st_valid_q[peer] &&
-            bira_st_row_q[entry*RAW+:RAW] == bira_st_row_q[peer*RAW+:RAW];
-        same_bit[entry*EV+peer] = bira_st_valid_q[entry] && bira_st_valid_q[peer] &&
-            bira_st_bit_q[entry*BW+:BW] == bira_st_bit_q[peer*BW+:BW];
-        row_count[entry] = row_count[entry] + {{(CW - 1) {1'b0}}, same_row[entry*EV+peer]};
+  generate
+    if (E > 0) begin : g_pairs
+      reg [EV*EV-1:0] row_equal;
+      reg [EV*EV-1:0] bit_equal;
+      reg [EV*CW-1:0] count;
+
+      always @(*) begin
+        row_equal = {EV * EV{1'b0}};
+        bit_equal = {EV * EV{1'b0}};
+        count = {EV * CW{1'b0}};
+        for (entry = 0; entry < E; entry = entry + 1) begin
+          for (peer = 0; peer < E; peer = peer + 1) begin
+            row_equal[entry*EV+peer] = bira_st_valid_q[entry] && bira_st_valid_q[peer] &&
+                bira_st_row_q[entry*RAW+:RAW] == bira_st_row_q[peer*RAW+:RAW];
+            bit_equal[entry*EV+peer] = bira_st_valid_q[entry] && bira_st_valid_q[peer] &&
+                bira_st_bit_q[entry*BW+:BW] == bira_st_bit_q[peer*BW+:BW];
+            count[entry*CW+:CW] = count[entry*CW+:CW] +
+                {{(CW - 1) {1'b0}}, row_equal[entry*EV+peer]};
+          end
+        end
       end
+
+      assign same_row  = row_equal;
+      assign same_bit  = bit_equal;
+      assign row_count = count;
+    end else begin : g_no_pairs
+      assign same_row  = 1'b0;
+      assign same_bit  = 1'b0;
+      assign row_count = {CW{1'b0}};
     end
-  end
+  endgenerate
 
   // Row requests
   // The word row counts its cells on old columns too. Those take columns of their own, so
@@ -276,7 +291,7 @@ module hb_bira_lane (
     entry_row_want = {EV{1'b0}};
     for (entry = 0; entry < E; entry = entry + 1) begin
       entry_row_want[entry] = bira_st_valid_q[entry] && !(valid_s2 && row_match[entry]) &&
-          (row_count[entry] > free_cols);
+          (row_count[entry*CW+:CW] > free_cols);
     end
 
     entry_row_first = entry_row_want;
@@ -575,8 +590,8 @@ module hb_bira_lane (
       for (entry = 0; entry < E; entry = entry + 1) begin
         if (slot_fill[entry]) begin
           bira_st_row_q[entry*RAW+:RAW] <= row_s2;
-          bira_st_bit_q[entry*BW+:BW] <= slot_bit[entry*BW+:BW];
-          bira_st_elig_q[entry*SR+:SR] <= elig_s2;
+          bira_st_bit_q[entry*BW+:BW]   <= slot_bit[entry*BW+:BW];
+          bira_st_elig_q[entry*SR+:SR]  <= elig_s2;
         end
       end
     end
@@ -593,8 +608,8 @@ module hb_bira_lane (
   end
 
   // Outputs
-  assign bira_busy = accept_s1 || valid_s2 || bira_alloc_q;
-  assign bira_fail = bira_fail_q;
+  assign bira_busy  = accept_s1 || valid_s2 || bira_alloc_q;
+  assign bira_fail  = bira_fail_q;
   assign bira_unrep = bira_unrep_q;
 
   genvar out_index;
@@ -623,8 +638,8 @@ module hb_bira_lane (
       end
     end else begin : g_no_store
       assign bira_store_valid = 1'b0;
-      assign bira_store_row = {TW{1'b0}};
-      assign bira_store_bit = {SBW{1'b0}};
+      assign bira_store_row   = {TW{1'b0}};
+      assign bira_store_bit   = {SBW{1'b0}};
     end
   endgenerate
 

@@ -31,7 +31,7 @@ module hb_bira_word (
   input wire [RAW-1:0] word_row;
   input wire [DW-1:0] word_bits;
   output reg [SR-1:0] word_elig;
-  output reg [SCV-1:0] word_ahit;
+  output wire [SCV-1:0] word_ahit;
   output reg [KV-1:0] word_cell_valid;
   output reg [KV*BW-1:0] word_cell_bit;
   output reg word_many;
@@ -54,29 +54,41 @@ module hb_bira_word (
   end
 
   // Bits held by old spare columns
-  reg [DW-1:0] oldcol_mask;
+  wire [DW-1:0] oldcol_mask;
 
-  always @(*) begin
-    oldcol_mask = {DW{1'b0}};
-    word_ahit   = {SCV{1'b0}};
-    for (spare = 0; spare < SC; spare = spare + 1) begin
-      for (data_bit = 0; data_bit < DW; data_bit = data_bit + 1) begin
-        if (tab_valid[SR+spare] && tab_target[(SR+spare)*TW+:TW] == data_bit[TW-1:0]) begin
-          oldcol_mask[data_bit] = 1'b1;
-          if (word_bits[data_bit]) word_ahit[spare] = 1'b1;
+  generate
+    if (SC > 0) begin : g_oldcol
+      reg [DW-1:0] held;
+      reg [SC-1:0] hit;
+
+      always @(*) begin
+        held = {DW{1'b0}};
+        hit  = {SC{1'b0}};
+        for (spare = 0; spare < SC; spare = spare + 1) begin
+          for (data_bit = 0; data_bit < DW; data_bit = data_bit + 1) begin
+            if (tab_valid[SR+spare] && tab_target[(SR+spare)*TW+:TW] == data_bit[TW-1:0]) begin
+              held[data_bit] = 1'b1;
+              if (word_bits[data_bit]) hit[spare] = 1'b1;
+            end
+          end
+        end
+
+        // Two old columns on one bit: only the higher one is in use
+        for (spare = 0; spare < SC; spare = spare + 1) begin
+          for (other = spare + 1; other < SC; other = other + 1) begin
+            if (tab_valid[SR+other] && tab_target[(SR+other)*TW+:TW] == tab_target[(SR+spare)*TW+:TW])
+              hit[spare] = 1'b0;
+          end
         end
       end
-    end
 
-    // Two old columns on one bit: only the higher one is in use
-    for (spare = 0; spare < SC; spare = spare + 1) begin
-      for (other = spare + 1; other < SC; other = other + 1) begin
-        if (tab_valid[SR+other] &&
-            tab_target[(SR+other)*TW+:TW] == tab_target[(SR+spare)*TW+:TW])
-          word_ahit[spare] = 1'b0;
-      end
+      assign oldcol_mask = held;
+      assign word_ahit   = hit;
+    end else begin : g_no_oldcol
+      assign oldcol_mask = {DW{1'b0}};
+      assign word_ahit   = 1'b0;
     end
-  end
+  endgenerate
 
   // Cells from both ends
   // We take the SC lowest and the SC highest failing bits in parallel rather than 2*SC
@@ -110,7 +122,7 @@ module hb_bira_word (
       for (data_bit = 0; data_bit < DW; data_bit = data_bit + 1) begin
         if (high_left[data_bit]) high_bit[item] = data_bit[BW-1:0];
       end
-      low_ok[item] = |low_left;
+      low_ok[item]  = |low_left;
       high_ok[item] = |high_left;
       if (low_ok[item]) begin
         low_taken[low_bit[item]] = 1'b1;
