@@ -1,0 +1,650 @@
+// Unit test of hb_bira_alloc against a brute-force search over every assignment of free spares
+
+module tb_bira_alloc;
+  `include "hb_defs.vh"
+  `include "hb_cfg.vh"
+
+  localparam int NM = HB_NMEM;
+  localparam int SR = HB_SPARE_ROWS;
+  localparam int SC = HB_SPARE_COLS;
+  localparam int S = SR + SC;
+  localparam int E = 2 * SR * SC;
+  localparam int EV = (E > 0) ? E : 1;
+  localparam int TW = HB_TARGET_W;
+  localparam int BW = 7;
+  localparam int TIMEOUT = 2000;
+
+  // Clock and DUT ports
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  logic rst_n;
+  logic sched_alloc_start_p;
+  logic [NM-1:0] sched_alloc_mask;
+  logic [NM-1:0] lane_bira_fail;
+  logic [NM-1:0] lane_bira_unrep;
+  logic [NM*S-1:0] lane_bira_new_valid;
+  logic [NM*S*TW-1:0] lane_bira_new_target;
+  logic [NM*EV-1:0] lane_bira_store_valid;
+  logic [NM*EV*TW-1:0] lane_bira_store_row;
+  logic [NM*EV*7-1:0] lane_bira_store_bit;
+  logic [NM*S-1:0] fuse_tab_valid;
+  logic [NM*S*TW-1:0] fuse_tab_target;
+  logic alloc_wr_p;
+  logic [4:0] alloc_wr_mem;
+  logic [1:0] alloc_wr_spare;
+  logic [TW-1:0] alloc_wr_target;
+  logic alloc_busy;
+  logic alloc_done_p;
+  logic [NM-1:0] alloc_new;
+  logic [NM-1:0] alloc_unrep;
+
+  hb_bira_alloc dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sched_alloc_start_p(sched_alloc_start_p),
+      .sched_alloc_mask(sched_alloc_mask),
+      .lane_bira_fail(lane_bira_fail),
+      .lane_bira_unrep(lane_bira_unrep),
+      .lane_bira_new_valid(lane_bira_new_valid),
+      .lane_bira_new_target(lane_bira_new_target),
+      .lane_bira_store_valid(lane_bira_store_valid),
+      .lane_bira_store_row(lane_bira_store_row),
+      .lane_bira_store_bit(lane_bira_store_bit),
+      .fuse_tab_valid(fuse_tab_valid),
+      .fuse_tab_target(fuse_tab_target),
+      .alloc_wr_p(alloc_wr_p),
+      .alloc_wr_mem(alloc_wr_mem),
+      .alloc_wr_spare(alloc_wr_spare),
+      .alloc_wr_target(alloc_wr_target),
+      .alloc_busy(alloc_busy),
+      .alloc_done_p(alloc_done_p),
+      .alloc_new(alloc_new),
+      .alloc_unrep(alloc_unrep)
+  );
+
+  // Results
+  int passed = 0;
+  int failed = 0;
+
+  function automatic void check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %0t: %s", $time, what);
+    end
+  endfunction
+
+  // Lane state and old table entries of every memory
+  bit mem_fail[NM];
+  bit mem_unrep[NM];
+  bit online_valid[NM][S];
+  int online_target[NM][S];
+  bit cell_valid[NM][EV];
+  int cell_row[NM][EV];
+  int cell_bit[NM][EV];
+  bit old_valid[NM][S];
+  int old_target[NM][S];
+
+  function automatic void clear_memory(input int mem);
+    mem_fail[mem]  = 1'b0;
+    mem_unrep[mem] = 1'b0;
+    for (int spare = 0; spare < S; spare++) begin
+      online_valid[mem][spare] = 1'b0;
+      online_target[mem][spare] = 0;
+      old_valid[mem][spare] = 1'b0;
+      old_target[mem][spare] = 0;
+    end
+    for (int entry = 0; entry < EV; entry++) begin
+      cell_valid[mem][entry] = 1'b0;
+      cell_row[mem][entry]   = 0;
+      cell_bit[mem][entry]   = 0;
+    end
+  endfunction
+
+  function automatic void add_cell(input int mem, input int row, input int bit_index);
+    for (int entry = 0; entry < E; entry++) begin
+      if (!cell_valid[mem][entry]) begin
+        cell_valid[mem][entry] = 1'b1;
+        cell_row[mem][entry] = row;
+        cell_bit[mem][entry] = bit_index;
+        mem_fail[mem] = 1'b1;
+        return;
+      end
+    end
+    $fatal(1, "add_cell: store of memory %0d is full", mem);
+  endfunction
+
+  function automatic bit is_row(input int spare);
+    return spare < SR;
+  endfunction
+
+  // An online spare on an entry that is already valid is not taken
+  function automatic bit online(input int mem, input int spare);
+    return online_valid[mem][spare] && !old_valid[mem][spare];
+  endfunction
+
+  // Drive the buses from the arrays; the table bus also follows the writes
+  task automatic drive_lanes();
+    for (int mem = 0; mem < NM; mem++) begin
+      lane_bira_fail[mem]  <= mem_fail[mem];
+      lane_bira_unrep[mem] <= mem_unrep[mem];
+      for (int spare = 0; spare < S; spare++) begin
+        lane_bira_new_valid[S*mem+spare] <= online_valid[mem][spare];
+        lane_bira_new_target[TW*(S*mem+spare)+:TW] <= TW'(online_target[mem][spare]);
+        fuse_tab_valid[S*mem+spare] <= old_valid[mem][spare];
+        fuse_tab_target[TW*(S*mem+spare)+:TW] <= TW'(old_target[mem][spare]);
+      end
+      for (int entry = 0; entry < EV; entry++) begin
+        lane_bira_store_valid[EV*mem+entry] <= (E > 0) && cell_valid[mem][entry];
+        lane_bira_store_row[TW*(EV*mem+entry)+:TW] <= TW'(cell_row[mem][entry]);
+        lane_bira_store_bit[7*(EV*mem+entry)+:7] <= 7'(cell_bit[mem][entry]);
+      end
+    end
+  endtask
+
+  // Table model and write log
+  int write_count = 0;
+  int write_mem[$];
+  int write_spare[$];
+  int write_target[$];
+  int write_bad = 0;
+  int cycle = 0;
+  int done_count = 0;
+  int done_cycle = 0;
+  int start_cycle = 0;
+  int busy_bad = 0;
+  bit in_pass = 1'b0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && alloc_wr_p) begin
+      int entry;
+      entry = S * int'(alloc_wr_mem) + int'(alloc_wr_spare);
+      write_mem.push_back(int'(alloc_wr_mem));
+      write_spare.push_back(int'(alloc_wr_spare));
+      write_target.push_back(int'(alloc_wr_target));
+      write_count <= write_count + 1;
+      if (alloc_wr_mem >= NM || alloc_wr_spare >= S || !in_pass) write_bad <= write_bad + 1;
+      else fuse_tab_valid[entry] <= 1'b1;
+      if (alloc_wr_mem < NM && alloc_wr_spare < S) fuse_tab_target[TW*entry+:TW] <= alloc_wr_target;
+    end
+    if (rst_n && sched_alloc_start_p) start_cycle <= cycle;
+    if (rst_n && alloc_done_p) begin
+      done_count <= done_count + 1;
+      done_cycle <= cycle;
+    end
+    if (rst_n && in_pass && done_count == 0 && !alloc_busy && !sched_alloc_start_p)
+      busy_bad <= busy_bad + 1;
+  end
+
+  // Coverage by the rules of the specification, for old entries plus a set of new ones
+  function automatic bit column_covers(input int mem, input int spare, input int bit_index,
+                                       input bit new_valid[S], input int new_target[S]);
+    if (is_row(spare) || !new_valid[spare] || new_target[spare] != bit_index) return 1'b0;
+    for (int other = SR; other < S; other++) begin
+      if (old_valid[mem][other] && old_target[mem][other] == bit_index && other >= spare)
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit row_covers(input int mem, input int spare, input int row,
+                                    input bit new_valid[S], input int new_target[S]);
+    if (!is_row(spare) || !new_valid[spare] || new_target[spare] != row) return 1'b0;
+    for (int other = 0; other < SR; other++) begin
+      if (old_valid[mem][other] && old_target[mem][other] == row && other >= spare) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit covers_all(input int mem, input bit new_valid[S], input int new_target[S]);
+    for (int entry = 0; entry < E; entry++) begin
+      bit covered = 1'b0;
+      bit column_on_bit = 1'b0;
+      if (!cell_valid[mem][entry]) continue;
+      for (int spare = SR; spare < S; spare++) begin
+        if ((old_valid[mem][spare] && old_target[mem][spare] == cell_bit[mem][entry]) ||
+            (new_valid[spare] && new_target[spare] == cell_bit[mem][entry]))
+          column_on_bit = 1'b1;
+        if (column_covers(mem, spare, cell_bit[mem][entry], new_valid, new_target)) covered = 1'b1;
+      end
+      for (int spare = 0; spare < SR; spare++) begin
+        if (!column_on_bit && row_covers(mem, spare, cell_row[mem][entry], new_valid, new_target))
+          covered = 1'b1;
+      end
+      if (!covered) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Brute force: every free spare unused or aimed at a row or bit of a stored cell
+  int choices[S][$];
+
+  function automatic bit cover_exists(input int mem);
+    bit new_valid[S];
+    int new_target[S];
+    int pick[S];
+    int total = 1;
+    for (int spare = 0; spare < S; spare++) begin
+      choices[spare].delete();
+      choices[spare].push_back(-1);
+      if (old_valid[mem][spare] || online(mem, spare)) continue;
+      for (int entry = 0; entry < E; entry++) begin
+        int value;
+        bit seen = 1'b0;
+        if (!cell_valid[mem][entry]) continue;
+        value = is_row(spare) ? cell_row[mem][entry] : cell_bit[mem][entry];
+        for (int index = 0; index < choices[spare].size(); index++) begin
+          if (choices[spare][index] == value) seen = 1'b1;
+        end
+        if (!seen) choices[spare].push_back(value);
+      end
+      total *= choices[spare].size();
+    end
+    for (int code = 0; code < total; code++) begin
+      int rest = code;
+      for (int spare = 0; spare < S; spare++) begin
+        pick[spare] = choices[spare][rest%choices[spare].size()];
+        rest /= choices[spare].size();
+        new_valid[spare]  = online(mem, spare) || pick[spare] >= 0;
+        new_target[spare] = online(mem, spare) ? online_target[mem][spare] : pick[spare];
+      end
+      if (covers_all(mem, new_valid, new_target)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // One pass: start, wait for done, check every memory against the brute force
+  int pass_count = 0;
+  int repairable_count = 0;
+  int unrep_count = 0;
+  int max_cycles = 0;
+  int max_active = 0;
+
+  task automatic run_pass(input logic [NM-1:0] mask, input string name, output int cycles);
+    int active = 0;
+    bit timed_out = 1'b0;
+    bit bad_memory = 1'b0;
+    drive_lanes();
+    write_mem.delete();
+    write_spare.delete();
+    write_target.delete();
+    repeat (2) @(posedge clk);
+    done_count = 0;
+    sched_alloc_mask <= mask;
+    sched_alloc_start_p <= 1'b1;
+    in_pass <= 1'b1;
+    @(posedge clk);
+    sched_alloc_start_p <= 1'b0;
+    sched_alloc_mask <= $urandom();
+    fork
+      begin
+        wait (done_count != 0);
+      end
+      begin
+        repeat (TIMEOUT) @(posedge clk);
+        timed_out = 1'b1;
+      end
+    join_any
+    disable fork;
+    @(posedge clk);
+    in_pass <= 1'b0;
+    cycles = done_cycle - start_cycle;
+    check(!timed_out && done_count == 1, {name, ": one done pulse"});
+    check(!alloc_busy, {name, ": busy falls after done"});
+
+    for (int mem = 0; mem < NM; mem++) begin
+      bit expect_active = mask[mem] && mem_fail[mem];
+      bit expect_unrep;
+      bit new_valid[S];
+      int new_target[S];
+      bit duplicate = 1'b0;
+      bit on_old = 1'b0;
+      bit online_missing = 1'b0;
+      int writes = 0;
+      for (int spare = 0; spare < S; spare++) begin
+        new_valid[spare]  = 1'b0;
+        new_target[spare] = 0;
+      end
+      foreach (write_mem[index]) begin
+        if (write_mem[index] != mem) continue;
+        writes++;
+        if (new_valid[write_spare[index]]) duplicate = 1'b1;
+        if (old_valid[mem][write_spare[index]]) on_old = 1'b1;
+        new_valid[write_spare[index]]  = 1'b1;
+        new_target[write_spare[index]] = write_target[index];
+      end
+      if (!expect_active) begin
+        if (writes != 0 || alloc_new[mem] || alloc_unrep[mem]) begin
+          bad_memory = 1'b1;
+          $display("  %s: memory %0d is not in the pass but got writes %0d, new %0b, unrep %0b",
+                   name, mem, writes, alloc_new[mem], alloc_unrep[mem]);
+        end
+        continue;
+      end
+      active++;
+      expect_unrep = mem_unrep[mem] || !cover_exists(mem);
+      if (expect_unrep) begin
+        unrep_count++;
+        if (!alloc_unrep[mem] || alloc_new[mem] || writes != 0) begin
+          bad_memory = 1'b1;
+          $display("  %s: memory %0d has no cover but got unrep %0b, new %0b, writes %0d", name,
+                   mem, alloc_unrep[mem], alloc_new[mem], writes);
+        end
+        continue;
+      end
+      repairable_count++;
+      for (int spare = 0; spare < S; spare++) begin
+        if (online(
+                mem, spare
+            ) && (!new_valid[spare] || new_target[spare] != online_target[mem][spare]))
+          online_missing = 1'b1;
+      end
+      if (alloc_unrep[mem] || alloc_new[mem] != (writes != 0) || duplicate || on_old ||
+          online_missing || !covers_all(
+              mem, new_valid, new_target
+          )) begin
+        bad_memory = 1'b1;
+        $display("  %s: memory %0d repairable, got unrep %0b new %0b writes %0d, %0b %0b %0b %s",
+                 name, mem, alloc_unrep[mem], alloc_new[mem], writes, duplicate, on_old,
+                 online_missing, "(duplicate, on an old entry, online spare missing)");
+        show_memory(mem);
+      end
+    end
+    check(!bad_memory, {name, ": every memory's outcome agrees with the brute force"});
+    pass_count++;
+    if (cycles > max_cycles) max_cycles = cycles;
+    if (active > max_active) max_active = active;
+  endtask
+
+  function automatic void show_memory(input int mem);
+    $display("    fail %0b unrep %0b", mem_fail[mem], mem_unrep[mem]);
+    for (int spare = 0; spare < S; spare++) begin
+      $display("    spare %0d (%s): old %0b %0d, online %0b %0d", spare, is_row(spare
+               ) ? "row" : "col", old_valid[mem][spare], old_target[mem][spare],
+               online_valid[mem][spare], online_target[mem][spare]);
+    end
+    for (int entry = 0; entry < E; entry++) begin
+      if (cell_valid[mem][entry])
+        $display(
+            "    cell %0d: row %0d bit %0d", entry, cell_row[mem][entry], cell_bit[mem][entry]
+        );
+    end
+    foreach (write_mem[index]) begin
+      if (write_mem[index] == mem)
+        $display("    write spare %0d target %0d", write_spare[index], write_target[index]);
+    end
+  endfunction
+
+  // Random memories: rows and bits from small pools, so cells share targets with each other
+  // and with old and online spares
+  function automatic void random_memory(input int mem, input int fail_percent);
+    int rows  [3];
+    int bits  [3];
+    int cells;
+    clear_memory(mem);
+    for (int index = 0; index < 3; index++) begin
+      rows[index] = ($urandom_range(3, 0) == 0) ? $urandom_range((1 << TW) - 1, 0) :
+          $urandom_range(15, 0);
+      bits[index] = ($urandom_range(3, 0) == 0) ? $urandom_range(71, 0) : $urandom_range(7, 0);
+    end
+    for (int spare = 0; spare < S; spare++) begin
+      if ($urandom_range(99, 0) < 30) begin
+        old_valid[mem][spare] = 1'b1;
+        old_target[mem][spare] = is_row(spare) ? rows[$urandom_range(2, 0)] :
+            bits[$urandom_range(2, 0)];
+      end
+    end
+    if ($urandom_range(99, 0) >= fail_percent) return;
+    mem_fail[mem]  = 1'b1;
+    mem_unrep[mem] = ($urandom_range(99, 0) < 8);
+    for (int spare = 0; spare < S; spare++) begin
+      if (!old_valid[mem][spare] && $urandom_range(99, 0) < 20) begin
+        online_valid[mem][spare] = 1'b1;
+        online_target[mem][spare] = is_row(spare) ? rows[$urandom_range(2, 0)] :
+            bits[$urandom_range(2, 0)];
+      end
+    end
+    cells = (E > 0) ? $urandom_range(E, 0) : 0;
+    for (int attempt = 0; attempt < 4 * E && cells > 0; attempt++) begin
+      int row = rows[$urandom_range(2, 0)];
+      int bit_index = bits[$urandom_range(2, 0)];
+      bit seen = 1'b0;
+      for (int entry = 0; entry < E; entry++) begin
+        if (cell_valid[mem][entry] && cell_row[mem][entry] == row &&
+            cell_bit[mem][entry] == bit_index)
+          seen = 1'b1;
+      end
+      if (seen) continue;
+      add_cell(mem, row, bit_index);
+      cells--;
+    end
+  endfunction
+
+  function automatic void clear_all();
+    for (int mem = 0; mem < NM; mem++) clear_memory(mem);
+  endfunction
+
+  task automatic apply_reset();
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+  endtask
+
+  int cycles;
+  logic [NM-1:0] all_mems;
+
+  initial begin
+    all_mems = '1;
+    rst_n = 1'b0;
+    sched_alloc_start_p = 1'b0;
+    sched_alloc_mask = '0;
+    lane_bira_fail = '0;
+    lane_bira_unrep = '0;
+    lane_bira_new_valid = '0;
+    lane_bira_new_target = '0;
+    lane_bira_store_valid = '0;
+    lane_bira_store_row = '0;
+    lane_bira_store_bit = '0;
+    fuse_tab_valid = '0;
+    fuse_tab_target = '0;
+    apply_reset();
+    check(!alloc_busy && !alloc_done_p && !alloc_wr_p && alloc_new == '0 && alloc_unrep == '0,
+          "idle after reset");
+
+    // No failing memory, then an empty mask
+    clear_all();
+    run_pass(all_mems, "no fail", cycles);
+    check(write_mem.size() == 0 && cycles == 2, $sformatf("no fail: done after %0d cycles", cycles
+          ));
+    for (int mem = 0; mem < NM; mem++) random_memory(mem, 100);
+    run_pass('0, "empty mask", cycles);
+    check(write_mem.size() == 0, "empty mask: no write");
+
+    // Online spares only: every one is written as the lane gave it
+    clear_all();
+    for (int mem = 0; mem < NM; mem++) begin
+      mem_fail[mem] = 1'b1;
+      for (int spare = 0; spare < S; spare++) begin
+        if ((mem + spare) % 2 == 0) begin
+          online_valid[mem][spare]  = 1'b1;
+          online_target[mem][spare] = is_row(spare) ? (mem * 37 + spare) % (1 << TW) : mem % 72;
+        end
+      end
+    end
+    run_pass(all_mems, "online spares only", cycles);
+
+    // Unrepairable flag from the lane wins over its online spares
+    for (int mem = 0; mem < NM; mem += 3) mem_unrep[mem] = 1'b1;
+    run_pass(all_mems, "lane unrepairable", cycles);
+
+    if (E > 0) begin
+      // A single cell takes a row, because the first ordering starts with a row
+      clear_all();
+      add_cell(1, 5, 3);
+      run_pass(all_mems, "single cell", cycles);
+      check(write_mem.size() == 1 && write_spare[0] == 0 && write_target[0] == 5,
+            "single cell: spare row 0 on row 5");
+
+      // Two cells on two rows take rows 0 and 1, and two bitlines of three rows then take
+      // the columns in order
+      clear_all();
+      add_cell(1, 1, 1);
+      add_cell(1, 2, 2);
+      for (int row = 0; row < 3; row++) add_cell(2, 10 + row, 1);
+      for (int row = 0; row < 3; row++) add_cell(2, 20 + row, 2);
+      run_pass(all_mems, "spare order", cycles);
+      check(
+          write_mem.size() == 6 && write_mem[0] == 1 && write_spare[0] == 0 &&
+            write_target[0] == 1 && write_spare[1] == 1 && write_target[1] == 2 &&
+            write_mem[2] == 2 && write_spare[2] == 0 && write_target[2] == 10 &&
+            write_spare[3] == 1 && write_target[3] == 11 && write_spare[4] == 2 &&
+            write_target[4] == 1 && write_spare[5] == 3 && write_target[5] == 2,
+          "spare order: rows, then columns, lowest spare first");
+
+      // An online spare reported on a valid entry is never written
+      clear_all();
+      old_valid[3][0] = 1'b1;
+      old_target[3][0] = 6;
+      online_valid[3][0] = 1'b1;
+      online_target[3][0] = 7;
+      add_cell(3, 7, 0);
+      run_pass(all_mems, "online spare on a valid entry", cycles);
+      check(write_mem.size() == 1 && write_spare[0] == 1 && write_target[0] == 7,
+            "online spare on a valid entry: row 1 takes row 7 instead");
+
+      // A bitline of eight rows needs a column, a wordline of eight bits a row
+      clear_all();
+      for (int row = 0; row < E; row++) add_cell(2, 100 + row, 9);
+      for (int bit_index = 0; bit_index < E; bit_index++) add_cell(3, 40, bit_index);
+      run_pass(all_mems, "bitline and wordline", cycles);
+
+      // Two rows and two bits crossed: exactly the four spares
+      clear_all();
+      add_cell(4, 1, 1);
+      add_cell(4, 2, 2);
+      add_cell(4, 3, 3);
+      add_cell(4, 4, 4);
+      add_cell(5, 1, 1);
+      add_cell(5, 2, 2);
+      add_cell(5, 3, 3);
+      add_cell(5, 4, 4);
+      add_cell(5, 6, 6);
+      run_pass(all_mems, "four and five diagonal cells", cycles);
+      check(alloc_new[4] && !alloc_unrep[4] && alloc_unrep[5], "diagonal: four fit, five do not");
+
+      // Faulty old column 0 on the bit: only column 1 above it or rows help
+      clear_all();
+      old_valid[6][SR]  = 1'b1;
+      old_target[6][SR] = 9;
+      for (int row = 0; row < 3; row++) add_cell(6, 20 + row, 9);
+      old_valid[7][SR+1]  = 1'b1;
+      old_target[7][SR+1] = 9;
+      for (int row = 0; row < 3; row++) add_cell(7, 20 + row, 9);
+      run_pass(all_mems, "faulty old column", cycles);
+      check(alloc_new[6] && alloc_unrep[7], "faulty old column: column 1 repairs, nothing above 1");
+
+      // Faulty old row 1 on the row: no row spare above it, so columns must cover
+      clear_all();
+      old_valid[8][1]  = 1'b1;
+      old_target[8][1] = 77;
+      add_cell(8, 77, 0);
+      add_cell(8, 77, 1);
+      old_valid[9][1]  = 1'b1;
+      old_target[9][1] = 77;
+      add_cell(9, 77, 0);
+      add_cell(9, 77, 1);
+      add_cell(9, 77, 2);
+      old_valid[10][0]  = 1'b1;
+      old_target[10][0] = 77;
+      for (int bit_index = 0; bit_index < 5; bit_index++) add_cell(10, 77, bit_index);
+      run_pass(all_mems, "faulty old row", cycles);
+      check(alloc_new[8] && alloc_unrep[9] && alloc_new[10],
+            "faulty old row: two columns, three bits too many, row 1 above row 0");
+
+      // An online column on the bit keeps a row from covering it
+      clear_all();
+      online_valid[11][SR]  = 1'b1;
+      online_target[11][SR] = 4;
+      add_cell(11, 30, 4);
+      add_cell(11, 31, 5);
+      add_cell(11, 32, 5);
+      add_cell(11, 33, 5);
+      run_pass(all_mems, "online column", cycles);
+
+      // Every failing memory with a full store that needs all four spares, for the cycle count
+      clear_all();
+      for (int mem = 0; mem < NM; mem++) begin
+        add_cell(mem, 1, 1);
+        add_cell(mem, 2, 2);
+        add_cell(mem, 3, 3);
+        add_cell(mem, 4, 4);
+        add_cell(mem, 1, 5);
+        add_cell(mem, 2, 6);
+        add_cell(mem, 7, 3);
+        add_cell(mem, 8, 4);
+      end
+      run_pass(all_mems, "every memory full", cycles);
+      $display("every memory full: %0d memories, %0d writes, %0d cycles from start to done", NM,
+               write_mem.size(), cycles);
+      check(cycles == (S + 1) * NM + 5 + S, $sformatf(
+            "every memory full: %0d cycles, (S+1)*NM+5+S expected", cycles));
+    end else begin
+      // Small shape: one spare row per memory, no store
+      clear_all();
+      for (int mem = 0; mem < NM; mem++) begin
+        mem_fail[mem] = 1'b1;
+        online_valid[mem][0] = 1'b1;
+        online_target[mem][0] = 3 * mem + 1;
+      end
+      old_valid[2][0] = 1'b1;
+      old_target[2][0] = 9;
+      mem_unrep[2] = 1'b1;
+      mem_unrep[5] = 1'b1;
+      run_pass(all_mems, "small: online rows", cycles);
+      check(
+          write_mem.size() == NM - 2 && alloc_new == ~(NM'(1) << 2 | NM'(1) << 5) &&
+            alloc_unrep == (NM'(1) << 2 | NM'(1) << 5),
+          "small: rows written except where unrepairable");
+      $display("small: online rows: %0d memories, %0d writes, %0d cycles from start to done", NM,
+               write_mem.size(), cycles);
+      check(cycles == (S + 1) * NM + 5 + 1, $sformatf(
+            "small: %0d cycles, (S+1)*NM+6 expected", cycles));
+    end
+
+    // Random passes
+    for (int pass = 0; pass < 400; pass++) begin
+      for (int mem = 0; mem < NM; mem++) random_memory(mem, 70);
+      run_pass((pass % 4 == 0) ? all_mems : NM'($urandom()), $sformatf("random pass %0d", pass),
+               cycles);
+    end
+
+    // Reset in the middle of a pass leaves the allocator idle, and the next pass is whole
+    for (int mem = 0; mem < NM; mem++) random_memory(mem, 100);
+    drive_lanes();
+    @(posedge clk);
+    sched_alloc_mask <= '1;
+    sched_alloc_start_p <= 1'b1;
+    in_pass <= 1'b1;
+    @(posedge clk);
+    sched_alloc_start_p <= 1'b0;
+    repeat (9) @(posedge clk);
+    apply_reset();
+    in_pass <= 1'b0;
+    check(!alloc_busy && !alloc_wr_p && alloc_new == '0 && alloc_unrep == '0,
+          "reset in a pass: idle");
+    run_pass(all_mems, "pass after reset", cycles);
+
+    check(write_bad == 0, "no write outside a pass or out of range");
+    check(busy_bad == 0, "busy from start to done in every pass");
+    $display("%0d passes, %0d repairable and %0d unrepairable memories, at most %0d cycles",
+             pass_count, repairable_count, unrep_count, max_cycles);
+    $display("tb_bira_alloc: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_bira_alloc failed");
+    $finish;
+  end
+
+endmodule

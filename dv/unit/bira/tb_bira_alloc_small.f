@@ -1,0 +1,6 @@
++incdir+rtl/cfg/small
++incdir+rtl/include
+rtl/bira/hb_bira_alloc.v
+dv/sva/hb_bira_alloc_chk.sv
+dv/sva/hb_bira_alloc_bind.sv
+dv/unit/bira/tb_bira_alloc.sv
