@@ -145,3 +145,128 @@ of the count where a dimension is a power of two and "last minus count" otherwis
 give exactly the reverse of the up sequence, and the counters can be cleared between
 elements without a load cycle. The scramble to the pin address is plain wiring from the
 memory table.
+
+Redundancy analysis, allocator
+------------------------------
+
+``hb_bira_alloc`` gives each failing memory its new spares after an analysis pass. On
+``sched_alloc_start_p`` it takes the memories that are both in ``sched_alloc_mask`` and
+failing (``lane_bira_fail``) and handles them one after another in index order, so a memory
+outside the mask or without a fail costs no cycle. For each memory we copy the lane's state
+(online spares, stored fail cells, unrepairable flag) and the memory's table entries into
+the allocator, search for a cover, and then write every new entry through ``alloc_wr_*``,
+one per cycle. The online spares that the lane took during the pass are written with the
+search's spares, and they count as new spares when we check coverage.
+
+Search
+~~~~~~
+
+The search is complete because it tries every ordering of the spare kinds, and in each
+ordering it gives the next spare to the first stored cell (lowest store index) that is still
+open. A row spare takes the cell's row and a column spare its bit. The orderings are the
+arrangements of the build's ``R`` rows and ``C`` columns, tried in this order, and the first
+one that covers every cell wins:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ordering
+     - large build (2 rows, 2 columns)
+     - small build (1 row)
+   * - 0
+     - R R C C
+     - R
+   * - 1
+     - R C R C
+     -
+   * - 2
+     - R C C R
+     -
+   * - 3
+     - C R R C
+     -
+   * - 4
+     - C R C R
+     -
+   * - 5
+     - C C R R
+     -
+
+We always run the six orderings, also when some spares are already valid. An ordering
+fails at a step that has an open cell but no spare to give it, and since every sequence of
+at most two rows and two columns is the start of one of the six, nothing is lost. The spare
+given to a target is the lowest-numbered spare of that kind that is free (not valid in the
+table, not taken online, not used earlier in the ordering) and above every valid spare of
+that kind with the same target. The coverage rules of the specification then reduce to
+three facts per stored cell, which we compute once per memory:
+
+* which spares fit the cell's row or bit (no valid spare of the same kind at or above them
+  holds that target),
+* whether a valid or online column holds the cell's bit, which keeps every row spare from
+  covering the cell,
+* whether an online spare already covers the cell.
+
+A new column is always above the valid columns on its bit, so it covers every cell on that
+bit, and a new row covers every cell on its row that no column blocks. Coverage only grows
+during an ordering, and each step is a priority encode over the open cells and a few OR
+gates. A memory is unrepairable (``alloc_unrep``) when ``lane_bira_unrep`` is set or no
+ordering covers its cells, and it then gets no write at all, online spares included. An
+online spare that the lane reports on an entry that is already valid is ignored.
+
+For example, take a memory of the large build with no valid entry and the stored cells
+(5, 3), (12, 3), (20, 3), (5, 9), (40, 1), (41, 1), (42, 1) and (50, 6), written as (row,
+bit). Ordering 0 spends both rows on rows 5 and 12 before bit 3 gets a column, and ordering
+1 spends a row on row 40, so both end with (50, 6) open. Ordering 2 takes row 5, a column
+on bit 3, a column on bit 1 and finally row 50, which covers everything. The writes are
+spare 0 to row 5, spare 1 to row 50, spare 2 to bit 3 and spare 3 to bit 1.
+
+Pipeline
+~~~~~~~~
+
+A new memory is issued every ``S + 1`` cycles (``S = R + C``), which is exactly the time one
+memory spends in the search and leaves the writer enough slots for its at most ``S``
+writes. The stages, counted from the issue cycle of a memory:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - stage
+     - work
+   * - 0
+     - issue
+     - lowest pending memory from the pending set (a 32-bit priority encode), registered as a one-hot select
+   * - 1
+     - select
+     - 32-way AND-OR select of the memory's lane state and table entries (281 bits in the large build), registered
+   * - 2
+     - compare
+     - row and bit compares between stored cells, and against the valid and online targets, registered
+   * - 3 to 2 + S
+     - search
+     - one step of every ordering per cycle, with the ordering state in registers
+   * - 3 + S
+     - pick
+     - first covering ordering, targets, ``alloc_new`` and ``alloc_unrep`` bits, writer loaded
+   * - 5 + S on
+     - write
+     - one ``alloc_wr_p`` per cycle, in spare order
+
+The compare stage holds its memory until the pick, because the next memory reaches it only
+``S + 1`` cycles later, so the search needs no copy of the cells. ``alloc_busy`` is high
+from the cycle after the start pulse through the cycle of ``alloc_done_p``, and
+``alloc_done_p`` comes at least one cycle after the last ``alloc_wr_p``. ``alloc_new`` and
+``alloc_unrep`` are cleared by the start pulse and set at each memory's pick. A start pulse
+while ``alloc_busy`` is high is ignored.
+
+With N failing memories in the mask, ``alloc_done_p`` comes ``(S + 1) * N + 5 + W`` cycles
+after the start pulse, where W is the number of writes of the last memory. In the large
+build that is 5 cycles per memory, so 32 memories that all need four spares take 169
+cycles, and a single one takes 14. With no failing memory the pulse comes 2 cycles after
+the start. The small build has one spare row and no fail store, so the search is empty and a
+memory with an online spare only gets it written, at 2 cycles per memory.
+
+Synthesized alone for the large build at 80 MHz and the slow corner, the unit has about
+15,500 cells, 1,057 of them registers, and 2.8 ns of setup slack. The worst path is a search
+step, from the stage valid bit that selects the first step's input to the ordering state.
+The 32-way select is the largest part of the area.

@@ -79,6 +79,15 @@ scheduler (``tb_sched``), the sequencer (``tb_seq``) and the lane (``tb_agen``, 
 ``tb_lane``). Each computes its expected values from the specification, prints one
 "N passed, M failed" line and starts its design under test from a random state.
 
+``tb_bira_alloc`` drives the spare allocator's lane inputs directly, in the large build and
+in the small one (``tb_bira_alloc_small``). For every memory of every pass it takes the
+written entries and checks them against the coverage rules of the specification, and it
+decides whether a memory is repairable by trying every assignment of the free spares to
+the rows and bits of the stored cells. A memory must be reported unrepairable exactly when
+that search finds no cover. The passes are directed cases (faulty old spares on the same
+targets, online columns, full stores, the example of the design notes) and several hundred
+random ones whose cells, old entries and online spares share a few rows and bits.
+
 ``dv/run_tests.py`` builds and runs the list in ``dv/testlist.txt`` on every core, prints one
 line per test and a closing "N passed, M failed" line, and fails on any failure, crash,
 time-out or missing tool. A test named in ``dv/known_issues.txt`` is reported but does not

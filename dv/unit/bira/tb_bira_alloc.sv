@@ -505,6 +505,25 @@ module tb_bira_alloc;
             write_target[4] == 1 && write_spare[5] == 3 && write_target[5] == 2,
           "spare order: rows, then columns, lowest spare first");
 
+      // Example of the design notes: the first two orderings leave (50, 6) open, and RCCR
+      // covers everything with rows 5 and 50 and columns on bits 3 and 1
+      clear_all();
+      add_cell(0, 5, 3);
+      add_cell(0, 12, 3);
+      add_cell(0, 20, 3);
+      add_cell(0, 5, 9);
+      add_cell(0, 40, 1);
+      add_cell(0, 41, 1);
+      add_cell(0, 42, 1);
+      add_cell(0, 50, 6);
+      run_pass(all_mems, "design example", cycles);
+      check(
+          write_mem.size() == 4 && write_spare[0] == 0 && write_target[0] == 5 &&
+            write_spare[1] == 1 && write_target[1] == 50 && write_spare[2] == 2 &&
+            write_target[2] == 3 && write_spare[3] == 3 && write_target[3] == 1,
+          "design example: rows 5 and 50, columns on bits 3 and 1");
+      check(cycles == (S + 1) + 5 + 4, $sformatf("design example: %0d cycles", cycles));
+
       // An online spare reported on a valid entry is never written
       clear_all();
       old_valid[3][0] = 1'b1;
