@@ -40,7 +40,7 @@ module hb_bira_alloc (
     end
   endfunction
 
-  // Orderings: code o lists the kinds of steps 0, 1, ... from its top bit down, 1 for a column
+  // The code of an ordering gives the kind of step 0, 1, ... from its top bit down, 1 for a column
   function integer popcount;
     input integer value;
     integer bit_index;
@@ -294,14 +294,16 @@ module hb_bira_alloc (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s1 <= 1'b0;
-      mem_s1   <= {MEM_W{1'b0}};
-      state_s1 <= {STATE_W{1'b0}};
     end else begin
       valid_s1 <= valid_s0;
-      if (valid_s0) begin
-        mem_s1   <= mem_s0;
-        state_s1 <= state_mux;
-      end
+    end
+  end
+
+  // Datapath registers, not reset: each is read only with the valid bit of its stage
+  always @(posedge clk) begin
+    if (valid_s0) begin
+      mem_s1   <= mem_s0;
+      state_s1 <= state_mux;
     end
   end
 
@@ -387,7 +389,6 @@ module hb_bira_alloc (
     end
   end
 
-  // Datapath registers, not reset: each is read only with the valid bit of its stage
   always @(posedge clk) begin
     if (valid_s1) begin
       mem_s2 <= mem_s1;
