@@ -18,4 +18,5 @@ rtl/lane/hb_cmp_lane.v
 rtl/bira/hb_bira_word.v
 rtl/bira/hb_bira_lane.v
 rtl/lane/hb_lane.v
+rtl/bira/hb_bira_alloc.v
 rtl/hb_top.v
