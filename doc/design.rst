@@ -145,3 +145,113 @@ of the count where a dimension is a power of two and "last minus count" otherwis
 give exactly the reverse of the up sequence, and the counters can be cleared between
 elements without a load cycle. The scramble to the pin address is plain wiring from the
 memory table.
+
+Redundancy analysis, lane part
+------------------------------
+
+Each lane has an ``hb_bira_lane`` that watches its own compare record during an analysis
+pass. It does the online half of the analysis: it takes the spares that the fails force
+(must-repair) as soon as they are forced, and keeps the other open fail cells in a small fail
+store for the shared allocator, which searches the rest after the pass. A lane never stalls,
+so the unit takes one failing read per cycle, every cycle, with up to 72 failing bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``sched_bira_clr_p``
+     - in
+     - start of a pass: empties the store and clears the new spares and flags
+   * - ``bira_en``
+     - in
+     - analysis on for this pass; with it low the record is ignored
+   * - ``tab_valid``, ``tab_target``
+     - in
+     - this memory's repair table entries (the old spares), stable from the clear until ``bira_busy`` falls after the pass
+   * - ``lane_cmp_fail_s1``, ``lane_cmp_bits_s1``, ``lane_cmp_addr_s1``
+     - in
+     - the compare record
+   * - ``bira_busy``
+     - out
+     - a fail or a re-check is still in the unit
+   * - ``bira_fail``, ``bira_unrep``
+     - out
+     - the pass saw a fail, and the lane found that no cover exists
+   * - ``bira_new_valid``, ``bira_new_target``
+     - out
+     - spares taken by must-repair in this pass, rows first
+   * - ``bira_store_valid``, ``bira_store_row``, ``bira_store_bit``
+     - out
+     - the fail store, E = 2RC entries (8 in the large build, none in the small)
+
+Word split
+~~~~~~~~~~
+
+``hb_bira_word`` looks at the failing word in the compare cycle and registers what the
+update step needs, so the step never touches the 72-bit word itself:
+
+* The row part of the address and the spare rows it may use (free, and above every old row
+  on that row).
+* Which old spare columns sit on a failing bit. Such a cell is served by the old column, so
+  only a higher column can cover it.
+* Up to 2C cells from the other failing bits, the C lowest and the C highest, and a flag
+  saying that more bits fail. With more than 2C open bits the row must take a spare row
+  whatever happens to the rest, because the new columns can cover at most C of them, so the
+  step never needs more cells than that.
+
+Update step
+~~~~~~~~~~~
+
+The state is plain registers: the new spare rows and columns of the pass, and E store
+entries, each with its row, its bit and the spare rows that its row may use. One step per
+cycle works on the registered word together with the store, at the free counts of that
+cycle, in this order:
+
+1. Rows. The word row takes a spare row when its open cells (new cells, cells already stored
+   in that row, and cells on old columns) outnumber the free columns. Any stored row with more
+   cells than free columns does the same.
+2. Columns, counted after the rows of the same step. A stored bit with more cells left than
+   free rows takes a spare column, and so does a new cell whose bit would then have more
+   cells than free rows. A cell whose row has no usable spare row left, and every new cell
+   on an old column, takes a column at once.
+3. Every request gets the lowest free spare of its kind that it may use. The usable sets of
+   one kind are all of the form "above some index", so taking the requests in a fixed order
+   finds an assignment whenever one exists.
+4. Stored cells that the new spares cover are dropped in the same step. We chose to drop
+   them rather than leave them for the allocator, so the store only ever holds open cells
+   and a full store is a real overflow. New cells that are still open and not yet stored
+   take the lowest free entries.
+
+A step that runs out of spares, or finds no entry for an open cell, sets ``bira_unrep``.
+The open cells it counts are those left after its own must-repair, and no row or bit in the
+store ever holds more cells than the free counts allowed when they came in. A cover then has
+room for at most 2RC open cells, and for fewer once any spare has been taken, so E+1 open
+cells mean that no cover exists and the overflow is exact.
+After ``bira_unrep`` the unit holds its state for the rest of the pass and only
+``bira_fail`` still follows the record.
+
+Each allocation lowers a free count, which can force more spares. The step in the next cycle
+re-checks the store at the new counts while it already takes the next word. Taking the rows
+before the columns lets one step follow a row with the columns it forces, so with two rows
+and two columns the longest chain after the last fail is three steps, and the outputs are
+final four cycles after the last compare. ``bira_busy`` is high while a fail is in the
+compare cycle or in the step, and for one cycle after any step that took a spare.
+
+For example, take the large build with no old spares and the fails (1,0), (2,0), (3,1),
+(3,2), (6,4), (7,4), (4,3) in that order. Every row and bit holds at most two cells, so
+all seven are stored. Then (5,0) arrives. Bit 0 now has three cells for two free rows, so
+it takes spare column 0 and (1,0) and (2,0) leave the store. In the next step row 3 has two
+cells for one free column and takes spare row 0. That leaves one free row for the two cells
+of bit 4, so the same step gives bit 4 spare column 1. In the third step (4,3) has no free
+column left and takes spare row 1, and the store is empty.
+
+Timing and size
+~~~~~~~~~~~~~~~
+
+The update step reads its own registers and the word registers only, and the 8-entry row and
+bit compares are shared by every rule. The unit was synthesized alone for the 72-bit lane
+of the large build (5,761 cells, 238 of them registers) and met 80 MHz at the slow corner by
+the synthesis tool's estimate. Its longest path is the word split from ``tab_target`` to the
+word registers.

@@ -7,8 +7,8 @@ module hb_bira_lane_chk (
     bira_en,
     tab_valid,
     lane_cmp_fail_s1,
-    accept_s1,
-    valid_s2,
+    bira_accept_s1,
+    bira_valid_s2,
     cell_left,
     slot_fill,
     step_unrep,
@@ -36,8 +36,8 @@ module hb_bira_lane_chk (
   input wire bira_en;
   input wire [S-1:0] tab_valid;
   input wire lane_cmp_fail_s1;
-  input wire accept_s1;
-  input wire valid_s2;
+  input wire bira_accept_s1;
+  input wire bira_valid_s2;
   input wire [KV-1:0] cell_left;
   input wire [EV-1:0] slot_fill;
   input wire step_unrep;
@@ -63,10 +63,10 @@ module hb_bira_lane_chk (
   // Every fail is taken in its own cycle
   a_accept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      accept_s1 == (bira_en && lane_cmp_fail_s1 && !sched_bira_clr_p));
+      bira_accept_s1 == (bira_en && lane_cmp_fail_s1 && !sched_bira_clr_p));
 
   a_stage :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_s2 == $past(accept_s1));
+  assert property (@(posedge clk) disable iff (!rst_n) bira_valid_s2 == $past(bira_accept_s1));
 
   // Every cell left open by a step gets a slot, unless the step gives up
   a_no_loss :
@@ -133,12 +133,12 @@ module hb_bira_lane_chk (
   ));
 
   a_four_cycles :
-  assert property (@(posedge clk) disable iff (!rst_n) !accept_s1 && !$past(
-      accept_s1
+  assert property (@(posedge clk) disable iff (!rst_n) !bira_accept_s1 && !$past(
+      bira_accept_s1
   ) && !$past(
-      accept_s1, 2
+      bira_accept_s1, 2
   ) && !$past(
-      accept_s1, 3
+      bira_accept_s1, 3
   ) && !sched_bira_clr_p |=> $stable(
       results
   ));

@@ -71,13 +71,13 @@ module hb_bira_lane (
   integer item;
 
   // Word split
-  wire accept_s1 = bira_en && lane_cmp_fail_s1 && !sched_bira_clr_p;
-  wire [RAW-1:0] row_s1 = lane_cmp_addr_s1[AW-1:CAW];
-  wire [SR-1:0] elig_s1;
-  wire [SCV-1:0] ahit_s1;
-  wire [KV-1:0] cell_valid_s1;
-  wire [KV*BW-1:0] cell_bit_s1;
-  wire many_s1;
+  wire bira_accept_s1 = bira_en && lane_cmp_fail_s1 && !sched_bira_clr_p;
+  wire [RAW-1:0] bira_row_s1 = lane_cmp_addr_s1[AW-1:CAW];
+  wire [SR-1:0] bira_elig_s1;
+  wire [SCV-1:0] bira_ahit_s1;
+  wire [KV-1:0] bira_cell_valid_s1;
+  wire [KV*BW-1:0] bira_cell_bit_s1;
+  wire bira_many_s1;
 
   generate
     if (CAW > 0) begin : g_col_part
@@ -94,46 +94,46 @@ module hb_bira_lane (
   ) u_word (
       .tab_valid(tab_valid),
       .tab_target(tab_target),
-      .word_row(row_s1),
+      .word_row(bira_row_s1),
       .word_bits(lane_cmp_bits_s1),
-      .word_elig(elig_s1),
-      .word_ahit(ahit_s1),
-      .word_cell_valid(cell_valid_s1),
-      .word_cell_bit(cell_bit_s1),
-      .word_many(many_s1)
+      .word_elig(bira_elig_s1),
+      .word_ahit(bira_ahit_s1),
+      .word_cell_valid(bira_cell_valid_s1),
+      .word_cell_bit(bira_cell_bit_s1),
+      .word_many(bira_many_s1)
   );
 
-  reg valid_s2;
-  reg [RAW-1:0] row_s2;
-  reg [SR-1:0] elig_s2;
-  reg [SCV-1:0] ahit_s2;
-  reg [KV-1:0] cell_valid_s2;
-  reg [KV*BW-1:0] cell_bit_s2;
-  reg many_s2;
+  reg bira_valid_s2;
+  reg [RAW-1:0] bira_row_s2;
+  reg [SR-1:0] bira_elig_s2;
+  reg [SCV-1:0] bira_ahit_s2;
+  reg [KV-1:0] bira_cell_valid_s2;
+  reg [KV*BW-1:0] bira_cell_bit_s2;
+  reg bira_many_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s2 <= 1'b0;
+      bira_valid_s2 <= 1'b0;
     end else begin
-      valid_s2 <= accept_s1;
+      bira_valid_s2 <= bira_accept_s1;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_s2 <= {RAW{1'b0}};
-      elig_s2 <= {SR{1'b0}};
-      ahit_s2 <= {SCV{1'b0}};
-      cell_valid_s2 <= {KV{1'b0}};
-      cell_bit_s2 <= {KV * BW{1'b0}};
-      many_s2 <= 1'b0;
-    end else if (accept_s1) begin
-      row_s2 <= row_s1;
-      elig_s2 <= elig_s1;
-      ahit_s2 <= ahit_s1;
-      cell_valid_s2 <= cell_valid_s1;
-      cell_bit_s2 <= cell_bit_s1;
-      many_s2 <= many_s1;
+      bira_row_s2 <= {RAW{1'b0}};
+      bira_elig_s2 <= {SR{1'b0}};
+      bira_ahit_s2 <= {SCV{1'b0}};
+      bira_cell_valid_s2 <= {KV{1'b0}};
+      bira_cell_bit_s2 <= {KV * BW{1'b0}};
+      bira_many_s2 <= 1'b0;
+    end else if (bira_accept_s1) begin
+      bira_row_s2 <= bira_row_s1;
+      bira_elig_s2 <= bira_elig_s1;
+      bira_ahit_s2 <= bira_ahit_s1;
+      bira_cell_valid_s2 <= bira_cell_valid_s1;
+      bira_cell_bit_s2 <= bira_cell_bit_s1;
+      bira_many_s2 <= bira_many_s1;
     end
   end
 
@@ -198,13 +198,13 @@ module hb_bira_lane (
   always @(*) begin
     row_new = 1'b0;
     for (spare = 0; spare < SR; spare = spare + 1) begin
-      if (bira_nr_valid_q[spare] && bira_nr_row_q[spare*RAW+:RAW] == row_s2) row_new = 1'b1;
+      if (bira_nr_valid_q[spare] && bira_nr_row_q[spare*RAW+:RAW] == bira_row_s2) row_new = 1'b1;
     end
 
     stored_in_row = {CW{1'b0}};
     row_match = {EV{1'b0}};
     for (entry = 0; entry < E; entry = entry + 1) begin
-      row_match[entry] = bira_st_valid_q[entry] && bira_st_row_q[entry*RAW+:RAW] == row_s2;
+      row_match[entry] = bira_st_valid_q[entry] && bira_st_row_q[entry*RAW+:RAW] == bira_row_s2;
       stored_in_row = stored_in_row + {{(CW - 1) {1'b0}}, row_match[entry]};
     end
 
@@ -215,7 +215,7 @@ module hb_bira_lane (
     end
     for (spare = 0; spare < SC; spare = spare + 1) begin
       old_col_bit[spare] = tab_target[(SR+spare)*TW+:BW];
-      a_open[spare] = valid_s2 && ahit_s2[spare] &&
+      a_open[spare] = bira_valid_s2 && bira_ahit_s2[spare] &&
           !col_taken(bira_nc_valid_q, bira_nc_bit_q, old_col_bit[spare]);
       a_count = a_count + {{(CW - 1) {1'b0}}, a_open[spare]};
     end
@@ -225,12 +225,12 @@ module hb_bira_lane (
     b_fresh = {KV{1'b0}};
     bit_match = {EV * KV{1'b0}};
     for (item = 0; item < K; item = item + 1) begin
-      b_open[item] = valid_s2 && cell_valid_s2[item] && !row_new &&
-          !col_taken(bira_nc_valid_q, bira_nc_bit_q, cell_bit_s2[item*BW+:BW]);
+      b_open[item] = bira_valid_s2 && bira_cell_valid_s2[item] && !row_new &&
+          !col_taken(bira_nc_valid_q, bira_nc_bit_q, bira_cell_bit_s2[item*BW+:BW]);
       b_fresh[item] = b_open[item];
       for (entry = 0; entry < E; entry = entry + 1) begin
         bit_match[entry*KV+item] = bira_st_valid_q[entry] &&
-            bira_st_bit_q[entry*BW+:BW] == cell_bit_s2[item*BW+:BW];
+            bira_st_bit_q[entry*BW+:BW] == bira_cell_bit_s2[item*BW+:BW];
         if (row_match[entry] && bit_match[entry*KV+item]) b_fresh[item] = 1'b0;
       end
       b_count = b_count + {{(CW - 1) {1'b0}}, b_fresh[item]};
@@ -286,11 +286,11 @@ module hb_bira_lane (
 
   always @(*) begin
     row_cells = b_count + stored_in_row;
-    row_want = valid_s2 && !row_new && (many_s2 || (a_count + row_cells > free_cols));
+    row_want = bira_valid_s2 && !row_new && (bira_many_s2 || (a_count + row_cells > free_cols));
 
     entry_row_want = {EV{1'b0}};
     for (entry = 0; entry < E; entry = entry + 1) begin
-      entry_row_want[entry] = bira_st_valid_q[entry] && !(valid_s2 && row_match[entry]) &&
+      entry_row_want[entry] = bira_st_valid_q[entry] && !(bira_valid_s2 && row_match[entry]) &&
           (row_count[entry*CW+:CW] > free_cols);
     end
 
@@ -354,10 +354,10 @@ module hb_bira_lane (
     short_rows = 1'b0;
 
     if (row_want) begin
-      row_pick = lowest_row(elig_s2 & row_left);
+      row_pick = lowest_row(bira_elig_s2 & row_left);
       if (row_pick == {SR{1'b0}}) short_rows = 1'b1;
       for (spare = 0; spare < SR; spare = spare + 1) begin
-        if (row_pick[spare]) row_grant_target[spare*RAW+:RAW] = row_s2;
+        if (row_pick[spare]) row_grant_target[spare*RAW+:RAW] = bira_row_s2;
       end
       row_grant = row_grant | row_pick;
       row_left  = row_left & ~row_pick;
@@ -392,7 +392,7 @@ module hb_bira_lane (
     for (spare = 0; spare < SR; spare = spare + 1) begin
       rows_after = rows_after + {{(CW - 1) {1'b0}}, row_left[spare]};
     end
-    word_row_open = |(elig_s2 & row_left);
+    word_row_open = |(bira_elig_s2 & row_left);
 
     row_drop = {EV{1'b0}};
     for (entry = 0; entry < E; entry = entry + 1) begin
@@ -465,7 +465,7 @@ module hb_bira_lane (
         col_pick = lowest_col(col_left);
         if (col_pick == {SCV{1'b0}}) short_cols = 1'b1;
         for (other = 0; other < SC; other = other + 1) begin
-          if (col_pick[other]) col_grant_target[other*BW+:BW] = cell_bit_s2[item*BW+:BW];
+          if (col_pick[other]) col_grant_target[other*BW+:BW] = bira_cell_bit_s2[item*BW+:BW];
         end
         col_grant = col_grant | col_pick;
         col_left  = col_left & ~col_pick;
@@ -542,7 +542,7 @@ module hb_bira_lane (
         slot_pick = lowest_slot(slot_free);
         if (slot_pick == {EV{1'b0}}) overflow = 1'b1;
         for (entry = 0; entry < E; entry = entry + 1) begin
-          if (slot_pick[entry]) slot_bit[entry*BW+:BW] = cell_bit_s2[item*BW+:BW];
+          if (slot_pick[entry]) slot_bit[entry*BW+:BW] = bira_cell_bit_s2[item*BW+:BW];
         end
         slot_fill = slot_fill | slot_pick;
         slot_free = slot_free & ~slot_pick;
@@ -589,9 +589,9 @@ module hb_bira_lane (
       bira_st_valid_q <= (bira_st_valid_q & ~drop) | slot_fill;
       for (entry = 0; entry < E; entry = entry + 1) begin
         if (slot_fill[entry]) begin
-          bira_st_row_q[entry*RAW+:RAW] <= row_s2;
+          bira_st_row_q[entry*RAW+:RAW] <= bira_row_s2;
           bira_st_bit_q[entry*BW+:BW]   <= slot_bit[entry*BW+:BW];
-          bira_st_elig_q[entry*SR+:SR]  <= elig_s2;
+          bira_st_elig_q[entry*SR+:SR]  <= bira_elig_s2;
         end
       end
     end
@@ -602,13 +602,13 @@ module hb_bira_lane (
       bira_fail_q <= 1'b0;
     end else if (sched_bira_clr_p) begin
       bira_fail_q <= 1'b0;
-    end else if (accept_s1) begin
+    end else if (bira_accept_s1) begin
       bira_fail_q <= 1'b1;
     end
   end
 
   // Outputs
-  assign bira_busy  = accept_s1 || valid_s2 || bira_alloc_q;
+  assign bira_busy  = bira_accept_s1 || bira_valid_s2 || bira_alloc_q;
   assign bira_fail  = bira_fail_q;
   assign bira_unrep = bira_unrep_q;
 
