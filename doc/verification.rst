@@ -81,7 +81,8 @@ scheduler (``tb_sched``), the sequencer (``tb_seq``) and the lane (``tb_agen``, 
 
 ``tb_bira_lane`` runs the lane analysis on five geometries of the large build's spare shape
 (two rows, two columns) and two of the small build's (one row), from 8 to 72 bits and with
-column parts of 0 to 4 address bits. Each pass loads an old table, often with spares on the
+column parts of 0 to 4 address bits, and on lane 8 of the large build through its ``LANE``
+parameter. Each pass loads an old table, often with spares on the
 rows and bits that then fail (faulty spares), and sends a fail stream at full rate with
 random gaps: single cells, whole rows and columns, clusters, repeated cells, multi-bit
 words, dense words, maps built to be repairable and store overflows, plus 16 directed

@@ -38,6 +38,7 @@ module tb_bira_shape #(
     parameter int DW = 8,
     parameter int BW = 3,
     parameter int PASSES = 100,
+    parameter int LANE = -1,
     parameter string NAME = "shape"
 ) (
     input logic clk,
@@ -71,33 +72,60 @@ module tb_bira_shape #(
   wire [EV*TW-1:0] bira_store_row;
   wire [EV*SBW-1:0] bira_store_bit;
 
-  hb_bira_lane #(
-      .RAW(RAW),
-      .CAW(CAW),
-      .AW(AW),
-      .DW(DW),
-      .BW(BW),
-      .SPARE_ROWS(SR),
-      .SPARE_COLS(SC)
-  ) u_dut (
-      .clk(clk),
-      .rst_n(rst_n),
-      .sched_bira_clr_p(sched_bira_clr_p),
-      .bira_en(bira_en),
-      .tab_valid(tab_valid),
-      .tab_target(tab_target),
-      .lane_cmp_fail_s1(lane_cmp_fail_s1),
-      .lane_cmp_bits_s1(lane_cmp_bits_s1),
-      .lane_cmp_addr_s1(lane_cmp_addr_s1),
-      .bira_busy(bira_busy),
-      .bira_fail(bira_fail),
-      .bira_unrep(bira_unrep),
-      .bira_new_valid(bira_new_valid),
-      .bira_new_target(bira_new_target),
-      .bira_store_valid(bira_store_valid),
-      .bira_store_row(bira_store_row),
-      .bira_store_bit(bira_store_bit)
-  );
+  // The geometry comes either from the parameters or from a lane of the memory table
+  generate
+    if (LANE >= 0) begin : g_table
+      hb_bira_lane #(
+          .LANE(LANE)
+      ) u_dut (
+          .clk(clk),
+          .rst_n(rst_n),
+          .sched_bira_clr_p(sched_bira_clr_p),
+          .bira_en(bira_en),
+          .tab_valid(tab_valid),
+          .tab_target(tab_target),
+          .lane_cmp_fail_s1(lane_cmp_fail_s1),
+          .lane_cmp_bits_s1(lane_cmp_bits_s1),
+          .lane_cmp_addr_s1(lane_cmp_addr_s1),
+          .bira_busy(bira_busy),
+          .bira_fail(bira_fail),
+          .bira_unrep(bira_unrep),
+          .bira_new_valid(bira_new_valid),
+          .bira_new_target(bira_new_target),
+          .bira_store_valid(bira_store_valid),
+          .bira_store_row(bira_store_row),
+          .bira_store_bit(bira_store_bit)
+      );
+    end else begin : g_explicit
+      hb_bira_lane #(
+          .RAW(RAW),
+          .CAW(CAW),
+          .AW(AW),
+          .DW(DW),
+          .BW(BW),
+          .SPARE_ROWS(SR),
+          .SPARE_COLS(SC)
+      ) u_dut (
+          .clk(clk),
+          .rst_n(rst_n),
+          .sched_bira_clr_p(sched_bira_clr_p),
+          .bira_en(bira_en),
+          .tab_valid(tab_valid),
+          .tab_target(tab_target),
+          .lane_cmp_fail_s1(lane_cmp_fail_s1),
+          .lane_cmp_bits_s1(lane_cmp_bits_s1),
+          .lane_cmp_addr_s1(lane_cmp_addr_s1),
+          .bira_busy(bira_busy),
+          .bira_fail(bira_fail),
+          .bira_unrep(bira_unrep),
+          .bira_new_valid(bira_new_valid),
+          .bira_new_target(bira_new_target),
+          .bira_store_valid(bira_store_valid),
+          .bira_store_row(bira_store_row),
+          .bira_store_bit(bira_store_bit)
+      );
+    end
+  endgenerate
 
   wire [S+S*TW+EV+EV*TW+EV*SBW+1:0] results = {
     bira_fail,
@@ -749,13 +777,17 @@ endmodule
 
 module tb_bira_lane;
   import tb_bira_pkg::*;
+  `include "hb_defs.vh"
+  `include "hb_cfg.vh"
+
+  localparam int TABLE_LANE = 8;
 
   localparam int WATCHDOG = 2_000_000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   int cycle = 0;
-  wire [6:0] done;
+  wire [7:0] done;
 
   always #5 clk = !clk;
 
@@ -871,6 +903,22 @@ module tb_bira_lane;
       .clk (clk),
       .rst_n(rst_n),
       .done(done[6])
+  );
+
+  tb_bira_shape #(
+      .SR(HB_SPARE_ROWS),
+      .SC(HB_SPARE_COLS),
+      .RAW(int'(HB_MEM_RAW[16*TABLE_LANE+:16])),
+      .CAW(int'(HB_MEM_CAW[16*TABLE_LANE+:16])),
+      .DW(int'(HB_MEM_WIDTH[16*TABLE_LANE+:16])),
+      .BW(int'(HB_MEM_BW[16*TABLE_LANE+:16])),
+      .PASSES(200),
+      .LANE(TABLE_LANE),
+      .NAME("table lane 8")
+  ) u_table (
+      .clk (clk),
+      .rst_n(rst_n),
+      .done(done[7])
   );
 
   initial begin
