@@ -324,7 +324,7 @@ module tb_bira_shape #(
   endfunction
 
   function automatic void make_random_pass();
-    int kind = $urandom_range(0, 12);
+    int kind = $urandom_range(0, 14);
     word_t word;
     make_pools();
     make_old_table();
@@ -402,6 +402,21 @@ module tb_bira_shape #(
         for (int s = 0; s < SR; s++) if (old_valid[s] != 0) add_cell(old_target[s], pick_bit());
         for (int s = SR; s < S; s++) if (old_valid[s] != 0) add_cell(pick_row(), old_target[s]);
         repeat ($urandom_range(0, 3)) add_cell(pick_row(), pick_bit());
+      end
+      11, 12: begin
+        // Few rows and bits, many words: must-repair thresholds and re-checks meet often
+        label = "dense small map";
+        pool_rows.delete();
+        pool_bits.delete();
+        repeat ($urandom_range(2, 5)) pool_rows.push_back($urandom_range(0, ROWS - 1));
+        repeat ($urandom_range(2, 5)) pool_bits.push_back($urandom_range(0, DW - 1));
+        repeat ($urandom_range(4, 30)) begin
+          word.row  = pool_rows[$urandom_range(0, pool_rows.size() - 1)];
+          word.col  = $urandom_range(0, (1 << CAW) - 1);
+          word.bits = '0;
+          repeat ($urandom_range(1, 3)) word.bits[pool_bits[$urandom_range(0, pool_bits.size() - 1)]] = 1'b1;
+          words.push_back(word);
+        end
       end
       default: begin
         // Cells only on as many rows and bits as there are spares, so a cover exists
@@ -757,6 +772,7 @@ module tb_bira_shape #(
   endtask
 
   initial begin
+    int scale;
     done = 1'b0;
     wait (rst_n);
     repeat (2) @(negedge clk);
@@ -764,12 +780,13 @@ module tb_bira_shape #(
       make_directed_pass(index);
       run_pass(1'b1);
     end
-    for (int pass = 0; pass < PASSES; pass++) begin
+    if (!$value$plusargs("scale=%d", scale)) scale = 1;
+    for (int pass = 0; pass < PASSES * scale; pass++) begin
       make_random_pass();
       run_pass($urandom_range(0, 19) != 0);
     end
     $display("tb_bira_lane: %s %0d passes, %0d unrepairable, %0d new spares, %0d stored cells, %0d full stores, busy at most %0d cycles",
-             NAME, PASSES + DIRECTED, unrep_passes, new_spares_seen, stored_seen, overflow_like,
+             NAME, PASSES * scale + DIRECTED, unrep_passes, new_spares_seen, stored_seen, overflow_like,
              max_settle);
     done = 1'b1;
   end
