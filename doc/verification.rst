@@ -82,18 +82,22 @@ scheduler (``tb_sched``), the sequencer (``tb_seq``) and the lane (``tb_agen``, 
 ``tb_bira_lane`` runs the lane analysis on five geometries of the large build's spare shape
 (two rows, two columns) and two of the small build's (one row), from 8 to 72 bits and with
 column parts of 0 to 4 address bits, and on lane 8 of the large build through its ``LANE``
-parameter. Each pass loads an old table, often with spares on the
-rows and bits that then fail (faulty spares), and sends a fail stream at full rate with
-random gaps: single cells, whole rows and columns, clusters, repeated cells, multi-bit
-words, dense words, maps built to be repairable and store overflows, plus 16 directed
-passes. The expected outcome comes from a complete search written in the testbench from
-the cover rules of the specification, which tries the row and the column of the first open
-cell with the lowest usable spare, at most R+C levels deep. The test checks that a
-flagged pass has no cover, that new spares are free, above the old ones on their target,
-the lowest such, one per target and needed by every cover, that every fail cell is covered
-or stored, that stored cells are open, unique and leave no must-repair undone, that the
-allocator's view (new spares and store) has a cover exactly when the whole fail map has,
-and that the results hold from the fourth cycle after the last fail.
+parameter. Each pass loads an old table, often with spares on the rows and bits that then
+fail (faulty spares), and sends a fail stream at full rate with random gaps. The streams
+are single cells, whole rows and columns, clusters, repeated cells, multi-bit and dense
+words, maps built to be repairable, full stores that still have a cover, and store
+overflows, after 20 directed passes. The expected outcome comes from a complete search
+written in the testbench from the cover rules of the specification. It tries the row and
+the column of the first open cell, each with the lowest usable spare, at most R+C levels
+deep. For every pass the test checks that:
+
+* a pass flagged unrepairable has no cover;
+* every new spare is free, above the old ones on its target, the lowest such spare, the
+  only one on its target and needed by every cover;
+* every fail cell is covered by a new spare or stored, and every stored cell is open,
+  unique and leaves no must-repair undone;
+* the new spares and the store have a cover exactly when the whole fail map has;
+* the results hold from the fourth cycle after the last fail.
 
 ``dv/run_tests.py`` builds and runs the list in ``dv/testlist.txt`` on every core, prints one
 line per test and a closing "N passed, M failed" line, and fails on any failure, crash,

@@ -54,7 +54,7 @@ module tb_bira_shape #(
   localparam int TW = 13;
   localparam int SBW = 7;
   localparam int ROWS = 1 << RAW;
-  localparam int DIRECTED = 16;
+  localparam int DIRECTED = 20;
 
   logic sched_bira_clr_p = 1'b0;
   logic bira_en = 1'b0;
@@ -291,6 +291,31 @@ module tb_bira_shape #(
     end
   endfunction
 
+  // Two rows and two bits with two cells each on rows and bits of their own: eight open
+  // cells, no must-repair, and a cover with every spare
+  function automatic void add_full_store(int extra);
+    int rows[8];
+    int bits[8];
+    int base_row = $urandom_range(0, ROWS - 1);
+    int base_bit = $urandom_range(0, DW - 1);
+    for (int n = 0; n < 8; n++) begin
+      rows[n] = (base_row + n * ((ROWS > 8) ? ROWS / 8 : 1)) % ROWS;
+      bits[n] = (base_bit + n * ((DW > 8) ? DW / 8 : 1)) % DW;
+    end
+    add_cell(rows[0], bits[0]);
+    add_cell(rows[0], bits[1]);
+    add_cell(rows[1], bits[2]);
+    add_cell(rows[1], bits[3]);
+    add_cell(rows[2], bits[4]);
+    add_cell(rows[3], bits[4]);
+    add_cell(rows[4], bits[5]);
+    add_cell(rows[5], bits[5]);
+    shuffle_words();
+    if (extra == 1) add_cell(rows[0], bits[6]);
+    if (extra == 2) add_cell(rows[6], bits[4]);
+    if (extra == 3) add_cell(rows[6], bits[6]);
+  endfunction
+
   function automatic void shuffle_words();
     word_t swap;
     for (int index = words.size() - 1; index > 0; index--) begin
@@ -324,7 +349,7 @@ module tb_bira_shape #(
   endfunction
 
   function automatic void make_random_pass();
-    int kind = $urandom_range(0, 14);
+    int kind = $urandom_range(0, 16);
     word_t word;
     make_pools();
     make_old_table();
@@ -402,6 +427,11 @@ module tb_bira_shape #(
         for (int s = 0; s < SR; s++) if (old_valid[s] != 0) add_cell(old_target[s], pick_bit());
         for (int s = SR; s < S; s++) if (old_valid[s] != 0) add_cell(pick_row(), old_target[s]);
         repeat ($urandom_range(0, 3)) add_cell(pick_row(), pick_bit());
+      end
+      13, 14: begin
+        label = "full store";
+        if (E >= 8 && ROWS >= 8) add_full_store($urandom_range(0, 3));
+        else add_cell(pick_row(), pick_bit());
       end
       11, 12: begin
         // Few rows and bits, many words: must-repair thresholds and re-checks meet often
@@ -563,6 +593,11 @@ module tb_bira_shape #(
         add_cell(7, 4);
         add_cell(4, 3);
         add_cell(5, 0);
+      end
+      15, 16, 17, 18: begin
+        label = $sformatf("full store, extra %0d", index - 15);
+        if (E >= 8) add_full_store(index - 15);
+        else add_cell(1, 1);
       end
       default: begin
         label = "old spares without fails";
