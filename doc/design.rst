@@ -237,7 +237,10 @@ re-checks the store at the new counts while it already takes the next word. Taki
 before the columns lets one step follow a row with the columns it forces, so with two rows
 and two columns the longest chain after the last fail is three steps, and the outputs are
 final four cycles after the last compare. ``bira_busy`` is high while a fail is in the
-compare cycle or in the step, and for one cycle after any step that took a spare.
+compare cycle or in the step, and for one cycle after any step that took a spare. Only
+those steps may change the state. The allocator writes new spares into the table soon after
+the pass, and the free counts seen by the lane then drop, so a step running on its own
+would start taking spares again and move the results under the allocator's feet.
 
 For example, take the large build with no old spares and the fails (1,0), (2,0), (3,1),
 (3,2), (6,4), (7,4), (4,3) in that order. Every row and bit holds at most two cells, so

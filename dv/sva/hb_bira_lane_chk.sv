@@ -71,7 +71,7 @@ module hb_bira_lane_chk (
   // Every cell left open by a step gets a slot, unless the step gives up
   a_no_loss :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !bira_unrep && !sched_bira_clr_p |-> step_unrep || ($countones(
+      bira_valid_s2 && !bira_unrep && !sched_bira_clr_p |-> step_unrep || ($countones(
       slot_fill
   ) == $countones(
       cell_left

@@ -551,6 +551,10 @@ module hb_bira_lane (
   end
 
   // State
+  // Only a word or the re-check after an allocation can change the state. Holding it
+  // otherwise keeps the results still after the pass, when the allocator starts writing the
+  // new spares into the table and the free counts seen here drop.
+  wire step_live = bira_valid_s2 || bira_alloc_q;
   wire step_unrep = short_rows || short_cols || overflow;
   wire step_alloc = (row_grant != {SR{1'b0}}) || (col_grant != {SCV{1'b0}});
 
@@ -572,11 +576,11 @@ module hb_bira_lane (
       bira_st_valid_q <= {EV{1'b0}};
       bira_unrep_q <= 1'b0;
       bira_alloc_q <= 1'b0;
-    end else if (bira_unrep_q || step_unrep) begin
+    end else if (bira_unrep_q || (step_live && step_unrep)) begin
       // The state holds from the step that found no cover
       bira_unrep_q <= 1'b1;
       bira_alloc_q <= 1'b0;
-    end else begin
+    end else if (step_live) begin
       bira_alloc_q <= step_alloc;
       bira_nr_valid_q <= bira_nr_valid_q | row_grant;
       for (spare = 0; spare < SR; spare = spare + 1) begin

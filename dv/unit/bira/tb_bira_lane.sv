@@ -661,6 +661,20 @@ module tb_bira_shape #(
     end
     check(settle <= 5, $sformatf("%s %s: busy for %0d cycles after the last fail", NAME, label,
                                  settle));
+
+    // The allocator then writes the new spares and others into the table, and the results
+    // must still hold until the next pass
+    for (int s = 0; s < S; s++) begin
+      if (bira_new_valid[s] || $urandom_range(0, 2) == 0) begin
+        tab_valid[s] = 1'b1;
+        tab_target[s*TW+:TW] = bira_new_valid[s] ? bira_new_target[s*TW+:TW] : TW'($urandom());
+      end
+    end
+    repeat (4) begin
+      @(negedge clk);
+      check(results == snapshot, $sformatf("%s %s: results changed after the table was written",
+                                           NAME, label));
+    end
     if (settle > max_settle) max_settle = settle;
 
     // Fail cells of the pass
