@@ -44,7 +44,8 @@ module hb_bira_lane (
   localparam integer KV = (K > 0) ? K : 1;
   localparam integer TW = HB_TARGET_W;
   localparam integer SBW = 7;
-  localparam integer CW = 5;
+  localparam integer MOST = (SR > SC) ? SR : SC;
+  localparam integer CW = (MOST < 3) ? 2 : 4;
 
   input wire clk;
   input wire rst_n;
@@ -150,11 +151,30 @@ module hb_bira_lane (
   reg bira_fail_q;
   reg bira_alloc_q;
 
+  // Counts saturate just above the largest spare count, which is all any rule compares with
+  function [CW-1:0] count_up;
+    input [CW-1:0] count;
+    input one;
+    begin
+      count_up = (one && count != {CW{1'b1}}) ? count + 1'b1 : count;
+    end
+  endfunction
+
+  function [CW-1:0] count_sum;
+    input [CW-1:0] first;
+    input [CW-1:0] second;
+    reg [CW:0] total;
+    begin
+      total = {1'b0, first} + {1'b0, second};
+      count_sum = total[CW] ? {CW{1'b1}} : total[CW-1:0];
+    end
+  endfunction
+
   // Free spares
-  reg [SR-1:0] free_row;
+  reg [ SR-1:0] free_row;
   reg [SCV-1:0] free_col;
-  reg [CW-1:0] free_rows;
-  reg [CW-1:0] free_cols;
+  reg [ CW-1:0] free_rows;
+  reg [ CW-1:0] free_cols;
 
   always @(*) begin
     free_rows = {CW{1'b0}};
@@ -162,11 +182,11 @@ module hb_bira_lane (
     free_col  = {SCV{1'b0}};
     for (spare = 0; spare < SR; spare = spare + 1) begin
       free_row[spare] = !tab_valid[spare] && !bira_nr_valid_q[spare];
-      free_rows = free_rows + {{(CW - 1) {1'b0}}, free_row[spare]};
+      free_rows = count_up(free_rows, free_row[spare]);
     end
     for (spare = 0; spare < SC; spare = spare + 1) begin
       free_col[spare] = !tab_valid[SR+spare] && !bira_nc_valid_q[spare];
-      free_cols = free_cols + {{(CW - 1) {1'b0}}, free_col[spare]};
+      free_cols = count_up(free_cols, free_col[spare]);
     end
   end
 
@@ -205,7 +225,7 @@ module hb_bira_lane (
     row_match = {EV{1'b0}};
     for (entry = 0; entry < E; entry = entry + 1) begin
       row_match[entry] = bira_st_valid_q[entry] && bira_st_row_q[entry*RAW+:RAW] == bira_row_s2;
-      stored_in_row = stored_in_row + {{(CW - 1) {1'b0}}, row_match[entry]};
+      stored_in_row = count_up(stored_in_row, row_match[entry]);
     end
 
     a_count = {CW{1'b0}};
@@ -217,7 +237,7 @@ module hb_bira_lane (
       old_col_bit[spare] = tab_target[(SR+spare)*TW+:BW];
       a_open[spare] = bira_valid_s2 && bira_ahit_s2[spare] &&
           !col_taken(bira_nc_valid_q, bira_nc_bit_q, old_col_bit[spare]);
-      a_count = a_count + {{(CW - 1) {1'b0}}, a_open[spare]};
+      a_count = count_up(a_count, a_open[spare]);
     end
 
     b_count = {CW{1'b0}};
@@ -233,7 +253,7 @@ module hb_bira_lane (
             bira_st_bit_q[entry*BW+:BW] == bira_cell_bit_s2[item*BW+:BW];
         if (row_match[entry] && bit_match[entry*KV+item]) b_fresh[item] = 1'b0;
       end
-      b_count = b_count + {{(CW - 1) {1'b0}}, b_fresh[item]};
+      b_count = count_up(b_count, b_fresh[item]);
     end
   end
 
@@ -258,8 +278,7 @@ module hb_bira_lane (
                 bira_st_row_q[entry*RAW+:RAW] == bira_st_row_q[peer*RAW+:RAW];
             bit_equal[entry*EV+peer] = bira_st_valid_q[entry] && bira_st_valid_q[peer] &&
                 bira_st_bit_q[entry*BW+:BW] == bira_st_bit_q[peer*BW+:BW];
-            count[entry*CW+:CW] = count[entry*CW+:CW] +
-                {{(CW - 1) {1'b0}}, row_equal[entry*EV+peer]};
+            count[entry*CW+:CW] = count_up(count[entry*CW+:CW], row_equal[entry*EV+peer]);
           end
         end
       end
@@ -285,8 +304,9 @@ module hb_bira_lane (
   reg [CW-1:0] row_cells;
 
   always @(*) begin
-    row_cells = b_count + stored_in_row;
-    row_want = bira_valid_s2 && !row_new && (bira_many_s2 || (a_count + row_cells > free_cols));
+    row_cells = count_sum(b_count, stored_in_row);
+    row_want = bira_valid_s2 && !row_new &&
+        (bira_many_s2 || (count_sum(a_count, row_cells) > free_cols));
 
     entry_row_want = {EV{1'b0}};
     for (entry = 0; entry < E; entry = entry + 1) begin
@@ -390,7 +410,7 @@ module hb_bira_lane (
   always @(*) begin
     rows_after = {CW{1'b0}};
     for (spare = 0; spare < SR; spare = spare + 1) begin
-      rows_after = rows_after + {{(CW - 1) {1'b0}}, row_left[spare]};
+      rows_after = count_up(rows_after, row_left[spare]);
     end
     word_row_open = |(bira_elig_s2 & row_left);
 
@@ -406,8 +426,7 @@ module hb_bira_lane (
     end
     for (entry = 0; entry < E; entry = entry + 1) begin
       for (peer = 0; peer < E; peer = peer + 1) begin
-        bit_count[entry] = bit_count[entry] +
-            {{(CW - 1) {1'b0}}, same_bit[entry*EV+peer] && !row_drop[peer]};
+        bit_count[entry] = count_up(bit_count[entry], same_bit[entry*EV+peer] && !row_drop[peer]);
       end
       entry_col_want[entry] = bira_st_valid_q[entry] && !row_drop[entry] &&
           ((bit_count[entry] > rows_after) ||
@@ -420,11 +439,11 @@ module hb_bira_lane (
     end
     for (item = 0; item < K; item = item + 1) begin
       for (entry = 0; entry < E; entry = entry + 1) begin
-        stored_on_bit[item] = stored_on_bit[item] +
-            {{(CW - 1) {1'b0}}, bit_match[entry*KV+item] && !row_drop[entry]};
+        stored_on_bit[item] =
+            count_up(stored_on_bit[item], bit_match[entry*KV+item] && !row_drop[entry]);
       end
       cell_col_want[item] = b_fresh[item] && !row_want &&
-          ((stored_on_bit[item] + {{(CW - 1) {1'b0}}, 1'b1} > rows_after) || !word_row_open);
+          ((count_up(stored_on_bit[item], 1'b1) > rows_after) || !word_row_open);
     end
 
     entry_col_first = entry_col_want;
