@@ -163,10 +163,10 @@ so the unit takes one failing read per cycle, every cycle, with up to 72 failing
      - meaning
    * - ``sched_bira_clr_p``
      - in
-     - start of a pass: empties the store and clears the new spares and flags
+     - starts a pass, which empties the store and clears the new spares and flags
    * - ``bira_en``
      - in
-     - analysis on for this pass; with it low the record is ignored
+     - turns the analysis on for this pass (with it low the record is ignored)
    * - ``tab_valid``, ``tab_target``
      - in
      - this memory's repair table entries (the old spares), stable from the clear until ``bira_busy`` falls after the pass
@@ -242,8 +242,8 @@ those steps may change the state. The allocator writes new spares into the table
 the pass, and the free counts seen by the lane then drop, so a step running on its own
 would start taking spares again and move the results under the allocator's feet.
 
-For example, take the large build with no old spares and the fails (1,0), (2,0), (3,1),
-(3,2), (6,4), (7,4), (4,3) in that order. Every row and bit holds at most two cells, so
+For example, take the large build with no old spares and single-bit fails at the cells
+(row, bit) (1,0), (2,0), (3,1), (3,2), (6,4), (7,4) and (4,3), in that order. Every row and bit holds at most two cells, so
 all seven are stored. Then (5,0) arrives. Bit 0 now has three cells for two free rows, so
 it takes spare column 0 and (1,0) and (2,0) leave the store. In the next step row 3 has two
 cells for one free column and takes spare row 0. That leaves one free row for the two cells
