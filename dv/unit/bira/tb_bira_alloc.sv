@@ -125,27 +125,59 @@ module tb_bira_alloc;
     return online_valid[mem][spare] && !old_valid[mem][spare];
   endfunction
 
-  // Drive the buses from the arrays; the table bus also follows the writes
+  // Drive the buses from the arrays, whole buses at a time
+  logic [NM*S-1:0] base_valid = '0;
+  logic [NM*S*TW-1:0] base_target = '0;
+
   task automatic drive_lanes();
+    logic [NM-1:0] fail_bus = '0;
+    logic [NM-1:0] unrep_bus = '0;
+    logic [NM*S-1:0] new_valid_bus = '0;
+    logic [NM*S*TW-1:0] new_target_bus = '0;
+    logic [NM*EV-1:0] store_valid_bus = '0;
+    logic [NM*EV*TW-1:0] store_row_bus = '0;
+    logic [NM*EV*7-1:0] store_bit_bus = '0;
+    logic [NM*S-1:0] old_valid_bus = '0;
+    logic [NM*S*TW-1:0] old_target_bus = '0;
     for (int mem = 0; mem < NM; mem++) begin
-      lane_bira_fail[mem]  <= mem_fail[mem];
-      lane_bira_unrep[mem] <= mem_unrep[mem];
+      fail_bus[mem]  = mem_fail[mem];
+      unrep_bus[mem] = mem_unrep[mem];
       for (int spare = 0; spare < S; spare++) begin
-        lane_bira_new_valid[S*mem+spare] <= online_valid[mem][spare];
-        lane_bira_new_target[TW*(S*mem+spare)+:TW] <= TW'(online_target[mem][spare]);
-        fuse_tab_valid[S*mem+spare] <= old_valid[mem][spare];
-        fuse_tab_target[TW*(S*mem+spare)+:TW] <= TW'(old_target[mem][spare]);
+        new_valid_bus[S*mem+spare] = online_valid[mem][spare];
+        new_target_bus[TW*(S*mem+spare)+:TW] = TW'(online_target[mem][spare]);
+        old_valid_bus[S*mem+spare] = old_valid[mem][spare];
+        old_target_bus[TW*(S*mem+spare)+:TW] = TW'(old_target[mem][spare]);
       end
       for (int entry = 0; entry < EV; entry++) begin
-        lane_bira_store_valid[EV*mem+entry] <= (E > 0) && cell_valid[mem][entry];
-        lane_bira_store_row[TW*(EV*mem+entry)+:TW] <= TW'(cell_row[mem][entry]);
-        lane_bira_store_bit[7*(EV*mem+entry)+:7] <= 7'(cell_bit[mem][entry]);
+        store_valid_bus[EV*mem+entry] = (E > 0) && cell_valid[mem][entry];
+        store_row_bus[TW*(EV*mem+entry)+:TW] = TW'(cell_row[mem][entry]);
+        store_bit_bus[7*(EV*mem+entry)+:7] = 7'(cell_bit[mem][entry]);
       end
     end
+    lane_bira_fail <= fail_bus;
+    lane_bira_unrep <= unrep_bus;
+    lane_bira_new_valid <= new_valid_bus;
+    lane_bira_new_target <= new_target_bus;
+    lane_bira_store_valid <= store_valid_bus;
+    lane_bira_store_row <= store_row_bus;
+    lane_bira_store_bit <= store_bit_bus;
+    base_valid <= old_valid_bus;
+    base_target <= old_target_bus;
   endtask
 
-  // Table model and write log
-  int write_count = 0;
+  // Table model: the old entries, and the entries written since the last start
+  logic [NM*S-1:0] written_valid = '0;
+  logic [NM*S*TW-1:0] written_target = '0;
+
+  always_comb begin
+    fuse_tab_valid = base_valid | written_valid;
+    for (int entry = 0; entry < NM * S; entry++) begin
+      fuse_tab_target[TW*entry+:TW] = written_valid[entry] ? written_target[TW*entry+:TW] :
+          base_target[TW*entry+:TW];
+    end
+  end
+
+  // Write log
   int write_mem[$];
   int write_spare[$];
   int write_target[$];
@@ -159,16 +191,19 @@ module tb_bira_alloc;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (rst_n && sched_alloc_start_p) written_valid <= '0;
     if (rst_n && alloc_wr_p) begin
       int entry;
       entry = S * int'(alloc_wr_mem) + int'(alloc_wr_spare);
       write_mem.push_back(int'(alloc_wr_mem));
       write_spare.push_back(int'(alloc_wr_spare));
       write_target.push_back(int'(alloc_wr_target));
-      write_count <= write_count + 1;
-      if (alloc_wr_mem >= NM || alloc_wr_spare >= S || !in_pass) write_bad <= write_bad + 1;
-      else fuse_tab_valid[entry] <= 1'b1;
-      if (alloc_wr_mem < NM && alloc_wr_spare < S) fuse_tab_target[TW*entry+:TW] <= alloc_wr_target;
+      if (int'(alloc_wr_mem) >= NM || int'(alloc_wr_spare) >= S || !in_pass) begin
+        write_bad <= write_bad + 1;
+      end else begin
+        written_valid[entry] <= 1'b1;
+        written_target[TW*entry+:TW] <= alloc_wr_target;
+      end
     end
     if (rst_n && sched_alloc_start_p) start_cycle <= cycle;
     if (rst_n && alloc_done_p) begin
@@ -449,8 +484,6 @@ module tb_bira_alloc;
     lane_bira_store_valid = '0;
     lane_bira_store_row = '0;
     lane_bira_store_bit = '0;
-    fuse_tab_valid = '0;
-    fuse_tab_target = '0;
     apply_reset();
     check(!alloc_busy && !alloc_done_p && !alloc_wr_p && alloc_new == '0 && alloc_unrep == '0,
           "idle after reset");
