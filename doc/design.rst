@@ -209,7 +209,10 @@ three facts per stored cell, which we compute once per memory:
 A new column is always above the valid columns on its bit, so it covers every cell on that
 bit, and a new row covers every cell on its row that no column blocks. Coverage only grows
 during an ordering, and each step is a priority encode over the open cells and a few OR
-gates. A memory is unrepairable (``alloc_unrep``) when ``lane_bira_unrep`` is set or no
+gates. A row step whose open cell has a valid or online column on its bit also ends the
+ordering, because the row would cover nothing there. Every spare that the search gives
+therefore covers at least its own cell, and no two new spares of one kind get the same
+target. A memory is unrepairable (``alloc_unrep``) when ``lane_bira_unrep`` is set or no
 ordering covers its cells, and it then gets no write at all, online spares included. An
 online spare that the lane reports on an entry that is already valid is ignored.
 

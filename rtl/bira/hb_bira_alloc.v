@@ -495,8 +495,10 @@ module hb_bira_alloc (
         used_next = used_in;
         bad_next = bad_in;
         pick_next = pick_in;
+        // A row would not cover a cell whose bit has a valid or online column, and the
+        // ordering that gives it one ends there rather than spend a spare on nothing.
         if (!bad_in && open_cells != {EV{1'b0}}) begin
-          if (chosen == {S{1'b0}}) begin
+          if (chosen == {S{1'b0}} || (!column && (first_open & block_s2) != {EV{1'b0}})) begin
             bad_next = 1'b1;
           end else begin
             used_next = used_in | chosen;

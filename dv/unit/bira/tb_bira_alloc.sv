@@ -377,6 +377,20 @@ module tb_bira_alloc;
             ) && (!new_valid[spare] || new_target[spare] != online_target[mem][spare]))
           online_missing = 1'b1;
       end
+      for (int spare = 0; spare < S; spare++) begin
+        for (int other = spare + 1; other < S; other++) begin
+          if (is_row(
+                  spare
+              ) == is_row(
+                  other
+              ) && new_valid[spare] && new_valid[other] && !online(
+                  mem, spare
+              ) && !online(
+                  mem, other
+              ) && new_target[spare] == new_target[other])
+            duplicate = 1'b1;
+        end
+      end
       if (alloc_unrep[mem] || alloc_new[mem] != (writes != 0) || duplicate || on_old ||
           online_missing || !covers_all(
               mem, new_valid, new_target
@@ -384,7 +398,7 @@ module tb_bira_alloc;
         bad_memory = 1'b1;
         $display("  %s: memory %0d repairable, got unrep %0b new %0b writes %0d, %0b %0b %0b %s",
                  name, mem, alloc_unrep[mem], alloc_new[mem], writes, duplicate, on_old,
-                 online_missing, "(duplicate, on an old entry, online spare missing)");
+                 online_missing, "(twice, on an old entry, online spare missing)");
         show_memory(mem);
       end
     end
