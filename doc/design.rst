@@ -270,6 +270,6 @@ the start. The small build has one spare row and no fail store, so the search is
 memory with an online spare only gets it written, at 2 cycles per memory.
 
 Synthesized alone for the large build at 80 MHz and the slow corner, the unit has about
-15,500 cells, 1,057 of them registers, and 2.8 ns of setup slack. The worst path is a search
+15,700 cells, 1,057 of them registers, and 2.6 ns of setup slack. The worst path is a search
 step, from the stage valid bit that selects the first step's input to the ordering state.
 The 32-way select is the largest part of the area.
