@@ -192,9 +192,10 @@ one that covers every cell wins:
      - C C R R
      -
 
-We always run the six orderings, also when some spares are already valid. An ordering
-fails at a step that has an open cell but no spare to give it, and since every sequence of
-at most two rows and two columns is the start of one of the six, nothing is lost. The spare
+We always run every ordering of the build, also when some spares are already valid. An
+ordering fails at a step that has an open cell but no spare to give it, and since every
+sequence of at most ``R`` rows and ``C`` columns is the start of one of the orderings,
+nothing is lost. The spare
 given to a target is the lowest-numbered spare of that kind that is free (not valid in the
 table, not taken online, not used earlier in the ordering) and above every valid spare of
 that kind with the same target. The coverage rules of the specification then reduce to
@@ -262,8 +263,9 @@ from the cycle after the start pulse through the cycle of ``alloc_done_p``, and
 ``alloc_unrep`` are cleared by the start pulse and set at each memory's pick. A start pulse
 while ``alloc_busy`` is high is ignored.
 
-With N failing memories in the mask, ``alloc_done_p`` comes ``(S + 1) * N + 5 + W`` cycles
-after the start pulse, where W is the number of writes of the last memory. In the large
+With N failing memories in the mask (N of 1 or more), ``alloc_done_p`` comes
+``(S + 1) * N + 5 + W`` cycles after the start pulse, where W is the number of writes of the
+last memory. In the large
 build that is 5 cycles per memory, so 32 memories that all need four spares take 169
 cycles, and a single one takes 14. With no failing memory the pulse comes 2 cycles after
 the start. The small build has one spare row and no fail store, so the search is empty and a
