@@ -11,7 +11,6 @@ module tb_bira_alloc;
   localparam int E = 2 * SR * SC;
   localparam int EV = (E > 0) ? E : 1;
   localparam int TW = HB_TARGET_W;
-  localparam int BW = 7;
   localparam int TIMEOUT = 2000;
 
   // Clock and DUT ports
@@ -291,15 +290,36 @@ module tb_bira_alloc;
     return 1'b0;
   endfunction
 
+  // Every online spare written with the lane's target
+  function automatic bit online_written(input int mem, input bit new_valid[S],
+                                        input int new_target[S]);
+    for (int spare = 0; spare < S; spare++) begin
+      if (!online(mem, spare)) continue;
+      if (!new_valid[spare] || new_target[spare] != online_target[mem][spare]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Two spares of one kind from the search on the same target
+  function automatic bit search_twice(input int mem, input bit new_valid[S],
+                                      input int new_target[S]);
+    for (int spare = 0; spare < S; spare++) begin
+      for (int other = spare + 1; other < S; other++) begin
+        if (is_row(spare) != is_row(other) || !new_valid[spare] || !new_valid[other]) continue;
+        if (online(mem, spare) || online(mem, other)) continue;
+        if (new_target[spare] == new_target[other]) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // One pass: start, wait for done, check every memory against the brute force
   int pass_count = 0;
   int repairable_count = 0;
   int unrep_count = 0;
   int max_cycles = 0;
-  int max_active = 0;
 
   task automatic run_pass(input logic [NM-1:0] mask, input string name, output int cycles);
-    int active = 0;
     bit timed_out = 1'b0;
     bit bad_memory = 1'b0;
     drive_lanes();
@@ -359,7 +379,6 @@ module tb_bira_alloc;
         end
         continue;
       end
-      active++;
       expect_unrep = mem_unrep[mem] || !cover_exists(mem);
       if (expect_unrep) begin
         unrep_count++;
@@ -371,26 +390,8 @@ module tb_bira_alloc;
         continue;
       end
       repairable_count++;
-      for (int spare = 0; spare < S; spare++) begin
-        if (online(
-                mem, spare
-            ) && (!new_valid[spare] || new_target[spare] != online_target[mem][spare]))
-          online_missing = 1'b1;
-      end
-      for (int spare = 0; spare < S; spare++) begin
-        for (int other = spare + 1; other < S; other++) begin
-          if (is_row(
-                  spare
-              ) == is_row(
-                  other
-              ) && new_valid[spare] && new_valid[other] && !online(
-                  mem, spare
-              ) && !online(
-                  mem, other
-              ) && new_target[spare] == new_target[other])
-            duplicate = 1'b1;
-        end
-      end
+      online_missing = !online_written(mem, new_valid, new_target);
+      if (search_twice(mem, new_valid, new_target)) duplicate = 1'b1;
       if (alloc_unrep[mem] || alloc_new[mem] != (writes != 0) || duplicate || on_old ||
           online_missing || !covers_all(
               mem, new_valid, new_target
@@ -405,21 +406,20 @@ module tb_bira_alloc;
     check(!bad_memory, {name, ": every memory's outcome agrees with the brute force"});
     pass_count++;
     if (cycles > max_cycles) max_cycles = cycles;
-    if (active > max_active) max_active = active;
   endtask
 
   function automatic void show_memory(input int mem);
     $display("    fail %0b unrep %0b", mem_fail[mem], mem_unrep[mem]);
     for (int spare = 0; spare < S; spare++) begin
-      $display("    spare %0d (%s): old %0b %0d, online %0b %0d", spare, is_row(spare
-               ) ? "row" : "col", old_valid[mem][spare], old_target[mem][spare],
-               online_valid[mem][spare], online_target[mem][spare]);
+      string kind = is_row(spare) ? "row" : "col";
+      $display("    spare %0d (%s): old %0b %0d, online %0b %0d", spare, kind,
+               old_valid[mem][spare], old_target[mem][spare], online_valid[mem][spare],
+               online_target[mem][spare]);
     end
     for (int entry = 0; entry < E; entry++) begin
-      if (cell_valid[mem][entry])
-        $display(
-            "    cell %0d: row %0d bit %0d", entry, cell_row[mem][entry], cell_bit[mem][entry]
-        );
+      int row = cell_row[mem][entry];
+      int bit_index = cell_bit[mem][entry];
+      if (cell_valid[mem][entry]) $display("    cell %0d: row %0d bit %0d", entry, row, bit_index);
     end
     foreach (write_mem[index]) begin
       if (write_mem[index] == mem)
