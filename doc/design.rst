@@ -305,9 +305,10 @@ one that covers every cell wins:
      - C C R R
      -
 
-We always run the six orderings, also when some spares are already valid. An ordering
-fails at a step that has an open cell but no spare to give it, and since every sequence of
-at most two rows and two columns is the start of one of the six, nothing is lost. The spare
+We always run every ordering of the build, also when some spares are already valid. An
+ordering fails at a step that has an open cell but no spare to give it, and since every
+sequence of at most ``R`` rows and ``C`` columns is the start of one of the orderings,
+nothing is lost. The spare
 given to a target is the lowest-numbered spare of that kind that is free (not valid in the
 table, not taken online, not used earlier in the ordering) and above every valid spare of
 that kind with the same target. The coverage rules of the specification then reduce to
@@ -322,7 +323,10 @@ three facts per stored cell, which we compute once per memory:
 A new column is always above the valid columns on its bit, so it covers every cell on that
 bit, and a new row covers every cell on its row that no column blocks. Coverage only grows
 during an ordering, and each step is a priority encode over the open cells and a few OR
-gates. A memory is unrepairable (``alloc_unrep``) when ``lane_bira_unrep`` is set or no
+gates. A row step whose open cell has a valid or online column on its bit also ends the
+ordering, because the row would cover nothing there. Every spare that the search gives
+therefore covers at least its own cell, and no two new spares of one kind get the same
+target. A memory is unrepairable (``alloc_unrep``) when ``lane_bira_unrep`` is set or no
 ordering covers its cells, and it then gets no write at all, online spares included. An
 online spare that the lane reports on an entry that is already valid is ignored.
 
@@ -372,14 +376,15 @@ from the cycle after the start pulse through the cycle of ``alloc_done_p``, and
 ``alloc_unrep`` are cleared by the start pulse and set at each memory's pick. A start pulse
 while ``alloc_busy`` is high is ignored.
 
-With N failing memories in the mask, ``alloc_done_p`` comes ``(S + 1) * N + 5 + W`` cycles
-after the start pulse, where W is the number of writes of the last memory. In the large
+With N failing memories in the mask (N of 1 or more), ``alloc_done_p`` comes
+``(S + 1) * N + 5 + W`` cycles after the start pulse, where W is the number of writes of the
+last memory. In the large
 build that is 5 cycles per memory, so 32 memories that all need four spares take 169
 cycles, and a single one takes 14. With no failing memory the pulse comes 2 cycles after
 the start. The small build has one spare row and no fail store, so the search is empty and a
 memory with an online spare only gets it written, at 2 cycles per memory.
 
 Synthesized alone for the large build at 80 MHz and the slow corner, the unit has about
-15,500 cells, 1,057 of them registers, and 2.8 ns of setup slack. The worst path is a search
+15,700 cells, 1,057 of them registers, and 2.6 ns of setup slack. The worst path is a search
 step, from the stage valid bit that selects the first step's input to the ordering state.
 The 32-way select is the largest part of the area.
