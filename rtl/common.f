@@ -16,4 +16,6 @@ rtl/lane/hb_dgen.v
 rtl/lane/hb_port.v
 rtl/lane/hb_cmp_lane.v
 rtl/lane/hb_lane.v
+rtl/repair/hb_fuse.v
+rtl/repair/hb_rchain.v
 rtl/hb_top.v

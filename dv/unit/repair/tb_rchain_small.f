@@ -1,0 +1,6 @@
++incdir+rtl/cfg/small
++incdir+rtl/include
+rtl/repair/hb_rchain.v
+dv/sva/hb_rchain_chk.sv
+dv/sva/hb_rchain_bind.sv
+dv/unit/repair/tb_rchain.sv
