@@ -23,6 +23,13 @@ $(SYNTH_TOOL) --run-record $(ELAB_DIR)/$(1).json lint --top $(TOP) --rules chip 
   || { grep -v '^generated-by:' $(ELAB_DIR)/$(1).log; exit 1; }
 endef
 
+# Elaboration checks of one unit of a build read as its own top
+define elab_unit
+$(SYNTH_TOOL) --run-record $(ELAB_DIR)/$(1).$(2).json lint --top $(2) --rules chip \
+  --no-latches --language 1364-2005 -f rtl/$(1).f > $(ELAB_DIR)/$(1).$(2).log 2>&1 \
+  || { grep -v '^generated-by:' $(ELAB_DIR)/$(1).$(2).log; exit 1; }
+endef
+
 # Synthesis of one build
 # A constraint that the tool cannot apply is only a warning (SDC-002), so any SDC
 # message fails the run to avoid timing the design against partial constraints.
