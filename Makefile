@@ -29,12 +29,12 @@ FORMAT_FILES := $(sort $(filter-out rtl/cfg/%,$(shell find rtl dv/sva -name '*.v
 
 include tools/tools.mk
 
-# Units that hb_top does not instantiate yet are linted as tops of their own
-LINT_UNIT_TOPS := hb_fuse hb_rchain
+# Units that hb_top does not instantiate yet are linted and elaborated as tops of their own
+UNIT_TOPS := hb_fuse hb_rchain
 
 VERILATOR_BASE := --lint-only -Wall +1364-2005ext+v rtl/lint/hb_verilator.vlt
 VERILATOR_FLAGS := $(VERILATOR_BASE) --top-module $(TOP)
-SLANG_FLAGS := --top $(TOP) $(addprefix --top ,$(LINT_UNIT_TOPS)) -Wextra -Wunused -Werror --error-limit 0 -q -f rtl/lint/hb_slang.f \
+SLANG_FLAGS := --top $(TOP) $(addprefix --top ,$(UNIT_TOPS)) -Wextra -Wunused -Werror --error-limit 0 -q -f rtl/lint/hb_slang.f \
   --map-keyword-version '1364-2005+$(CURDIR)/rtl/.../*.v,$(CURDIR)/rtl/.../*.vh'
 
 .PHONY: ci lint test elab synth format format-check check-tools versions clean \
@@ -57,7 +57,7 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	@status=0; \
 	verilator $(VERILATOR_FLAGS) -f rtl/$*.f $(SVA_FILES) > $(LINT_DIR)/$*.verilator.log 2>&1 \
 	  || { cat $(LINT_DIR)/$*.verilator.log; echo "lint $*: Verilator failed"; status=1; }; \
-	for unit in $(LINT_UNIT_TOPS); do \
+	for unit in $(UNIT_TOPS); do \
 	  verilator $(VERILATOR_BASE) --top-module $$unit -f rtl/$*.f $(SVA_FILES) \
 	    > $(LINT_DIR)/$*.$$unit.verilator.log 2>&1 \
 	    || { cat $(LINT_DIR)/$*.$$unit.verilator.log; echo "lint $*: Verilator failed on $$unit"; status=1; }; \
@@ -79,6 +79,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(ELAB_DIR)
 	@echo "elab $*: looking for latches, combinational loops, undriven and multiply driven nets"
 	@$(call elab_build,$*)
+	@$(foreach unit,$(UNIT_TOPS),$(call elab_unit,$*,$(unit));)
 	@echo "elab $*: none found"
 
 # Synthesis at 80 MHz, slow corner
