@@ -26,7 +26,13 @@ Units
    * - ``hb_lane``
      - per memory
      - ``hb_agen``, ``hb_dgen``, ``hb_port`` and the lane part of ``hb_cmp``
-   * - ``hb_fuse``, ``hb_rchain``, ``hb_bira``, ``hb_safe``, log part of ``hb_cmp``
+   * - ``hb_fuse``
+     - 1
+     - repair table, fuse load, fuse append, REPAIR window and FUSE_STATUS; built but not yet instantiated in ``hb_top``
+   * - ``hb_rchain``
+     - 1
+     - repair chain broadcast with readback; built but not yet instantiated in ``hb_top``
+   * - ``hb_bira``, ``hb_safe``, log part of ``hb_cmp``
      - 1
      - not yet built; ``hb_top`` drives their outputs to the reset values of ``interface.rst``
 
@@ -145,3 +151,173 @@ of the count where a dimension is a power of two and "last minus count" otherwis
 give exactly the reverse of the up sequence, and the counters can be cleared between
 elements without a load cycle. The scramble to the pin address is plain wiring from the
 memory table.
+
+Fuse controller
+---------------
+
+``hb_fuse`` owns the repair table and the fuse macro pins. The table is plain flops, one
+entry per memory and spare at index ``m*S + s``, each with a valid bit, a fused bit and a
+13-bit target (1,920 flops in the large build, 120 in the small one). Every lane, the
+allocator and the chain read the whole table at once on ``fuse_tab_valid``,
+``fuse_tab_target`` and ``fuse_tab_fused``. An entry is written in only three ways:
+
+* the fuse load makes an invalid entry valid and fused;
+* ``alloc_wr_p`` makes an invalid entry valid and soft in the next cycle;
+* a completed append sets the fused bit of a valid entry.
+
+A write that names a valid entry is dropped, so nothing but ``rst_n`` removes or changes an
+entry. The allocator must not issue one, and the bound checker flags it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - with
+     - use
+   * - ``sched_fuse_load_p``, ``fuse_load_done_p``, ``fuse_loaded``
+     - ``hb_sched``
+     - start of the load, its end, FUSE_STATUS.LOADED
+   * - ``acc_cmd_fuse_append_p``
+     - ``hb_acc``
+     - CMD.FUSE_APPEND, already accepted by the register file
+   * - ``fuse_ctl_busy``
+     - ``hb_sched``, ``hb_acc``
+     - a load or an append is running
+   * - ``fuse_err_p``
+     - ``hb_acc``
+     - ERR.FUSE, one pulse per bad record or failed append
+   * - ``alloc_wr_p``, ``alloc_wr_mem``, ``alloc_wr_spare``, ``alloc_wr_target``
+     - ``hb_bira_alloc``
+     - one new soft entry per cycle at most
+   * - ``acc_win_rd``, ``acc_win_addr``, ``fuse_win_rdata``
+     - ``hb_acc``
+     - REPAIR window reads
+   * - ``rchain_busy``, ``fuse_status``
+     - ``hb_rchain``, ``hb_acc``
+     - FUSE_STATUS, with BUSY the OR of both units' busy
+
+Load
+~~~~
+
+The load walks the records from 0. Each record takes seven cycles: the reads of words 2k
+and 2k+1 are issued back to back, the two words are captured, and the check runs over three
+cycles so that no path is long. The first check cycle compares the form of the record and
+decodes its memory and spare index into a one-hot entry select. The same select looks up
+whether the entry is already valid, and a memory or spare index outside the build selects
+no entry, so the record is bad. The target limit of the named memory (``2^raw`` or
+``width``) comes from the constant table. The second cycle compares the target with the
+limit, and the third writes the entry or counts the record as bad with an ERR.FUSE pulse.
+A blank record or the last record of the array ends the load with LOADED set and
+``fuse_load_done_p``. A load of n records before a blank one therefore takes 7(n+1)+1
+cycles from the request, and a full array of the large build (128 records) takes 897.
+
+A load request while LOADED is already set gives ``fuse_load_done_p`` in the next cycle and
+reads nothing, because records are read at most once after reset.
+
+Append
+~~~~~~
+
+An append walks the table in memory and then spare order, one entry per cycle, and stops at
+each soft entry. It takes record k = USED for it and counts the record as used at once, so
+a record cut short by a time-out or a read-back mismatch stays counted. No free record left
+ends the append with ERR.FUSE before any pin moves. The record's words are then programmed
+in three phases (word 2k, word 2k+1 below bit 30, bits 30 and 31), each followed by a read
+back, and the last phase reads both words back. A bit counter walks each phase in ascending
+order and spends one cycle on each 0 bit. For a 1 bit it pulses ``fuse_pgm`` and waits for
+``fuse_busy`` to fall. Only after the final read-back of both words matches is the entry's
+fused bit set.
+
+For example, the entry of memory 5, spare 2 with target 17 (a spare column in the large
+build) has the payload 0x008C5, so word 2k is 0x000008C5 and word 2k+1 is 0xC00FF73A. The
+append pulses bits 0, 2, 6, 7 and 11 of word 2k and reads it back, pulses the 15 ones of
+word 2k+1 below bit 30 and reads it back, pulses bits 30 and 31, and reads word 2k and then
+word 2k+1. Every record takes exactly 22 pulses, because the payload and its complement
+together hold 20 ones.
+
+The wait counts from the cycle in which ``fuse_pgm`` is high. The macro raises busy only in
+the next cycle, so busy is not looked at in the pulse cycle itself, and a macro that never
+raises busy lets the read-back decide. When busy is still high in the 256th cycle after the
+pulse, the append stops with ERR.FUSE in the next cycle. It also stops at the first word
+that reads back wrong. In both cases the entry stays soft and the controller goes idle
+without waiting for busy to fall. Neither an abort nor the watchdog reaches ``hb_fuse``, so
+only ``rst_n`` can cut a record short, and the commit field, blown last, makes such a
+record bad at the next load.
+
+Window and timing
+~~~~~~~~~~~~~~~~~
+
+A REPAIR window read decodes ``acc_win_addr[8:2]`` into the same kind of one-hot select and
+registers the selected entry in the cycle after ``acc_win_rd``, which is the timing of
+``seq_win_rdata``. ``fuse_win_rdata`` is zero in every other cycle, so the register file
+can OR it with the other windows.
+
+Every macro pin comes from a flop, and ``fuse_rdata`` is captured before it is compared.
+The longest paths are the three OR trees over all entries (the duplicate lookup, the walked
+entry and the window read), each of which ends in a register. ``fuse_busy`` goes straight
+into the next-state logic of the wait.
+
+Both units were synthesized alone from the large build at 80 MHz at the slow corner, with
+``syn/hb_unit.sdc``, which leaves a quarter of the period on every port. These are the
+synthesis tool's estimates.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - worst setup slack
+     - worst path
+   * - ``hb_fuse``
+     - 13,536
+     - +5.32 ns
+     - captured record word through the entry decode into a target flop
+   * - ``hb_rchain``
+     - 1,874
+     - +6.27 ns
+     - memory counter through the field length lookup back into itself
+
+Repair chain
+------------
+
+``hb_rchain`` produces the chain stream from counters rather than from a ``sum(LEN)``-bit
+shift register. A memory counter runs from NM-1 down to 0, a spare counter from 0 to S-1
+and a position counter over the spare's field, whose last position (the valid bit) is the
+memory's ``raw`` or ``bw`` from the constant table. Two register stages follow. The entry
+stage selects the walked entry's valid bit and target through a one-hot OR tree, and the
+pin stage picks the target bit or the valid bit and drives ``rep_sdi_first``. The three
+controls are decoded from one state into the same pin stage, so exactly one of
+``rep_shift``, ``rep_update`` and ``rep_capture`` is high in a cycle, or none.
+
+A broadcast runs the walk once with ``rep_shift``, then one ``rep_update`` cycle and one
+``rep_capture`` cycle, and then the same walk a second time. The chain holds exactly
+``sum(LEN)`` bits, so the bit that leaves ``rep_sdo_last`` in shift i of the second walk is
+the one shifted in by shift i of the first walk, which is the bit being shifted in at that
+moment. We therefore compare ``rep_sdo_last`` with ``rep_sdi_first`` in every shift cycle
+of the second walk, with both sampled at the same edge. The memory counter travels with
+each bit, so the first mismatch names the memory whose repair register held that bit. The
+bits of memory NM-1 leave first, so with faults in memories 6 and 19 the error names 19.
+
+``rchain_err_p`` pulses once, at the first mismatch, and ``rchain_err_mem`` holds its memory
+until the next error. ``rchain_busy`` is high from the cycle after ``sched_chain_start_p``
+to the cycle before ``rchain_done_p``, and the error pulse comes at the latest together with
+``rchain_done_p``. The walk reads the table live, so the table must not change during a
+broadcast, which the bound checker asserts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - ``sum(LEN)``
+     - cycles from the start pulse to ``rchain_done_p``
+     - limit ``2 * sum(LEN) + 16``
+   * - large
+     - 904
+     - 1,814
+     - 1,824
+   * - small
+     - 64
+     - 134
+     - 144
+
+The count is ``2 * sum(LEN) + 6``: two cycles into the pin stage, one update and one capture
+cycle, and two cycles for the last compare and the done pulse.

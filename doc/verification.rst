@@ -75,9 +75,28 @@ counts.
      - OpenOCD over remote_bitbang reads IDCODE, writes and reads registers polling DONE, runs March C- and reads the results
 
 Unit testbenches in SystemVerilog cover the access unit (``tb_tap``, ``tb_apb``), the
-scheduler (``tb_sched``), the sequencer (``tb_seq``) and the lane (``tb_agen``, ``tb_port``,
-``tb_lane``). Each computes its expected values from the specification, prints one
+scheduler (``tb_sched``), the sequencer (``tb_seq``), the lane (``tb_agen``, ``tb_port``,
+``tb_lane``), the fuse controller (``tb_fuse``) and the repair chain (``tb_rchain``). Each computes its expected values from the specification, prints one
 "N passed, M failed" line and starts its design under test from a random state.
+
+``tb_fuse`` places a fuse macro model behind the pins, with a busy time of 16 to 200 cycles
+drawn per bit and knobs for a busy that never falls or lasts a chosen time and for a bit
+that does not blow. The model ignores ``rst_n``, so a bit whose pulse was issued is still
+blown after a reset. Its table model loads the same array by the rules of the
+specification, and its append model issues the specified pulses and reads against its own
+copy of the array, so it stops exactly where a time-out or a mismatch must stop the block.
+``tb_rchain`` chains one serial repair port model per memory and can flip or force any
+bit that a memory captures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``tb_fuse``, ``tb_fuse_small``
+     - blank fuses, good records, every kind of bad record the build can hold, duplicates, a full array, a second load request, allocator writes, appends with the exact pulse and read order, busy at 255 and 256 cycles and stuck, a weak bit in each word and in the commit field, a stray record behind the blank one, no free record, a reset during each of the 22 pulses of a record followed by a new load, REPAIR window reads and FUSE_STATUS
+   * - ``tb_rchain``, ``tb_rchain_small``
+     - the bit stream of both shifts against the specified order, one update then one capture, every repair register after the update, a clean readback, a flipped or stuck bit in one memory and faults in two memories against the memory of the first mismatching bit, a reset inside a broadcast, back-to-back broadcasts and the cycle bound
 
 ``dv/run_tests.py`` builds and runs the list in ``dv/testlist.txt`` on every core, prints one
 line per test and a closing "N passed, M failed" line, and fails on any failure, crash,
