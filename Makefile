@@ -30,7 +30,7 @@ FORMAT_FILES := $(sort $(filter-out rtl/cfg/%,$(shell find rtl dv/sva -name '*.v
 include tools/tools.mk
 
 # Units that hb_top does not instantiate yet are linted and elaborated as tops of their own
-UNIT_TOPS := hb_fuse hb_rchain
+UNIT_TOPS := hb_fuse hb_rchain hb_bira_lane hb_bira_alloc
 
 VERILATOR_BASE := --lint-only -Wall +1364-2005ext+v rtl/lint/hb_verilator.vlt
 VERILATOR_FLAGS := $(VERILATOR_BASE) --top-module $(TOP)
