@@ -16,4 +16,5 @@ rtl/lane/hb_dgen.v
 rtl/lane/hb_port.v
 rtl/lane/hb_cmp_lane.v
 rtl/lane/hb_lane.v
+rtl/cmp/hb_log.v
 rtl/hb_top.v
