@@ -26,7 +26,14 @@ bind hb_lane hb_lane_chk #(
     .lane_idle(lane_idle),
     .sched_clr_p(sched_clr_p),
     .lane_fail(lane_fail),
-    .lane_fail_count(lane_fail_count)
+    .lane_fail_count(lane_fail_count),
+    .agen_hold(agen_hold),
+    .lane_log_live_s0(lane_log_live_s0),
+    .lane_credit_free_s0(lane_credit_free_s0),
+    .lane_credit_ret_s0(lane_credit_ret_s0),
+    .lane_credit_clean(lane_credit_clean),
+    .lane_ctx_s0(lane_ctx_s0),
+    .lane_ctx_s1(lane_ctx_s1)
 );
 
 bind hb_port hb_port_chk #(

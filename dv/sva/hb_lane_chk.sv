@@ -1,5 +1,6 @@
 // Lane invariants: every element applies its list once per hammer repeat to every address
-// of its sequence, in order, and reports its tag only after the last issue
+// of its sequence, in order, and reports its tag only after the last issue. A lane may hold
+// before a read only for want of a log credit.
 module hb_lane_chk (
     clk,
     rst_n,
@@ -25,7 +26,14 @@ module hb_lane_chk (
     lane_idle,
     sched_clr_p,
     lane_fail,
-    lane_fail_count
+    lane_fail_count,
+    agen_hold,
+    lane_log_live_s0,
+    lane_credit_free_s0,
+    lane_credit_ret_s0,
+    lane_credit_clean,
+    lane_ctx_s0,
+    lane_ctx_s1
 );
   parameter integer LANE = 0;
   `include "hb_defs.vh"
@@ -35,6 +43,8 @@ module hb_lane_chk (
   localparam int CMUX = int'(HB_MEM_CMUX[16*LANE+:16]);
   localparam int AW = int'(HB_MEM_AW[16*LANE+:16]);
   localparam int RLAT = int'(HB_MEM_RLAT[16*LANE+:16]);
+  localparam int STAGES = int'(HB_MEM_STAGES[16*LANE+:16]);
+  localparam int READ_TRIP = 2 * STAGES + RLAT + 1;
   localparam logic [63:0] APERM = HB_MEM_APERM[64*LANE+:64];
   localparam logic [15:0] AINV = HB_MEM_AINV[16*LANE+:16];
 
@@ -63,6 +73,13 @@ module hb_lane_chk (
   input wire sched_clr_p;
   input wire lane_fail;
   input wire [HB_MS_COUNT_W-1:0] lane_fail_count;
+  input wire agen_hold;
+  input wire lane_log_live_s0;
+  input wire [HB_LS_COUNT_W-1:0] lane_credit_free_s0;
+  input wire lane_credit_ret_s0;
+  input wire lane_credit_clean;
+  input wire [HB_CTX_W-1:0] lane_ctx_s0;
+  input wire [HB_CTX_W-1:0] lane_ctx_s1;
 
   // Issue only inside a session and a run
   a_issue_active :
@@ -208,6 +225,20 @@ module hb_lane_chk (
           assert (!agen_valid_s1 && lane_tag == el_tag)
           else $error("hb_lane_chk %0d: abort did not stop at the operation boundary", LANE);
           live <= 1'b0;
+        end else if (agen_hold) begin
+          // Held for a credit: nothing issues and the position stays
+          a_hold_at_read :
+          assert (next_slot == 0 && kind != int'(HB_OPK_W) && !agen_valid_s1)
+          else
+            $error("hb_lane_chk %0d: held away from a read boundary, or issued while held", LANE);
+          a_tag_held :
+          assert (lane_tag != el_tag)
+          else $error("hb_lane_chk %0d: tag reported while held", LANE);
+          position <= next_position;
+          op_index <= next_op;
+          repeat_index <= next_repeat;
+          slot <= next_slot;
+          live <= 1'b1;
         end else begin
           want_valid = (next_slot == 0) || (next_slot == RLAT);
           want_rd = (next_slot == 0) && (kind != int'(HB_OPK_W));
@@ -272,8 +303,78 @@ module hb_lane_chk (
         end
       end else begin
         a_no_stray_issue :
-        assert (!agen_valid_s1)
-        else $error("hb_lane_chk %0d: issue outside an element", LANE);
+        assert (!agen_valid_s1 && !agen_hold)
+        else $error("hb_lane_chk %0d: issue or hold outside an element", LANE);
+      end
+    end
+  end
+
+  // Log credits
+  // We rebuild the count one cycle late, when the issue register shows what was decided.
+  // A read may issue only with a credit, a hold needs an empty count, and the count stays
+  // within the log.
+  int credit_count;
+  bit credit_live;
+  int credit_free;
+  int credit_back;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_count <= 0;
+      credit_live  <= 1'b0;
+      credit_free  <= 0;
+      credit_back  <= 0;
+    end else begin
+      int count_now;
+      if (credit_live) begin
+        a_credit_read :
+        assert (!agen_rd_s1 || credit_count > 0)
+        else $error("hb_lane_chk %0d: read issued without a log credit", LANE);
+        a_credit_hold :
+        assert (!agen_hold || credit_count == 0)
+        else $error("hb_lane_chk %0d: held with %0d credits", LANE, credit_count);
+        count_now = credit_count + credit_back - int'(agen_rd_s1);
+      end else begin
+        a_credit_idle :
+        assert (!agen_hold)
+        else $error("hb_lane_chk %0d: held outside a logged session", LANE);
+        count_now = credit_free;
+      end
+      a_credit_range :
+      assert (count_now >= 0 && count_now <= HB_LOG_DEPTH)
+      else $error("hb_lane_chk %0d: credit count %0d outside the log", LANE, count_now);
+      credit_count <= count_now;
+      credit_live  <= lane_log_live_s0;
+      credit_free  <= int'(lane_credit_free_s0);
+      credit_back  <= int'(lane_credit_ret_s0) + int'(lane_credit_clean);
+    end
+  end
+
+  // Element context ring
+  // A context is rewritten at an element start, and a read that carries it reads the ring
+  // at its compare, READ_TRIP cycles after issue. The rewrite must come after that compare.
+  longint ring_cycle;
+  longint ring_last_read[HB_CTX_DEPTH];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_cycle <= 0;
+      for (int k = 0; k < HB_CTX_DEPTH; k++) ring_last_read[k] <= -longint'(READ_TRIP);
+    end else begin
+      int slot_written;
+      slot_written = (int'(lane_ctx_s0) + 1) % HB_CTX_DEPTH;
+      ring_cycle <= ring_cycle + 1;
+      if (agen_rd_s1) ring_last_read[lane_ctx_s1] <= ring_cycle;
+      if (seq_bc_start) begin
+        a_ring_free :
+        assert (ring_cycle - ring_last_read[slot_written] >= longint'(READ_TRIP))
+        else
+          $error(
+              "hb_lane_chk %0d: context %0d rewritten %0d cycles after a read of it issued",
+              LANE,
+              slot_written,
+              ring_cycle - ring_last_read[slot_written]
+          );
       end
     end
   end

@@ -19,6 +19,10 @@ module hb_agen (
     lane_bc_hammer_s0,
     lane_bc_iter_s0,
     lane_bc_skip_s0,
+    lane_log_live_s0,
+    lane_credit_free_s0,
+    lane_credit_ret_s0,
+    lane_credit_clean,
     agen_valid_s1,
     agen_rd_s1,
     agen_wr_s1,
@@ -29,7 +33,8 @@ module hb_agen (
     agen_col_s1,
     agen_addr_s1,
     agen_busy,
-    agen_tag
+    agen_tag,
+    agen_hold
 );
   parameter integer ROWS = 64;
   parameter integer CMUX = 1;
@@ -42,6 +47,7 @@ module hb_agen (
   `include "hb_defs.vh"
 
   localparam integer COUNT_W = 16;
+  localparam integer CREDIT_W = HB_LS_COUNT_W;
   localparam integer COL_W = (CAW > 0) ? CAW : 1;
   localparam integer ROW_LAST = ROWS - 1;
   localparam integer COL_LAST = CMUX - 1;
@@ -68,6 +74,10 @@ module hb_agen (
   input wire [COUNT_W-1:0] lane_bc_hammer_s0;
   input wire [COUNT_W-1:0] lane_bc_iter_s0;
   input wire lane_bc_skip_s0;
+  input wire lane_log_live_s0;
+  input wire [CREDIT_W-1:0] lane_credit_free_s0;
+  input wire lane_credit_ret_s0;
+  input wire lane_credit_clean;
   output reg agen_valid_s1;
   output reg agen_rd_s1;
   output reg agen_wr_s1;
@@ -79,12 +89,14 @@ module hb_agen (
   output wire [AW-1:0] agen_addr_s1;
   output reg agen_busy;
   output reg agen_tag;
+  output reg agen_hold;
 
   reg [RAW-1:0] agen_row_count;
   reg [COL_W-1:0] agen_col_count;
   reg [HB_EL_NOPS_W-1:0] agen_op_index;
   reg [COUNT_W-1:0] agen_hammer_count;
   reg [1:0] agen_phase;
+  reg [CREDIT_W-1:0] agen_credit_q;
 
   // Element exclusion
   wire amode_all = (lane_bc_amode_s0 != HB_AMODE_WL) && (lane_bc_amode_s0 != HB_AMODE_NBR);
@@ -147,7 +159,11 @@ module hb_agen (
   wire [HB_OP_W-1:0] op_code = lane_bc_ops_s0[HB_OP_W*agen_op_index+:HB_OP_W];
   wire [1:0] op_kind = op_code[HB_OP_W-1:1];
   wire op_inv = op_code[0];
-  wire op_slot = elem_live && (agen_phase == PH_OP) && !lane_bc_abort_s0;
+  wire op_reads = (op_kind != HB_OPK_W);
+  wire op_boundary = elem_live && (agen_phase == PH_OP) && !lane_bc_abort_s0;
+  wire credit_out = lane_log_live_s0 && (agen_credit_q == {CREDIT_W{1'b0}});
+  wire credit_hold = op_boundary && op_reads && credit_out;
+  wire op_slot = op_boundary && !credit_hold;
   wire abort_stop = agen_busy && (agen_phase == PH_OP) && lane_bc_abort_s0;
   wire issue_rwc = op_slot && (op_kind == HB_OPK_RWC);
   wire issue_cw = agen_busy && (agen_phase == PH_CW);
@@ -229,6 +245,25 @@ module hb_agen (
           if (col_last) agen_row_count <= row_next;
         end
       end
+    end
+  end
+
+  // Log credits
+  // Outside a logged session the count follows the log's free entries, so it is exact at the
+  // first read. Inside, a read spends one at issue and gets it back on a clean compare or
+  // when software frees its entry.
+  wire credit_spend = op_slot && op_reads;
+  wire [CREDIT_W-1:0] credit_back = {{(CREDIT_W - 1) {1'b0}}, lane_credit_ret_s0} +
+      {{(CREDIT_W - 1) {1'b0}}, lane_credit_clean};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      agen_credit_q <= {CREDIT_W{1'b0}};
+      agen_hold <= 1'b0;
+    end else begin
+      if (!lane_log_live_s0) agen_credit_q <= lane_credit_free_s0;
+      else agen_credit_q <= agen_credit_q + credit_back - {{(CREDIT_W - 1) {1'b0}}, credit_spend};
+      agen_hold <= credit_hold;
     end
   end
 

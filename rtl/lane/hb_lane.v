@@ -27,6 +27,8 @@ module hb_lane (
     own_req,
     own_gnt,
     sched_clr_p,
+    log_credit_free,
+    log_credit_ret_p,
     fn_ce,
     fn_we,
     fn_addr,
@@ -51,7 +53,8 @@ module hb_lane (
     lane_cmp_addr_s1,
     lane_cmp_op_s1,
     lane_cmp_elem_s1,
-    lane_cmp_iter_s1
+    lane_cmp_iter_s1,
+    lane_log_hold
 );
   parameter integer LANE = 0;
   `include "hb_defs.vh"
@@ -83,6 +86,8 @@ module hb_lane (
   input wire own_req;
   input wire own_gnt;
   input wire sched_clr_p;
+  input wire [HB_LS_COUNT_W-1:0] log_credit_free;
+  input wire log_credit_ret_p;
   input wire fn_ce;
   input wire fn_we;
   input wire [AW-1:0] fn_addr;
@@ -108,6 +113,7 @@ module hb_lane (
   output wire [HB_EL_NOPS_W-1:0] lane_cmp_op_s1;
   output wire [HB_PROG_AW-1:0] lane_cmp_elem_s1;
   output wire [15:0] lane_cmp_iter_s1;
+  output wire lane_log_hold;
 
   // This memory's row of the tables
   localparam integer ROWS = HB_MEM_ROWS[16*LANE+:16];
@@ -127,9 +133,8 @@ module hb_lane (
   localparam integer COUNT_W = 16;
   localparam integer RTAG_W = HB_CTX_W + HB_EL_NOPS_W + AW;
 
-  // The run flag and mode flags are for the log, BIRA and signature units, which are not
-  // built yet.
-  wire lane_bc_unused = ^{seq_bc_run, seq_bc_transparent, seq_bc_log_en, seq_bc_bira_en};
+  // The mode flags are for the BIRA and signature units, which are not built yet.
+  wire lane_bc_unused = ^{seq_bc_transparent, seq_bc_bira_en};
 
   // Element context ring. A read carries only the two-bit context of its element. The
   // barrier and broadcast keep element starts at least three cycles apart, so a context is
@@ -172,16 +177,25 @@ module hb_lane (
   reg [COUNT_W-1:0] lane_bc_hammer_s0;
   reg [COUNT_W-1:0] lane_bc_iter_s0;
   reg lane_bc_skip_s0;
+  reg lane_log_live_s0;
+  reg [HB_LS_COUNT_W-1:0] lane_credit_free_s0;
+  reg lane_credit_ret_s0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_bc_start_s0 <= 1'b0;
       lane_bc_abort_s0 <= 1'b0;
       lane_act_s0 <= 1'b0;
+      lane_log_live_s0 <= 1'b0;
+      lane_credit_free_s0 <= {HB_LS_COUNT_W{1'b0}};
+      lane_credit_ret_s0 <= 1'b0;
     end else begin
       lane_bc_start_s0 <= seq_bc_start;
       lane_bc_abort_s0 <= seq_bc_abort;
       lane_act_s0 <= sched_lane_act;
+      lane_log_live_s0 <= seq_bc_run && seq_bc_log_en && sched_lane_act;
+      lane_credit_free_s0 <= log_credit_free;
+      lane_credit_ret_s0 <= log_credit_ret_p;
     end
   end
 
@@ -225,6 +239,8 @@ module hb_lane (
   wire [AW-1:0] agen_addr_s1;
   wire agen_busy;
   wire agen_tag;
+  wire agen_hold;
+  wire lane_credit_clean;
 
   hb_agen #(
       .ROWS (ROWS),
@@ -250,6 +266,10 @@ module hb_lane (
       .lane_bc_hammer_s0(lane_bc_hammer_s0),
       .lane_bc_iter_s0(lane_bc_iter_s0),
       .lane_bc_skip_s0(lane_bc_skip_s0),
+      .lane_log_live_s0(lane_log_live_s0),
+      .lane_credit_free_s0(lane_credit_free_s0),
+      .lane_credit_ret_s0(lane_credit_ret_s0),
+      .lane_credit_clean(lane_credit_clean),
       .agen_valid_s1(agen_valid_s1),
       .agen_rd_s1(agen_rd_s1),
       .agen_wr_s1(agen_wr_s1),
@@ -260,7 +280,8 @@ module hb_lane (
       .agen_col_s1(agen_col_s1),
       .agen_addr_s1(agen_addr_s1),
       .agen_busy(agen_busy),
-      .agen_tag(agen_tag)
+      .agen_tag(agen_tag),
+      .agen_hold(agen_hold)
   );
 
   // Data
@@ -361,9 +382,22 @@ module hb_lane (
   wire [HB_CTX_W-1:0] cmp_ctx_s1 = cmp_rtag_s1[RTAG_W-1-:HB_CTX_W];
 
   assign lane_cmp_addr_s1 = cmp_rtag_s1[0+:AW];
-  assign lane_cmp_op_s1 = cmp_rtag_s1[AW+:HB_EL_NOPS_W];
+  assign lane_cmp_op_s1   = cmp_rtag_s1[AW+:HB_EL_NOPS_W];
   assign lane_cmp_elem_s1 = lane_ctx_elem[cmp_ctx_s1];
   assign lane_cmp_iter_s1 = lane_ctx_iter[cmp_ctx_s1];
+
+  // Clean reads return their log credit
+  // With return stages we take the compare one cycle early from the return registers,
+  // because the small log's eight credits cover the longest read loop only that way.
+  generate
+    if (STAGES > 0) begin : g_credit_early
+      assign lane_credit_clean = port_ret_valid && (port_ret_rdata == port_ret_expect);
+    end else begin : g_credit_cmp
+      assign lane_credit_clean = lane_cmp_valid_s1 && !lane_cmp_fail_s1;
+    end
+  endgenerate
+
+  assign lane_log_hold = agen_hold;
 
   // Barrier answers, both taken from the registers of one edge
   assign lane_tag = agen_tag;

@@ -53,6 +53,10 @@ for (genvar lane = 0; lane < HB_NMEM; lane++) begin : g_lane
       .lane_bc_hammer_s0(hammer),
       .lane_bc_iter_s0(iter),
       .lane_bc_skip_s0(skip),
+      .lane_log_live_s0(1'b0),
+      .lane_credit_free_s0('0),
+      .lane_credit_ret_s0(1'b0),
+      .lane_credit_clean(1'b0),
       .agen_valid_s1(valid_s1),
       .agen_rd_s1(rd_s1),
       .agen_wr_s1(wr_s1),
@@ -62,7 +66,8 @@ for (genvar lane = 0; lane < HB_NMEM; lane++) begin : g_lane
       .agen_col_s1(col_s1),
       .agen_addr_s1(addr_s1),
       .agen_busy(busy),
-      .agen_tag(agen_tag)
+      .agen_tag(agen_tag),
+      .agen_hold()
   );
 
   tb_agen_check #(

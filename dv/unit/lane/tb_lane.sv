@@ -225,6 +225,8 @@ module tb_lane;
         .own_req(own_req[lane]),
         .own_gnt(own_gnt[lane]),
         .sched_clr_p(sched_clr_p),
+        .log_credit_free('0),
+        .log_credit_ret_p(1'b0),
         .fn_ce(!HB_MEM_CE_POL[16*lane]),
         .fn_we(!HB_MEM_WE_POL[16*lane]),
         .fn_addr({AW{1'b0}}),
