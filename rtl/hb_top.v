@@ -216,14 +216,21 @@ module hb_top (
   wire [HB_NMEM*HB_EL_NOPS_W-1:0] lane_cmp_op_s1;
   wire [HB_NMEM*HB_PROG_AW-1:0] lane_cmp_elem_s1;
   wire [HB_NMEM*16-1:0] lane_cmp_iter_s1;
+  wire [HB_NMEM-1:0] lane_log_hold;
+
+  // Diagnosis log
+  wire [31:0] log_win_rdata;
+  wire [31:0] log_status;
+  wire log_wait;
+  wire log_err_p;
+  wire [HB_LS_COUNT_W-1:0] log_credit_free;
+  wire log_credit_ret_p;
 
   // Units that land later drive their reset values
   wire [HB_ERR_W-1:0] err_set;
-  wire [31:0] log_win_rdata;
   wire [31:0] fuse_win_rdata;
   wire [HB_NMEM-1:0] bira_unrep;
   wire [HB_NMEM-1:0] bira_repaired;
-  wire [31:0] log_status;
   wire [31:0] fuse_status;
   wire [31:0] safe_status;
   wire [HB_NMEM-1:0] safe_failed;
@@ -235,11 +242,9 @@ module hb_top (
   reg [4:0] port_err_mem_s1;
   integer port_index;
 
-  assign log_win_rdata = 32'd0;
   assign fuse_win_rdata = 32'd0;
   assign bira_unrep = {HB_NMEM{1'b0}};
   assign bira_repaired = {HB_NMEM{1'b0}};
-  assign log_status = 32'd0;
   assign fuse_status = 32'd0;
   assign safe_status = 32'd0;
   assign safe_failed = {HB_NMEM{1'b0}};
@@ -280,13 +285,7 @@ module hb_top (
     acc_safe_period,
     acc_safe_mask,
     acc_safe_gnt_to,
-    lane_cmp_valid_s1,
-    lane_cmp_fail_s1,
-    lane_cmp_bits_s1,
-    lane_cmp_addr_s1,
-    lane_cmp_op_s1,
-    lane_cmp_elem_s1,
-    lane_cmp_iter_s1
+    lane_cmp_valid_s1
   };
 
   // Port errors
@@ -306,7 +305,8 @@ module hb_top (
 
   assign err_info = {27'd0, port_err_mem_s1};
   assign err_set = sched_err_set | ({{(HB_ERR_W - 1) {1'b0}}, port_err_any_s1} << HB_ERR_PORT) |
-      ({{(HB_ERR_W - 1) {1'b0}}, seq_err_prog_p} << HB_ERR_PROG);
+      ({{(HB_ERR_W - 1) {1'b0}}, seq_err_prog_p} << HB_ERR_PROG) |
+      ({{(HB_ERR_W - 1) {1'b0}}, log_err_p} << HB_ERR_LOG);
 
   hb_acc u_acc (
       .clk(clk),
@@ -405,6 +405,7 @@ module hb_top (
       .lane_window(lane_window),
       .lane_fail(lane_fail),
       .own_gnt(own_gnt),
+      .log_wait(log_wait),
       .sched_seq_start_p(sched_seq_start_p),
       .sched_seq_alg(sched_seq_alg),
       .sched_seq_ustart(sched_seq_ustart),
@@ -510,6 +511,8 @@ module hb_top (
           .own_req(own_req[lane_index]),
           .own_gnt(own_gnt[lane_index]),
           .sched_clr_p(sched_clr_p),
+          .log_credit_free(log_credit_free),
+          .log_credit_ret_p(log_credit_ret_p),
           .fn_ce(fn_ce[lane_index]),
           .fn_we(fn_we[lane_index]),
           .fn_addr(fn_addr[AOFF+:AW]),
@@ -534,9 +537,36 @@ module hb_top (
           .lane_cmp_addr_s1(lane_cmp_addr_s1[AOFF+:AW]),
           .lane_cmp_op_s1(lane_cmp_op_s1[HB_EL_NOPS_W*lane_index+:HB_EL_NOPS_W]),
           .lane_cmp_elem_s1(lane_cmp_elem_s1[HB_PROG_AW*lane_index+:HB_PROG_AW]),
-          .lane_cmp_iter_s1(lane_cmp_iter_s1[16*lane_index+:16])
+          .lane_cmp_iter_s1(lane_cmp_iter_s1[16*lane_index+:16]),
+          .lane_log_hold(lane_log_hold[lane_index])
       );
     end
   endgenerate
+
+  hb_log u_log (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sched_clr_p(sched_clr_p),
+      .sched_log_en(sched_log_en),
+      .sched_lane_act(sched_lane_act),
+      .lane_cmp_fail_s1(lane_cmp_fail_s1),
+      .lane_cmp_bits_s1(lane_cmp_bits_s1),
+      .lane_cmp_addr_s1(lane_cmp_addr_s1),
+      .lane_cmp_op_s1(lane_cmp_op_s1),
+      .lane_cmp_elem_s1(lane_cmp_elem_s1),
+      .lane_cmp_iter_s1(lane_cmp_iter_s1),
+      .lane_log_hold(lane_log_hold),
+      .acc_win_rd(acc_win_rd),
+      .acc_win_wr(acc_win_wr),
+      .acc_win_addr(acc_win_addr),
+      .acc_win_wdata(acc_win_wdata),
+      .acc_win_strb(acc_win_strb),
+      .log_win_rdata(log_win_rdata),
+      .log_status(log_status),
+      .log_wait(log_wait),
+      .log_err_p(log_err_p),
+      .log_credit_free(log_credit_free),
+      .log_credit_ret_p(log_credit_ret_p)
+  );
 
 endmodule

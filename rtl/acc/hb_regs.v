@@ -342,13 +342,16 @@ module hb_regs (
   reg [15:0] budget_q;
   reg [31:0] wdog_q;
   reg [HB_ERR_W-1:0] err_q;
-  reg irq_en_q;
+  reg [1:0] irq_en_q;
   reg [31:0] scratch_q;
   reg [31:0] safe_ctrl_q;
   reg [31:0] safe_period_q;
   reg [HB_NMEM-1:0] safe_mask_q;
   reg [15:0] safe_gnt_to_q;
   reg irq_q;
+
+  // The log shows LOG_WAIT above its LOG_STATUS fields
+  wire log_wait = log_status[16];
 
   // Refusals
   // A start pulse still on its way to the scheduler counts as busy, because the
@@ -418,7 +421,7 @@ module hb_regs (
       budget_q <= BUDGET_RESET;
       wdog_q <= WDOG_RESET;
       err_q <= {HB_ERR_W{1'b0}};
-      irq_en_q <= 1'b0;
+      irq_en_q <= 2'd0;
       scratch_q <= 32'd0;
       safe_ctrl_q <= 32'd0;
       safe_period_q <= SAFE_PERIOD_RESET;
@@ -442,7 +445,7 @@ module hb_regs (
       if (s1_commit & s1_sel_q[R_MEM_EN]) mem_en_q <= mem_en_next;
       if (s1_commit & s1_sel_q[R_BUDGET]) budget_q <= budget_next;
       if (s1_commit & s1_sel_q[R_WDOG]) wdog_q <= wdog_next;
-      if (s1_commit & s1_sel_q[R_IRQ_EN]) irq_en_q <= s1_strb_q[0] ? s1_wdata_q[0] : irq_en_q;
+      if (s1_commit & s1_sel_q[R_IRQ_EN]) irq_en_q <= s1_strb_q[0] ? s1_wdata_q[1:0] : irq_en_q;
       if (s1_commit & s1_sel_q[R_SCRATCH]) scratch_q <= scratch_next;
       if (s1_commit & s1_sel_q[R_SAFE_CTRL]) safe_ctrl_q <= safe_ctrl_next & SAFE_CTRL_MASK;
       if (s1_commit & s1_sel_q[R_SAFE_PERIOD]) safe_period_q <= safe_period_next;
@@ -453,7 +456,7 @@ module hb_regs (
       err_q <= (err_q & ~((s1_commit & s1_sel_q[R_ERR]) ? s1_set_bits[HB_ERR_W-1:0] :
           {HB_ERR_W{1'b0}})) | err_set;
 
-      irq_q <= sched_done & irq_en_q;
+      irq_q <= (sched_done & irq_en_q[HB_IRQ_DONE]) | (log_wait & irq_en_q[HB_IRQ_LOG]);
     end
   end
 
@@ -465,7 +468,7 @@ module hb_regs (
     seq_cur_elem,
     6'd0,
     sched_owner,
-    1'b0,
+    log_wait,
     sched_por_ran,
     sched_ready_pass,
     sched_ready,
@@ -519,7 +522,7 @@ module hb_regs (
   assign local_values[32*R_MEM_SKIP+:32] = widen_mem(mem_skip);
   assign local_values[32*R_MEM_UNREP+:32] = widen_mem(mem_unrep);
   assign local_values[32*R_MEM_REPAIRED+:32] = widen_mem(mem_repaired);
-  assign local_values[32*R_IRQ_EN+:32] = {31'd0, irq_en_q};
+  assign local_values[32*R_IRQ_EN+:32] = {30'd0, irq_en_q};
   assign local_values[32*R_ERR_INFO+:32] = err_info & ERR_INFO_MASK;
   assign local_values[32*R_SCRATCH+:32] = scratch_q;
   assign local_values[32*R_LOG_STATUS+:32] = log_status & LOG_STATUS_MASK;

@@ -28,6 +28,7 @@ module hb_sched (
     lane_window,
     lane_fail,
     own_gnt,
+    log_wait,
     sched_seq_start_p,
     sched_seq_alg,
     sched_seq_ustart,
@@ -89,6 +90,7 @@ module hb_sched (
   input wire [HB_NMEM-1:0] lane_window;
   input wire [HB_NMEM-1:0] lane_fail;
   input wire [HB_NMEM-1:0] own_gnt;
+  input wire log_wait;
   output wire sched_seq_start_p;
   output wire [HB_RUN_ALG_W-1:0] sched_seq_alg;
   output wire [HB_PROG_AW-1:0] sched_seq_ustart;
@@ -390,7 +392,7 @@ module hb_sched (
       wdog_count_q   <= 32'd0;
       wdog_expired_q <= 1'b0;
     end else begin
-      if (~wdog_count_en | seq_progress) wdog_count_q <= 32'd0;
+      if (~wdog_count_en | seq_progress | log_wait) wdog_count_q <= 32'd0;
       else wdog_count_q <= wdog_count_q + 32'd1;
       wdog_expired_q <= wdog_count_en & ~abort_now & (wdog_count_q >= acc_wdog);
     end

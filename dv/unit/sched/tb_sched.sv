@@ -84,6 +84,7 @@ module tb_sched;
       .lane_window(lane_window),
       .lane_fail(lane_fail),
       .own_gnt(own_gnt),
+      .log_wait(1'b0),
       .sched_seq_start_p(sched_seq_start_p),
       .sched_seq_alg(sched_seq_alg),
       .sched_seq_ustart(sched_seq_ustart),
