@@ -1,0 +1,15 @@
++incdir+rtl/cfg/small
++incdir+rtl/include
+rtl/lib/hb_ram_flop.v
+rtl/lane/hb_agen.v
+rtl/lane/hb_dgen.v
+rtl/lane/hb_port.v
+rtl/lane/hb_cmp_lane.v
+rtl/lane/hb_lane.v
+rtl/cmp/hb_log.v
+dv/sva/hb_port_chk.sv
+dv/sva/hb_lane_chk.sv
+dv/sva/hb_lane_bind.sv
+dv/sva/hb_log_chk.sv
+dv/sva/hb_log_bind.sv
+dv/unit/log/tb_log.sv
