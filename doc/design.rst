@@ -26,7 +26,10 @@ Units
    * - ``hb_lane``
      - per memory
      - ``hb_agen``, ``hb_dgen``, ``hb_port`` and the lane part of ``hb_cmp``
-   * - ``hb_fuse``, ``hb_rchain``, ``hb_bira``, ``hb_safe``, log part of ``hb_cmp``
+   * - ``hb_log``
+     - 1
+     - diagnosis log: record select, slot store, free by SEQ, LOG_WAIT and the credit path to the lanes
+   * - ``hb_fuse``, ``hb_rchain``, ``hb_bira``, ``hb_safe``
      - 1
      - not yet built; ``hb_top`` drives their outputs to the reset values of ``interface.rst``
 
@@ -39,7 +42,7 @@ A unit returns read data for addresses in its own window on its ``*_win_rdata`` 
 cycle after ``acc_win_rd`` and drives zero otherwise, so the register file ORs the buses. The
 register file refuses window writes while the engine is busy before they reach the unit. Writes to
 LOG_FREE also go out on the window bus for the log to decode, and they are never refused. The
-log will drive LOG_WAIT on ``log_status[16]``, which the register file shows as STATUS bit 7.
+log drives LOG_WAIT on ``log_status[16]``, which the register file shows as STATUS bit 7.
 
 Engine control
 --------------
@@ -145,3 +148,89 @@ of the count where a dimension is a power of two and "last minus count" otherwis
 give exactly the reverse of the up sequence, and the counters can be cleared between
 elements without a load cycle. The scramble to the pin address is plain wiring from the
 memory table.
+
+Diagnosis log
+-------------
+
+``hb_log`` sits in ``hb_top`` and takes the compare records of all lanes. A logged run has
+one memory per session, so at most one record per cycle can fail. We AND each lane's
+failing record with its bit of ``sched_lane_act`` (registered once, and only while
+``sched_log_en`` is set) and OR the lanes together into one register stage, which keeps the
+path to a single 32-lane tree. In the next cycle the record is written into the lowest free
+slot and takes ``NEXT`` as its SEQ.
+
+Credits
+~~~~~~~
+
+The log never refuses a record, so a record must never arrive with every slot valid. The
+lane of the logged session makes sure of that by holding credits in ``hb_agen``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - credit count
+   * - outside a logged session (``lane_log_live_s0`` low)
+     - follows ``log_credit_free``, the free slots less a record still in the log's mux stage
+   * - a read issues (R, or the read of an RWC)
+     - minus one
+   * - a read compares clean
+     - plus one
+   * - software frees an entry (``log_credit_ret_p``)
+     - plus one
+
+``lane_log_live_s0`` is ``seq_bc_run``, ``seq_bc_log_en`` and the lane's ``sched_lane_act``,
+registered in the lane. A failing read keeps its credit until its entry is freed, so the
+credits, the reads in flight and the valid entries always add up to the log depth. The
+log registers ``log_credit_free`` and ``log_credit_ret_p`` from the same edge, and the lane
+registers both again, so a free that lands around the start of a session is counted exactly
+once, either in the loaded value or as a pulse.
+
+The count has to come back fast enough that a run with no fail never waits. Counting from
+the cycle in which ``hb_agen`` decides to issue a read, on a memory with two stages and
+L = 2, the read reaches the return registers at cycle 7 and the compare register at cycle 8.
+Eight credits cover the loop only if the credit is usable at cycle 8, so for a lane with
+return stages we compare ``port_ret_rdata`` against ``port_ret_expect`` directly, one cycle
+ahead of the compare register. Without return stages the port output is the memory's own
+data, and the compare register is early enough. With this, March C- on the small build's
+2,048-word memory takes 20,499 cycles in the unit test with and without the log.
+
+Stop and resume
+~~~~~~~~~~~~~~~
+
+``hb_agen`` holds at an operation boundary when the next operation reads and the count is
+zero. Writes before that read have issued, an RWC waits with its read, and the address,
+operation and hammer counters stay where they are, so the lane continues with exactly that
+operation. The barrier is at issue, so a held lane just keeps its old tag and the sequencer
+waits for it. An abort wins over the hold at the same boundary. ``agen_hold`` is registered
+and goes to the log, which raises ``log_wait`` when a lane is held and every slot is valid.
+A lane can also hold for a cycle or two with slots free, while clean reads are still on their
+way back, and LOG_WAIT stays low then.
+
+After a LOG_FREE write in cycle 0, the log matches the SEQ in cycle 1, clears the slot and
+sends the credit pulse at the edge after it, and LOG_WAIT is low from cycle 3. The lane
+registers the pulse, its count is up in cycle 4 and the read is in the issue register in
+cycle 5, which puts it at the memory by cycle 7. The specification allows 8 and 16 cycles.
+
+For example, take the small build with an empty log and a memory whose every read of
+element 1 fails. The lane starts the element with 8 credits, issues eight r0 and w1 pairs,
+and holds before the ninth r0 with every credit sitting in the log. Software reads the
+slots, finds SEQ 0 to 7 and writes 0 to LOG_FREE. Five cycles later the ninth r0 issues,
+its fail takes the slot that SEQ 0 left, with SEQ 8, and the lane holds again.
+
+Store
+~~~~~
+
+Valid bits and SEQs are flops, because a free compares its SEQ against every valid slot at
+once, and picking a free slot is a priority encode over the valid bits. The rest of an entry
+(memory, element, operation index, pin address, iteration and 72 failing bits, 115 bits in
+all) sits in ``hb_ram_flop``, 3,680 bits in the large build. A window read takes the RAM's
+registered port together with the slot's valid bit and SEQ, and a slot that is not valid
+reads zero. Two valid slots can share a SEQ only after one has stayed through 256 later
+fails, and a free then clears the lower slot.
+
+The lane checker adds three properties: a read issues only with a credit in an independent
+copy of the count, a hold happens only at a read boundary with that copy at zero, and an
+element context in the lane's ring is rewritten only after the last read that carries it has
+been compared. ``hb_log_chk`` asserts that a failing record always finds a free slot.
+

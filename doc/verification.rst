@@ -75,9 +75,37 @@ counts.
      - OpenOCD over remote_bitbang reads IDCODE, writes and reads registers polling DONE, runs March C- and reads the results
 
 Unit testbenches in SystemVerilog cover the access unit (``tb_tap``, ``tb_apb``), the
-scheduler (``tb_sched``), the sequencer (``tb_seq``) and the lane (``tb_agen``, ``tb_port``,
-``tb_lane``). Each computes its expected values from the specification, prints one
+scheduler (``tb_sched``), the sequencer (``tb_seq``), the lane (``tb_agen``, ``tb_port``,
+``tb_lane``) and the diagnosis log (``tb_log``, ``tb_log_large``). Each computes its expected values from the specification, prints one
 "N passed, M failed" line and starts its design under test from a random state.
+
+``tb_log`` runs the real lanes of one build (small, or large for ``tb_log_large``) in front
+of ``hb_log``, with a word-level memory model whose faulty addresses return their word XOR a
+fixed mask. The model follows each element at the pins and lists every read that differs
+from the last good write, in order, as the expected entries. A software process reads the
+slots over the window bus, checks every word of an entry against that list, and frees it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - how
+   * - entries in order with the right fields and SEQ, none lost or doubled
+     - every expected fail found once with all eight words, frees in random order after random delays, a run of more than 256 fails for the wrap
+   * - stop and resume
+     - frees only at LOG_WAIT: LOG_WAIT falls within 8 cycles of the LOG_FREE write and the held read reaches the memory within 16
+   * - LOG_WAIT
+     - never without every slot valid, always when a held lane meets a full log
+   * - credits across sessions
+     - a second session on another lane starting with a partly full log
+   * - ERR.LOG and byte strobes
+     - a free naming no valid entry, a free without byte 0, a good free
+   * - emptying at START
+     - ``sched_clr_p`` with entries valid, then a run whose SEQs start at 0
+   * - abort while waiting
+     - the lane stops, LOG_WAIT falls and the full log keeps exactly the fails issued before
+   * - no cycle cost
+     - March C- on the slowest read loop (L = 2, two stages) and on L = 1, logged and unlogged, with the same cycle count
 
 ``dv/run_tests.py`` builds and runs the list in ``dv/testlist.txt`` on every core, prints one
 line per test and a closing "N passed, M failed" line, and fails on any failure, crash,

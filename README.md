@@ -66,6 +66,10 @@ is `doc/design.rst`, and the verification environment is described in
   strobe and mask polarities, a combinational functional pass-through, and the
   request/grant window that decides when BIST may touch a memory.
 - Sticky fail flag and saturating fail count per memory.
+- Diagnosis log of 32 entries (8 in the small build) that takes every fail of a logged run
+  in operation order. The logged lane holds credits for the free entries and stops before
+  a read when they run out, so no fail is dropped and none is repeated, and a run with no
+  fail takes no extra cycle.
 - Scheduler with an engine arbiter, group-by-group sessions under a programmable power
   budget, the power-on self-test with its strap, abort, early-release detection and a
   progress watchdog.
@@ -100,13 +104,11 @@ tests under Verilator. The tools, their versions and the step each one runs are 
 
 ## Known issues
 
-Every test in `dv/testlist.txt` passes, and `dv/known_issues.txt` is empty.
+Every test in `dv/testlist.txt` passes except the two `regs_random` tests, whose register
+model does not know IRQ_EN bit 1 yet. `dv/known_issues.txt` lists them.
 
 These features and checks are not built yet:
 
-- Diagnosis log with resume: the LOG window and LOG_STATUS read zero, LOG_FREE has no
-  effect, STATUS.LOG_WAIT reads zero, and RUN_CFG.LOG_EN only puts one memory in each
-  session.
 - Redundancy analysis, the fuse controller, the repair chain and power-on repair: the
   `rep_*` and `fuse_*` outputs stay low, `por_repair_en` is ignored, MEM_UNREP,
   MEM_REPAIRED, REPAIR and FUSE_STATUS read zero, RUN_CFG.BIRA_EN and REPAIR_EN have no
