@@ -469,7 +469,7 @@ function automatic int reg_kind(logic [11:0] a, output logic [31:0] writable, ou
       writable = 32'hFFFF_FFFF;
       guarded  = 1'b1;
     end
-    A_IRQ_EN: writable = 32'h0000_0001;
+    A_IRQ_EN: writable = 32'h0000_0003;
     A_SCRATCH: writable = 32'hFFFF_FFFF;
     A_SAFE_CTRL: writable = 32'h0000_7F03;
     A_SAFE_PERIOD: writable = 32'hFFFF_FFFF;
@@ -526,7 +526,7 @@ function automatic logic [31:0] model_read(logic [11:0] a);
       seq_cur_elem,
       6'd0,
       sched_owner,
-      1'b0,
+      log_status[16],
       sched_por_ran,
       sched_ready_pass,
       sched_ready,

@@ -250,9 +250,10 @@ module tb_apb;
     test_reset_values();
   endtask
 
-  // irq follows STATUS.DONE and IRQ_EN.DONE, registered
+  // irq follows STATUS.DONE and IRQ_EN.DONE, or STATUS.LOG_WAIT and IRQ_EN.LOG, registered
   task automatic test_irq();
     sched_done = 1'b0;
+    log_status = 32'd0;
     apb_write(A_IRQ_EN, 32'h1, "IRQ_EN on");
     settle(3);
     check(irq === 1'b0, "irq low while STATUS.DONE is low");
@@ -266,6 +267,23 @@ module tb_apb;
     settle(2);
     check(irq === 1'b0, "irq low with IRQ_EN off");
     sched_done = 1'b0;
+    apb_write(A_IRQ_EN, 32'h2, "IRQ_EN.LOG on");
+    settle(3);
+    check(irq === 1'b0, "irq low while LOG_WAIT is low");
+    @(posedge clk);
+    #1ns;
+    log_status = 32'h0001_0000;
+    @(posedge clk);
+    #1ns;
+    check(irq === 1'b1, "irq one cycle after LOG_WAIT");
+    sched_done = 1'b1;
+    apb_write(A_IRQ_EN, 32'h1, "IRQ_EN.DONE only");
+    settle(2);
+    check(irq === 1'b1, "irq from DONE with LOG off");
+    sched_done = 1'b0;
+    settle(2);
+    check(irq === 1'b0, "irq low with LOG_WAIT and IRQ_EN.LOG off");
+    log_status = 32'd0;
   endtask
 
   // LOG_FREE goes out on the window bus
