@@ -76,8 +76,9 @@ counts.
 
 Unit testbenches in SystemVerilog cover the access unit (``tb_tap``, ``tb_apb``), the
 scheduler (``tb_sched``), the sequencer (``tb_seq``), the lane (``tb_agen``, ``tb_port``,
-``tb_lane``) and the diagnosis log (``tb_log``, ``tb_log_large``). Each computes its expected values from the specification, prints one
-"N passed, M failed" line and starts its design under test from a random state.
+``tb_lane``) and the diagnosis log (``tb_log``, ``tb_log_large``). Each computes its
+expected values from the specification, prints one "N passed, M failed" line and starts its
+design under test from a random state.
 
 ``tb_log`` runs the real lanes of one build (small, or large for ``tb_log_large``) in front
 of ``hb_log``, with a word-level memory model whose faulty addresses return their word XOR a
@@ -106,6 +107,15 @@ slots over the window bus, checks every word of an entry against that list, and 
      - the lane stops, LOG_WAIT falls and the full log keeps exactly the fails issued before
    * - no cycle cost
      - March C- on the slowest read loop (L = 2, two stages) and on L = 1, logged and unlogged, with the same cycle count
+
+``tb_bira_alloc`` drives the spare allocator's lane inputs directly, in the large build and
+in the small one (``tb_bira_alloc_small``). For every memory of every pass it takes the
+written entries and checks them against the coverage rules of the specification, and it
+decides whether a memory is repairable by trying every assignment of the free spares to
+the rows and bits of the stored cells. A memory must be reported unrepairable exactly when
+that search finds no cover. The passes are directed cases (faulty old spares on the same
+targets, online columns, full stores, the example of the design notes) and several hundred
+random ones whose cells, old entries and online spares share a few rows and bits.
 
 ``dv/run_tests.py`` builds and runs the list in ``dv/testlist.txt`` on every core, prints one
 line per test and a closing "N passed, M failed" line, and fails on any failure, crash,
