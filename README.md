@@ -81,8 +81,8 @@ is `doc/design.rst`, and the verification environment is described in
 | March C- cycles, L = 2, two stages, from the START write's first access cycle to `irq` | 10N+64 | 10N+56 (N = 128 large build), 10N+55 (N = 200), 10N+55 (N = 8,192) | `make test` (`cycle_target_large`) |
 | the same on the small build | 10N+64 | 10N+54 (N = 2,048), 10N+56 (N = 8,192) | `make test` (`cycle_target_small`) |
 | fault campaign, stuck-at, transition and decoder faults on every memory | every injection detected, counts equal to the model | 2,142 of 2,142 (large), 520 of 520 (small) | `make test` (`fault_campaign_*`) |
-| worst setup slack at 80 MHz, slow corner, small build | 0 or more | +1.84 ns, 41,210 cells | `make synth` |
-| worst setup slack at 80 MHz, slow corner, large build | 0 or more | +2.06 ns, 74,723 cells | `make synth` |
+| worst setup slack at 80 MHz, slow corner, small build | 0 or more | +2.62 ns, 48,984 cells | `make synth` |
+| worst setup slack at 80 MHz, slow corner, large build | 0 or more | +1.90 ns, 104,745 cells | `make synth` |
 
 The synthesis figures are the synthesis tool's own estimate with the technology LEF; no
 layout has been made yet. The TCK and PCLK domains have more than 6 ns of slack in both
