@@ -191,8 +191,8 @@ module hb_log (
     end
   end
 
-  // Two valid entries share a SEQ only after one has stayed through 256 later fails; the
-  // lowest slot is freed then.
+  // Two valid entries share a SEQ only after one has stayed through 256 later fails, and
+  // the lower slot is freed then.
   always @(*) begin
     free_hot = {DEPTH{1'b0}};
     for (slot_index = 0; slot_index < DEPTH; slot_index = slot_index + 1) begin
