@@ -73,4 +73,9 @@ module hb_log_chk (
   a_wait_full :
   assert property (@(posedge clk) disable iff (!rst_n) log_wait_q |-> $past(&slot_valid_q));
 
+  // A held lane has no read in flight, so a freed slot stays free long enough for LOG_WAIT
+  // to fall
+  a_wait_falls :
+  assert property (@(posedge clk) disable iff (!rst_n) free_hot != '0 |-> ##2 !log_wait_q);
+
 endmodule
