@@ -301,12 +301,17 @@ lane of the logged session makes sure of that by holding credits in ``hb_agen``:
      - minus one
    * - a read compares clean
      - plus one
+   * - a read is dropped at the port (``lane_port_err_p``)
+     - plus one
    * - software frees an entry (``log_credit_ret_p``)
      - plus one
 
 ``lane_log_live_s0`` is ``seq_bc_run``, ``seq_bc_log_en`` and the lane's ``sched_lane_act``,
 registered in the lane. A failing read keeps its credit until its entry is freed, so the
-credits, the reads in flight and the valid entries always add up to the log depth. The
+credits, the reads in flight and the valid entries always add up to the log depth. A read
+dropped at a port outside test mode never compares, and after as many drops as the log has
+entries the lane would hold forever. The lane therefore delays its read flag beside the
+operation and returns the credit at the drop. The
 log registers ``log_credit_free`` and ``log_credit_ret_p`` from the same edge, and the lane
 registers both again, so a free that lands around the start of a session is counted exactly
 once, either in the loaded value or as a pulse.

@@ -107,6 +107,8 @@ slots over the window bus, checks every word of an entry against that list, and 
      - the lane stops, LOG_WAIT falls and the full log keeps exactly the fails issued before
    * - no cycle cost
      - March C- on the slowest read loop (L = 2, two stages) and on L = 1, logged and unlogged, with the same cycle count
+   * - reads dropped at the port
+     - a logged run outside test mode drops every operation and still ends, with nothing logged
 
 ``tb_bira_alloc`` drives the spare allocator's lane inputs directly, in the large build and
 in the small one (``tb_bira_alloc_small``). For every memory of every pass it takes the

@@ -32,6 +32,7 @@ bind hb_lane hb_lane_chk #(
     .lane_credit_free_s0(lane_credit_free_s0),
     .lane_credit_ret_s0(lane_credit_ret_s0),
     .lane_credit_clean(lane_credit_clean),
+    .lane_credit_drop(lane_credit_drop),
     .lane_ctx_s0(lane_ctx_s0),
     .lane_ctx_s1(lane_ctx_s1)
 );

@@ -32,6 +32,7 @@ module hb_lane_chk (
     lane_credit_free_s0,
     lane_credit_ret_s0,
     lane_credit_clean,
+    lane_credit_drop,
     lane_ctx_s0,
     lane_ctx_s1
 );
@@ -78,6 +79,7 @@ module hb_lane_chk (
   input wire [HB_LS_COUNT_W-1:0] lane_credit_free_s0;
   input wire lane_credit_ret_s0;
   input wire lane_credit_clean;
+  input wire lane_credit_drop;
   input wire [HB_CTX_W-1:0] lane_ctx_s0;
   input wire [HB_CTX_W-1:0] lane_ctx_s1;
 
@@ -346,7 +348,7 @@ module hb_lane_chk (
       credit_count <= count_now;
       credit_live  <= lane_log_live_s0;
       credit_free  <= int'(lane_credit_free_s0);
-      credit_back  <= int'(lane_credit_ret_s0) + int'(lane_credit_clean);
+      credit_back  <= int'(lane_credit_ret_s0) + int'(lane_credit_clean) + int'(lane_credit_drop);
     end
   end
 

@@ -23,6 +23,7 @@ module hb_agen (
     lane_credit_free_s0,
     lane_credit_ret_s0,
     lane_credit_clean,
+    lane_credit_drop,
     agen_valid_s1,
     agen_rd_s1,
     agen_wr_s1,
@@ -78,6 +79,7 @@ module hb_agen (
   input wire [CREDIT_W-1:0] lane_credit_free_s0;
   input wire lane_credit_ret_s0;
   input wire lane_credit_clean;
+  input wire lane_credit_drop;
   output reg agen_valid_s1;
   output reg agen_rd_s1;
   output reg agen_wr_s1;
@@ -250,11 +252,11 @@ module hb_agen (
 
   // Log credits
   // Outside a logged session the count follows the log's free entries, so it is exact at the
-  // first read. Inside, a read spends one at issue and gets it back on a clean compare or
-  // when software frees its entry.
+  // first read. Inside, a read spends one at issue and gets it back on a clean compare, on a
+  // drop at the port, or when software frees its entry.
   wire credit_spend = op_slot && op_reads;
   wire [CREDIT_W-1:0] credit_back = {{(CREDIT_W - 1) {1'b0}}, lane_credit_ret_s0} +
-      {{(CREDIT_W - 1) {1'b0}}, lane_credit_clean};
+      {{(CREDIT_W - 1) {1'b0}}, lane_credit_clean} + {{(CREDIT_W - 1) {1'b0}}, lane_credit_drop};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

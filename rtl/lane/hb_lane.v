@@ -241,6 +241,7 @@ module hb_lane (
   wire agen_tag;
   wire agen_hold;
   wire lane_credit_clean;
+  wire lane_credit_drop;
 
   hb_agen #(
       .ROWS (ROWS),
@@ -270,6 +271,7 @@ module hb_lane (
       .lane_credit_free_s0(lane_credit_free_s0),
       .lane_credit_ret_s0(lane_credit_ret_s0),
       .lane_credit_clean(lane_credit_clean),
+      .lane_credit_drop(lane_credit_drop),
       .agen_valid_s1(agen_valid_s1),
       .agen_rd_s1(agen_rd_s1),
       .agen_wr_s1(agen_wr_s1),
@@ -397,6 +399,33 @@ module hb_lane (
     end
   endgenerate
 
+  // A read dropped at the port never compares, so its credit comes back at the drop. The
+  // read flag is delayed to the pins beside the operation.
+  wire lane_rd_at_pin;
+
+  generate
+    if (STAGES > 0) begin : g_rd_stages
+      reg [STAGES-1:0] lane_rd_q;
+      integer stage_index;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          lane_rd_q <= {STAGES{1'b0}};
+        end else begin
+          lane_rd_q[0] <= agen_rd_s1;
+          for (stage_index = 1; stage_index < STAGES; stage_index = stage_index + 1) begin
+            lane_rd_q[stage_index] <= lane_rd_q[stage_index-1];
+          end
+        end
+      end
+
+      assign lane_rd_at_pin = lane_rd_q[STAGES-1];
+    end else begin : g_rd_direct
+      assign lane_rd_at_pin = agen_rd_s1;
+    end
+  endgenerate
+
+  assign lane_credit_drop = lane_port_err_p && lane_rd_at_pin;
   assign lane_log_hold = agen_hold;
 
   // Barrier answers, both taken from the registers of one edge

@@ -186,6 +186,9 @@ module tb_log;
   logic [NM-1:0] sched_lane_act = 0;
   logic sched_log_en = 0;
   logic sched_clr_p = 0;
+  logic sched_por_tm = 1;
+  bit port_errors_allowed = 0;
+  int port_errors = 0;
   logic acc_win_rd = 0;
   logic acc_win_wr = 0;
   logic [HB_REG_AW-1:0] acc_win_addr = 0;
@@ -260,7 +263,7 @@ module tb_log;
         .seq_bc_log_en(seq_bc_log_en),
         .seq_bc_bira_en(1'b0),
         .sched_lane_act(sched_lane_act[lane]),
-        .sched_por_tm(1'b1),
+        .sched_por_tm(sched_por_tm),
         .own_req(1'b0),
         .own_gnt(1'b0),
         .sched_clr_p(sched_clr_p),
@@ -312,7 +315,8 @@ module tb_log;
     );
 
     always @(posedge clk) begin
-      if (rst_n) check(!port_err_p, $sformatf("lane %0d port error", lane));
+      if (rst_n && port_err_p) port_errors++;
+      if (rst_n && !port_errors_allowed) check(!port_err_p, $sformatf("lane %0d port error", lane));
     end
   end
 
@@ -827,6 +831,24 @@ module tb_log;
           "%0d fails reached the memory before the abort", expected.size()));
     for (int i = 0; i < DEPTH; i++)
     check(freed[i], $sformatf("fail %0d not logged before the abort", i));
+
+    // Reads dropped at a port outside test mode give their credits back, so the lane runs on
+    start_run();
+    place_faults(mid_lane, 4);
+    @(negedge clk);
+    sched_por_tm = 0;
+    port_errors_allowed = 1;
+    port_errors = 0;
+    session(mid_lane, 1);
+    lane_flush[mid_lane] = 1;
+    check(
+        port_errors == 10 * HB_MEM_DEPTH[16*mid_lane+:16], $sformatf(
+        "%0d operations dropped, March C- has %0d", port_errors, 10 * HB_MEM_DEPTH[16*mid_lane+:16]
+        ));
+    check(log_count() == 0 && expected.size() == 0, "dropped reads reached the log");
+    @(negedge clk);
+    sched_por_tm = 1;
+    port_errors_allowed = 0;
 
     repeat (5) @(negedge clk);
     $display("tb_log: %0d frees", frees_done);
