@@ -38,7 +38,7 @@ that covers the finding in this repository. A finding whose test has not landed 
      - An 8-entry log with every read failing: with the free count two cycles late, ten reads issued for eight slots and two entries were lost.
      - high
      - The lane owns the log credits, spending one per read and getting it back on a clean compare or when software frees the entry.
-     - Not landed: the diagnosis log is not built.
+     - ``tb_log`` and ``tb_log_large``: the full 8-entry and 32-entry logs on a memory with L = 2 and two stages and on one with every address faulty, no entry lost or repeated, and the held read resuming within 16 cycles of the free. The lane and log checkers assert that no read issues without a credit and that a failing record always finds a slot. The top-level log tests have not landed.
    * - DR-6
      - ``presetn`` asserted while a write crossed: the payload flops reset under the receiver, which wrote a mixed value. A TAP reset after a read that popped a log entry lost the entry.
      - high
