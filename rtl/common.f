@@ -20,5 +20,6 @@ rtl/repair/hb_fuse.v
 rtl/repair/hb_rchain.v
 rtl/bira/hb_bira_lane.v
 rtl/lane/hb_lane.v
+rtl/cmp/hb_log.v
 rtl/bira/hb_bira_alloc.v
 rtl/hb_top.v
