@@ -69,3 +69,44 @@ that covers the finding in this repository. A finding whose test has not landed 
      - medium
      - The register-access DR captures a done flag with the last completed access, an update while busy is refused and flagged, and the specification gives the minimum Run-Test/Idle count.
      - ``tb_tap`` and ``dr11_idle`` (zero and the minimum idle count), and ``openocd`` (polling DONE).
+
+Second review of the plan
+-------------------------
+
+A second reading of the plan against the requirements found five more cases, all of which
+held for the plan as written. They are numbered on from the first review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-12
+     - An owner whose grant falls a few cycles after the request: a run accepted in that gap raises the request, sees the old grant, opens the window and writes march data over live contents, and the late fall of the grant then reads as an early release.
+     - high
+     - A request rises only while the memory's grant is low, and the owner must see the request low and drop its grant before its next access. The scheduler already raised requests this way, so only the test was missing.
+     - ``stale_grant`` (a master that holds its grant up to 20 cycles after the request falls, and a second run started at once).
+   * - DR-13
+     - Memory 0 is tested and returned to its owner in the first session, and the spares are allocated and broadcast only after the run, so the broadcast remaps a memory in functional use and its reloaded data disappears.
+     - high
+     - A session with analysis holds its memories from its start through allocation, broadcast and every retest. Every broadcast writes the whole table, and every memory already holds its own entries, so a memory outside the session gets the value it has.
+     - ``repair_ownership`` (two sessions, the first memory's repair register and its owner's data after it is returned), ``tb_sched``.
+   * - DR-14
+     - A cell of the owner's data develops a transition fault before a transparent test. The signatures fail and the cell ends up wrong, but the request still falls with the intact flag high, and the owner goes on with corrupted data.
+     - high
+     - The intact flag rises only when every signature compared in the window matched and any restore completed, and stays low after a mismatch found before a preemption.
+     - Not landed: the in-field manager is not built. The rule is in the specification, and the test plan has a transparent test with a fault injected into the owner's data.
+   * - DR-15
+     - The in-field self-check only exercises the lane's word comparator, which the transparent test does not use. A signature comparator stuck at "match" is never found, and no alarm is raised for any memory.
+     - medium
+     - The self-check also compacts a short read sequence twice with one bit inverted the second time and requires the signature comparator to report a mismatch.
+     - Not landed: the in-field manager is not built. The rule is in the specification, and the test plan has a forced "match" on the signature comparator.
+   * - DR-16
+     - A fuse append accepted during a run with analysis burns a soft entry that the run later writes back as soft, so a second append burns the same spare twice and every later power-on reports a fuse error.
+     - high
+     - There is one repair table and no lane copy is written back. An append is refused unless the engine is free and the fuse controller idle, a run is refused while the fuse controller or the chain is busy, and a command write with two commands is refused.
+     - ``repair_cmds`` (refused append during a run, refused start during an append, two commands in one write), ``tb_sched``.
