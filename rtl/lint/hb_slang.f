@@ -9,3 +9,4 @@
 // contains "unused", which Verilator accepts. slang has no such rule, so unused nets are
 // left to Verilator, which still reports every other one.
 -Wno-unused-net
+
