@@ -26,7 +26,16 @@ Units
    * - ``hb_lane``
      - per memory
      - ``hb_agen``, ``hb_dgen``, ``hb_port`` and the lane part of ``hb_cmp``
-   * - ``hb_fuse``, ``hb_rchain``, ``hb_bira``, ``hb_safe``, log part of ``hb_cmp``
+   * - ``hb_fuse``
+     - 1
+     - repair table, fuse load, fuse append, REPAIR window and FUSE_STATUS; built but not yet instantiated in ``hb_top``
+   * - ``hb_rchain``
+     - 1
+     - repair chain broadcast with readback; built but not yet instantiated in ``hb_top``
+   * - ``hb_log``
+     - 1
+     - diagnosis log: record select, slot store, free by SEQ, LOG_WAIT and the credit path to the lanes
+   * - ``hb_bira``, ``hb_safe``
      - 1
      - not yet built; ``hb_top`` drives their outputs to the reset values of ``interface.rst``
 
@@ -39,7 +48,7 @@ A unit returns read data for addresses in its own window on its ``*_win_rdata`` 
 cycle after ``acc_win_rd`` and drives zero otherwise, so the register file ORs the buses. The
 register file refuses window writes while the engine is busy before they reach the unit. Writes to
 LOG_FREE also go out on the window bus for the log to decode, and they are never refused. The
-log will drive LOG_WAIT on ``log_status[16]``, which the register file shows as STATUS bit 7.
+log drives LOG_WAIT on ``log_status[16]``, which the register file shows as STATUS bit 7.
 
 Engine control
 --------------
@@ -145,6 +154,176 @@ of the count where a dimension is a power of two and "last minus count" otherwis
 give exactly the reverse of the up sequence, and the counters can be cleared between
 elements without a load cycle. The scramble to the pin address is plain wiring from the
 memory table.
+
+Fuse controller
+---------------
+
+``hb_fuse`` owns the repair table and the fuse macro pins. The table is plain flops, one
+entry per memory and spare at index ``m*S + s``, each with a valid bit, a fused bit and a
+13-bit target (1,920 flops in the large build, 120 in the small one). Every lane, the
+allocator and the chain read the whole table at once on ``fuse_tab_valid``,
+``fuse_tab_target`` and ``fuse_tab_fused``. An entry is written in only three ways:
+
+* the fuse load makes an invalid entry valid and fused;
+* ``alloc_wr_p`` makes an invalid entry valid and soft in the next cycle;
+* a completed append sets the fused bit of a valid entry.
+
+A write that names a valid entry is dropped, so nothing but ``rst_n`` removes or changes an
+entry. The allocator must not issue one, and the bound checker flags it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - with
+     - use
+   * - ``sched_fuse_load_p``, ``fuse_load_done_p``, ``fuse_loaded``
+     - ``hb_sched``
+     - start of the load, its end, FUSE_STATUS.LOADED
+   * - ``acc_cmd_fuse_append_p``
+     - ``hb_acc``
+     - CMD.FUSE_APPEND, already accepted by the register file
+   * - ``fuse_ctl_busy``
+     - ``hb_sched``, ``hb_acc``
+     - a load or an append is running
+   * - ``fuse_err_p``
+     - ``hb_acc``
+     - ERR.FUSE, one pulse per bad record or failed append
+   * - ``alloc_wr_p``, ``alloc_wr_mem``, ``alloc_wr_spare``, ``alloc_wr_target``
+     - ``hb_bira_alloc``
+     - one new soft entry per cycle at most
+   * - ``acc_win_rd``, ``acc_win_addr``, ``fuse_win_rdata``
+     - ``hb_acc``
+     - REPAIR window reads
+   * - ``rchain_busy``, ``fuse_status``
+     - ``hb_rchain``, ``hb_acc``
+     - FUSE_STATUS, with BUSY the OR of both units' busy
+
+Load
+~~~~
+
+The load walks the records from 0. Each record takes seven cycles: the reads of words 2k
+and 2k+1 are issued back to back, the two words are captured, and the check runs over three
+cycles so that no path is long. The first check cycle compares the form of the record and
+decodes its memory and spare index into a one-hot entry select. The same select looks up
+whether the entry is already valid, and a memory or spare index outside the build selects
+no entry, so the record is bad. The target limit of the named memory (``2^raw`` or
+``width``) comes from the constant table. The second cycle compares the target with the
+limit, and the third writes the entry or counts the record as bad with an ERR.FUSE pulse.
+A blank record or the last record of the array ends the load with LOADED set and
+``fuse_load_done_p``. A load of n records before a blank one therefore takes 7(n+1)+1
+cycles from the request, and a full array of the large build (128 records) takes 897.
+
+A load request while LOADED is already set gives ``fuse_load_done_p`` in the next cycle and
+reads nothing, because records are read at most once after reset.
+
+Append
+~~~~~~
+
+An append walks the table in memory and then spare order, one entry per cycle, and stops at
+each soft entry. It takes record k = USED for it and counts the record as used at once, so
+a record cut short by a time-out or a read-back mismatch stays counted. No free record left
+ends the append with ERR.FUSE before any pin moves. The record's words are then programmed
+in three phases (word 2k, word 2k+1 below bit 30, bits 30 and 31), each followed by a read
+back, and the last phase reads both words back. A bit counter walks each phase in ascending
+order and spends one cycle on each 0 bit. For a 1 bit it pulses ``fuse_pgm`` and waits for
+``fuse_busy`` to fall. Only after the final read-back of both words matches is the entry's
+fused bit set.
+
+For example, the entry of memory 5, spare 2 with target 17 (a spare column in the large
+build) has the payload 0x008C5, so word 2k is 0x000008C5 and word 2k+1 is 0xC00FF73A. The
+append pulses bits 0, 2, 6, 7 and 11 of word 2k and reads it back, pulses the 15 ones of
+word 2k+1 below bit 30 and reads it back, pulses bits 30 and 31, and reads word 2k and then
+word 2k+1. Every record takes exactly 22 pulses, because the payload and its complement
+together hold 20 ones.
+
+The wait counts from the cycle in which ``fuse_pgm`` is high. The macro raises busy only in
+the next cycle, so busy is not looked at in the pulse cycle itself, and a macro that never
+raises busy lets the read-back decide. When busy is still high in the 256th cycle after the
+pulse, the append stops with ERR.FUSE in the next cycle. It also stops at the first word
+that reads back wrong. In both cases the entry stays soft and the controller goes idle
+without waiting for busy to fall. Neither an abort nor the watchdog reaches ``hb_fuse``, so
+only ``rst_n`` can cut a record short, and the commit field, blown last, makes such a
+record bad at the next load.
+
+Window and timing
+~~~~~~~~~~~~~~~~~
+
+A REPAIR window read decodes ``acc_win_addr[8:2]`` into the same kind of one-hot select and
+registers the selected entry in the cycle after ``acc_win_rd``, which is the timing of
+``seq_win_rdata``. ``fuse_win_rdata`` is zero in every other cycle, so the register file
+can OR it with the other windows.
+
+Every macro pin comes from a flop, and ``fuse_rdata`` is captured before it is compared.
+The longest paths are the three OR trees over all entries (the duplicate lookup, the walked
+entry and the window read), each of which ends in a register. ``fuse_busy`` goes straight
+into the next-state logic of the wait.
+
+Both units were synthesized alone from the large build at 80 MHz at the slow corner, with
+``syn/hb_unit.sdc``, which leaves a quarter of the period on every port. These are the
+synthesis tool's estimates.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - worst setup slack
+     - worst path
+   * - ``hb_fuse``
+     - 13,536
+     - +5.32 ns
+     - captured record word through the entry decode into a target flop
+   * - ``hb_rchain``
+     - 1,874
+     - +6.27 ns
+     - memory counter through the field length lookup back into itself
+
+Repair chain
+------------
+
+``hb_rchain`` produces the chain stream from counters rather than from a ``sum(LEN)``-bit
+shift register. A memory counter runs from NM-1 down to 0, a spare counter from 0 to S-1
+and a position counter over the spare's field, whose last position (the valid bit) is the
+memory's ``raw`` or ``bw`` from the constant table. Two register stages follow. The entry
+stage selects the walked entry's valid bit and target through a one-hot OR tree, and the
+pin stage picks the target bit or the valid bit and drives ``rep_sdi_first``. The three
+controls are decoded from one state into the same pin stage, so exactly one of
+``rep_shift``, ``rep_update`` and ``rep_capture`` is high in a cycle, or none.
+
+A broadcast runs the walk once with ``rep_shift``, then one ``rep_update`` cycle and one
+``rep_capture`` cycle, and then the same walk a second time. The chain holds exactly
+``sum(LEN)`` bits, so the bit that leaves ``rep_sdo_last`` in shift i of the second walk is
+the one shifted in by shift i of the first walk, which is the bit being shifted in at that
+moment. We therefore compare ``rep_sdo_last`` with ``rep_sdi_first`` in every shift cycle
+of the second walk, with both sampled at the same edge. The memory counter travels with
+each bit, so the first mismatch names the memory whose repair register held that bit. The
+bits of memory NM-1 leave first, so with faults in memories 6 and 19 the error names 19.
+
+``rchain_err_p`` pulses once, at the first mismatch, and ``rchain_err_mem`` holds its memory
+until the next error. ``rchain_busy`` is high from the cycle after ``sched_chain_start_p``
+to the cycle before ``rchain_done_p``, and the error pulse comes at the latest together with
+``rchain_done_p``. The walk reads the table live, so the table must not change during a
+broadcast, which the bound checker asserts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - ``sum(LEN)``
+     - cycles from the start pulse to ``rchain_done_p``
+     - limit ``2 * sum(LEN) + 16``
+   * - large
+     - 904
+     - 1,814
+     - 1,824
+   * - small
+     - 64
+     - 134
+     - 144
+
+The count is ``2 * sum(LEN) + 6``: two cycles into the pin stage, one update and one capture
+cycle, and two cycles for the last compare and the done pulse.
 
 Redundancy analysis, lane part
 ------------------------------
@@ -261,3 +440,224 @@ for the 16-bit lane 9 to 5,820 for the 72-bit lane 1, and the 8 lanes of the sma
 912. Most of a large-build lane is the update step, whose size does not depend on the width.
 Synthesized for speed, lane 1 reaches a period of 8.64 ns, on a path from the word registers
 through the update step into the store.
+
+Redundancy analysis, allocator
+------------------------------
+
+``hb_bira_alloc`` gives each failing memory its new spares after an analysis pass. On
+``sched_alloc_start_p`` it takes the memories that are both in ``sched_alloc_mask`` and
+failing (``lane_bira_fail``) and handles them one after another in index order, so a memory
+outside the mask or without a fail costs no cycle. For each memory we copy the lane's state
+(online spares, stored fail cells, unrepairable flag) and the memory's table entries into
+the allocator, search for a cover, and then write every new entry through ``alloc_wr_*``,
+one per cycle. The online spares that the lane took during the pass are written with the
+search's spares, and they count as new spares when we check coverage.
+
+Search
+~~~~~~
+
+The search is complete because it tries every ordering of the spare kinds, and in each
+ordering it gives the next spare to the first stored cell (lowest store index) that is still
+open. A row spare takes the cell's row and a column spare its bit. The orderings are the
+arrangements of the build's ``R`` rows and ``C`` columns, tried in this order, and the first
+one that covers every cell wins:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ordering
+     - large build (2 rows, 2 columns)
+     - small build (1 row)
+   * - 0
+     - R R C C
+     - R
+   * - 1
+     - R C R C
+     -
+   * - 2
+     - R C C R
+     -
+   * - 3
+     - C R R C
+     -
+   * - 4
+     - C R C R
+     -
+   * - 5
+     - C C R R
+     -
+
+We always run every ordering of the build, also when some spares are already valid. An
+ordering fails at a step that has an open cell but no spare to give it, and since every
+sequence of at most ``R`` rows and ``C`` columns is the start of one of the orderings,
+nothing is lost. The spare
+given to a target is the lowest-numbered spare of that kind that is free (not valid in the
+table, not taken online, not used earlier in the ordering) and above every valid spare of
+that kind with the same target. The coverage rules of the specification then reduce to
+three facts per stored cell, which we compute once per memory:
+
+* which spares fit the cell's row or bit (no valid spare of the same kind at or above them
+  holds that target),
+* whether a valid or online column holds the cell's bit, which keeps every row spare from
+  covering the cell,
+* whether an online spare already covers the cell.
+
+A new column is always above the valid columns on its bit, so it covers every cell on that
+bit, and a new row covers every cell on its row that no column blocks. Coverage only grows
+during an ordering, and each step is a priority encode over the open cells and a few OR
+gates. A row step whose open cell has a valid or online column on its bit also ends the
+ordering, because the row would cover nothing there. Every spare that the search gives
+therefore covers at least its own cell, and no two new spares of one kind get the same
+target. A memory is unrepairable (``alloc_unrep``) when ``lane_bira_unrep`` is set or no
+ordering covers its cells, and it then gets no write at all, online spares included. An
+online spare that the lane reports on an entry that is already valid is ignored.
+
+For example, take a memory of the large build with no valid entry and the stored cells
+(5, 3), (12, 3), (20, 3), (5, 9), (40, 1), (41, 1), (42, 1) and (50, 6), written as (row,
+bit). Ordering 0 spends both rows on rows 5 and 12 before bit 3 gets a column, and ordering
+1 spends a row on row 40, so both end with (50, 6) open. Ordering 2 takes row 5, a column
+on bit 3, a column on bit 1 and finally row 50, which covers everything. The writes are
+spare 0 to row 5, spare 1 to row 50, spare 2 to bit 3 and spare 3 to bit 1.
+
+Pipeline
+~~~~~~~~
+
+A new memory is issued every ``S + 1`` cycles (``S = R + C``), which is exactly the time one
+memory spends in the search and leaves the writer enough slots for its at most ``S``
+writes. The stages, counted from the issue cycle of a memory:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - stage
+     - work
+   * - 0
+     - issue
+     - lowest pending memory from the pending set (a 32-bit priority encode), registered as a one-hot select
+   * - 1
+     - select
+     - 32-way AND-OR select of the memory's lane state and table entries (281 bits in the large build), registered
+   * - 2
+     - compare
+     - row and bit compares between stored cells, and against the valid and online targets, registered
+   * - 3 to 2 + S
+     - search
+     - one step of every ordering per cycle, with the ordering state in registers
+   * - 3 + S
+     - pick
+     - first covering ordering, targets, ``alloc_new`` and ``alloc_unrep`` bits, writer loaded
+   * - 5 + S on
+     - write
+     - one ``alloc_wr_p`` per cycle, in spare order
+
+The compare stage holds its memory until the pick, because the next memory reaches it only
+``S + 1`` cycles later, so the search needs no copy of the cells. ``alloc_busy`` is high
+from the cycle after the start pulse through the cycle of ``alloc_done_p``, and
+``alloc_done_p`` comes at least one cycle after the last ``alloc_wr_p``. ``alloc_new`` and
+``alloc_unrep`` are cleared by the start pulse and set at each memory's pick. A start pulse
+while ``alloc_busy`` is high is ignored.
+
+With N failing memories in the mask (N of 1 or more), ``alloc_done_p`` comes
+``(S + 1) * N + 5 + W`` cycles after the start pulse, where W is the number of writes of the
+last memory. In the large
+build that is 5 cycles per memory, so 32 memories that all need four spares take 169
+cycles, and a single one takes 14. With no failing memory the pulse comes 2 cycles after
+the start. The small build has one spare row and no fail store, so the search is empty and a
+memory with an online spare only gets it written, at 2 cycles per memory.
+
+Synthesized alone for the large build at 80 MHz and the slow corner, the unit has about
+15,700 cells, 1,057 of them registers, and 2.6 ns of setup slack. The worst path is a search
+step, from the stage valid bit that selects the first step's input to the ordering state.
+The 32-way select is the largest part of the area.
+
+Diagnosis log
+-------------
+
+``hb_log`` sits in ``hb_top`` and takes the compare records of all lanes. A logged run has
+one memory per session, so at most one record per cycle can fail. We AND each lane's
+failing record with its bit of ``sched_lane_act`` (registered once, and only while
+``sched_log_en`` is set) and OR the lanes together into one register stage, which keeps the
+path to a single 32-lane tree. In the next cycle the record is written into the lowest free
+slot and takes ``NEXT`` as its SEQ.
+
+Credits
+~~~~~~~
+
+The log never refuses a record, so a record must never arrive with every slot valid. The
+lane of the logged session makes sure of that by holding credits in ``hb_agen``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - credit count
+   * - outside a logged session (``lane_log_live_s0`` low)
+     - follows ``log_credit_free``, the free slots less a record still in the log's mux stage
+   * - a read issues (R, or the read of an RWC)
+     - minus one
+   * - a read compares clean
+     - plus one
+   * - a read is dropped at the port (``lane_port_err_p``)
+     - plus one
+   * - software frees an entry (``log_credit_ret_p``)
+     - plus one
+
+``lane_log_live_s0`` is ``seq_bc_run``, ``seq_bc_log_en`` and the lane's ``sched_lane_act``,
+registered in the lane. A failing read keeps its credit until its entry is freed, so the
+credits, the reads in flight and the valid entries always add up to the log depth. A read
+dropped at a port outside test mode never compares, and after as many drops as the log has
+entries the lane would hold forever. The lane therefore delays its read flag beside the
+operation and returns the credit at the drop. The
+log registers ``log_credit_free`` and ``log_credit_ret_p`` from the same edge, and the lane
+registers both again, so a free that lands around the start of a session is counted exactly
+once, either in the loaded value or as a pulse.
+
+The count has to come back fast enough that a run with no fail never waits. Counting from
+the cycle in which ``hb_agen`` decides to issue a read, on a memory with two stages and
+L = 2, the read reaches the return registers at cycle 7 and the compare register at cycle 8.
+Eight credits cover the loop only if the credit is usable at cycle 8, so for a lane with
+return stages we compare ``port_ret_rdata`` against ``port_ret_expect`` directly, one cycle
+ahead of the compare register. Without return stages the port output is the memory's own
+data, and the compare register is early enough. With this, March C- on the small build's
+2,048-word memory takes 20,499 cycles in the unit test with and without the log.
+
+Stop and resume
+~~~~~~~~~~~~~~~
+
+``hb_agen`` holds at an operation boundary when the next operation reads and the count is
+zero. Writes before that read have issued, an RWC waits with its read, and the address,
+operation and hammer counters stay where they are, so the lane continues with exactly that
+operation. The barrier is at issue, so a held lane just keeps its old tag and the sequencer
+waits for it. An abort wins over the hold at the same boundary. ``agen_hold`` is registered
+and goes to the log, which raises ``log_wait`` when a lane is held and every slot is valid.
+A lane can also hold for a cycle or two with slots free, while clean reads are still on their
+way back, and LOG_WAIT stays low then.
+
+After a LOG_FREE write in cycle 0, the log matches the SEQ in cycle 1, clears the slot and
+sends the credit pulse at the edge after it, and LOG_WAIT is low from cycle 3. The lane
+registers the pulse, its count is up in cycle 4 and the read is in the issue register in
+cycle 5, which puts it at the memory by cycle 7. The specification allows 8 and 16 cycles.
+
+For example, take the small build with an empty log and a memory whose every read of
+element 1 fails. The lane starts the element with 8 credits, issues eight r0 and w1 pairs,
+and holds before the ninth r0 with every credit sitting in the log. Software reads the
+slots, finds SEQ 0 to 7 and writes 0 to LOG_FREE. Five cycles later the ninth r0 issues,
+its fail takes the slot that SEQ 0 left, with SEQ 8, and the lane holds again.
+
+Store
+~~~~~
+
+Valid bits and SEQs are flops, because a free compares its SEQ against every valid slot at
+once, and picking a free slot is a priority encode over the valid bits. The rest of an entry
+(memory, element, operation index, pin address, iteration and 72 failing bits, 115 bits in
+all) sits in ``hb_ram_flop``, 3,680 bits in the large build. A window read takes the RAM's
+registered port together with the slot's valid bit and SEQ, and a slot that is not valid
+reads zero. Two valid slots can share a SEQ only after one has stayed through 256 later
+fails, and a free then clears the lower slot.
+
+The lane checker adds three properties: a read issues only with a credit in an independent
+copy of the count, a hold happens only at a read boundary with that copy at zero, and an
+element context in the lane's ring is rewritten only after the last read that carries it has
+been compared. ``hb_log_chk`` asserts that a failing record always finds a free slot.
+
