@@ -157,7 +157,8 @@ deep. For every pass the test checks that:
 * every fail cell is covered by a new spare or stored, and every stored cell is open,
   unique and leaves no must-repair undone;
 * the new spares and the store have a cover exactly when the whole fail map has;
-* the results hold from the fourth cycle after the last fail.
+* the results hold from the fourth cycle after the last fail, also while new entries are
+  then written into the table.
 
 ``dv/run_tests.py`` builds and runs the list in ``dv/testlist.txt`` on every core, prints one
 line per test and a closing "N passed, M failed" line, and fails on any failure, crash,
