@@ -434,12 +434,12 @@ Timing and size
 
 The update step reads its own registers and the word registers only, and the row and bit
 compares over the eight entries are shared by every rule. Each lane was synthesized alone at
-the slow corner with the 80 MHz clock and 2 ns on its ports, and every one met it by the
-synthesis tool's estimate. The 32 lanes of the large build come to 139,397 cells, from 2,827
-for the 16-bit lane 9 to 5,820 for the 72-bit lane 1, and the 8 lanes of the small build to
-912. Most of a large-build lane is the update step, whose size does not depend on the width.
-Synthesized for speed, lane 1 reaches a period of 8.64 ns, on a path from the word registers
-through the update step into the store.
+the slow corner with the unit constraints of ``syn/hb_unit.sdc``, and every one met 80 MHz
+by the synthesis tool's estimate. The 32 lanes of the large build come to 138,138 cells,
+from 2,786 for the 16-bit lane 9 to 5,721 for the 72-bit lane 1, and the 8 lanes of the
+small build to 912. Most of a large-build lane is the update step, whose size does not
+depend on the width. Synthesized for speed, lane 1 reaches a period of 8.84 ns, on a path
+from ``tab_target`` through the word split into the word registers.
 
 Redundancy analysis, allocator
 ------------------------------
