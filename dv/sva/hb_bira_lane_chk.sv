@@ -1,5 +1,4 @@
-// Lane analysis invariants: spares taken once and kept, old entries left alone, store
-// entries unique, every fail taken in its cycle and nothing lost
+// Invariants of the lane analysis, bound into every instance
 module hb_bira_lane_chk (
     clk,
     rst_n,

@@ -1,9 +1,9 @@
-// Lane part of the redundancy analysis. Every failing read of the pass is registered with
-// its cells already split against the old spares, and one update step per cycle then takes
-// it together with the fail store: it finds every must-repair spare that the word and the
-// stored cells call for at the current free counts, takes them all at once, drops the stored
-// cells they cover and stores the cells that are left. A later step finishes any re-check
-// that an allocation causes, while the next word is already being taken.
+// Lane part of the redundancy analysis. Each failing read is split against the old spares
+// and registered, and one update step per cycle then works on it together with the fail
+// store. The step takes every spare that the word and the stored cells force at the current
+// free counts, drops the stored cells those spares cover and stores the open cells that are
+// left. Any re-check that an allocation causes is finished by the following steps while the
+// next words are already being taken.
 module hb_bira_lane (
     clk,
     rst_n,

@@ -206,9 +206,9 @@ module tb_bira_shape #(
     return 0;
   endfunction
 
-  // Complete search: the first open cell is covered by its row or by its column, each with
-  // the lowest free spare above the old ones on that target. A kind and target can be
-  // forbidden (kind 0 row, 1 column) to show that a spare is needed.
+  // The search is complete because the first open cell must be covered by its row or by its
+  // column, and each is tried with the lowest free spare above the old ones on that target.
+  // A kind and target can be forbidden (kind 0 row, 1 column) to show that a spare is needed.
   function automatic bit cover_exists(cell_t cells[$], int rows_new[], int cols_new[],
                                       int forbid_kind, int forbid_target);
     int first = -1;
@@ -291,8 +291,8 @@ module tb_bira_shape #(
     end
   endfunction
 
-  // Two rows and two bits with two cells each on rows and bits of their own: eight open
-  // cells, no must-repair, and a cover with every spare
+  // Two rows and two bits with two cells each, on rows and bits of their own, give eight open
+  // cells with no must-repair and a cover that takes every spare
   function automatic void add_full_store(int extra);
     int rows[8];
     int bits[8];
@@ -434,7 +434,7 @@ module tb_bira_shape #(
         else add_cell(pick_row(), pick_bit());
       end
       11, 12: begin
-        // Few rows and bits, many words: must-repair thresholds and re-checks meet often
+        // Few rows and bits in many words, so must-repair thresholds and re-checks meet often
         label = "dense small map";
         pool_rows.delete();
         pool_bits.delete();
@@ -583,7 +583,7 @@ module tb_bira_shape #(
         shuffle_words();
       end
       14: begin
-        // After the last word: a column, then a row with the column it forces, then a row
+        // After the last word a column is taken, then a row with the column it forces, then a row
         label = "three-step chain";
         add_cell(1, 0);
         add_cell(2, 0);
@@ -710,7 +710,7 @@ module tb_bira_shape #(
       return;
     end
 
-    // New spares: free, effective, lowest, one target each
+    // New spares
     for (int s = 0; s < S; s++) begin
       int target = bira_new_target[s*TW+:TW];
       if (!bira_new_valid[s]) continue;
@@ -758,7 +758,7 @@ module tb_bira_shape #(
       end
     end
 
-    // Store: fail cells, open, unique
+    // Store
     for (int e = 0; e < E; e++) begin
       if (!bira_store_valid[e]) continue;
       one_cell.row = bira_store_row[e*TW+:TW];
@@ -787,7 +787,7 @@ module tb_bira_shape #(
                             cells[index].row, cells[index].data_bit));
     end
 
-    // No must-repair is left undone: every stored row fits the free columns, every stored
+    // No must-repair is left undone, so every stored row fits the free columns, every stored
     // bit fits the free rows, and each stored cell could still take either kind
     begin
       int rows_free = 0;
