@@ -117,6 +117,22 @@ module hb_bira_lane_chk (
     end
   end
 
+  // Stored cells are open, because a new spare drops the cells it covers
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int entry = 0; entry < E; entry++) begin
+        for (int spare = 0; spare < S; spare++) begin
+          if (bira_store_valid[entry] && bira_new_valid[spare]) begin
+            a_store_open :
+            assert ((spare < SR) ? bira_new_target[spare*TW+:TW] != bira_store_row[entry*TW+:TW] :
+                bira_new_target[spare*TW+:TW] != TW'(bira_store_bit[entry*SBW+:SBW]))
+            else $error("hb_bira_lane_chk: store entry %0d is covered by spare %0d", entry, spare);
+          end
+        end
+      end
+    end
+  end
+
   // Flags hold within a pass
   a_unrep_sticky :
   assert property (@(posedge clk) disable iff (!rst_n)
