@@ -239,7 +239,9 @@ the next cycle, so busy is not looked at in the pulse cycle itself, and a macro 
 raises busy lets the read-back decide. When busy is still high in the 256th cycle after the
 pulse, the append stops with ERR.FUSE in the next cycle. It also stops at the first word
 that reads back wrong. In both cases the entry stays soft and the controller goes idle
-without waiting for busy to fall. Neither an abort nor the watchdog reaches ``hb_fuse``, so
+without waiting for busy to fall. Busy can therefore still be high when the next append
+reaches its first bit, and because the macro ignores a pulse while busy, each pulse waits
+for busy low under the same 256-cycle limit. Neither an abort nor the watchdog reaches ``hb_fuse``, so
 only ``rst_n`` can cut a record short, and the commit field, blown last, makes such a
 record bad at the next load.
 

@@ -94,7 +94,7 @@ bit that a memory captures.
    * - test
      - what it checks
    * - ``tb_fuse``, ``tb_fuse_small``
-     - blank fuses, good records, every kind of bad record the build can hold, duplicates, a full array, a second load request, allocator writes, appends with the exact pulse and read order, busy at 255 and 256 cycles and stuck, a weak bit in each word and in the commit field, a stray record behind the blank one, no free record, a reset during each of the 22 pulses of a record followed by a new load, REPAIR window reads and FUSE_STATUS
+     - blank fuses, good records, every kind of bad record the build can hold, duplicates, a full array, a second load request, allocator writes, appends with the exact pulse and read order, busy at 255 and 256 cycles and stuck, an append that meets a macro still busy from a time-out, a weak bit in each word and in the commit field, a stray record behind the blank one, no free record, a reset during each of the 22 pulses of a record followed by a new load, twelve random rounds of loads, allocations and appends with faults, each checked by a reload, REPAIR window reads and FUSE_STATUS
    * - ``tb_rchain``, ``tb_rchain_small``
      - the bit stream of both shifts against the specified order, one update then one capture, every repair register after the update, a clean readback, a flipped or stuck bit in one memory and faults in two memories against the memory of the first mismatching bit, a reset inside a broadcast, back-to-back broadcasts and the cycle bound
 

@@ -395,16 +395,26 @@ module hb_fuse (
             fuse_phase_q <= PH_PAYLOAD;
             fuse_second_q <= 1'b0;
             fuse_bit_q <= 5'd0;
+            fuse_wait_q <= {WAIT_W{1'b0}};
             fuse_state_q <= ST_APP_BIT;
           end
         end
         ST_APP_BIT: begin
           if (fuse_app_word[fuse_bit_q]) begin
-            fuse_pgm_q <= 1'b1;
-            fuse_addr_q <= {fuse_rec_q, fuse_phase_q != PH_PAYLOAD};
-            fuse_pgm_bit_q <= fuse_bit_q;
-            fuse_wait_q <= {WAIT_W{1'b0}};
-            fuse_state_q <= ST_APP_WAIT;
+            // The macro ignores a pulse while busy, which can be left over from a time-out,
+            // so the pulse waits for busy low under the same time-out
+            if (!fuse_busy) begin
+              fuse_pgm_q <= 1'b1;
+              fuse_addr_q <= {fuse_rec_q, fuse_phase_q != PH_PAYLOAD};
+              fuse_pgm_bit_q <= fuse_bit_q;
+              fuse_wait_q <= {WAIT_W{1'b0}};
+              fuse_state_q <= ST_APP_WAIT;
+            end else if (fuse_wait_q == WAIT_LIMIT) begin
+              fuse_err_q   <= 1'b1;
+              fuse_state_q <= ST_IDLE;
+            end else begin
+              fuse_wait_q <= fuse_wait_q + 1'b1;
+            end
           end else if (fuse_bit_done) begin
             fuse_state_q <= ST_APP_RD;
           end else begin
@@ -420,6 +430,7 @@ module hb_fuse (
               fuse_state_q <= ST_APP_RD;
             end else begin
               fuse_bit_q   <= fuse_bit_q + 1'b1;
+              fuse_wait_q  <= {WAIT_W{1'b0}};
               fuse_state_q <= ST_APP_BIT;
             end
           end else if (fuse_wait_q == WAIT_LIMIT) begin
@@ -446,10 +457,12 @@ module hb_fuse (
           end else if (fuse_phase_q == PH_PAYLOAD) begin
             fuse_phase_q <= PH_COMPLEMENT;
             fuse_bit_q   <= 5'd0;
+            fuse_wait_q  <= {WAIT_W{1'b0}};
             fuse_state_q <= ST_APP_BIT;
           end else if (fuse_phase_q == PH_COMPLEMENT) begin
             fuse_phase_q <= PH_COMMIT;
             fuse_bit_q   <= 5'd30;
+            fuse_wait_q  <= {WAIT_W{1'b0}};
             fuse_state_q <= ST_APP_BIT;
           end else if (!fuse_second_q) begin
             fuse_second_q <= 1'b1;

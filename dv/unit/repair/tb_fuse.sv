@@ -445,9 +445,13 @@ module tb_fuse;
     int long_at;
     int long_length;
     int weak_at;
+    bit blocked;
   } fault_t;
 
-  localparam fault_t NO_FAULT = '{-1, -1, 0, -1};
+  localparam fault_t NO_FAULT = '{-1, -1, 0, -1, 1'b0};
+
+  // Leaves the macro busy after an append whose pulse got stuck
+  bit keep_stuck = 1'b0;
 
   function automatic void expect_append(input fault_t fault);
     logic [31:0] predicted[FW];
@@ -477,6 +481,10 @@ module tb_fuse;
         logic [31:0] wanted = (phase == 1) ? {2'b00, words[1][29:0]} : words[word];
         for (int index = first; index <= last; index++) begin
           if (!words[word][index]) continue;
+          if (fault.blocked) begin
+            expect_failure = 1'b1;
+            return;
+          end
           expect_ops.push_back('{1'b1, 2 * record + word, index});
           if (pulses == fault.stuck_at ||
               (pulses == fault.long_at && fault.long_length >= HB_FUSE_PGM_TIMEOUT)) begin
@@ -558,7 +566,7 @@ module tb_fuse;
     check(ignored_pulses == 0, {name, ": no program pulse while busy"});
     check(err_cycles.size() == (expect_failure ? 1 : 0), $sformatf(
           "%s: %0d fuse errors, expected %0d", name, err_cycles.size(), expect_failure ? 1 : 0));
-    if (expect_failure && err_cycles.size() == 1 && pgm_cycles.size() > 0 &&
+    if (expect_failure && err_cycles.size() == 1 && pgm_cycles.size() > 0 && !fault.blocked &&
         (fault.stuck_at >= 0 || fault.long_length >= HB_FUSE_PGM_TIMEOUT)) begin
       int gap = err_cycles[0] - pgm_cycles[pgm_cycles.size()-1];
       check(gap >= HB_FUSE_PGM_TIMEOUT && gap <= HB_FUSE_PGM_TIMEOUT + 4,
@@ -571,8 +579,8 @@ module tb_fuse;
     check_state(name);
     stuck_pulse = -1;
     long_pulse  = -1;
-    weak_pulse  = -1;
-    macro_stuck = 1'b0;
+    weak_pulse = -1;
+    if (!keep_stuck) macro_stuck = 1'b0;
   endtask
 
   function automatic fault_t stuck_fault(input int at);
@@ -585,6 +593,12 @@ module tb_fuse;
     fault_t fault = NO_FAULT;
     fault.long_at = at;
     fault.long_length = length;
+    return fault;
+  endfunction
+
+  function automatic fault_t blocked_fault();
+    fault_t fault = NO_FAULT;
+    fault.blocked = 1'b1;
     return fault;
   endfunction
 
@@ -797,13 +811,22 @@ module tb_fuse;
     do_reset();
     mixed_array(NREC, kinds);
     load("full array with bad records");
-    list_free(model_valid);
-    if (model_used == NREC && free_entries.size() > 0) begin
-      alloc_some(1);
-      append("append with no free record", NO_FAULT);
-      check(err_cycles.size() == 1 && seen_ops.size() == 0,
-            "no free record: fuse error and no operation");
+    check(model_used == NREC, "full array with bad records: every record used");
+
+    // Full array with one entry left free for the allocator
+    do_reset();
+    good_array(NE - 1);
+    for (int record = NE - 1; record < NREC; record++) begin
+      automatic logic [31:0] word0;
+      automatic logic [31:0] word1;
+      void'(bad_record(3, 0, 0, 0, word0, word1));
+      put_record(record, word0, word1);
     end
+    load("full array, one entry free");
+    alloc_some(1);
+    append("append with no free record", NO_FAULT);
+    check(model_used == NREC && err_cycles.size() == 1 && seen_ops.size() == 0,
+          "no free record: fuse error and no operation");
 
     // Allocator writes become soft entries
     do_reset();
@@ -836,10 +859,27 @@ module tb_fuse;
     append("append after a time-out", stuck_fault(PULSES_PER_RECORD + 4));
     wait_macro();
     append("busy one cycle too long", long_fault(2, HB_FUSE_PGM_TIMEOUT));
-    wait_macro();
     check(err_cycles.size() == 1, "busy one cycle too long: time-out");
+    append("append while busy from the time-out", NO_FAULT);
     do_reset();
     load("load after time-outs");
+
+    // A macro that stays busy from an earlier pulse
+    do_reset();
+    good_array(1);
+    load("before the busy macro");
+    alloc_some(2);
+    keep_stuck = 1'b1;
+    append("busy stuck on the first bit", stuck_fault(0));
+    keep_stuck = 1'b0;
+    append("append while the macro stays busy", blocked_fault());
+    check(err_cycles.size() == 1 && seen_ops.size() == 0,
+          "macro stays busy: fuse error and no pulse");
+    macro_stuck = 1'b0;
+    wait_macro();
+    append("append once the macro is free", NO_FAULT);
+    do_reset();
+    load("load after the busy macro");
 
     // Read-back mismatches in each word and in the commit field
     do_reset();
@@ -908,6 +948,33 @@ module tb_fuse;
       end
     end
 
+    // Random rounds of loads, allocations and appends with faults, each checked by a
+    // reload against the array
+    for (int round = 0; round < 12; round++) begin
+      do_reset();
+      wait_macro();
+      if (round % 2 == 0) good_array($urandom_range(NE / 2, 0));
+      else mixed_array($urandom_range(NREC / 2, 0), kinds);
+      load($sformatf("round %0d: load", round));
+      for (int step = 0; step < 3; step++) begin
+        automatic fault_t fault = NO_FAULT;
+        automatic string name = $sformatf("round %0d step %0d", round, step);
+        alloc_some($urandom_range(3, 0));
+        case ($urandom_range(9, 0))
+          0: fault = stuck_fault($urandom_range(2 * PULSES_PER_RECORD, 0));
+          1: fault = long_fault($urandom_range(2 * PULSES_PER_RECORD, 0),
+                                $urandom_range(HB_FUSE_PGM_TIMEOUT + 3, HB_FUSE_PGM_TIMEOUT - 3));
+          2, 3: fault = weak_fault($urandom_range(2 * PULSES_PER_RECORD, 0));
+          default: fault = NO_FAULT;
+        endcase
+        append(name, fault);
+        if ($urandom_range(2, 0) == 0) window_reads(name, 30);
+      end
+      do_reset();
+      wait_macro();
+      load($sformatf("round %0d: reload", round));
+    end
+
     // Status busy follows the chain too
     do_reset();
     chain_toggle = 1'b0;
@@ -918,6 +985,8 @@ module tb_fuse;
     idle(2);
     check(!fuse_status[HB_FS_BUSY], "FUSE_STATUS.BUSY clear with both idle");
 
+    $display("build: %0d memories, %0d spares each, %0d records, %0d program pulses in all", NM, S,
+             NREC, pulse_count);
     $display("tb_fuse: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_fuse failed");
     $finish;
