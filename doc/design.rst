@@ -270,9 +270,9 @@ synthesis tool's estimates.
      - worst setup slack
      - worst path
    * - ``hb_fuse``
-     - 13,536
-     - +5.32 ns
-     - captured record word through the entry decode into a target flop
+     - 13,498
+     - +5.21 ns
+     - window address through the entry decode and the OR tree into the window read register
    * - ``hb_rchain``
      - 1,874
      - +6.27 ns
