@@ -39,8 +39,8 @@ module hb_fuse (
   localparam integer S = HB_SPARE_ROWS + HB_SPARE_COLS;
   localparam integer NE = NM * S;
   localparam integer TW = HB_TARGET_W;
-  localparam integer REC_W = HB_FUSE_AW - 1;
-  localparam integer NREC = HB_FUSE_WORDS / 2;
+  localparam integer RECORD_W = HB_FUSE_AW - 1;
+  localparam integer RECORDS = HB_FUSE_WORDS / 2;
   localparam integer CNT_W = 8;
   localparam integer FIELD_W = 16;
   localparam integer LIMIT_W = TW + 1;
@@ -48,8 +48,8 @@ module hb_fuse (
   localparam integer NM_LAST = NM - 1;
   localparam integer S_LAST = S - 1;
 
-  localparam [CNT_W-1:0] REC_ALL = NREC[CNT_W-1:0];
-  localparam [REC_W-1:0] REC_LAST = {REC_W{1'b1}};
+  localparam [CNT_W-1:0] RECORD_ALL = RECORDS[CNT_W-1:0];
+  localparam [RECORD_W-1:0] RECORD_LAST = {RECORD_W{1'b1}};
   localparam [4:0] MEM_LAST = NM_LAST[4:0];
   localparam [1:0] SPARE_LAST = S_LAST[1:0];
   localparam [WAIT_W-1:0] WAIT_LIMIT = HB_FUSE_PGM_TIMEOUT[WAIT_W-1:0];
@@ -73,7 +73,7 @@ module hb_fuse (
   localparam [4:0] ST_APP_CHK = 5'd15;
   localparam [4:0] ST_APP_COMMIT = 5'd16;
 
-  // Append phases: word 2k, word 2k+1 below the commit field, the commit field
+  // Append phases (word 2k, word 2k+1 below the commit field, the commit field)
   localparam [1:0] PH_PAYLOAD = 2'd0;
   localparam [1:0] PH_COMPLEMENT = 2'd1;
   localparam [1:0] PH_COMMIT = 2'd2;
@@ -114,7 +114,7 @@ module hb_fuse (
   reg fuse_err_q;
   reg [CNT_W-1:0] fuse_used_q;
   reg [CNT_W-1:0] fuse_bad_q;
-  reg [REC_W-1:0] fuse_rec_q;
+  reg [RECORD_W-1:0] fuse_record_q;
 
   // Macro pins
   reg fuse_rd_q;
@@ -122,7 +122,7 @@ module hb_fuse (
   reg [HB_FUSE_AW-1:0] fuse_addr_q;
   reg [4:0] fuse_pgm_bit_q;
 
-  // Load: the two words, then the check results
+  // Load words and check results
   reg [31:0] fuse_word0_q;
   reg [31:0] fuse_word1_q;
   reg fuse_blank_q;
@@ -146,41 +146,41 @@ module hb_fuse (
   reg [TW+1:0] fuse_win_entry_s1;
 
   // Record fields as the load sees them
-  wire [4:0] fuse_rec_mem = fuse_word0_q[HB_FR_MEM_LSB+:HB_FR_MEM_W];
-  wire [1:0] fuse_rec_spare = fuse_word0_q[HB_FR_SPARE_LSB+:HB_FR_SPARE_W];
-  wire [TW-1:0] fuse_rec_target = fuse_word0_q[HB_FR_TARGET_LSB+:TW];
-  wire [HB_FR_PAYLOAD_W-1:0] fuse_rec_payload = fuse_word0_q[HB_FR_PAYLOAD_W-1:0];
-  wire fuse_rec_blank = (fuse_word0_q == 32'd0) && (fuse_word1_q == 32'd0);
-  wire fuse_rec_shape = (fuse_word0_q[31:HB_FR_PAYLOAD_W] == 12'd0) &&
-      (fuse_word1_q[HB_FR_PAYLOAD_W-1:0] == ~fuse_rec_payload) &&
+  wire [4:0] fuse_record_mem = fuse_word0_q[HB_FR_MEM_LSB+:HB_FR_MEM_W];
+  wire [1:0] fuse_record_spare = fuse_word0_q[HB_FR_SPARE_LSB+:HB_FR_SPARE_W];
+  wire [TW-1:0] fuse_record_target = fuse_word0_q[HB_FR_TARGET_LSB+:TW];
+  wire [HB_FR_PAYLOAD_W-1:0] fuse_record_payload = fuse_word0_q[HB_FR_PAYLOAD_W-1:0];
+  wire fuse_record_blank = (fuse_word0_q == 32'd0) && (fuse_word1_q == 32'd0);
+  wire fuse_record_shape = (fuse_word0_q[31:HB_FR_PAYLOAD_W] == 12'd0) &&
+      (fuse_word1_q[HB_FR_PAYLOAD_W-1:0] == ~fuse_record_payload) &&
       (fuse_word1_q[HB_FR_COMMIT_LO-1:HB_FR_PAYLOAD_W] == 10'd0) &&
       (fuse_word1_q[HB_FR_COMMIT_HI:HB_FR_COMMIT_LO] == 2'b11);
   wire fuse_load_wr = (fuse_state_q == ST_LOAD_APPLY) && fuse_good_q;
 
   // Target limit of the named memory and spare kind
-  reg [LIMIT_W-1:0] fuse_rec_limit;
+  reg [LIMIT_W-1:0] fuse_record_limit;
   always @(*) begin
-    fuse_rec_limit = {LIMIT_W{1'b0}};
+    fuse_record_limit = {LIMIT_W{1'b0}};
     for (mem_index = 0; mem_index < NM; mem_index = mem_index + 1) begin
-      if (fuse_rec_mem == mem_index[4:0]) begin
-        if ({1'b0, fuse_rec_spare} < SR[2:0]) begin
-          fuse_rec_limit = {{(LIMIT_W - 1) {1'b0}}, 1'b1} << HB_MEM_RAW[FIELD_W*mem_index+:4];
+      if (fuse_record_mem == mem_index[4:0]) begin
+        if ({1'b0, fuse_record_spare} < SR[2:0]) begin
+          fuse_record_limit = {{(LIMIT_W - 1) {1'b0}}, 1'b1} << HB_MEM_RAW[FIELD_W*mem_index+:4];
         end else begin
-          fuse_rec_limit = HB_MEM_WIDTH[FIELD_W*mem_index+:LIMIT_W];
+          fuse_record_limit = HB_MEM_WIDTH[FIELD_W*mem_index+:LIMIT_W];
         end
       end
     end
   end
 
   // Append words of the walked entry
-  wire [31:0] fuse_app_word0 = {12'd0, fuse_payload_q};
-  wire [31:0] fuse_app_word1 = {2'b11, 10'd0, ~fuse_payload_q};
-  wire [31:0] fuse_app_word = (fuse_phase_q == PH_PAYLOAD) ? fuse_app_word0 : fuse_app_word1;
+  wire [31:0] fuse_append_word0 = {12'd0, fuse_payload_q};
+  wire [31:0] fuse_append_word1 = {2'b11, 10'd0, ~fuse_payload_q};
+  wire [31:0] fuse_append_word = (fuse_phase_q == PH_PAYLOAD) ? fuse_append_word0 : fuse_append_word1;
   wire [4:0] fuse_bit_last = (fuse_phase_q == PH_COMPLEMENT) ? 5'd29 : 5'd31;
   wire fuse_bit_done = fuse_bit_q == fuse_bit_last;
   wire fuse_rd_word1 = (fuse_phase_q == PH_COMPLEMENT) || fuse_second_q;
-  wire [31:0] fuse_expect = !fuse_rd_word1 ? fuse_app_word0 :
-      (fuse_phase_q == PH_COMPLEMENT) ? {2'b00, fuse_app_word1[29:0]} : fuse_app_word1;
+  wire [31:0] fuse_expect = !fuse_rd_word1 ? fuse_append_word0 :
+      (fuse_phase_q == PH_COMPLEMENT) ? {2'b00, fuse_append_word1[29:0]} : fuse_append_word1;
   wire fuse_walk_last = (fuse_walk_mem_q == MEM_LAST) && (fuse_walk_spare_q == SPARE_LAST);
   wire fuse_commit_wr = fuse_state_q == ST_APP_COMMIT;
 
@@ -194,7 +194,7 @@ module hb_fuse (
   wire [NE*(TW+2)-1:0] fuse_win_entry_bits;
   wire [4:0] fuse_win_mem = acc_win_addr[8:4];
   wire [1:0] fuse_win_spare = acc_win_addr[3:2];
-  wire fuse_win_sel = acc_win_addr[HB_REG_AW-1:9] == HB_REG_REPAIR[HB_REG_AW-1:9];
+  wire fuse_win_repair = acc_win_addr[HB_REG_AW-1:9] == HB_REG_REPAIR[HB_REG_AW-1:9];
 
   generate
     for (entry_index = 0; entry_index < NE; entry_index = entry_index + 1) begin : g_entry
@@ -207,8 +207,8 @@ module hb_fuse (
       reg fused_q;
       reg [TW-1:0] target_q;
 
-      assign fuse_load_hit[entry_index] = (fuse_rec_mem == ENTRY_MEM) &&
-          (fuse_rec_spare == ENTRY_SPARE);
+      assign fuse_load_hit[entry_index] = (fuse_record_mem == ENTRY_MEM) &&
+          (fuse_record_spare == ENTRY_SPARE);
       assign fuse_alloc_hit[entry_index] = (alloc_wr_mem == ENTRY_MEM) &&
           (alloc_wr_spare == ENTRY_SPARE);
       assign fuse_walk_hit[entry_index] = (fuse_walk_mem_q == ENTRY_MEM) &&
@@ -226,7 +226,7 @@ module hb_fuse (
           if (fuse_load_wr && fuse_load_hit[entry_index]) begin
             valid_q  <= 1'b1;
             fused_q  <= 1'b1;
-            target_q <= fuse_rec_target;
+            target_q <= fuse_record_target;
           end else if (alloc_wr_p && fuse_alloc_hit[entry_index]) begin
             valid_q  <= 1'b1;
             target_q <= alloc_wr_target;
@@ -275,7 +275,7 @@ module hb_fuse (
       fuse_err_q <= 1'b0;
       fuse_used_q <= {CNT_W{1'b0}};
       fuse_bad_q <= {CNT_W{1'b0}};
-      fuse_rec_q <= {REC_W{1'b0}};
+      fuse_record_q <= {RECORD_W{1'b0}};
       fuse_rd_q <= 1'b0;
       fuse_pgm_q <= 1'b0;
       fuse_addr_q <= {HB_FUSE_AW{1'b0}};
@@ -308,8 +308,8 @@ module hb_fuse (
             if (fuse_loaded_q) begin
               fuse_done_q <= 1'b1;
             end else begin
-              fuse_rec_q   <= {REC_W{1'b0}};
-              fuse_state_q <= ST_LOAD_RD0;
+              fuse_record_q <= {RECORD_W{1'b0}};
+              fuse_state_q  <= ST_LOAD_RD0;
             end
           end else if (acc_cmd_fuse_append_p && fuse_loaded_q) begin
             fuse_walk_mem_q <= 5'd0;
@@ -321,12 +321,12 @@ module hb_fuse (
         // Fuse load
         ST_LOAD_RD0: begin
           fuse_rd_q <= 1'b1;
-          fuse_addr_q <= {fuse_rec_q, 1'b0};
+          fuse_addr_q <= {fuse_record_q, 1'b0};
           fuse_state_q <= ST_LOAD_RD1;
         end
         ST_LOAD_RD1: begin
           fuse_rd_q <= 1'b1;
-          fuse_addr_q <= {fuse_rec_q, 1'b1};
+          fuse_addr_q <= {fuse_record_q, 1'b1};
           fuse_state_q <= ST_LOAD_CAP0;
         end
         ST_LOAD_CAP0: begin
@@ -338,15 +338,15 @@ module hb_fuse (
           fuse_state_q <= ST_LOAD_CHECK;
         end
         ST_LOAD_CHECK: begin
-          fuse_blank_q <= fuse_rec_blank;
+          fuse_blank_q <= fuse_record_blank;
           // A memory or spare index outside the build matches no entry
-          fuse_form_q  <= fuse_rec_shape && (|fuse_load_hit);
+          fuse_form_q  <= fuse_record_shape && (|fuse_load_hit);
           fuse_taken_q <= fuse_taken;
-          fuse_limit_q <= fuse_rec_limit;
+          fuse_limit_q <= fuse_record_limit;
           fuse_state_q <= ST_LOAD_JUDGE;
         end
         ST_LOAD_JUDGE: begin
-          fuse_good_q  <= fuse_form_q && !fuse_taken_q && ({1'b0, fuse_rec_target} < fuse_limit_q);
+          fuse_good_q  <= fuse_form_q && !fuse_taken_q && ({1'b0, fuse_record_target} < fuse_limit_q);
           fuse_state_q <= ST_LOAD_APPLY;
         end
         ST_LOAD_APPLY: begin
@@ -360,13 +360,13 @@ module hb_fuse (
               fuse_bad_q <= fuse_bad_q + 1'b1;
               fuse_err_q <= 1'b1;
             end
-            if (fuse_rec_q == REC_LAST) begin
+            if (fuse_record_q == RECORD_LAST) begin
               fuse_loaded_q <= 1'b1;
               fuse_done_q   <= 1'b1;
               fuse_state_q  <= ST_IDLE;
             end else begin
-              fuse_rec_q   <= fuse_rec_q + 1'b1;
-              fuse_state_q <= ST_LOAD_RD0;
+              fuse_record_q <= fuse_record_q + 1'b1;
+              fuse_state_q  <= ST_LOAD_RD0;
             end
           end
         end
@@ -385,12 +385,12 @@ module hb_fuse (
           end
         end
         ST_APP_START: begin
-          if (fuse_used_q == REC_ALL) begin
+          if (fuse_used_q == RECORD_ALL) begin
             fuse_err_q   <= 1'b1;
             fuse_state_q <= ST_IDLE;
           end else begin
             fuse_payload_q <= {fuse_walk_target, fuse_walk_spare_q, fuse_walk_mem_q};
-            fuse_rec_q <= fuse_used_q[REC_W-1:0];
+            fuse_record_q <= fuse_used_q[RECORD_W-1:0];
             fuse_used_q <= fuse_used_q + 1'b1;
             fuse_phase_q <= PH_PAYLOAD;
             fuse_second_q <= 1'b0;
@@ -400,12 +400,12 @@ module hb_fuse (
           end
         end
         ST_APP_BIT: begin
-          if (fuse_app_word[fuse_bit_q]) begin
+          if (fuse_append_word[fuse_bit_q]) begin
             // The macro ignores a pulse while busy, which can be left over from a time-out,
             // so the pulse waits for busy low under the same time-out
             if (!fuse_busy) begin
               fuse_pgm_q <= 1'b1;
-              fuse_addr_q <= {fuse_rec_q, fuse_phase_q != PH_PAYLOAD};
+              fuse_addr_q <= {fuse_record_q, fuse_phase_q != PH_PAYLOAD};
               fuse_pgm_bit_q <= fuse_bit_q;
               fuse_wait_q <= {WAIT_W{1'b0}};
               fuse_state_q <= ST_APP_WAIT;
@@ -440,7 +440,7 @@ module hb_fuse (
         end
         ST_APP_RD: begin
           fuse_rd_q <= 1'b1;
-          fuse_addr_q <= {fuse_rec_q, fuse_rd_word1};
+          fuse_addr_q <= {fuse_record_q, fuse_rd_word1};
           fuse_state_q <= ST_APP_RDW;
         end
         ST_APP_RDW: begin
@@ -497,7 +497,7 @@ module hb_fuse (
       fuse_win_hit_s1   <= 1'b0;
       fuse_win_entry_s1 <= {(TW + 2) {1'b0}};
     end else begin
-      fuse_win_hit_s1 <= acc_win_rd && fuse_win_sel;
+      fuse_win_hit_s1 <= acc_win_rd && fuse_win_repair;
       if (acc_win_rd) begin
         fuse_win_entry_s1 <= fuse_win_entry;
       end

@@ -63,7 +63,7 @@ module hb_rchain (
   reg [2:0] rchain_state_q;
   reg [4:0] rchain_mem_q;
   reg [1:0] rchain_spare_q;
-  reg [3:0] rchain_pos_q;
+  reg [3:0] rchain_position_q;
   reg [1:0] rchain_drain_q;
   reg rchain_done_q;
 
@@ -73,7 +73,7 @@ module hb_rchain (
   reg rchain_capture_s1;
   reg rchain_check_s1;
   reg [4:0] rchain_mem_s1;
-  reg [3:0] rchain_pos_s1;
+  reg [3:0] rchain_position_s1;
   reg rchain_flag_s1;
   reg rchain_valid_s1;
   reg [TW-1:0] rchain_target_s1;
@@ -87,23 +87,23 @@ module hb_rchain (
   reg [4:0] rchain_mem_s2;
 
   // Readback compare
-  reg rchain_cmp_valid_s3;
-  reg rchain_cmp_miss_s3;
-  reg [4:0] rchain_cmp_mem_s3;
+  reg rchain_compare_valid_s3;
+  reg rchain_compare_miss_s3;
+  reg [4:0] rchain_compare_mem_s3;
   reg rchain_err_seen_q;
   reg rchain_err_q;
   reg [4:0] rchain_err_mem_q;
 
   // Field length of the walked spare, as the position of its valid bit
-  reg [3:0] rchain_flag_pos;
+  reg [3:0] rchain_flag_position;
   always @(*) begin
-    rchain_flag_pos = 4'd0;
+    rchain_flag_position = 4'd0;
     for (mem_index = 0; mem_index < NM; mem_index = mem_index + 1) begin
       if (rchain_mem_q == mem_index[4:0]) begin
         if ({1'b0, rchain_spare_q} < SR[2:0]) begin
-          rchain_flag_pos = HB_MEM_RAW[FIELD_W*mem_index+:4];
+          rchain_flag_position = HB_MEM_RAW[FIELD_W*mem_index+:4];
         end else begin
-          rchain_flag_pos = HB_MEM_BW[FIELD_W*mem_index+:4];
+          rchain_flag_position = HB_MEM_BW[FIELD_W*mem_index+:4];
         end
       end
     end
@@ -122,20 +122,20 @@ module hb_rchain (
     end
   endgenerate
 
-  reg rchain_sel_valid;
-  reg [TW-1:0] rchain_sel_target;
+  reg rchain_select_valid;
+  reg [TW-1:0] rchain_select_target;
   always @(*) begin
-    rchain_sel_valid  = 1'b0;
-    rchain_sel_target = {TW{1'b0}};
+    rchain_select_valid  = 1'b0;
+    rchain_select_target = {TW{1'b0}};
     for (entry_index = 0; entry_index < NE; entry_index = entry_index + 1) begin
-      rchain_sel_valid = rchain_sel_valid | (rchain_hit[entry_index] & fuse_tab_valid[entry_index]);
-      rchain_sel_target = rchain_sel_target |
+      rchain_select_valid = rchain_select_valid | (rchain_hit[entry_index] & fuse_tab_valid[entry_index]);
+      rchain_select_target = rchain_select_target |
           ({TW{rchain_hit[entry_index]}} & fuse_tab_target[entry_index*TW+:TW]);
     end
   end
 
   wire rchain_walking = (rchain_state_q == ST_SHIFT1) || (rchain_state_q == ST_SHIFT2);
-  wire rchain_field_end = rchain_pos_q == rchain_flag_pos;
+  wire rchain_field_end = rchain_position_q == rchain_flag_position;
   wire rchain_mem_end = rchain_field_end && (rchain_spare_q == SPARE_LAST);
   wire rchain_walk_end = rchain_mem_end && (rchain_mem_q == 5'd0);
 
@@ -143,29 +143,29 @@ module hb_rchain (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rchain_state_q <= ST_IDLE;
-      rchain_mem_q   <= MEM_LAST;
+      rchain_mem_q <= MEM_LAST;
       rchain_spare_q <= 2'd0;
-      rchain_pos_q   <= 4'd0;
+      rchain_position_q <= 4'd0;
       rchain_drain_q <= 2'd0;
-      rchain_done_q  <= 1'b0;
+      rchain_done_q <= 1'b0;
     end else begin
       rchain_done_q <= 1'b0;
 
       // Counters
       if (rchain_walking) begin
         if (rchain_walk_end) begin
-          rchain_mem_q   <= MEM_LAST;
+          rchain_mem_q <= MEM_LAST;
           rchain_spare_q <= 2'd0;
-          rchain_pos_q   <= 4'd0;
+          rchain_position_q <= 4'd0;
         end else if (rchain_mem_end) begin
-          rchain_mem_q   <= rchain_mem_q - 1'b1;
+          rchain_mem_q <= rchain_mem_q - 1'b1;
           rchain_spare_q <= 2'd0;
-          rchain_pos_q   <= 4'd0;
+          rchain_position_q <= 4'd0;
         end else if (rchain_field_end) begin
           rchain_spare_q <= rchain_spare_q + 1'b1;
-          rchain_pos_q   <= 4'd0;
+          rchain_position_q <= 4'd0;
         end else begin
-          rchain_pos_q <= rchain_pos_q + 1'b1;
+          rchain_position_q <= rchain_position_q + 1'b1;
         end
       end
 
@@ -173,9 +173,9 @@ module hb_rchain (
       case (rchain_state_q)
         ST_IDLE: begin
           if (sched_chain_start_p) begin
-            rchain_mem_q   <= MEM_LAST;
+            rchain_mem_q <= MEM_LAST;
             rchain_spare_q <= 2'd0;
-            rchain_pos_q   <= 4'd0;
+            rchain_position_q <= 4'd0;
             rchain_state_q <= ST_SHIFT1;
           end
         end
@@ -222,7 +222,7 @@ module hb_rchain (
       rchain_capture_s1 <= 1'b0;
       rchain_check_s1 <= 1'b0;
       rchain_mem_s1 <= 5'd0;
-      rchain_pos_s1 <= 4'd0;
+      rchain_position_s1 <= 4'd0;
       rchain_flag_s1 <= 1'b0;
       rchain_valid_s1 <= 1'b0;
       rchain_target_s1 <= {TW{1'b0}};
@@ -238,16 +238,16 @@ module hb_rchain (
       rchain_capture_s1 <= rchain_state_q == ST_CAPTURE;
       rchain_check_s1 <= rchain_state_q == ST_SHIFT2;
       rchain_mem_s1 <= rchain_mem_q;
-      rchain_pos_s1 <= rchain_pos_q;
+      rchain_position_s1 <= rchain_position_q;
       rchain_flag_s1 <= rchain_field_end;
-      rchain_valid_s1 <= rchain_sel_valid;
-      rchain_target_s1 <= rchain_sel_target;
+      rchain_valid_s1 <= rchain_select_valid;
+      rchain_target_s1 <= rchain_select_target;
 
       rep_shift_s2 <= rchain_shift_s1;
       rep_update_s2 <= rchain_update_s1;
       rep_capture_s2 <= rchain_capture_s1;
       rep_sdi_s2 <= rchain_shift_s1 && rchain_valid_s1 &&
-          (rchain_flag_s1 || rchain_target_wide_s1[rchain_pos_s1]);
+          (rchain_flag_s1 || rchain_target_wide_s1[rchain_position_s1]);
       rchain_check_s2 <= rchain_check_s1;
       rchain_mem_s2 <= rchain_mem_s1;
     end
@@ -256,23 +256,23 @@ module hb_rchain (
   // Readback compare, first mismatch only
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rchain_cmp_valid_s3 <= 1'b0;
-      rchain_cmp_miss_s3 <= 1'b0;
-      rchain_cmp_mem_s3 <= 5'd0;
+      rchain_compare_valid_s3 <= 1'b0;
+      rchain_compare_miss_s3 <= 1'b0;
+      rchain_compare_mem_s3 <= 5'd0;
       rchain_err_seen_q <= 1'b0;
       rchain_err_q <= 1'b0;
       rchain_err_mem_q <= 5'd0;
     end else begin
-      rchain_cmp_valid_s3 <= rep_shift_s2 && rchain_check_s2;
-      rchain_cmp_miss_s3 <= rep_sdo_last ^ rep_sdi_s2;
-      rchain_cmp_mem_s3 <= rchain_mem_s2;
+      rchain_compare_valid_s3 <= rep_shift_s2 && rchain_check_s2;
+      rchain_compare_miss_s3 <= rep_sdo_last ^ rep_sdi_s2;
+      rchain_compare_mem_s3 <= rchain_mem_s2;
       rchain_err_q <= 1'b0;
       if (sched_chain_start_p && (rchain_state_q == ST_IDLE)) begin
         rchain_err_seen_q <= 1'b0;
-      end else if (rchain_cmp_valid_s3 && rchain_cmp_miss_s3 && !rchain_err_seen_q) begin
+      end else if (rchain_compare_valid_s3 && rchain_compare_miss_s3 && !rchain_err_seen_q) begin
         rchain_err_seen_q <= 1'b1;
         rchain_err_q <= 1'b1;
-        rchain_err_mem_q <= rchain_cmp_mem_s3;
+        rchain_err_mem_q <= rchain_compare_mem_s3;
       end
     end
   end
