@@ -32,7 +32,10 @@ Units
    * - ``hb_rchain``
      - 1
      - repair chain broadcast with readback; built but not yet instantiated in ``hb_top``
-   * - ``hb_bira``, ``hb_safe``, log part of ``hb_cmp``
+   * - ``hb_log``
+     - 1
+     - diagnosis log: record select, slot store, free by SEQ, LOG_WAIT and the credit path to the lanes
+   * - ``hb_bira``, ``hb_safe``
      - 1
      - not yet built; ``hb_top`` drives their outputs to the reset values of ``interface.rst``
 
@@ -45,7 +48,7 @@ A unit returns read data for addresses in its own window on its ``*_win_rdata`` 
 cycle after ``acc_win_rd`` and drives zero otherwise, so the register file ORs the buses. The
 register file refuses window writes while the engine is busy before they reach the unit. Writes to
 LOG_FREE also go out on the window bus for the log to decode, and they are never refused. The
-log will drive LOG_WAIT on ``log_status[16]``, which the register file shows as STATUS bit 7.
+log drives LOG_WAIT on ``log_status[16]``, which the register file shows as STATUS bit 7.
 
 Engine control
 --------------
@@ -323,3 +326,337 @@ broadcast, which the bound checker asserts.
 
 The count is ``2 * sum(LEN) + 6``: two cycles into the pin stage, one update and one capture
 cycle, and two cycles for the last compare and the done pulse.
+
+Redundancy analysis, lane part
+------------------------------
+
+Each lane has an ``hb_bira_lane`` that watches its own compare record during an analysis
+pass. It does the online half of the analysis: it takes the spares that the fails force
+(must-repair) as soon as they are forced, and keeps the other open fail cells in a small fail
+store for the shared allocator, which searches the rest after the pass. A lane never stalls,
+so the unit takes one failing read per cycle, every cycle, with up to 72 failing bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``sched_bira_clr_p``
+     - in
+     - starts a pass, which empties the store and clears the new spares and flags
+   * - ``bira_en``
+     - in
+     - turns the analysis on for this pass (with it low the record is ignored)
+   * - ``tab_valid``, ``tab_target``
+     - in
+     - this memory's repair table entries (the old spares), stable from the clear until ``bira_busy`` falls after the pass
+   * - ``lane_cmp_fail_s1``, ``lane_cmp_bits_s1``, ``lane_cmp_addr_s1``
+     - in
+     - the compare record
+   * - ``bira_busy``
+     - out
+     - a fail or a re-check is still in the unit
+   * - ``bira_fail``, ``bira_unrep``
+     - out
+     - the pass saw a fail, and the lane found that no cover exists
+   * - ``bira_new_valid``, ``bira_new_target``
+     - out
+     - spares taken by must-repair in this pass, rows first
+   * - ``bira_store_valid``, ``bira_store_row``, ``bira_store_bit``
+     - out
+     - the fail store, E = 2RC entries (8 in the large build, none in the small)
+
+Word split
+~~~~~~~~~~
+
+``hb_bira_word`` looks at the failing word in the compare cycle and registers what the
+update step needs, so the step never touches the 72-bit word itself:
+
+* The row part of the address and the spare rows it may use (free, and above every old row
+  on that row).
+* Which old spare columns sit on a failing bit. Such a cell is served by the old column, so
+  only a higher column can cover it.
+* Up to 2C cells from the other failing bits, the C lowest and the C highest, and a flag
+  saying that more bits fail. With more than 2C open bits the row must take a spare row
+  whatever happens to the rest, because the new columns can cover at most C of them, so the
+  step never needs more cells than that.
+
+Update step
+~~~~~~~~~~~
+
+The state is plain registers: the new spare rows and columns of the pass, and E store
+entries, each with its row, its bit and the spare rows that its row may use. One step per
+cycle works on the registered word together with the store, at the free counts of that
+cycle, in this order:
+
+1. Rows. The word row takes a spare row when its open cells (new cells, cells already stored
+   in that row, and cells on old columns) outnumber the free columns. Any stored row with more
+   cells than free columns does the same.
+2. Columns, counted after the rows of the same step. A stored bit with more cells left than
+   free rows takes a spare column, and so does a new cell whose bit would then have more
+   cells than free rows. A cell whose row has no usable spare row left, and every new cell
+   on an old column, takes a column at once.
+3. Every request gets the lowest free spare of its kind that it may use. The usable sets of
+   one kind are all of the form "above some index", so taking the requests in a fixed order
+   finds an assignment whenever one exists.
+4. Stored cells that the new spares cover are dropped in the same step. We chose to drop
+   them rather than leave them for the allocator, so the store only ever holds open cells
+   and a full store is a real overflow. New cells that are still open and not yet stored
+   take the lowest free entries.
+
+A step that runs out of spares, or finds no entry for an open cell, sets ``bira_unrep``.
+The open cells it counts are those left after its own must-repair, and no row or bit in the
+store ever holds more cells than the free counts allowed when they came in. A cover then has
+room for at most 2RC open cells, and for fewer once any spare has been taken, so E+1 open
+cells mean that no cover exists and the overflow is exact.
+After ``bira_unrep`` the unit holds its state for the rest of the pass and only
+``bira_fail`` still follows the record.
+
+Each allocation lowers a free count, which can force more spares. The step in the next cycle
+re-checks the store at the new counts while it already takes the next word. Taking the rows
+before the columns lets one step follow a row with the columns it forces, so with two rows
+and two columns the longest chain after the last fail is three steps, and the outputs are
+final four cycles after the last compare. ``bira_busy`` is high while a fail is in the
+compare cycle or in the step, and for one cycle after any step that took a spare. Only
+those steps may change the state. The allocator writes new spares into the table soon after
+the pass, and the free counts seen by the lane then drop, so a step running on its own
+would start taking spares again and move the results under the allocator's feet.
+
+For example, take the large build with no old spares and single-bit fails at the cells
+(row, bit) (1,0), (2,0), (3,1), (3,2), (6,4), (7,4) and (4,3), in that order. Every row and bit holds at most two cells, so
+all seven are stored. Then (5,0) arrives. Bit 0 now has three cells for two free rows, so
+it takes spare column 0 and (1,0) and (2,0) leave the store. In the next step row 3 has two
+cells for one free column and takes spare row 0. That leaves one free row for the two cells
+of bit 4, so the same step gives bit 4 spare column 1. In the third step (4,3) has no free
+column left and takes spare row 1, and the store is empty.
+
+Timing and size
+~~~~~~~~~~~~~~~
+
+The update step reads its own registers and the word registers only, and the 8-entry row and
+bit compares are shared by every rule. The unit was synthesized alone for the 72-bit lane
+of the large build (5,761 cells, 238 of them registers) and met 80 MHz at the slow corner by
+the synthesis tool's estimate. Its longest path is the word split from ``tab_target`` to the
+word registers.
+
+Redundancy analysis, allocator
+------------------------------
+
+``hb_bira_alloc`` gives each failing memory its new spares after an analysis pass. On
+``sched_alloc_start_p`` it takes the memories that are both in ``sched_alloc_mask`` and
+failing (``lane_bira_fail``) and handles them one after another in index order, so a memory
+outside the mask or without a fail costs no cycle. For each memory we copy the lane's state
+(online spares, stored fail cells, unrepairable flag) and the memory's table entries into
+the allocator, search for a cover, and then write every new entry through ``alloc_wr_*``,
+one per cycle. The online spares that the lane took during the pass are written with the
+search's spares, and they count as new spares when we check coverage.
+
+Search
+~~~~~~
+
+The search is complete because it tries every ordering of the spare kinds, and in each
+ordering it gives the next spare to the first stored cell (lowest store index) that is still
+open. A row spare takes the cell's row and a column spare its bit. The orderings are the
+arrangements of the build's ``R`` rows and ``C`` columns, tried in this order, and the first
+one that covers every cell wins:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ordering
+     - large build (2 rows, 2 columns)
+     - small build (1 row)
+   * - 0
+     - R R C C
+     - R
+   * - 1
+     - R C R C
+     -
+   * - 2
+     - R C C R
+     -
+   * - 3
+     - C R R C
+     -
+   * - 4
+     - C R C R
+     -
+   * - 5
+     - C C R R
+     -
+
+We always run every ordering of the build, also when some spares are already valid. An
+ordering fails at a step that has an open cell but no spare to give it, and since every
+sequence of at most ``R`` rows and ``C`` columns is the start of one of the orderings,
+nothing is lost. The spare
+given to a target is the lowest-numbered spare of that kind that is free (not valid in the
+table, not taken online, not used earlier in the ordering) and above every valid spare of
+that kind with the same target. The coverage rules of the specification then reduce to
+three facts per stored cell, which we compute once per memory:
+
+* which spares fit the cell's row or bit (no valid spare of the same kind at or above them
+  holds that target),
+* whether a valid or online column holds the cell's bit, which keeps every row spare from
+  covering the cell,
+* whether an online spare already covers the cell.
+
+A new column is always above the valid columns on its bit, so it covers every cell on that
+bit, and a new row covers every cell on its row that no column blocks. Coverage only grows
+during an ordering, and each step is a priority encode over the open cells and a few OR
+gates. A row step whose open cell has a valid or online column on its bit also ends the
+ordering, because the row would cover nothing there. Every spare that the search gives
+therefore covers at least its own cell, and no two new spares of one kind get the same
+target. A memory is unrepairable (``alloc_unrep``) when ``lane_bira_unrep`` is set or no
+ordering covers its cells, and it then gets no write at all, online spares included. An
+online spare that the lane reports on an entry that is already valid is ignored.
+
+For example, take a memory of the large build with no valid entry and the stored cells
+(5, 3), (12, 3), (20, 3), (5, 9), (40, 1), (41, 1), (42, 1) and (50, 6), written as (row,
+bit). Ordering 0 spends both rows on rows 5 and 12 before bit 3 gets a column, and ordering
+1 spends a row on row 40, so both end with (50, 6) open. Ordering 2 takes row 5, a column
+on bit 3, a column on bit 1 and finally row 50, which covers everything. The writes are
+spare 0 to row 5, spare 1 to row 50, spare 2 to bit 3 and spare 3 to bit 1.
+
+Pipeline
+~~~~~~~~
+
+A new memory is issued every ``S + 1`` cycles (``S = R + C``), which is exactly the time one
+memory spends in the search and leaves the writer enough slots for its at most ``S``
+writes. The stages, counted from the issue cycle of a memory:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - stage
+     - work
+   * - 0
+     - issue
+     - lowest pending memory from the pending set (a 32-bit priority encode), registered as a one-hot select
+   * - 1
+     - select
+     - 32-way AND-OR select of the memory's lane state and table entries (281 bits in the large build), registered
+   * - 2
+     - compare
+     - row and bit compares between stored cells, and against the valid and online targets, registered
+   * - 3 to 2 + S
+     - search
+     - one step of every ordering per cycle, with the ordering state in registers
+   * - 3 + S
+     - pick
+     - first covering ordering, targets, ``alloc_new`` and ``alloc_unrep`` bits, writer loaded
+   * - 5 + S on
+     - write
+     - one ``alloc_wr_p`` per cycle, in spare order
+
+The compare stage holds its memory until the pick, because the next memory reaches it only
+``S + 1`` cycles later, so the search needs no copy of the cells. ``alloc_busy`` is high
+from the cycle after the start pulse through the cycle of ``alloc_done_p``, and
+``alloc_done_p`` comes at least one cycle after the last ``alloc_wr_p``. ``alloc_new`` and
+``alloc_unrep`` are cleared by the start pulse and set at each memory's pick. A start pulse
+while ``alloc_busy`` is high is ignored.
+
+With N failing memories in the mask (N of 1 or more), ``alloc_done_p`` comes
+``(S + 1) * N + 5 + W`` cycles after the start pulse, where W is the number of writes of the
+last memory. In the large
+build that is 5 cycles per memory, so 32 memories that all need four spares take 169
+cycles, and a single one takes 14. With no failing memory the pulse comes 2 cycles after
+the start. The small build has one spare row and no fail store, so the search is empty and a
+memory with an online spare only gets it written, at 2 cycles per memory.
+
+Synthesized alone for the large build at 80 MHz and the slow corner, the unit has about
+15,700 cells, 1,057 of them registers, and 2.6 ns of setup slack. The worst path is a search
+step, from the stage valid bit that selects the first step's input to the ordering state.
+The 32-way select is the largest part of the area.
+
+Diagnosis log
+-------------
+
+``hb_log`` sits in ``hb_top`` and takes the compare records of all lanes. A logged run has
+one memory per session, so at most one record per cycle can fail. We AND each lane's
+failing record with its bit of ``sched_lane_act`` (registered once, and only while
+``sched_log_en`` is set) and OR the lanes together into one register stage, which keeps the
+path to a single 32-lane tree. In the next cycle the record is written into the lowest free
+slot and takes ``NEXT`` as its SEQ.
+
+Credits
+~~~~~~~
+
+The log never refuses a record, so a record must never arrive with every slot valid. The
+lane of the logged session makes sure of that by holding credits in ``hb_agen``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - credit count
+   * - outside a logged session (``lane_log_live_s0`` low)
+     - follows ``log_credit_free``, the free slots less a record still in the log's mux stage
+   * - a read issues (R, or the read of an RWC)
+     - minus one
+   * - a read compares clean
+     - plus one
+   * - a read is dropped at the port (``lane_port_err_p``)
+     - plus one
+   * - software frees an entry (``log_credit_ret_p``)
+     - plus one
+
+``lane_log_live_s0`` is ``seq_bc_run``, ``seq_bc_log_en`` and the lane's ``sched_lane_act``,
+registered in the lane. A failing read keeps its credit until its entry is freed, so the
+credits, the reads in flight and the valid entries always add up to the log depth. A read
+dropped at a port outside test mode never compares, and after as many drops as the log has
+entries the lane would hold forever. The lane therefore delays its read flag beside the
+operation and returns the credit at the drop. The
+log registers ``log_credit_free`` and ``log_credit_ret_p`` from the same edge, and the lane
+registers both again, so a free that lands around the start of a session is counted exactly
+once, either in the loaded value or as a pulse.
+
+The count has to come back fast enough that a run with no fail never waits. Counting from
+the cycle in which ``hb_agen`` decides to issue a read, on a memory with two stages and
+L = 2, the read reaches the return registers at cycle 7 and the compare register at cycle 8.
+Eight credits cover the loop only if the credit is usable at cycle 8, so for a lane with
+return stages we compare ``port_ret_rdata`` against ``port_ret_expect`` directly, one cycle
+ahead of the compare register. Without return stages the port output is the memory's own
+data, and the compare register is early enough. With this, March C- on the small build's
+2,048-word memory takes 20,499 cycles in the unit test with and without the log.
+
+Stop and resume
+~~~~~~~~~~~~~~~
+
+``hb_agen`` holds at an operation boundary when the next operation reads and the count is
+zero. Writes before that read have issued, an RWC waits with its read, and the address,
+operation and hammer counters stay where they are, so the lane continues with exactly that
+operation. The barrier is at issue, so a held lane just keeps its old tag and the sequencer
+waits for it. An abort wins over the hold at the same boundary. ``agen_hold`` is registered
+and goes to the log, which raises ``log_wait`` when a lane is held and every slot is valid.
+A lane can also hold for a cycle or two with slots free, while clean reads are still on their
+way back, and LOG_WAIT stays low then.
+
+After a LOG_FREE write in cycle 0, the log matches the SEQ in cycle 1, clears the slot and
+sends the credit pulse at the edge after it, and LOG_WAIT is low from cycle 3. The lane
+registers the pulse, its count is up in cycle 4 and the read is in the issue register in
+cycle 5, which puts it at the memory by cycle 7. The specification allows 8 and 16 cycles.
+
+For example, take the small build with an empty log and a memory whose every read of
+element 1 fails. The lane starts the element with 8 credits, issues eight r0 and w1 pairs,
+and holds before the ninth r0 with every credit sitting in the log. Software reads the
+slots, finds SEQ 0 to 7 and writes 0 to LOG_FREE. Five cycles later the ninth r0 issues,
+its fail takes the slot that SEQ 0 left, with SEQ 8, and the lane holds again.
+
+Store
+~~~~~
+
+Valid bits and SEQs are flops, because a free compares its SEQ against every valid slot at
+once, and picking a free slot is a priority encode over the valid bits. The rest of an entry
+(memory, element, operation index, pin address, iteration and 72 failing bits, 115 bits in
+all) sits in ``hb_ram_flop``, 3,680 bits in the large build. A window read takes the RAM's
+registered port together with the slot's valid bit and SEQ, and a slot that is not valid
+reads zero. Two valid slots can share a SEQ only after one has stayed through 256 later
+fails, and a free then clears the lower slot.
+
+The lane checker adds three properties: a read issues only with a credit in an independent
+copy of the count, a hold happens only at a read boundary with that copy at zero, and an
+element context in the lane's ring is rewritten only after the last read that carries it has
+been compared. ``hb_log_chk`` asserts that a failing record always finds a free slot.
+
