@@ -112,7 +112,9 @@ These features and checks are not built yet:
 - Redundancy analysis, the fuse controller, the repair chain and power-on repair: the
   `rep_*` and `fuse_*` outputs stay low, `por_repair_en` is ignored, MEM_UNREP,
   MEM_REPAIRED, REPAIR and FUSE_STATUS read zero, RUN_CFG.BIRA_EN and REPAIR_EN have no
-  effect, and CMD.FUSE_APPEND and CMD.REPAIR_APPLY do nothing.
+  effect, and CMD.FUSE_APPEND and CMD.REPAIR_APPLY do nothing. The fuse controller
+  (`hb_fuse`) and the repair chain (`hb_rchain`) are built and pass their unit tests, but
+  `hb_top` does not instantiate them yet.
 - In-field manager: the SAFE registers store their values without effect, `alarm` and
   `own_intact` stay low, transparent March C- (ALG 11) is refused, and the scheduler has no
   start path for an in-field session yet. The preemption and restore targets are not
