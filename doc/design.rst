@@ -242,7 +242,9 @@ the next cycle, so busy is not looked at in the pulse cycle itself, and a macro 
 raises busy lets the read-back decide. When busy is still high in the 256th cycle after the
 pulse, the append stops with ERR.FUSE in the next cycle. It also stops at the first word
 that reads back wrong. In both cases the entry stays soft and the controller goes idle
-without waiting for busy to fall. Neither an abort nor the watchdog reaches ``hb_fuse``, so
+without waiting for busy to fall. Busy can therefore still be high when the next append
+reaches its first bit, and because the macro ignores a pulse while busy, each pulse waits
+for busy low under the same 256-cycle limit. Neither an abort nor the watchdog reaches ``hb_fuse``, so
 only ``rst_n`` can cut a record short, and the commit field, blown last, makes such a
 record bad at the next load.
 
@@ -271,9 +273,9 @@ synthesis tool's estimates.
      - worst setup slack
      - worst path
    * - ``hb_fuse``
-     - 13,536
-     - +5.32 ns
-     - captured record word through the entry decode into a target flop
+     - 13,498
+     - +5.21 ns
+     - window address through the entry decode and the OR tree into the window read register
    * - ``hb_rchain``
      - 1,874
      - +6.27 ns
