@@ -605,10 +605,11 @@ registered in the lane. A failing read keeps its credit until its entry is freed
 credits, the reads in flight and the valid entries always add up to the log depth. A read
 dropped at a port outside test mode never compares, and after as many drops as the log has
 entries the lane would hold forever. The lane therefore delays its read flag beside the
-operation and returns the credit at the drop. The
-log registers ``log_credit_free`` and ``log_credit_ret_p`` from the same edge, and the lane
-registers both again, so a free that lands around the start of a session is counted exactly
-once, either in the loaded value or as a pulse.
+operation and returns the credit at the drop.
+
+The log registers ``log_credit_free`` and ``log_credit_ret_p`` from the same edge, and the
+lane registers both again, so a free that lands around the start of a session is counted
+exactly once, either in the loaded value or as a pulse.
 
 The count has to come back fast enough that a run with no fail never waits. Counting from
 the cycle in which ``hb_agen`` decides to issue a read, on a memory with two stages and
@@ -638,8 +639,8 @@ cycle 5, which puts it at the memory by cycle 7. The specification allows 8 and 
 
 For example, take the small build with an empty log and a memory whose every read of
 element 1 fails. The lane starts the element with 8 credits, issues eight r0 and w1 pairs,
-and holds before the ninth r0 with every credit sitting in the log. Software reads the
-slots, finds SEQ 0 to 7 and writes 0 to LOG_FREE. Five cycles later the ninth r0 issues,
+and holds before the ninth r0. Once those eight reads have compared, every slot is valid and
+LOG_WAIT rises. Software reads the slots, finds SEQ 0 to 7 and writes 0 to LOG_FREE. Five cycles later the ninth r0 issues,
 its fail takes the slot that SEQ 0 left, with SEQ 8, and the lane holds again.
 
 Store
