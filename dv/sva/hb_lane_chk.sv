@@ -1,6 +1,5 @@
 // Lane invariants: every element applies its list once per hammer repeat to every address
-// of its sequence, in order, and reports its tag only after the last issue. A lane may hold
-// before a read only for want of a log credit.
+// of its sequence, in order, and reports its tag only after the last issue
 module hb_lane_chk (
     clk,
     rst_n,

@@ -1,5 +1,4 @@
-// Log invariants: a failing record always finds a free slot, the count follows the valid
-// bits, and only one lane's records reach the store
+// Invariants of the diagnosis log
 module hb_log_chk (
     clk,
     rst_n,

@@ -1,5 +1,4 @@
-// Diagnosis log with the real lanes of one build: credits, stop and resume, entry fields and
-// SEQ, random frees, ERR.LOG, emptying at START, abort while waiting and the cycle cost
+// Unit test of the diagnosis log behind the real lanes of one build
 
 package tb_log_pkg;
   int passed = 0;
