@@ -1,6 +1,7 @@
-// Hillsboro-MBIST top level. One lane per memory, one shared sequencer and scheduler,
-// and the access unit that carries the TAP and APB into the BIST clock domain. The
-// build is chosen by the hb_cfg.vh that the file list puts first on the include path.
+// Hillsboro-MBIST top level. One lane per memory, one shared sequencer and scheduler, the
+// repair table with its fuse controller, chain and spare allocator, and the access unit that
+// carries the TAP and APB into the BIST clock domain. The build is chosen by the hb_cfg.vh
+// that the file list puts first on the include path.
 module hb_top (
     clk,
     rst_n,
@@ -57,6 +58,10 @@ module hb_top (
 );
   `include "hb_defs.vh"
   `include "hb_cfg.vh"
+
+  localparam integer SPARES = HB_SPARE_ROWS + HB_SPARE_COLS;
+  localparam integer STORE = 2 * HB_SPARE_ROWS * HB_SPARE_COLS;
+  localparam integer STORE_V = (STORE > 0) ? STORE : 1;
 
   // BIST clock domain
   input wire clk;
@@ -174,6 +179,14 @@ module hb_top (
   wire sched_por_ran;
   wire [HB_NMEM-1:0] sched_mem_done;
   wire [HB_NMEM-1:0] sched_mem_skip;
+  wire [HB_NMEM-1:0] sched_mem_unrep;
+  wire [HB_NMEM-1:0] sched_mem_repaired;
+  wire sched_fuse_load_p;
+  wire sched_chain_start_p;
+  wire sched_alloc_start_p;
+  wire [HB_NMEM-1:0] sched_alloc_mask;
+  wire sched_bira_clr_p;
+  wire sched_repair_busy;
   wire [HB_ERR_W-1:0] sched_err_set;
 
   // Sequencer and its broadcast
@@ -216,15 +229,44 @@ module hb_top (
   wire [HB_NMEM*HB_EL_NOPS_W-1:0] lane_cmp_op_s1;
   wire [HB_NMEM*HB_PROG_AW-1:0] lane_cmp_elem_s1;
   wire [HB_NMEM*16-1:0] lane_cmp_iter_s1;
+  wire [HB_NMEM-1:0] lane_bira_busy;
+  wire [HB_NMEM-1:0] lane_bira_fail;
+  wire [HB_NMEM-1:0] lane_bira_unrep;
+  wire [HB_NMEM*SPARES-1:0] lane_bira_new_valid;
+  wire [HB_NMEM*SPARES*HB_TARGET_W-1:0] lane_bira_new_target;
+  wire [HB_NMEM*STORE_V-1:0] lane_bira_store_valid;
+  wire [HB_NMEM*STORE_V*HB_TARGET_W-1:0] lane_bira_store_row;
+  wire [HB_NMEM*STORE_V*7-1:0] lane_bira_store_bit;
+
+  // Repair table, fuse controller, chain and allocator
+  wire fuse_load_done_p;
+  wire fuse_ctl_busy;
+  wire fuse_loaded;
+  wire fuse_err_p;
+  wire [31:0] fuse_status;
+  wire [31:0] fuse_win_rdata;
+  wire [HB_NMEM*SPARES-1:0] fuse_tab_valid;
+  wire [HB_NMEM*SPARES*HB_TARGET_W-1:0] fuse_tab_target;
+  wire [HB_NMEM*SPARES-1:0] fuse_tab_fused;
+  wire rchain_busy;
+  wire rchain_done_p;
+  wire rchain_err_p;
+  wire [4:0] rchain_err_mem;
+  wire rep_sdi_first;
+  wire alloc_wr_p;
+  wire [4:0] alloc_wr_mem;
+  wire [1:0] alloc_wr_spare;
+  wire [HB_TARGET_W-1:0] alloc_wr_target;
+  wire alloc_busy;
+  wire alloc_done_p;
+  wire [HB_NMEM-1:0] alloc_new;
+  wire [HB_NMEM-1:0] alloc_unrep;
+  wire [31:0] regs_fuse_status;
 
   // Units that land later drive their reset values
   wire [HB_ERR_W-1:0] err_set;
   wire [31:0] log_win_rdata;
-  wire [31:0] fuse_win_rdata;
-  wire [HB_NMEM-1:0] bira_unrep;
-  wire [HB_NMEM-1:0] bira_repaired;
   wire [31:0] log_status;
-  wire [31:0] fuse_status;
   wire [31:0] safe_status;
   wire [HB_NMEM-1:0] safe_failed;
   wire [HB_NMEM-1:0] safe_skipped;
@@ -233,14 +275,11 @@ module hb_top (
   wire [31:0] err_info;
   reg port_err_any_s1;
   reg [4:0] port_err_mem_s1;
+  reg [4:0] repair_err_mem_q;
   integer port_index;
 
   assign log_win_rdata = 32'd0;
-  assign fuse_win_rdata = 32'd0;
-  assign bira_unrep = {HB_NMEM{1'b0}};
-  assign bira_repaired = {HB_NMEM{1'b0}};
   assign log_status = 32'd0;
-  assign fuse_status = 32'd0;
   assign safe_status = 32'd0;
   assign safe_failed = {HB_NMEM{1'b0}};
   assign safe_skipped = {HB_NMEM{1'b0}};
@@ -248,17 +287,10 @@ module hb_top (
   assign safe_req = {HB_NMEM{1'b0}};
   assign alarm = 1'b0;
   assign own_intact = {HB_NMEM{1'b0}};
-  assign rep_shift = 1'b0;
-  assign rep_update = 1'b0;
-  assign rep_capture = 1'b0;
-  assign fuse_addr = {HB_FUSE_AW{1'b0}};
-  assign fuse_rd = 1'b0;
-  assign fuse_pgm = 1'b0;
-  assign fuse_pgm_bit = 5'd0;
 
   // Repair chain runs through the memories in index order
   genvar chain_index;
-  assign rep_sdi[0] = 1'b0;
+  assign rep_sdi[0] = rep_sdi_first;
   generate
     for (chain_index = 1; chain_index < HB_NMEM; chain_index = chain_index + 1) begin : g_chain
       assign rep_sdi[chain_index] = rep_sdo[chain_index-1];
@@ -269,12 +301,8 @@ module hb_top (
 
   // Outputs of the register file for units that land later
   wire top_unused = ^{
-    rep_sdo[HB_NMEM-1],
-    fuse_rdata,
-    fuse_busy,
-    acc_cmd_fuse_append_p,
-    acc_cmd_repair_apply_p,
-    acc_run_repair_en,
+    fuse_ctl_busy,
+    fuse_tab_fused,
     acc_safe_en,
     acc_safe_ctrl,
     acc_safe_period,
@@ -304,9 +332,20 @@ module hb_top (
     end
   end
 
-  assign err_info = {27'd0, port_err_mem_s1};
+  // Repair readback errors
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) repair_err_mem_q <= 5'd0;
+    else if (rchain_err_p) repair_err_mem_q <= rchain_err_mem;
+  end
+
+  assign err_info = {19'd0, repair_err_mem_q, 3'd0, port_err_mem_s1};
   assign err_set = sched_err_set | ({{(HB_ERR_W - 1) {1'b0}}, port_err_any_s1} << HB_ERR_PORT) |
-      ({{(HB_ERR_W - 1) {1'b0}}, seq_err_prog_p} << HB_ERR_PROG);
+      ({{(HB_ERR_W - 1) {1'b0}}, seq_err_prog_p} << HB_ERR_PROG) |
+      ({{(HB_ERR_W - 1) {1'b0}}, fuse_err_p} << HB_ERR_FUSE) |
+      ({{(HB_ERR_W - 1) {1'b0}}, rchain_err_p} << HB_ERR_REPAIR);
+
+  // A load or broadcast of the scheduler's own counts as busy from its command to its end
+  assign regs_fuse_status = fuse_status | ({31'd0, sched_repair_busy} << HB_FS_BUSY);
 
   hb_acc u_acc (
       .clk(clk),
@@ -371,11 +410,11 @@ module hb_top (
       .mem_done(sched_mem_done),
       .mem_fail(lane_fail),
       .mem_skip(sched_mem_skip),
-      .mem_unrep(bira_unrep),
-      .mem_repaired(bira_repaired),
+      .mem_unrep(sched_mem_unrep),
+      .mem_repaired(sched_mem_repaired),
       .mem_fail_count(lane_fail_count),
       .log_status(log_status),
-      .fuse_status(fuse_status),
+      .fuse_status(regs_fuse_status),
       .safe_status(safe_status),
       .safe_failed(safe_failed),
       .safe_skipped(safe_skipped)
@@ -392,6 +431,8 @@ module hb_top (
       .acc_run_ustart(acc_run_ustart),
       .acc_run_log_en(acc_run_log_en),
       .acc_run_bira_en(acc_run_bira_en),
+      .acc_run_repair_en(acc_run_repair_en),
+      .acc_cmd_repair_apply_p(acc_cmd_repair_apply_p),
       .acc_group_en(acc_group_en),
       .acc_mem_en(acc_mem_en),
       .acc_budget(acc_budget),
@@ -405,6 +446,17 @@ module hb_top (
       .lane_window(lane_window),
       .lane_fail(lane_fail),
       .own_gnt(own_gnt),
+      .fuse_load_done_p(fuse_load_done_p),
+      .fuse_loaded(fuse_loaded),
+      .rchain_done_p(rchain_done_p),
+      .rchain_busy(rchain_busy),
+      .rchain_err_p(rchain_err_p),
+      .alloc_done_p(alloc_done_p),
+      .alloc_busy(alloc_busy),
+      .alloc_new(alloc_new),
+      .alloc_unrep(alloc_unrep),
+      .lane_bira_fail(lane_bira_fail),
+      .lane_bira_busy(lane_bira_busy),
       .sched_seq_start_p(sched_seq_start_p),
       .sched_seq_alg(sched_seq_alg),
       .sched_seq_ustart(sched_seq_ustart),
@@ -427,7 +479,85 @@ module hb_top (
       .sched_por_ran(sched_por_ran),
       .sched_mem_done(sched_mem_done),
       .sched_mem_skip(sched_mem_skip),
+      .sched_mem_unrep(sched_mem_unrep),
+      .sched_mem_repaired(sched_mem_repaired),
+      .sched_fuse_load_p(sched_fuse_load_p),
+      .sched_chain_start_p(sched_chain_start_p),
+      .sched_alloc_start_p(sched_alloc_start_p),
+      .sched_alloc_mask(sched_alloc_mask),
+      .sched_bira_clr_p(sched_bira_clr_p),
+      .sched_repair_busy(sched_repair_busy),
       .sched_err_set(sched_err_set)
+  );
+
+  hb_fuse u_fuse (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sched_fuse_load_p(sched_fuse_load_p),
+      .fuse_load_done_p(fuse_load_done_p),
+      .acc_cmd_fuse_append_p(acc_cmd_fuse_append_p),
+      .fuse_ctl_busy(fuse_ctl_busy),
+      .fuse_loaded(fuse_loaded),
+      .fuse_err_p(fuse_err_p),
+      .rchain_busy(rchain_busy),
+      .fuse_status(fuse_status),
+      .alloc_wr_p(alloc_wr_p),
+      .alloc_wr_mem(alloc_wr_mem),
+      .alloc_wr_spare(alloc_wr_spare),
+      .alloc_wr_target(alloc_wr_target),
+      .fuse_tab_valid(fuse_tab_valid),
+      .fuse_tab_target(fuse_tab_target),
+      .fuse_tab_fused(fuse_tab_fused),
+      .acc_win_rd(acc_win_rd),
+      .acc_win_addr(acc_win_addr),
+      .fuse_win_rdata(fuse_win_rdata),
+      .fuse_addr(fuse_addr),
+      .fuse_rd(fuse_rd),
+      .fuse_rdata(fuse_rdata),
+      .fuse_pgm(fuse_pgm),
+      .fuse_pgm_bit(fuse_pgm_bit),
+      .fuse_busy(fuse_busy)
+  );
+
+  hb_rchain u_rchain (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sched_chain_start_p(sched_chain_start_p),
+      .fuse_tab_valid(fuse_tab_valid),
+      .fuse_tab_target(fuse_tab_target),
+      .rep_shift(rep_shift),
+      .rep_update(rep_update),
+      .rep_capture(rep_capture),
+      .rep_sdi_first(rep_sdi_first),
+      .rep_sdo_last(rep_sdo[HB_NMEM-1]),
+      .rchain_busy(rchain_busy),
+      .rchain_done_p(rchain_done_p),
+      .rchain_err_p(rchain_err_p),
+      .rchain_err_mem(rchain_err_mem)
+  );
+
+  hb_bira_alloc u_alloc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sched_alloc_start_p(sched_alloc_start_p),
+      .sched_alloc_mask(sched_alloc_mask),
+      .lane_bira_fail(lane_bira_fail),
+      .lane_bira_unrep(lane_bira_unrep),
+      .lane_bira_new_valid(lane_bira_new_valid),
+      .lane_bira_new_target(lane_bira_new_target),
+      .lane_bira_store_valid(lane_bira_store_valid),
+      .lane_bira_store_row(lane_bira_store_row),
+      .lane_bira_store_bit(lane_bira_store_bit),
+      .fuse_tab_valid(fuse_tab_valid),
+      .fuse_tab_target(fuse_tab_target),
+      .alloc_wr_p(alloc_wr_p),
+      .alloc_wr_mem(alloc_wr_mem),
+      .alloc_wr_spare(alloc_wr_spare),
+      .alloc_wr_target(alloc_wr_target),
+      .alloc_busy(alloc_busy),
+      .alloc_done_p(alloc_done_p),
+      .alloc_new(alloc_new),
+      .alloc_unrep(alloc_unrep)
   );
 
   hb_seq u_seq (
@@ -510,6 +640,9 @@ module hb_top (
           .own_req(own_req[lane_index]),
           .own_gnt(own_gnt[lane_index]),
           .sched_clr_p(sched_clr_p),
+          .sched_bira_clr_p(sched_bira_clr_p),
+          .lane_tab_valid(fuse_tab_valid[SPARES*lane_index+:SPARES]),
+          .lane_tab_target(fuse_tab_target[SPARES*HB_TARGET_W*lane_index+:SPARES*HB_TARGET_W]),
           .fn_ce(fn_ce[lane_index]),
           .fn_we(fn_we[lane_index]),
           .fn_addr(fn_addr[AOFF+:AW]),
@@ -534,7 +667,17 @@ module hb_top (
           .lane_cmp_addr_s1(lane_cmp_addr_s1[AOFF+:AW]),
           .lane_cmp_op_s1(lane_cmp_op_s1[HB_EL_NOPS_W*lane_index+:HB_EL_NOPS_W]),
           .lane_cmp_elem_s1(lane_cmp_elem_s1[HB_PROG_AW*lane_index+:HB_PROG_AW]),
-          .lane_cmp_iter_s1(lane_cmp_iter_s1[16*lane_index+:16])
+          .lane_cmp_iter_s1(lane_cmp_iter_s1[16*lane_index+:16]),
+          .lane_bira_busy(lane_bira_busy[lane_index]),
+          .lane_bira_fail(lane_bira_fail[lane_index]),
+          .lane_bira_unrep(lane_bira_unrep[lane_index]),
+          .lane_bira_new_valid(lane_bira_new_valid[SPARES*lane_index+:SPARES]),
+          .lane_bira_new_target(
+              lane_bira_new_target[SPARES*HB_TARGET_W*lane_index+:SPARES*HB_TARGET_W]),
+          .lane_bira_store_valid(lane_bira_store_valid[STORE_V*lane_index+:STORE_V]),
+          .lane_bira_store_row(
+              lane_bira_store_row[STORE_V*HB_TARGET_W*lane_index+:STORE_V*HB_TARGET_W]),
+          .lane_bira_store_bit(lane_bira_store_bit[STORE_V*7*lane_index+:STORE_V*7])
       );
     end
   endgenerate

@@ -17,5 +17,14 @@ bind hb_sched hb_sched_chk u_hb_sched_chk (
     .sched_busy(sched_busy),
     .sched_done(sched_done),
     .sched_owner(sched_owner),
-    .sched_ready(sched_ready)
+    .sched_ready(sched_ready),
+    .sched_session(session_q),
+    .sched_fuse_load_p(sched_fuse_load_p),
+    .sched_chain_start_p(sched_chain_start_p),
+    .sched_alloc_start_p(sched_alloc_start_p),
+    .sched_alloc_mask(sched_alloc_mask),
+    .sched_mem_unrep(sched_mem_unrep),
+    .sched_mem_repaired(sched_mem_repaired),
+    .alloc_busy(alloc_busy),
+    .rchain_busy(rchain_busy)
 );

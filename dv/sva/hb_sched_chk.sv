@@ -1,4 +1,5 @@
-// Scheduler invariants: one engine client, windows before a session, request and grant order
+// Scheduler invariants: one engine client, windows before a session, request and grant order,
+// repair steps one at a time
 module hb_sched_chk (
     clk,
     rst_n,
@@ -17,7 +18,16 @@ module hb_sched_chk (
     sched_busy,
     sched_done,
     sched_owner,
-    sched_ready
+    sched_ready,
+    sched_session,
+    sched_fuse_load_p,
+    sched_chain_start_p,
+    sched_alloc_start_p,
+    sched_alloc_mask,
+    sched_mem_unrep,
+    sched_mem_repaired,
+    alloc_busy,
+    rchain_busy
 );
   `include "hb_defs.vh"
   `include "hb_cfg.vh"
@@ -40,6 +50,15 @@ module hb_sched_chk (
   input wire sched_done;
   input wire [1:0] sched_owner;
   input wire sched_ready;
+  input wire [HB_NMEM-1:0] sched_session;
+  input wire sched_fuse_load_p;
+  input wire sched_chain_start_p;
+  input wire sched_alloc_start_p;
+  input wire [HB_NMEM-1:0] sched_alloc_mask;
+  input wire [HB_NMEM-1:0] sched_mem_unrep;
+  input wire [HB_NMEM-1:0] sched_mem_repaired;
+  input wire alloc_busy;
+  input wire rchain_busy;
 
   wire owner_runs = (sched_owner == HB_OWN_POR) || (sched_owner == HB_OWN_MFG);
 
@@ -86,9 +105,14 @@ module hb_sched_chk (
   a_start_single :
   assert property (@(posedge clk) disable iff (!rst_n) sched_seq_start_p |=> !sched_seq_start_p);
 
-  // Requests stay inside the session and never rise over a grant
+  // Requests stay inside the session and never rise over a grant. A retest runs on part of
+  // the session while every window of the session stays open.
   a_req_in_session :
-  assert property (@(posedge clk) disable iff (!rst_n) (sched_req & ~sched_lane_act) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (sched_req & ~sched_session) == '0);
+
+  a_lanes_in_session :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_seq_start_p && !sched_por_tm |-> (sched_lane_act & ~sched_session) == '0);
 
   a_req_after_gnt_low :
   assert property (@(posedge clk) disable iff (!rst_n) (sched_req & ~$past(
@@ -110,6 +134,28 @@ module hb_sched_chk (
   ) && $stable(
       sched_bira_en
   ));
+
+  // Fuse load, allocation and broadcast never overlap a pass or each other
+  a_alloc_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_alloc_start_p |-> !seq_busy && !alloc_busy && !rchain_busy && owner_runs &&
+      (sched_alloc_mask != '0));
+
+  a_chain_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_chain_start_p |-> !seq_busy && !alloc_busy && !rchain_busy);
+
+  a_load_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_fuse_load_p |-> !seq_busy && !rchain_busy &&
+      ((sched_owner == HB_OWN_POR) || (sched_owner == HB_OWN_NONE)));
+
+  a_seq_start_alloc_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_seq_start_p |-> !alloc_busy);
+
+  // A memory is never both repaired and unrepairable
+  a_unrep_repaired :
+  assert property (@(posedge clk) disable iff (!rst_n) (sched_mem_unrep & sched_mem_repaired) == '0);
 
   a_done_idle :
   assert property (@(posedge clk) disable iff (!rst_n) sched_done |-> !sched_busy);

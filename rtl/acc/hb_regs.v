@@ -332,6 +332,7 @@ module hb_regs (
   reg cmd_abort_q;
   reg cmd_fuse_append_q;
   reg cmd_repair_apply_q;
+  reg [1:0] cmd_tail_q;
   reg [HB_RUN_ALG_W-1:0] run_alg_q;
   reg [HB_RUN_USTART_W-1:0] run_ustart_q;
   reg run_log_en_q;
@@ -356,11 +357,28 @@ module hb_regs (
   wire s1_engine_held = sched_busy | (sched_owner == HB_OWN_POR) | cmd_start_q;
   wire s1_alg_defined = (run_alg_q <= HB_ALG_PROC1) | (run_alg_q == HB_ALG_DISTURB) |
       (run_alg_q == HB_ALG_USER);
-  wire s1_start_free = (sched_owner == HB_OWN_NONE) & ~s1_engine_held & sched_ready &
-      s1_alg_defined;
-  wire s1_start_req = s1_sel_q[R_CMD] & s1_strb_q[0] & s1_wdata_q[HB_CMD_START];
+
+  // The fuse controller and the scheduler show FUSE_STATUS.BUSY up to three cycles after
+  // the command pulse, so every accepted command holds off the next one for that long.
+  wire s1_cmd_held = cmd_start_q | cmd_fuse_append_q | cmd_repair_apply_q | (|cmd_tail_q);
+  wire s1_fuse_busy = fuse_status[HB_FS_BUSY];
+  wire s1_fuse_loaded = fuse_status[HB_FS_LOADED];
+  wire s1_cmd_free = (sched_owner == HB_OWN_NONE) & ~s1_engine_held & ~s1_cmd_held &
+      sched_ready & ~s1_fuse_busy;
+  wire s1_start_free = s1_cmd_free & s1_alg_defined & (~run_bira_en_q | s1_fuse_loaded);
+  wire s1_append_free = s1_cmd_free & s1_fuse_loaded;
+
+  // Command bits of a CMD write
+  wire s1_cmd_byte = s1_sel_q[R_CMD] & s1_strb_q[0];
+  wire s1_start_req = s1_cmd_byte & s1_wdata_q[HB_CMD_START];
+  wire s1_append_req = s1_cmd_byte & s1_wdata_q[HB_CMD_FUSE_APPEND];
+  wire s1_apply_req = s1_cmd_byte & s1_wdata_q[HB_CMD_REPAIR_APPLY];
+  wire s1_cmd_many = (s1_start_req & s1_append_req) | (s1_start_req & s1_apply_req) |
+      (s1_append_req & s1_apply_req);
+
   wire s1_refused = s1_write_q & ((s1_guarded_q & s1_engine_held) |
-      (s1_start_req & ~s1_start_free));
+      (s1_start_req & ~s1_start_free) | (s1_append_req & ~s1_append_free) |
+      (s1_apply_req & ~s1_cmd_free) | s1_cmd_many);
   wire s1_err = ~s1_mapped_q | (s1_write_q & s1_read_only_q) | s1_refused;
   wire s1_commit = s1_valid_q & s1_write_q & ~s1_err;
 
@@ -408,6 +426,7 @@ module hb_regs (
       cmd_abort_q <= 1'b0;
       cmd_fuse_append_q <= 1'b0;
       cmd_repair_apply_q <= 1'b0;
+      cmd_tail_q <= 2'd0;
       run_alg_q <= RUN_ALG_RESET;
       run_ustart_q <= {HB_RUN_USTART_W{1'b0}};
       run_log_en_q <= 1'b0;
@@ -428,8 +447,9 @@ module hb_regs (
     end else begin
       cmd_start_q <= s1_commit & s1_start_req;
       cmd_abort_q <= s1_commit & s1_sel_q[R_CMD] & s1_set_bits[HB_CMD_ABORT];
-      cmd_fuse_append_q <= s1_commit & s1_sel_q[R_CMD] & s1_set_bits[HB_CMD_FUSE_APPEND];
-      cmd_repair_apply_q <= s1_commit & s1_sel_q[R_CMD] & s1_set_bits[HB_CMD_REPAIR_APPLY];
+      cmd_fuse_append_q <= s1_commit & s1_append_req;
+      cmd_repair_apply_q <= s1_commit & s1_apply_req;
+      cmd_tail_q <= {cmd_tail_q[0], cmd_start_q | cmd_fuse_append_q | cmd_repair_apply_q};
 
       if (s1_commit & s1_sel_q[R_RUN_CFG]) begin
         run_alg_q <= run_cfg_next[HB_RUN_ALG_LSB+:HB_RUN_ALG_W];

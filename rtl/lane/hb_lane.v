@@ -1,7 +1,7 @@
 // Lane of one memory: the broadcast input register, the address and data generators, the
-// memory port and the lane comparator. The element fields are taken with seq_bc_start and
-// held while the element runs, so the first operation issues two cycles after the start
-// reaches the lane.
+// memory port, the lane comparator and the lane part of the redundancy analysis. The element
+// fields are taken with seq_bc_start and held while the element runs, so the first operation
+// issues two cycles after the start reaches the lane.
 module hb_lane (
     clk,
     rst_n,
@@ -27,6 +27,9 @@ module hb_lane (
     own_req,
     own_gnt,
     sched_clr_p,
+    sched_bira_clr_p,
+    lane_tab_valid,
+    lane_tab_target,
     fn_ce,
     fn_we,
     fn_addr,
@@ -51,13 +54,24 @@ module hb_lane (
     lane_cmp_addr_s1,
     lane_cmp_op_s1,
     lane_cmp_elem_s1,
-    lane_cmp_iter_s1
+    lane_cmp_iter_s1,
+    lane_bira_busy,
+    lane_bira_fail,
+    lane_bira_unrep,
+    lane_bira_new_valid,
+    lane_bira_new_target,
+    lane_bira_store_valid,
+    lane_bira_store_row,
+    lane_bira_store_bit
 );
   parameter integer LANE = 0;
   `include "hb_defs.vh"
   `include "hb_cfg.vh"
   localparam integer AW = HB_MEM_AW[16*LANE+:16];
   localparam integer DW = HB_MEM_WIDTH[16*LANE+:16];
+  localparam integer SPARES = HB_SPARE_ROWS + HB_SPARE_COLS;
+  localparam integer STORE = 2 * HB_SPARE_ROWS * HB_SPARE_COLS;
+  localparam integer STORE_V = (STORE > 0) ? STORE : 1;
 
   input wire clk;
   input wire rst_n;
@@ -83,6 +97,9 @@ module hb_lane (
   input wire own_req;
   input wire own_gnt;
   input wire sched_clr_p;
+  input wire sched_bira_clr_p;
+  input wire [SPARES-1:0] lane_tab_valid;
+  input wire [SPARES*HB_TARGET_W-1:0] lane_tab_target;
   input wire fn_ce;
   input wire fn_we;
   input wire [AW-1:0] fn_addr;
@@ -108,6 +125,14 @@ module hb_lane (
   output wire [HB_EL_NOPS_W-1:0] lane_cmp_op_s1;
   output wire [HB_PROG_AW-1:0] lane_cmp_elem_s1;
   output wire [15:0] lane_cmp_iter_s1;
+  output wire lane_bira_busy;
+  output wire lane_bira_fail;
+  output wire lane_bira_unrep;
+  output wire [SPARES-1:0] lane_bira_new_valid;
+  output wire [SPARES*HB_TARGET_W-1:0] lane_bira_new_target;
+  output wire [STORE_V-1:0] lane_bira_store_valid;
+  output wire [STORE_V*HB_TARGET_W-1:0] lane_bira_store_row;
+  output wire [STORE_V*7-1:0] lane_bira_store_bit;
 
   // This memory's row of the tables
   localparam integer ROWS = HB_MEM_ROWS[16*LANE+:16];
@@ -127,9 +152,8 @@ module hb_lane (
   localparam integer COUNT_W = 16;
   localparam integer RTAG_W = HB_CTX_W + HB_EL_NOPS_W + AW;
 
-  // The run flag and mode flags are for the log, BIRA and signature units, which are not
-  // built yet.
-  wire lane_bc_unused = ^{seq_bc_run, seq_bc_transparent, seq_bc_log_en, seq_bc_bira_en};
+  // The run flag and mode flags are for the log and signature units, which are not built yet
+  wire lane_bc_unused = ^{seq_bc_run, seq_bc_transparent, seq_bc_log_en};
 
   // Element context ring. A read carries only the two-bit context of its element. The
   // barrier and broadcast keep element starts at least three cycles apart, so a context is
@@ -162,6 +186,7 @@ module hb_lane (
   reg lane_bc_start_s0;
   reg lane_bc_abort_s0;
   reg lane_act_s0;
+  reg lane_bira_en_s0;
   reg lane_bc_tag_s0;
   reg [HB_EL_OPS_W-1:0] lane_bc_ops_s0;
   reg [HB_EL_NOPS_W-1:0] lane_bc_nops_s0;
@@ -178,10 +203,12 @@ module hb_lane (
       lane_bc_start_s0 <= 1'b0;
       lane_bc_abort_s0 <= 1'b0;
       lane_act_s0 <= 1'b0;
+      lane_bira_en_s0 <= 1'b0;
     end else begin
       lane_bc_start_s0 <= seq_bc_start;
       lane_bc_abort_s0 <= seq_bc_abort;
       lane_act_s0 <= sched_lane_act;
+      lane_bira_en_s0 <= seq_bc_bira_en;
     end
   end
 
@@ -361,12 +388,35 @@ module hb_lane (
   wire [HB_CTX_W-1:0] cmp_ctx_s1 = cmp_rtag_s1[RTAG_W-1-:HB_CTX_W];
 
   assign lane_cmp_addr_s1 = cmp_rtag_s1[0+:AW];
-  assign lane_cmp_op_s1 = cmp_rtag_s1[AW+:HB_EL_NOPS_W];
+  assign lane_cmp_op_s1   = cmp_rtag_s1[AW+:HB_EL_NOPS_W];
   assign lane_cmp_elem_s1 = lane_ctx_elem[cmp_ctx_s1];
   assign lane_cmp_iter_s1 = lane_ctx_iter[cmp_ctx_s1];
 
+  // Redundancy analysis
+  hb_bira_lane #(
+      .LANE(LANE)
+  ) u_bira (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sched_bira_clr_p(sched_bira_clr_p),
+      .bira_en(lane_bira_en_s0),
+      .tab_valid(lane_tab_valid),
+      .tab_target(lane_tab_target),
+      .lane_cmp_fail_s1(lane_cmp_fail_s1),
+      .lane_cmp_bits_s1(lane_cmp_bits_s1),
+      .lane_cmp_addr_s1(lane_cmp_addr_s1),
+      .bira_busy(lane_bira_busy),
+      .bira_fail(lane_bira_fail),
+      .bira_unrep(lane_bira_unrep),
+      .bira_new_valid(lane_bira_new_valid),
+      .bira_new_target(lane_bira_new_target),
+      .bira_store_valid(lane_bira_store_valid),
+      .bira_store_row(lane_bira_store_row),
+      .bira_store_bit(lane_bira_store_bit)
+  );
+
   // Barrier answers, both taken from the registers of one edge
-  assign lane_tag = agen_tag;
+  assign lane_tag  = agen_tag;
   assign lane_idle = !(agen_busy || agen_valid_s1 || port_busy || cmp_busy);
 
 endmodule

@@ -1,9 +1,10 @@
 // Scheduler of the engine. It gives the sequencer and lanes to one client at a time and runs
-// the power-on test and manufacturing runs itself. A run hands its memories to hb_sched_pack,
-// which works out the next session under the power budget while the current one runs. For
-// each session we raise the requests, start the sequencer once every window is set, and
-// mark the memories done when it finishes, and aborts, early releases and the watchdog all
-// end the run through the same drain and report steps.
+// the power-on sequence, manufacturing runs and the repair commands itself. A run hands its
+// memories to hb_sched_pack, which works out the next session under the power budget while
+// the current one runs. For each session we raise the requests, start the sequencer once
+// every window is set, and with analysis on we then run the allocator, the broadcast and the
+// retests before the requests drop; aborts, early releases and the watchdog all end the run
+// through the same drain and report steps.
 module hb_sched (
     clk,
     rst_n,
@@ -15,6 +16,8 @@ module hb_sched (
     acc_run_ustart,
     acc_run_log_en,
     acc_run_bira_en,
+    acc_run_repair_en,
+    acc_cmd_repair_apply_p,
     acc_group_en,
     acc_mem_en,
     acc_budget,
@@ -28,6 +31,17 @@ module hb_sched (
     lane_window,
     lane_fail,
     own_gnt,
+    fuse_load_done_p,
+    fuse_loaded,
+    rchain_done_p,
+    rchain_busy,
+    rchain_err_p,
+    alloc_done_p,
+    alloc_busy,
+    alloc_new,
+    alloc_unrep,
+    lane_bira_fail,
+    lane_bira_busy,
     sched_seq_start_p,
     sched_seq_alg,
     sched_seq_ustart,
@@ -50,18 +64,38 @@ module hb_sched (
     sched_por_ran,
     sched_mem_done,
     sched_mem_skip,
+    sched_mem_unrep,
+    sched_mem_repaired,
+    sched_fuse_load_p,
+    sched_chain_start_p,
+    sched_alloc_start_p,
+    sched_alloc_mask,
+    sched_bira_clr_p,
+    sched_repair_busy,
     sched_err_set
 );
   `include "hb_defs.vh"
   `include "hb_cfg.vh"
 
-  localparam [2:0] ST_STRAP = 3'd0;
-  localparam [2:0] ST_IDLE = 3'd1;
-  localparam [2:0] ST_PACK = 3'd2;
-  localparam [2:0] ST_WINDOW = 3'd3;
-  localparam [2:0] ST_RUN = 3'd4;
-  localparam [2:0] ST_DRAIN = 3'd5;
-  localparam [2:0] ST_REPORT = 3'd6;
+  localparam [3:0] ST_STRAP = 4'd0;
+  localparam [3:0] ST_IDLE = 4'd1;
+  localparam [3:0] ST_PACK = 4'd2;
+  localparam [3:0] ST_WINDOW = 4'd3;
+  localparam [3:0] ST_RUN = 4'd4;
+  localparam [3:0] ST_DRAIN = 4'd5;
+  localparam [3:0] ST_REPORT = 4'd6;
+  localparam [3:0] ST_LOAD = 4'd7;
+  localparam [3:0] ST_CHAIN = 4'd8;
+  localparam [3:0] ST_SETTLE = 4'd9;
+  localparam [3:0] ST_ALLOC = 4'd10;
+  localparam [3:0] ST_TALLY = 4'd11;
+  localparam [1:0] CHAIN_POR = 2'd0;
+  localparam [1:0] CHAIN_APPLY = 2'd1;
+  localparam [1:0] CHAIN_SESSION = 2'd2;
+  localparam [2:0] PASS_FIRST = 3'd1;
+  localparam integer PASS_LIMIT_INT = HB_SPARE_ROWS + HB_SPARE_COLS + 1;
+  localparam [2:0] PASS_LIMIT = PASS_LIMIT_INT[2:0];
+  localparam [1:0] SETTLE_LAST = 2'd3;
   localparam [HB_NMEM-1:0] MEM_NONE = {HB_NMEM{1'b0}};
   localparam [HB_NMEM-1:0] MEM_ALL = {HB_NMEM{1'b1}};
   localparam [15:0] BUDGET_UNLIMITED = 16'hFFFF;
@@ -76,6 +110,8 @@ module hb_sched (
   input wire [HB_RUN_USTART_W-1:0] acc_run_ustart;
   input wire acc_run_log_en;
   input wire acc_run_bira_en;
+  input wire acc_run_repair_en;
+  input wire acc_cmd_repair_apply_p;
   input wire [HB_NGRP-1:0] acc_group_en;
   input wire [HB_NMEM-1:0] acc_mem_en;
   input wire [15:0] acc_budget;
@@ -89,6 +125,17 @@ module hb_sched (
   input wire [HB_NMEM-1:0] lane_window;
   input wire [HB_NMEM-1:0] lane_fail;
   input wire [HB_NMEM-1:0] own_gnt;
+  input wire fuse_load_done_p;
+  input wire fuse_loaded;
+  input wire rchain_done_p;
+  input wire rchain_busy;
+  input wire rchain_err_p;
+  input wire alloc_done_p;
+  input wire alloc_busy;
+  input wire [HB_NMEM-1:0] alloc_new;
+  input wire [HB_NMEM-1:0] alloc_unrep;
+  input wire [HB_NMEM-1:0] lane_bira_fail;
+  input wire [HB_NMEM-1:0] lane_bira_busy;
   output wire sched_seq_start_p;
   output wire [HB_RUN_ALG_W-1:0] sched_seq_alg;
   output wire [HB_PROG_AW-1:0] sched_seq_ustart;
@@ -111,9 +158,17 @@ module hb_sched (
   output wire sched_por_ran;
   output wire [HB_NMEM-1:0] sched_mem_done;
   output wire [HB_NMEM-1:0] sched_mem_skip;
+  output wire [HB_NMEM-1:0] sched_mem_unrep;
+  output wire [HB_NMEM-1:0] sched_mem_repaired;
+  output wire sched_fuse_load_p;
+  output wire sched_chain_start_p;
+  output wire sched_alloc_start_p;
+  output wire [HB_NMEM-1:0] sched_alloc_mask;
+  output wire sched_bira_clr_p;
+  output wire sched_repair_busy;
   output wire [HB_ERR_W-1:0] sched_err_set;
 
-  reg [2:0] state_q;
+  reg [3:0] state_q;
   reg [1:0] owner_q;
   reg ready_q;
   reg ready_pass_q;
@@ -127,6 +182,7 @@ module hb_sched (
   reg [HB_PROG_AW-1:0] run_ustart_q;
   reg run_log_q;
   reg run_bira_q;
+  reg run_repair_q;
   reg run_err_q;
   reg run_abort_q;
   reg skip_check_q;
@@ -146,6 +202,25 @@ module hb_sched (
   reg [31:0] wdog_count_q;
   reg wdog_expired_q;
 
+  // Repair sequencing state
+  reg [1:0] chain_ctx_q;
+  reg fuse_load_q;
+  reg chain_start_q;
+  reg alloc_start_q;
+  reg [HB_NMEM-1:0] alloc_mask_q;
+  reg [HB_NMEM-1:0] session_q;
+  reg [2:0] pass_count_q;
+  reg [1:0] settle_q;
+  reg tally_phase_q;
+  reg [HB_NMEM-1:0] tally_new_q;
+  reg [HB_NMEM-1:0] tally_unrep_q;
+  reg [HB_NMEM-1:0] tally_clean_q;
+  reg tally_any_new_q;
+  reg tally_any_unrep_q;
+  reg [HB_NMEM-1:0] mem_unrep_q;
+  reg [HB_NMEM-1:0] mem_repaired_q;
+  reg bira_busy_any_q;
+
   wire [HB_NMEM-1:0] group_on;
   wire [HB_NMEM-1:0] heavy;
   wire start_ok;
@@ -161,6 +236,13 @@ module hb_sched (
   wire session_clean;
   wire issue;
   wire wdog_count_en;
+  wire wdog_activity;
+  wire analyzing;
+  wire last_pass;
+  wire settled;
+  wire tally_decide;
+  wire retest_go;
+  wire bira_end;
 
   wire pack_init_p;
   wire [HB_NMEM-1:0] pack_init_mask;
@@ -171,9 +253,6 @@ module hb_sched (
   wire pack_found;
   wire [HB_NMEM-1:0] pack_session;
   wire [1:0] pack_group;
-
-  // Repair during power-on is not built yet, so its strap is read for nothing
-  wire sched_unused_repair_strap = por_repair_en;
 
   // Per-memory group enable and budget check
   genvar mem;
@@ -190,7 +269,10 @@ module hb_sched (
   assign claim_ok = safe_claim & ready_q & (owner_q == HB_OWN_NONE) & (state_q == ST_IDLE);
   assign run_mfg = owner_q == HB_OWN_MFG;
   assign run_por = owner_q == HB_OWN_POR;
-  assign run_active = (state_q == ST_PACK) | (state_q == ST_WINDOW) | (state_q == ST_RUN);
+  assign analyzing = (state_q == ST_SETTLE) | (state_q == ST_ALLOC) | (state_q == ST_TALLY) |
+      ((state_q == ST_CHAIN) & (chain_ctx_q == CHAIN_SESSION));
+  assign run_active = (state_q == ST_PACK) | (state_q == ST_WINDOW) | (state_q == ST_RUN) |
+      analyzing;
 
   // Abort sources
   assign cmd_abort = acc_cmd_abort_p & run_mfg;
@@ -203,6 +285,14 @@ module hb_sched (
   assign session_clean = ~seq_aborted & ~seq_err_prog_p;
   assign issue = (state_q == ST_PACK) & pack_valid & pack_found & ~seq_busy & ~abort_now &
       ~run_abort_q;
+
+  // Analysis passes
+  assign last_pass = run_repair_q & (pass_count_q == PASS_LIMIT);
+  assign settled = (state_q == ST_SETTLE) & (settle_q == SETTLE_LAST) & ~bira_busy_any_q;
+  assign tally_decide = (state_q == ST_TALLY) & tally_phase_q;
+  assign retest_go = run_repair_q & ~run_abort_q & ~abort_now & (pass_count_q < PASS_LIMIT);
+  assign bira_end = (tally_decide & ~tally_any_new_q) |
+      ((state_q == ST_CHAIN) & (chain_ctx_q == CHAIN_SESSION) & rchain_done_p & ~retest_go);
 
   // Packer
   assign pack_init_p = ((state_q == ST_STRAP) & por_en) | start_ok;
@@ -242,6 +332,7 @@ module hb_sched (
       run_ustart_q <= {HB_PROG_AW{1'b0}};
       run_log_q <= 1'b0;
       run_bira_q <= 1'b0;
+      run_repair_q <= 1'b0;
       run_err_q <= 1'b0;
       run_abort_q <= 1'b0;
       skip_check_q <= 1'b0;
@@ -253,23 +344,48 @@ module hb_sched (
       seq_start_q <= 1'b0;
       seq_abort_q <= 1'b0;
       clr_q <= 1'b0;
+      chain_ctx_q <= CHAIN_POR;
+      fuse_load_q <= 1'b0;
+      chain_start_q <= 1'b0;
+      alloc_start_q <= 1'b0;
+      alloc_mask_q <= MEM_NONE;
+      session_q <= MEM_NONE;
+      pass_count_q <= PASS_FIRST;
+      settle_q <= 2'd0;
+      tally_phase_q <= 1'b0;
+      tally_new_q <= MEM_NONE;
+      tally_unrep_q <= MEM_NONE;
+      tally_clean_q <= MEM_NONE;
+      tally_any_new_q <= 1'b0;
+      tally_any_unrep_q <= 1'b0;
+      mem_unrep_q <= MEM_NONE;
+      mem_repaired_q <= MEM_NONE;
     end else begin
       seq_start_q <= 1'b0;
       clr_q <= 1'b0;
       skip_check_q <= 1'b0;
+      fuse_load_q <= 1'b0;
+      chain_start_q <= 1'b0;
+      alloc_start_q <= 1'b0;
 
       if (skip_check_q & (|mem_skip_q)) run_err_q <= 1'b1;
+      if (rchain_err_p & (run_por | run_mfg)) run_err_q <= 1'b1;
       if (abort_now) begin
         run_abort_q <= 1'b1;
         if (release_abort | wdog_abort) run_err_q <= 1'b1;
       end
 
       case (state_q)
+        // The power-on sequence loads and broadcasts the fuses before its first session
         ST_STRAP: begin
           por_tm_q <= 1'b1;
           por_ran_q <= por_en;
           busy_q <= 1'b1;
-          state_q <= por_en ? ST_PACK : ST_DRAIN;
+          run_bira_q <= por_en & por_repair_en;
+          run_repair_q <= por_en & por_repair_en;
+          chain_ctx_q <= CHAIN_POR;
+          fuse_load_q <= por_en;
+          state_q <= por_en ? ST_LOAD : ST_DRAIN;
         end
 
         ST_IDLE: begin
@@ -287,9 +403,18 @@ module hb_sched (
             run_ustart_q <= acc_run_ustart;
             run_log_q <= acc_run_log_en;
             run_bira_q <= acc_run_bira_en;
+            run_repair_q <= acc_run_repair_en;
             run_err_q <= 1'b0;
             run_abort_q <= 1'b0;
+            mem_unrep_q <= MEM_NONE;
+            mem_repaired_q <= MEM_NONE;
             state_q <= ST_PACK;
+          end else if (acc_cmd_repair_apply_p) begin
+            // The register file accepts the command only while the engine is free
+            chain_ctx_q <= CHAIN_APPLY;
+            fuse_load_q <= ~fuse_loaded;
+            chain_start_q <= fuse_loaded;
+            state_q <= fuse_loaded ? ST_CHAIN : ST_LOAD;
           end else if (claim_ok) begin
             // A run command in the same cycle has already won the engine above
             owner_q <= HB_OWN_SAFE;
@@ -303,6 +428,8 @@ module hb_sched (
             state_q <= ST_DRAIN;
           end else if (issue) begin
             lane_act_q <= pack_session;
+            session_q <= pack_session;
+            pass_count_q <= PASS_FIRST;
             group_q <= pack_group;
             if (run_por) begin
               seq_start_q <= 1'b1;
@@ -329,7 +456,12 @@ module hb_sched (
         end
 
         ST_RUN: begin
-          if (session_end) begin
+          if (session_end & run_bira_q & session_clean) begin
+            // A finished pass is always analyzed, even when an abort has just arrived
+            seq_abort_q <= 1'b0;
+            settle_q <= 2'd0;
+            state_q <= ST_SETTLE;
+          end else if (session_end) begin
             req_q <= MEM_NONE;
             seq_abort_q <= 1'b0;
             if (session_clean) mem_done_q <= mem_done_q | lane_act_q;
@@ -339,6 +471,68 @@ module hb_sched (
             else state_q <= ST_PACK;
           end else if (abort_now) begin
             seq_abort_q <= 1'b1;
+          end
+        end
+
+        // Lets the lanes' analysis settle before the allocator reads it
+        ST_SETTLE: begin
+          if (settle_q != SETTLE_LAST) settle_q <= settle_q + 2'd1;
+          if (settled) begin
+            alloc_start_q <= 1'b1;
+            alloc_mask_q <= lane_act_q;
+            state_q <= ST_ALLOC;
+          end
+        end
+
+        ST_ALLOC: begin
+          if (alloc_done_p) begin
+            tally_new_q <= alloc_new & lane_act_q;
+            tally_unrep_q <= lane_act_q & (alloc_unrep | ({HB_NMEM{last_pass}} & lane_bira_fail));
+            tally_clean_q <= lane_act_q & ~lane_bira_fail & {HB_NMEM{pass_count_q != PASS_FIRST}};
+            tally_phase_q <= 1'b0;
+            state_q <= ST_TALLY;
+          end
+        end
+
+        // Reduces the pass results in one cycle and decides in the next
+        ST_TALLY: begin
+          tally_phase_q <= 1'b1;
+          if (!tally_phase_q) begin
+            tally_any_new_q <= |tally_new_q;
+            tally_any_unrep_q <= |tally_unrep_q;
+            mem_unrep_q <= mem_unrep_q | tally_unrep_q;
+            mem_repaired_q <= mem_repaired_q | tally_clean_q;
+          end else begin
+            if (tally_any_unrep_q) run_err_q <= 1'b1;
+            if (tally_any_new_q) begin
+              chain_ctx_q <= CHAIN_SESSION;
+              chain_start_q <= 1'b1;
+              state_q <= ST_CHAIN;
+            end
+          end
+        end
+
+        ST_LOAD: begin
+          if (fuse_load_done_p) begin
+            chain_start_q <= 1'b1;
+            state_q <= ST_CHAIN;
+          end
+        end
+
+        ST_CHAIN: begin
+          if (rchain_done_p) begin
+            case (chain_ctx_q)
+              CHAIN_POR:   state_q <= ST_PACK;
+              CHAIN_APPLY: state_q <= ST_IDLE;
+              default: begin
+                if (retest_go) begin
+                  lane_act_q <= tally_new_q;
+                  pass_count_q <= pass_count_q + 3'd1;
+                  seq_start_q <= 1'b1;
+                  state_q <= ST_RUN;
+                end
+              end
+            endcase
           end
         end
 
@@ -364,6 +558,13 @@ module hb_sched (
 
         default: state_q <= ST_IDLE;
       endcase
+
+      // End of a session with analysis
+      if (bira_end) begin
+        req_q <= MEM_NONE;
+        if (~run_abort_q) mem_done_q <= mem_done_q | session_q;
+        state_q <= run_abort_q ? ST_DRAIN : ST_PACK;
+      end
     end
   end
 
@@ -374,23 +575,26 @@ module hb_sched (
       release_q <= 1'b0;
       release_seen_q <= 1'b0;
       fail_any_q <= 1'b0;
+      bira_busy_any_q <= 1'b0;
     end else begin
       window_all_q <= (state_q == ST_WINDOW) & (&(lane_window | ~lane_act_q));
       release_q <= |(req_q & lane_window & ~own_gnt);
       release_seen_q <= release_q;
-      fail_any_q <= |lane_fail;
+      fail_any_q <= |(lane_fail & ~mem_repaired_q);
+      bira_busy_any_q <= |lane_bira_busy;
     end
   end
 
   // Progress watchdog
   assign wdog_count_en = run_active & ~run_abort_q & (acc_wdog != 32'd0);
+  assign wdog_activity = seq_progress | bira_busy_any_q | alloc_busy | rchain_busy;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wdog_count_q   <= 32'd0;
       wdog_expired_q <= 1'b0;
     end else begin
-      if (~wdog_count_en | seq_progress) wdog_count_q <= 32'd0;
+      if (~wdog_count_en | wdog_activity) wdog_count_q <= 32'd0;
       else wdog_count_q <= wdog_count_q + 32'd1;
       wdog_expired_q <= wdog_count_en & ~abort_now & (wdog_count_q >= acc_wdog);
     end
@@ -405,6 +609,7 @@ module hb_sched (
       err_set_q[HB_ERR_BUDGET] <= skip_check_q & (|mem_skip_q);
       err_set_q[HB_ERR_RELEASE] <= release_q & ~release_seen_q & run_mfg & run_active;
       err_set_q[HB_ERR_WDOG] <= wdog_abort & run_active & ~run_abort_q;
+      err_set_q[HB_ERR_UNREP] <= tally_decide & tally_any_unrep_q;
     end
   end
 
@@ -430,6 +635,14 @@ module hb_sched (
   assign sched_por_ran = por_ran_q;
   assign sched_mem_done = mem_done_q;
   assign sched_mem_skip = mem_skip_q;
+  assign sched_mem_unrep = mem_unrep_q;
+  assign sched_mem_repaired = mem_repaired_q;
+  assign sched_fuse_load_p = fuse_load_q;
+  assign sched_chain_start_p = chain_start_q;
+  assign sched_alloc_start_p = alloc_start_q;
+  assign sched_alloc_mask = alloc_mask_q;
+  assign sched_bira_clr_p = seq_start_q;
+  assign sched_repair_busy = (state_q == ST_LOAD) | (state_q == ST_CHAIN);
   assign sched_err_set = err_set_q;
 
 endmodule
