@@ -1,4 +1,5 @@
-// Unit test of hb_sched with a behavioral sequencer, lanes and memory owners
+// Unit test of hb_sched with a behavioral sequencer, lanes, memory owners, fuse controller,
+// repair chain and spare allocator
 
 module tb_sched;
   `include "hb_defs.vh"
@@ -7,6 +8,9 @@ module tb_sched;
   localparam int NM = HB_NMEM;
   localparam int NG = HB_NGRP;
   localparam int TIMEOUT = 20000;
+  localparam int SPARES = HB_SPARE_ROWS + HB_SPARE_COLS;
+  localparam int PASS_LIMIT = SPARES + 1;
+  localparam int NEVER = 1000;
 
   typedef logic [NM-1:0] mask_t;
 
@@ -23,6 +27,8 @@ module tb_sched;
   logic [HB_RUN_USTART_W-1:0] acc_run_ustart;
   logic acc_run_log_en;
   logic acc_run_bira_en;
+  logic acc_run_repair_en;
+  logic acc_cmd_repair_apply_p;
   logic [NG-1:0] acc_group_en;
   mask_t acc_mem_en;
   logic [15:0] acc_budget;
@@ -36,6 +42,17 @@ module tb_sched;
   mask_t lane_window;
   mask_t lane_fail;
   mask_t own_gnt;
+  logic fuse_load_done_p;
+  logic fuse_loaded;
+  logic rchain_done_p;
+  logic rchain_busy;
+  logic rchain_err_p;
+  logic alloc_done_p;
+  logic alloc_busy;
+  mask_t alloc_new;
+  mask_t alloc_unrep;
+  mask_t lane_bira_fail;
+  mask_t lane_bira_busy;
   logic sched_seq_start_p;
   logic [HB_RUN_ALG_W-1:0] sched_seq_alg;
   logic [HB_PROG_AW-1:0] sched_seq_ustart;
@@ -58,6 +75,14 @@ module tb_sched;
   logic sched_por_ran;
   mask_t sched_mem_done;
   mask_t sched_mem_skip;
+  mask_t sched_mem_unrep;
+  mask_t sched_mem_repaired;
+  logic sched_fuse_load_p;
+  logic sched_chain_start_p;
+  logic sched_alloc_start_p;
+  mask_t sched_alloc_mask;
+  logic sched_bira_clr_p;
+  logic sched_repair_busy;
   logic [HB_ERR_W-1:0] sched_err_set;
 
   hb_sched dut (
@@ -71,6 +96,8 @@ module tb_sched;
       .acc_run_ustart(acc_run_ustart),
       .acc_run_log_en(acc_run_log_en),
       .acc_run_bira_en(acc_run_bira_en),
+      .acc_run_repair_en(acc_run_repair_en),
+      .acc_cmd_repair_apply_p(acc_cmd_repair_apply_p),
       .acc_group_en(acc_group_en),
       .acc_mem_en(acc_mem_en),
       .acc_budget(acc_budget),
@@ -84,6 +111,17 @@ module tb_sched;
       .lane_window(lane_window),
       .lane_fail(lane_fail),
       .own_gnt(own_gnt),
+      .fuse_load_done_p(fuse_load_done_p),
+      .fuse_loaded(fuse_loaded),
+      .rchain_done_p(rchain_done_p),
+      .rchain_busy(rchain_busy),
+      .rchain_err_p(rchain_err_p),
+      .alloc_done_p(alloc_done_p),
+      .alloc_busy(alloc_busy),
+      .alloc_new(alloc_new),
+      .alloc_unrep(alloc_unrep),
+      .lane_bira_fail(lane_bira_fail),
+      .lane_bira_busy(lane_bira_busy),
       .sched_seq_start_p(sched_seq_start_p),
       .sched_seq_alg(sched_seq_alg),
       .sched_seq_ustart(sched_seq_ustart),
@@ -106,6 +144,14 @@ module tb_sched;
       .sched_por_ran(sched_por_ran),
       .sched_mem_done(sched_mem_done),
       .sched_mem_skip(sched_mem_skip),
+      .sched_mem_unrep(sched_mem_unrep),
+      .sched_mem_repaired(sched_mem_repaired),
+      .sched_fuse_load_p(sched_fuse_load_p),
+      .sched_chain_start_p(sched_chain_start_p),
+      .sched_alloc_start_p(sched_alloc_start_p),
+      .sched_alloc_mask(sched_alloc_mask),
+      .sched_bira_clr_p(sched_bira_clr_p),
+      .sched_repair_busy(sched_repair_busy),
       .sched_err_set(sched_err_set)
   );
 
@@ -152,6 +198,18 @@ module tb_sched;
   int stall_cycles = 0;
   int prog_err_session = -1;
 
+  // Repair knobs: a memory of fail_inject fails its first fail_passes passes, and the
+  // allocation after pass unrep_at finds it unrepairable
+  int fail_passes[NM];
+  int unrep_at[NM];
+  int spares_start[NM];
+  int load_len_max = 20;
+  int chain_len_max = 30;
+  int alloc_len_max = 12;
+  int bira_busy_max = 5;
+  bit chain_err_inject = 1'b0;
+  int bira_mode = 2;
+
   // Cycle count and event history
   int cycle = 0;
   mask_t seen_act[$];
@@ -160,6 +218,8 @@ module tb_sched;
   int seen_cycle[$];
   bit seen_por_tm[$];
   bit seen_windows_ok[$];
+  bit seen_bira[$];
+  mask_t seen_retests[$];
   mask_t completed[$];
   int seq_starts = 0;
   int seq_aborts_seen = 0;
@@ -192,6 +252,27 @@ module tb_sched;
   bit all_window_prev = 1'b0;
   mask_t req_prev = '0;
   mask_t gnt_prev = '0;
+  int fuse_loads = 0;
+  int fuse_load_cycle = 0;
+  int fuse_done_cycle = 0;
+  int chain_starts = 0;
+  int chain_start_cycle = 0;
+  int chain_done_cycle = 0;
+  int alloc_starts = 0;
+  int alloc_bad = 0;
+  int chain_bad = 0;
+  int req_hold_bad = 0;
+  int req_drop_bad = 0;
+  int bira_clr_count = 0;
+  int bira_clr_bad = 0;
+  int err_unrep_count = 0;
+  int repair_busy_bad = 0;
+  int first_seq_cycle = 0;
+  int chain_first_cycle = -1;
+  int chain_first_done = -1;
+  int seq_first_cycle = -1;
+  mask_t cur_session = '0;
+  mask_t last_pass_act = '0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -244,12 +325,27 @@ module tb_sched;
 
   assign lane_window = window_flag & sched_req;
 
-  // Behavioral sequencer
+  // Behavioral sequencer and lanes. Sessions of one run are disjoint, so a pass whose lanes
+  // lie in the current session is a retest.
   int seq_left;
   int seq_stall;
   bit seq_abort_seen;
   bit seq_prog_err;
+  bit seq_retest;
   mask_t seq_act;
+  int pass_no[NM];
+  int bira_busy_left[NM];
+  wire is_retest = (sched_lane_act & cur_session) != '0;
+  wire [NM-1:0] session_allowed = is_retest ? cur_session : sched_lane_act;
+
+  function automatic mask_t pass_fails(input mask_t act);
+    mask_t fails = '0;
+    for (int index = 0; index < NM; index++) begin
+      if (act[index] && fail_inject[index] && pass_no[index] <= fail_passes[index])
+        fails[index] = 1'b1;
+    end
+    return fails;
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -259,31 +355,51 @@ module tb_sched;
       seq_err_prog_p <= 1'b0;
       seq_progress <= 1'b0;
       lane_fail <= '0;
+      lane_bira_fail <= '0;
       seq_left <= 0;
       seq_stall <= 0;
       seq_abort_seen <= 1'b0;
       seq_prog_err <= 1'b0;
+      seq_retest <= 1'b0;
       seq_act <= '0;
+      cur_session <= '0;
+      for (int index = 0; index < NM; index++) pass_no[index] <= 0;
     end else begin
       seq_done_p <= 1'b0;
       seq_err_prog_p <= 1'b0;
-      if (sched_clr_p) lane_fail <= '0;
+      if (sched_clr_p) begin
+        lane_fail <= '0;
+        cur_session <= '0;
+        for (int index = 0; index < NM; index++) pass_no[index] <= 0;
+      end
+      if (sched_bira_clr_p) lane_bira_fail <= '0;
       if (sched_seq_start_p) begin
         seq_busy <= 1'b1;
         seq_aborted <= 1'b0;
         seq_abort_seen <= 1'b0;
         seq_act <= sched_lane_act;
+        seq_retest <= is_retest;
         seq_left <= $urandom_range(seq_len_max, seq_len_min);
         seq_stall <= (stall_session == seq_starts) ? stall_cycles : 0;
         seq_prog_err <= (prog_err_session == seq_starts);
         seq_progress <= 1'b0;
         seq_starts <= seq_starts + 1;
-        seen_act.push_back(sched_lane_act);
-        seen_group.push_back(int'(sched_group));
-        seen_alg.push_back(int'(sched_seq_alg));
-        seen_cycle.push_back(cycle);
-        seen_por_tm.push_back(sched_por_tm);
-        seen_windows_ok.push_back((sched_lane_act & ~lane_window) == '0);
+        last_pass_act <= sched_lane_act;
+        for (int index = 0; index < NM; index++) begin
+          if (sched_lane_act[index]) pass_no[index] <= pass_no[index] + 1;
+        end
+        if (is_retest) begin
+          seen_retests.push_back(sched_lane_act);
+        end else begin
+          cur_session <= sched_lane_act;
+          seen_act.push_back(sched_lane_act);
+          seen_group.push_back(int'(sched_group));
+          seen_alg.push_back(int'(sched_seq_alg));
+          seen_cycle.push_back(cycle);
+          seen_por_tm.push_back(sched_por_tm);
+          seen_windows_ok.push_back((sched_lane_act & ~lane_window) == '0);
+          seen_bira.push_back(sched_bira_en);
+        end
       end else if (seq_busy) begin
         if (sched_seq_abort && !seq_abort_seen) begin
           seq_abort_seen <= 1'b1;
@@ -303,8 +419,151 @@ module tb_sched;
           seq_progress <= 1'b0;
           seq_aborted <= seq_abort_seen;
           seq_err_prog_p <= seq_prog_err && !seq_abort_seen;
-          lane_fail <= lane_fail | (seq_act & fail_inject);
-          if (!seq_abort_seen && !seq_prog_err) completed.push_back(seq_act);
+          lane_fail <= lane_fail | pass_fails(seq_act);
+          if (sched_bira_en) lane_bira_fail <= pass_fails(seq_act);
+          if (!seq_abort_seen && !seq_prog_err && !seq_retest) completed.push_back(seq_act);
+        end
+      end
+    end
+  end
+
+  // Lanes stay busy with their analysis for a few cycles after a failing pass
+  always @(posedge clk or negedge rst_n) begin
+    mask_t done_fails;
+    if (!rst_n) begin
+      lane_bira_busy <= '0;
+      for (int index = 0; index < NM; index++) bira_busy_left[index] <= 0;
+    end else begin
+      done_fails = pass_fails(seq_act);
+      for (int index = 0; index < NM; index++) begin
+        if (seq_busy && seq_left == 0 && seq_stall == 0 && !sched_seq_start_p && sched_bira_en &&
+            done_fails[index]) begin
+          bira_busy_left[index] <= $urandom_range(bira_busy_max, 0);
+          lane_bira_busy[index] <= 1'b1;
+        end else if (bira_busy_left[index] != 0) begin
+          bira_busy_left[index] <= bira_busy_left[index] - 1;
+        end else begin
+          lane_bira_busy[index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Behavioral fuse controller: the load takes a random time
+  int fuse_wait;
+  bit fuse_loading;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fuse_loaded <= 1'b0;
+      fuse_load_done_p <= 1'b0;
+      fuse_loading <= 1'b0;
+      fuse_wait <= 0;
+    end else begin
+      fuse_load_done_p <= 1'b0;
+      if (sched_fuse_load_p) begin
+        fuse_loading <= 1'b1;
+        fuse_wait <= $urandom_range(load_len_max, 1);
+        fuse_loads <= fuse_loads + 1;
+        fuse_load_cycle <= cycle;
+      end else if (fuse_loading) begin
+        if (fuse_wait == 0) begin
+          fuse_loading <= 1'b0;
+          fuse_load_done_p <= 1'b1;
+          fuse_loaded <= 1'b1;
+          fuse_done_cycle <= cycle;
+        end else begin
+          fuse_wait <= fuse_wait - 1;
+        end
+      end
+    end
+  end
+
+  // Behavioral repair chain, with an optional readback mismatch near its end
+  int chain_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rchain_busy <= 1'b0;
+      rchain_done_p <= 1'b0;
+      rchain_err_p <= 1'b0;
+      chain_wait <= 0;
+    end else begin
+      rchain_done_p <= 1'b0;
+      rchain_err_p  <= 1'b0;
+      if (sched_chain_start_p) begin
+        if (rchain_busy || fuse_loading) chain_bad <= chain_bad + 1;
+        rchain_busy <= 1'b1;
+        chain_wait <= $urandom_range(chain_len_max, 2);
+        chain_starts <= chain_starts + 1;
+        chain_start_cycle <= cycle;
+      end else if (rchain_busy) begin
+        if (chain_wait == 1 && chain_err_inject) rchain_err_p <= 1'b1;
+        if (chain_wait == 0) begin
+          rchain_busy <= 1'b0;
+          rchain_done_p <= 1'b1;
+          chain_done_cycle <= cycle;
+        end else begin
+          chain_wait <= chain_wait - 1;
+        end
+      end
+    end
+  end
+
+  // Behavioral spare allocator. Each new entry takes one free spare, and a failing memory
+  // without a free spare is unrepairable. The outputs carry noise until done.
+  int alloc_wait;
+  int spares_left[NM];
+  mask_t alloc_pending_new;
+  mask_t alloc_pending_unrep;
+
+  always @(posedge clk or negedge rst_n) begin
+    mask_t new_entries;
+    mask_t unrepairable;
+    if (!rst_n) begin
+      alloc_busy <= 1'b0;
+      alloc_done_p <= 1'b0;
+      alloc_new <= '0;
+      alloc_unrep <= '0;
+      alloc_wait <= 0;
+      alloc_pending_new <= '0;
+      alloc_pending_unrep <= '0;
+      for (int index = 0; index < NM; index++) spares_left[index] <= spares_start[index];
+    end else begin
+      alloc_done_p <= 1'b0;
+      if (sched_clr_p) begin
+        for (int index = 0; index < NM; index++) spares_left[index] <= spares_start[index];
+      end
+      if (sched_alloc_start_p) begin
+        new_entries  = '0;
+        unrepairable = '0;
+        for (int index = 0; index < NM; index++) begin
+          if (sched_alloc_mask[index] && lane_bira_fail[index]) begin
+            if (unrep_at[index] == pass_no[index] || spares_left[index] == 0) begin
+              unrepairable[index] = 1'b1;
+            end else begin
+              new_entries[index] = 1'b1;
+              spares_left[index] <= spares_left[index] - 1;
+            end
+          end
+        end
+        if (sched_alloc_mask != last_pass_act || seq_busy || lane_bira_busy != '0 || alloc_busy)
+          alloc_bad <= alloc_bad + 1;
+        alloc_pending_new <= new_entries;
+        alloc_pending_unrep <= unrepairable;
+        alloc_new <= mask_t'({$urandom, $urandom});
+        alloc_unrep <= mask_t'({$urandom, $urandom});
+        alloc_busy <= 1'b1;
+        alloc_wait <= $urandom_range(alloc_len_max, 1);
+        alloc_starts <= alloc_starts + 1;
+      end else if (alloc_busy) begin
+        if (alloc_wait == 0) begin
+          alloc_busy <= 1'b0;
+          alloc_done_p <= 1'b1;
+          alloc_new <= alloc_pending_new;
+          alloc_unrep <= alloc_pending_unrep;
+        end else begin
+          alloc_wait <= alloc_wait - 1;
         end
       end
     end
@@ -316,12 +575,12 @@ module tb_sched;
     all_window = (sched_lane_act != '0) && ((lane_window & sched_lane_act) == sched_lane_act);
     if (all_window && !all_window_prev) all_window_cycle <= cycle;
     all_window_prev <= all_window;
-    if (sched_seq_start_p && !sched_por_tm) begin
+    if (sched_seq_start_p && !sched_por_tm && !is_retest) begin
       if (cycle - all_window_cycle > 2) start_gap_bad <= start_gap_bad + 1;
       if (cycle - all_window_cycle > start_gap_max) start_gap_max <= cycle - all_window_cycle;
     end
     if (rst_n) begin
-      if ((sched_req & ~sched_lane_act) != '0) req_outside <= req_outside + 1;
+      if ((sched_req & ~session_allowed) != '0) req_outside <= req_outside + 1;
       if ((sched_req & ~req_prev & gnt_prev) != '0) req_over_gnt <= req_over_gnt + 1;
       if (sched_seq_abort && !seq_busy && !seq_done_p) abort_level_bad <= abort_level_bad + 1;
       if (sched_seq_start_p && sched_seq_transparent) transparent_bad <= transparent_bad + 1;
@@ -350,6 +609,28 @@ module tb_sched;
       err_wdog_progress <= last_progress_cycle;
     end
     if (sched_clr_p) clr_count <= clr_count + 1;
+    if (sched_bira_clr_p) bira_clr_count <= bira_clr_count + 1;
+    if (sched_bira_clr_p != sched_seq_start_p) bira_clr_bad <= bira_clr_bad + 1;
+    if (sched_err_set[HB_ERR_UNREP]) err_unrep_count <= err_unrep_count + 1;
+    if (sched_seq_start_p && !is_retest) first_seq_cycle <= cycle;
+    if (!rst_n) begin
+      chain_first_cycle <= -1;
+      chain_first_done <= -1;
+      seq_first_cycle <= -1;
+    end else begin
+      if (sched_chain_start_p && chain_first_cycle < 0) chain_first_cycle <= cycle;
+      if (rchain_done_p && chain_first_done < 0) chain_first_done <= cycle;
+      if (sched_seq_start_p && seq_first_cycle < 0) seq_first_cycle <= cycle;
+    end
+    if (sched_owner == HB_OWN_MFG && sched_bira_en &&
+        (sched_alloc_start_p || sched_chain_start_p || (sched_seq_start_p && is_retest)) &&
+        sched_req != cur_session)
+      req_hold_bad <= req_hold_bad + 1;
+    if (req_prev != '0 && sched_req == '0 && sched_bira_en && (alloc_busy || rchain_busy))
+      req_drop_bad <= req_drop_bad + 1;
+    if (rst_n === 1'b1 && sched_repair_busy != (fuse_loading || rchain_busy || sched_fuse_load_p ||
+                              sched_chain_start_p || fuse_load_done_p || rchain_done_p))
+      repair_busy_bad <= repair_busy_bad + 1;
     if (acc_cmd_abort_p) begin
       abort_cycle <= cycle;
       abort_hits_session <= seq_busy && (seq_left > 2 || seq_stall > 0);
@@ -398,6 +679,61 @@ module tb_sched;
     end
   endtask
 
+  // Independent repair plan: passes, broadcasts, retests and results of every session, from
+  // the sessions of the plan and the knobs of the behavioral lanes and allocator
+  mask_t exp_fail;
+  mask_t exp_unrep;
+  mask_t exp_repaired;
+  int exp_passes;
+  int exp_chains;
+  int exp_unrep_pulses;
+  mask_t exp_retests[$];
+
+  task automatic predict_repair(input bit bira, input bit repair);
+    int spares[NM];
+    exp_fail = '0;
+    exp_unrep = '0;
+    exp_repaired = '0;
+    exp_passes = 0;
+    exp_chains = 0;
+    exp_unrep_pulses = 0;
+    exp_retests.delete();
+    for (int index = 0; index < NM; index++) spares[index] = spares_start[index];
+    foreach (plan[session]) begin
+      mask_t act = plan[session];
+      int pass = 1;
+      forever begin
+        mask_t fails = '0;
+        mask_t new_entries = '0;
+        mask_t unrepairable = '0;
+        exp_passes++;
+        for (int index = 0; index < NM; index++) begin
+          if (act[index] && fail_inject[index] && pass <= fail_passes[index]) fails[index] = 1'b1;
+        end
+        exp_fail |= fails;
+        if (!bira) break;
+        for (int index = 0; index < NM; index++) begin
+          if (!fails[index]) continue;
+          if (unrep_at[index] == pass || spares[index] == 0) begin
+            unrepairable[index] = 1'b1;
+          end else begin
+            new_entries[index] = 1'b1;
+            spares[index]--;
+          end
+        end
+        if (repair && pass == PASS_LIMIT) unrepairable |= fails;
+        if (unrepairable != '0) exp_unrep_pulses++;
+        exp_unrep |= unrepairable;
+        if (pass > 1) exp_repaired |= act & ~fails;
+        if (new_entries != '0) exp_chains++;
+        if (new_entries == '0 || !repair || pass == PASS_LIMIT) break;
+        exp_retests.push_back(new_entries);
+        act = new_entries;
+        pass++;
+      end
+    end
+  endtask
+
   function automatic mask_t union_of_plan(input int count);
     mask_t all = '0;
     for (int index = 0; index < count && index < plan.size(); index++) all |= plan[index];
@@ -438,8 +774,44 @@ module tb_sched;
   int run_release_base;
   int run_wdog_base;
   int run_clr_base;
+  int run_seq_base;
+  int run_alloc_base;
+  int run_chain_base;
+  int run_retest_base;
+  int run_unrep_base;
+  int run_bira_clr_base;
+
+  task automatic mark_counts();
+    run_seq_base = seq_starts;
+    run_alloc_base = alloc_starts;
+    run_chain_base = chain_starts;
+    run_retest_base = seen_retests.size();
+    run_unrep_base = err_unrep_count;
+    run_bira_clr_base = bira_clr_count;
+  endtask
+
+  // Passes, allocations, broadcasts and repair results of the last run against the plan
+  task automatic check_repair(input int extra_chains, input string name);
+    bit retests_match = (seen_retests.size() - run_retest_base) == exp_retests.size();
+    for (int index = 0; retests_match && index < exp_retests.size(); index++) begin
+      if (seen_retests[run_retest_base+index] != exp_retests[index]) retests_match = 1'b0;
+    end
+    check(seq_starts - run_seq_base == exp_passes, $sformatf(
+          "%s: %0d passes, %0d expected", name, seq_starts - run_seq_base, exp_passes));
+    check(bira_clr_count - run_bira_clr_base == exp_passes, {name, ": analysis cleared per pass"});
+    check(alloc_starts - run_alloc_base == (sched_bira_en ? exp_passes : 0), {
+          name, ": one allocation per pass"});
+    check(chain_starts - run_chain_base == exp_chains + extra_chains, $sformatf(
+          "%s: %0d broadcasts, %0d expected", name, chain_starts - run_chain_base,
+          exp_chains + extra_chains));
+    check(retests_match, {name, ": retests on the memories with new entries"});
+    check(sched_mem_unrep == exp_unrep, {name, ": MEM_UNREP"});
+    check(sched_mem_repaired == exp_repaired, {name, ": MEM_REPAIRED"});
+    check(err_unrep_count - run_unrep_base == exp_unrep_pulses, {name, ": ERR.UNREP"});
+  endtask
 
   task automatic pulse_start();
+    mark_counts();
     run_seen_base = seen_act.size();
     run_completed_base = completed.size();
     run_budget_base = err_budget_count;
@@ -459,7 +831,8 @@ module tb_sched;
     acc_group_en <= group_en;
     acc_budget <= budget[15:0];
     acc_run_log_en <= single;
-    acc_run_bira_en <= 1'($urandom_range(1, 0));
+    acc_run_bira_en <= (bira_mode == 2) ? 1'($urandom_range(1, 0)) : bira_mode[0];
+    acc_run_repair_en <= 1'($urandom_range(1, 0));
     acc_run_alg <= HB_ALG_MARCHC;
     acc_run_ustart <= HB_RUN_USTART_W'($urandom_range(HB_PROG_DEPTH - 1, 0));
     acc_wdog <= wdog;
@@ -503,7 +876,10 @@ module tb_sched;
     check(sessions_match, {name, ": sessions match the plan"});
 
     tested = union_of_plan(plan.size());
-    expect_pass = plan_skip == '0 && (tested & fail_inject) == '0;
+    predict_repair(sched_bira_en, acc_run_repair_en);
+    expect_pass = plan_skip == '0 && (exp_fail & ~exp_repaired) == '0 && exp_unrep == '0 &&
+        !chain_err_inject;
+    check_repair(0, name);
     check(sched_mem_done == tested, {name, ": MEM_DONE"});
     check(sched_mem_skip == plan_skip, {name, ": MEM_SKIP"});
     check(err_budget_count - run_budget_base == (plan_skip != '0 ? 1 : 0), {name, ": ERR.BUDGET"});
@@ -573,14 +949,20 @@ module tb_sched;
           name, ": no other error"});
   endtask
 
-  // Power-on, strap set: every group in one session, in order, without requests
-  task automatic por_run(input mask_t fails, input string name);
+  // Power-on, strap set: fuse load and broadcast, then every group in one session, in order,
+  // without requests. A repair strap of 2 is random.
+  task automatic por_run(input mask_t fails, input int repair_strap, input string name);
     int waited = 0;
     bit match;
     int group_count = 0;
     int por_bad_base;
+    int load_base = fuse_loads;
+    bit repair = (repair_strap == 2) ? 1'($urandom_range(1, 0)) : repair_strap[0];
+    bit expect_ready_pass;
     fail_inject = fails;
-    do_reset(1'b1, 1'($urandom_range(1, 0)));
+    do_reset(1'b1, repair);
+    mark_counts();
+    make_plan('1, '1, 65535, 1'b0);
     por_bad_base  = por_bad;
     run_seen_base = seen_act.size();
     run_clr_base  = clr_count;
@@ -600,17 +982,92 @@ module tb_sched;
           seen_act[run_seen_base+group_count] != members_of(
               group
           ) || seen_alg[run_seen_base+group_count] != int'(HB_ALG_MARCHCM) ||
-              !seen_por_tm[run_seen_base+group_count])
+              !seen_por_tm[run_seen_base+group_count] ||
+              seen_bira[run_seen_base+group_count] != repair)
         match = 1'b0;
       group_count++;
     end
     check(match && seen_act.size() - run_seen_base == group_count, {
           name, ": one March C- session per group"});
-    check(sched_ready_pass == (fails == '0), {name, ": ready_pass"});
+    check(fuse_loads - load_base == 1 && fuse_load_cycle <= fuse_done_cycle &&
+          chain_starts - run_chain_base >= 1 && chain_first_cycle > fuse_done_cycle &&
+          seq_first_cycle > chain_first_done, {
+          name, ": fuses loaded and broadcast before the first session"});
+    predict_repair(repair, repair);
+    check_repair(1, name);
+    expect_ready_pass = (exp_fail & ~exp_repaired) == '0 && exp_unrep == '0 && !chain_err_inject;
+    check(sched_ready_pass == expect_ready_pass, {name, ": ready_pass"});
     check(clr_count == run_clr_base, {name, ": start during power-on refused"});
     idle(4);
     check(sched_ready && !sched_busy && !sched_done, {name, ": ready holds"});
     fail_inject = '0;
+  endtask
+
+  task automatic reset_knobs();
+    for (int index = 0; index < NM; index++) begin
+      fail_passes[index]  = NEVER;
+      unrep_at[index]     = 0;
+      spares_start[index] = SPARES;
+    end
+    fail_inject = '0;
+    chain_err_inject = 1'b0;
+    load_len_max = 20;
+    chain_len_max = 30;
+    alloc_len_max = 12;
+    bira_busy_max = 5;
+    bira_mode = 2;
+  endtask
+
+  // Random repair scripts on a few memories
+  task automatic random_repair_knobs();
+    reset_knobs();
+    for (int index = 0; index < NM; index++) begin
+      if ($urandom_range(3, 0) != 0) continue;
+      fail_inject[index]  = 1'b1;
+      fail_passes[index]  = $urandom_range(PASS_LIMIT + 1, 0);
+      unrep_at[index]     = ($urandom_range(3, 0) == 0) ? $urandom_range(PASS_LIMIT, 1) : 0;
+      spares_start[index] = $urandom_range(SPARES, 0);
+    end
+  endtask
+
+  task automatic pulse_apply();
+    @(posedge clk);
+    acc_cmd_repair_apply_p <= 1'b1;
+    @(posedge clk);
+    acc_cmd_repair_apply_p <= 1'b0;
+  endtask
+
+  // Abort while the first session is in its allocation or its broadcast
+  task automatic abort_in_analysis(input bit in_chain, input string name);
+    bit timed_out;
+    int waited = 0;
+    mask_t first = members_of(0);
+    reset_knobs();
+    bira_mode = 1;
+    fail_inject = first & ~(first - 1);
+    fail_passes[$clog2(fail_inject)] = 1;
+    alloc_len_max = 120;
+    chain_len_max = 120;
+    setup_run('1, '1, 65535, 1'b0, 0);
+    acc_run_repair_en <= 1'b1;
+    pulse_start();
+    while (!(in_chain ? rchain_busy : alloc_busy) && waited < TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    acc_cmd_abort_p <= 1'b1;
+    @(posedge clk);
+    acc_cmd_abort_p <= 1'b0;
+    wait_for_done(timed_out);
+    check(!timed_out, {name, ": run ends"});
+    check(sched_done && sched_aborted && !sched_pass && !sched_busy, {name, ": aborted result"});
+    check(alloc_starts - run_alloc_base == 1 && chain_starts - run_chain_base == 1 &&
+          seq_starts - run_seq_base == 1, {name, ": allocation and broadcast finish, no retest"});
+    check(chain_done_cycle > chain_start_cycle, {name, ": broadcast completed"});
+    check(sched_mem_done == '0 && sched_mem_repaired == '0, {
+          name, ": interrupted session not done"});
+    check(sched_req == '0 && req_drop_bad == 0, {name, ": requests dropped after the broadcast"});
+    reset_knobs();
   endtask
 
   // Main sequence
@@ -622,6 +1079,8 @@ module tb_sched;
     int budget;
     int weight_sum;
     int weight_max;
+    mask_t members;
+    int first;
 
     acc_cmd_start_p = 1'b0;
     acc_cmd_abort_p = 1'b0;
@@ -629,6 +1088,9 @@ module tb_sched;
     acc_run_ustart = '0;
     acc_run_log_en = 1'b0;
     acc_run_bira_en = 1'b0;
+    acc_run_repair_en = 1'b0;
+    acc_cmd_repair_apply_p = 1'b0;
+    reset_knobs();
     acc_group_en = '1;
     acc_mem_en = '1;
     acc_budget = 16'hFFFF;
@@ -654,8 +1116,8 @@ module tb_sched;
           "no power-on test: pass, not ran, no session");
 
     // Power-on with the strap set, clean and with one failing memory
-    por_run('0, "power-on");
-    por_run(mask_t'(1) << $urandom_range(NM - 1, 0), "power-on with a fail");
+    por_run('0, 2, "power-on");
+    por_run(mask_t'(1) << $urandom_range(NM - 1, 0), 2, "power-on with a fail");
 
     // Power-on watchdog
     acc_wdog <= 50;
@@ -672,7 +1134,7 @@ module tb_sched;
           "power-on watchdog: ready with fail");
     stall_session = -1;
     acc_wdog <= 32'h0001_0000;
-    por_run('0, "power-on again");
+    por_run('0, 2, "power-on again");
 
     // Abort while idle does nothing
     acc_cmd_abort_p <= 1'b1;
@@ -739,6 +1201,7 @@ module tb_sched;
     check(req_over_gnt == 0, "no request rose over the held grant");
 
     // Abort at several points of a run
+    bira_mode = 0;
     abort_run(0, "abort at once");
     abort_run(3, "abort while packing");
     gnt_delay_max = 30;
@@ -801,6 +1264,7 @@ module tb_sched;
           err_wdog_cycle - err_wdog_progress
           ));
     stall_session = -1;
+    bira_mode = 2;
 
     // No watchdog when it is off, or when progress comes in time
     stall_session = seq_starts;
@@ -860,9 +1324,110 @@ module tb_sched;
     setup_run('1, '1, 4, 1'b0, 0);
     pulse_start();
     idle(60);
-    por_run('0, "power-on after a reset under traffic");
+    por_run('0, 2, "power-on after a reset under traffic");
     clean_run('1, '1, 7, 1'b0, "run after the reset");
 
+    // Runs with analysis and repair passes under random repair scripts
+    for (int trial = 0; trial < 40; trial++) begin
+      random_repair_knobs();
+      bira_mode = 1;
+      gnt_delay_max = $urandom_range(8, 0);
+      alloc_len_max = $urandom_range(30, 1);
+      chain_len_max = $urandom_range(60, 2);
+      bira_busy_max = $urandom_range(8, 0);
+      budget = ($urandom_range(1, 0) == 0) ? 65535 : $urandom_range(10, 1);
+      clean_run(($urandom_range(2, 0) == 0) ? mask_t'({$urandom, $urandom}) : '1, '1, budget,
+                $urandom_range(5, 0) == 0, $sformatf("repair run %0d", trial));
+    end
+    reset_knobs();
+    gnt_delay_max = 4;
+
+    // A repair chain mismatch fails the run
+    bira_mode = 1;
+    fail_inject = mask_t'(1);
+    fail_passes[0] = 1;
+    chain_err_inject = 1'b1;
+    clean_run('1, '1, 65535, 1'b0, "run with a chain mismatch");
+    reset_knobs();
+
+    // Allocation and broadcast are activity for the watchdog
+    bira_mode = 1;
+    fail_inject = mask_t'(1);
+    fail_passes[0] = 1;
+    alloc_len_max = 150;
+    chain_len_max = 150;
+    run_wdog_base = err_wdog_count;
+    setup_run('1, '1, 65535, 1'b0, 40);
+    acc_run_repair_en <= 1'b1;
+    pulse_start();
+    wait_for_done(timed_out);
+    check(!timed_out && err_wdog_count == run_wdog_base && !sched_aborted,
+          "watchdog: no expiry during long allocations and broadcasts");
+    predict_repair(1'b1, 1'b1);
+    check_repair(0, "watchdog with repair");
+    check(sched_pass && sched_mem_repaired == mask_t'(1), "watchdog with repair: memory repaired");
+    reset_knobs();
+
+    // Abort during the allocation and during the broadcast
+    abort_in_analysis(1'b0, "abort in the allocation");
+    abort_in_analysis(1'b1, "abort in the broadcast");
+    clean_run('1, '1, 9, 1'b0, "run after aborts in the analysis");
+
+    // Power-on with repair: repairable, unrepairable and a chain mismatch
+    reset_knobs();
+    for (int group = 0; group < NG; group++) begin
+      members = members_of(group);
+      first = $clog2(members & ~(members - 1));
+      fail_inject[first] = 1'b1;
+      fail_passes[first] = $urandom_range(SPARES, 1);
+    end
+    mem_en = fail_inject;
+    por_run(mem_en, 1, "power-on repair");
+    check(sched_ready_pass && sched_mem_repaired == mem_en, "power-on repair: all repaired");
+    reset_knobs();
+    mem_en = mask_t'(1) << $urandom_range(NM - 1, 0);
+    por_run(mem_en, 1, "power-on unrepairable");
+    check(!sched_ready_pass && sched_mem_unrep == mem_en, "power-on unrepairable: MEM_UNREP");
+    reset_knobs();
+    chain_err_inject = 1'b1;
+    por_run('0, 2, "power-on with a chain mismatch");
+    reset_knobs();
+    random_repair_knobs();
+    por_run(fail_inject, 1, "power-on with random repair scripts");
+    reset_knobs();
+
+    // Repair apply: load and broadcast when not loaded, then broadcast only
+    do_reset(1'b0, 1'b0);
+    idle(20);
+    mark_counts();
+    waited = fuse_loads;
+    pulse_apply();
+    @(posedge clk);
+    check(sched_repair_busy && sched_owner == HB_OWN_NONE && !sched_busy,
+          "repair apply: busy without the engine");
+    acc_cmd_start_p <= 1'b1;
+    run_clr_base = clr_count;
+    @(posedge clk);
+    acc_cmd_start_p <= 1'b0;
+    while (sched_repair_busy) @(posedge clk);
+    check(fuse_loads - waited == 1 && chain_starts - run_chain_base == 1 &&
+          chain_start_cycle > fuse_done_cycle && seq_starts == run_seq_base &&
+          clr_count == run_clr_base && !sched_busy,
+          "repair apply: one load, then one broadcast, and the start was ignored");
+    mark_counts();
+    pulse_apply();
+    idle(2);
+    while (sched_repair_busy) @(posedge clk);
+    check(fuse_loads - waited == 1 && chain_starts - run_chain_base == 1,
+          "second repair apply: broadcast only");
+    clean_run('1, '1, 65535, 1'b0, "run after repair apply");
+
+    check(chain_bad == 0, "no broadcast over another broadcast or a load");
+    check(alloc_bad == 0, "allocation only on the pass's memories, lanes idle and settled");
+    check(req_hold_bad == 0, "requests held through allocation, broadcast and retest");
+    check(req_drop_bad == 0, "requests drop only after the allocation and broadcast");
+    check(bira_clr_bad == 0, "analysis cleared with every pass start");
+    check(repair_busy_bad == 0, "repair busy covers every load and broadcast of the scheduler");
     check(reset_bad == 0, "outputs idle in every reset cycle");
     check(transparent_bad == 0, "no transparent session outside the in-field client");
     $display(
