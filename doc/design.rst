@@ -136,6 +136,129 @@ memory heavier than the budget alone is taken out before the sums. For example, 
 budget of 4 and weights 1, 8, 2, 3 in one group, the second memory is skipped with
 ``ERR.BUDGET`` and the sessions are {0, 2} and {3}.
 
+Repair sequencing
+-----------------
+
+The scheduler drives every step of the repair path itself, and each step is a start pulse
+to one unit and a done pulse back: ``sched_fuse_load_p`` and ``fuse_load_done_p`` for the
+fuse load, ``sched_chain_start_p`` and ``rchain_done_p`` for a broadcast, and
+``sched_alloc_start_p`` (with ``sched_alloc_mask``) and ``alloc_done_p`` for the spare
+allocator. Only one of these units works at a time, and none of them while the sequencer
+runs. The cycle counts below are the scheduler's own, from one unit's done pulse to the
+next start pulse, and the units' own times come on top.
+
+Power-on
+~~~~~~~~
+
+With ``por_en`` high the first cycle after reset (``ST_STRAP``) takes the straps and
+pulses the fuse load. When the load is done the scheduler starts the broadcast in the next
+cycle, and when the broadcast is done it goes on to the first session in the next cycle.
+The packer was loaded in ``ST_STRAP`` and has its answer long before that. With
+``por_repair_en`` also high, every power-on session runs with ``sched_bira_en`` and the
+repair passes below, exactly as a manufacturing run with ``BIRA_EN`` and ``REPAIR_EN``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - waits for
+     - cycles of its own
+   * - ``ST_STRAP``
+     - nothing
+     - 1
+   * - ``ST_LOAD``
+     - ``fuse_load_done_p``
+     - 1 after the done pulse
+   * - ``ST_CHAIN``
+     - ``rchain_done_p``
+     - 1 after the done pulse
+   * - ``ST_PACK``
+     - the packer's answer and an idle sequencer
+     - 1
+
+A bad fuse record raises ``ERR.FUSE`` in the fuse controller and is not counted by the
+scheduler, so ``ready_pass`` falls only for ``ERR.PROG``, ``ERR.WDOG``, ``ERR.REPAIR``,
+``ERR.UNREP`` or a memory that failed and was not repaired.
+
+Sessions with analysis
+~~~~~~~~~~~~~~~~~~~~~~
+
+A session of a run with ``BIRA_EN`` keeps its requests up from the window phase to its very
+end. ``session_q`` holds the session's memories, ``sched_lane_act`` the memories of the
+current pass, and ``pass_count_q`` counts the passes from 1. Every sequencer start also
+pulses ``sched_bira_clr_p``, so each lane starts a pass with an empty fail store.
+
+When the sequencer reports a clean end of a pass (no abort, no program error), the
+scheduler waits in ``ST_SETTLE`` for at least four cycles and until the registered OR of
+every lane's ``lane_bira_busy`` is low. That covers the four cycles after a lane's last
+compare in which its analysis outputs may still change. It then starts the allocator on
+the memories of the pass. At ``alloc_done_p`` it takes ``alloc_new``, ``alloc_unrep`` and
+``lane_bira_fail`` of the pass into registers, reduces them to one bit each in the next
+cycle and decides in the cycle after that, so no 32-lane reduction meets a decision in one
+cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - entered on
+     - cycles of its own
+   * - ``ST_SETTLE``
+     - ``seq_done_p`` of a clean pass
+     - at least 4, then ``sched_alloc_start_p`` in the next cycle
+   * - ``ST_ALLOC``
+     - ``sched_alloc_start_p``
+     - until ``alloc_done_p``
+   * - ``ST_TALLY``
+     - ``alloc_done_p``
+     - 2
+   * - ``ST_CHAIN``
+     - a pass that gave some memory a new entry
+     - until ``rchain_done_p``, then 1 to the retest start or the end of the session
+
+From a pass's ``seq_done_p`` to the allocator start there are 5 cycles, and from
+``alloc_done_p`` to the broadcast start 3 cycles. A session whose pass gave no new entry
+drops its requests 3 cycles after ``alloc_done_p``, and a retest starts, or the session's
+requests drop, 1 cycle after ``rchain_done_p``. A pass with new entries therefore costs
+9 cycles of the scheduler's own on top of the program, the allocation and the broadcast.
+
+The decision after each allocation works on the memories of the pass:
+
+* A memory that got new entries is retested in the next pass, when ``REPAIR_EN`` is set and
+  the pass was not pass R+C+1.
+* A memory that the allocator found unrepairable, or that failed in pass R+C+1 of a run with
+  ``REPAIR_EN``, sets its ``MEM_UNREP`` bit and ``ERR.UNREP``.
+* A memory of a retest (pass 2 or later) whose pass found no fail sets its ``MEM_REPAIRED``
+  bit.
+
+For example, with two spare rows and two spare columns, a memory whose pass 1 fails and
+whose retest is clean takes two passes, one allocation with new entries, one broadcast and
+a second allocation that gives nothing. A memory that keeps failing takes all five passes
+and ends unrepairable, because pass 5 is the last one allowed.
+
+An abort, an early release or the watchdog in ``ST_SETTLE``, ``ST_ALLOC``, ``ST_TALLY`` or
+the session's ``ST_CHAIN`` is only recorded. The allocation and the broadcast it started
+finish, no retest follows, and the run then ends aborted with the session's ``MEM_DONE``
+bits clear. An abort during a pass stops the sequencer as in any run, and that pass is not
+analyzed. The watchdog counts none of the cycles in which the allocator or the chain is
+busy or a lane reports ``lane_bira_busy``, so only the few cycles of ``ST_TALLY`` count.
+
+Repair commands
+~~~~~~~~~~~~~~~
+
+``CMD.REPAIR_APPLY`` reaches the scheduler as ``acc_cmd_repair_apply_p``. In ``ST_IDLE``
+it starts the broadcast when ``fuse_loaded`` is set and the fuse load otherwise, and the
+load is followed by a broadcast as at power-on. The owner stays ``HB_OWN_NONE`` and
+``STATUS.BUSY`` stays clear. ``CMD.FUSE_APPEND`` goes from the register file straight to
+the fuse controller.
+
+``sched_repair_busy`` is high while the scheduler is in ``ST_LOAD`` or ``ST_CHAIN``. The
+top ORs it into ``FUSE_STATUS.BUSY``, so the bit has no gap between the load and the
+broadcast of one command. The register file also refuses every command in the three cycles
+that start with the pulse of an accepted one (START, FUSE_APPEND or REPAIR_APPLY), which
+covers the cycles before the scheduler or the fuse controller shows itself busy. Two commands in quick
+succession from the TAP and the APB can therefore never both be accepted.
+
 Address generation
 ------------------
 
