@@ -9,10 +9,3 @@
 // contains "unused", which Verilator accepts. slang has no such rule, so unused nets are
 // left to Verilator, which still reports every other one.
 -Wno-unused-net
-
-// Units not yet instantiated
-// hb_lane does not instantiate the lane analysis yet, so it is elaborated as a second top
-// with its default parameters, which also lints it with the bound checker.
---top hb_bira_lane
-// The spare allocator is elaborated as a further top for the same reason.
---top hb_bira_alloc
