@@ -256,8 +256,9 @@ the fuse controller.
 top ORs it into ``FUSE_STATUS.BUSY``, so the bit has no gap between the load and the
 broadcast of one command. The register file also refuses every command in the three cycles
 that start with the pulse of an accepted one (START, FUSE_APPEND or REPAIR_APPLY), which
-covers the cycles before the scheduler or the fuse controller shows itself busy. Two commands in quick
-succession from the TAP and the APB can therefore never both be accepted.
+covers the cycles before the scheduler or the fuse controller shows itself busy. Two
+commands in quick succession from the TAP and the APB can therefore never both be
+accepted.
 
 Address generation
 ------------------
