@@ -11,7 +11,6 @@ module tb_bira_alloc;
   localparam int E = 2 * SR * SC;
   localparam int EV = (E > 0) ? E : 1;
   localparam int TW = HB_TARGET_W;
-  localparam int BW = 7;
   localparam int TIMEOUT = 2000;
 
   // Clock and DUT ports
@@ -125,27 +124,59 @@ module tb_bira_alloc;
     return online_valid[mem][spare] && !old_valid[mem][spare];
   endfunction
 
-  // Drive the buses from the arrays; the table bus also follows the writes
+  // Drive the buses from the arrays, whole buses at a time
+  logic [NM*S-1:0] base_valid = '0;
+  logic [NM*S*TW-1:0] base_target = '0;
+
   task automatic drive_lanes();
+    logic [NM-1:0] fail_bus = '0;
+    logic [NM-1:0] unrep_bus = '0;
+    logic [NM*S-1:0] new_valid_bus = '0;
+    logic [NM*S*TW-1:0] new_target_bus = '0;
+    logic [NM*EV-1:0] store_valid_bus = '0;
+    logic [NM*EV*TW-1:0] store_row_bus = '0;
+    logic [NM*EV*7-1:0] store_bit_bus = '0;
+    logic [NM*S-1:0] old_valid_bus = '0;
+    logic [NM*S*TW-1:0] old_target_bus = '0;
     for (int mem = 0; mem < NM; mem++) begin
-      lane_bira_fail[mem]  <= mem_fail[mem];
-      lane_bira_unrep[mem] <= mem_unrep[mem];
+      fail_bus[mem]  = mem_fail[mem];
+      unrep_bus[mem] = mem_unrep[mem];
       for (int spare = 0; spare < S; spare++) begin
-        lane_bira_new_valid[S*mem+spare] <= online_valid[mem][spare];
-        lane_bira_new_target[TW*(S*mem+spare)+:TW] <= TW'(online_target[mem][spare]);
-        fuse_tab_valid[S*mem+spare] <= old_valid[mem][spare];
-        fuse_tab_target[TW*(S*mem+spare)+:TW] <= TW'(old_target[mem][spare]);
+        new_valid_bus[S*mem+spare] = online_valid[mem][spare];
+        new_target_bus[TW*(S*mem+spare)+:TW] = TW'(online_target[mem][spare]);
+        old_valid_bus[S*mem+spare] = old_valid[mem][spare];
+        old_target_bus[TW*(S*mem+spare)+:TW] = TW'(old_target[mem][spare]);
       end
       for (int entry = 0; entry < EV; entry++) begin
-        lane_bira_store_valid[EV*mem+entry] <= (E > 0) && cell_valid[mem][entry];
-        lane_bira_store_row[TW*(EV*mem+entry)+:TW] <= TW'(cell_row[mem][entry]);
-        lane_bira_store_bit[7*(EV*mem+entry)+:7] <= 7'(cell_bit[mem][entry]);
+        store_valid_bus[EV*mem+entry] = (E > 0) && cell_valid[mem][entry];
+        store_row_bus[TW*(EV*mem+entry)+:TW] = TW'(cell_row[mem][entry]);
+        store_bit_bus[7*(EV*mem+entry)+:7] = 7'(cell_bit[mem][entry]);
       end
     end
+    lane_bira_fail <= fail_bus;
+    lane_bira_unrep <= unrep_bus;
+    lane_bira_new_valid <= new_valid_bus;
+    lane_bira_new_target <= new_target_bus;
+    lane_bira_store_valid <= store_valid_bus;
+    lane_bira_store_row <= store_row_bus;
+    lane_bira_store_bit <= store_bit_bus;
+    base_valid <= old_valid_bus;
+    base_target <= old_target_bus;
   endtask
 
-  // Table model and write log
-  int write_count = 0;
+  // Table model: the old entries, and the entries written since the last start
+  logic [NM*S-1:0] written_valid = '0;
+  logic [NM*S*TW-1:0] written_target = '0;
+
+  always_comb begin
+    fuse_tab_valid = base_valid | written_valid;
+    for (int entry = 0; entry < NM * S; entry++) begin
+      fuse_tab_target[TW*entry+:TW] = written_valid[entry] ? written_target[TW*entry+:TW] :
+          base_target[TW*entry+:TW];
+    end
+  end
+
+  // Write log
   int write_mem[$];
   int write_spare[$];
   int write_target[$];
@@ -159,16 +190,19 @@ module tb_bira_alloc;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (rst_n && sched_alloc_start_p) written_valid <= '0;
     if (rst_n && alloc_wr_p) begin
       int entry;
       entry = S * int'(alloc_wr_mem) + int'(alloc_wr_spare);
       write_mem.push_back(int'(alloc_wr_mem));
       write_spare.push_back(int'(alloc_wr_spare));
       write_target.push_back(int'(alloc_wr_target));
-      write_count <= write_count + 1;
-      if (alloc_wr_mem >= NM || alloc_wr_spare >= S || !in_pass) write_bad <= write_bad + 1;
-      else fuse_tab_valid[entry] <= 1'b1;
-      if (alloc_wr_mem < NM && alloc_wr_spare < S) fuse_tab_target[TW*entry+:TW] <= alloc_wr_target;
+      if (int'(alloc_wr_mem) >= NM || int'(alloc_wr_spare) >= S || !in_pass) begin
+        write_bad <= write_bad + 1;
+      end else begin
+        written_valid[entry] <= 1'b1;
+        written_target[TW*entry+:TW] <= alloc_wr_target;
+      end
     end
     if (rst_n && sched_alloc_start_p) start_cycle <= cycle;
     if (rst_n && alloc_done_p) begin
@@ -256,15 +290,36 @@ module tb_bira_alloc;
     return 1'b0;
   endfunction
 
+  // Every online spare written with the lane's target
+  function automatic bit online_written(input int mem, input bit new_valid[S],
+                                        input int new_target[S]);
+    for (int spare = 0; spare < S; spare++) begin
+      if (!online(mem, spare)) continue;
+      if (!new_valid[spare] || new_target[spare] != online_target[mem][spare]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Two spares of one kind from the search on the same target
+  function automatic bit search_twice(input int mem, input bit new_valid[S],
+                                      input int new_target[S]);
+    for (int spare = 0; spare < S; spare++) begin
+      for (int other = spare + 1; other < S; other++) begin
+        if (is_row(spare) != is_row(other) || !new_valid[spare] || !new_valid[other]) continue;
+        if (online(mem, spare) || online(mem, other)) continue;
+        if (new_target[spare] == new_target[other]) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // One pass: start, wait for done, check every memory against the brute force
   int pass_count = 0;
   int repairable_count = 0;
   int unrep_count = 0;
   int max_cycles = 0;
-  int max_active = 0;
 
   task automatic run_pass(input logic [NM-1:0] mask, input string name, output int cycles);
-    int active = 0;
     bit timed_out = 1'b0;
     bit bad_memory = 1'b0;
     drive_lanes();
@@ -324,7 +379,6 @@ module tb_bira_alloc;
         end
         continue;
       end
-      active++;
       expect_unrep = mem_unrep[mem] || !cover_exists(mem);
       if (expect_unrep) begin
         unrep_count++;
@@ -336,12 +390,8 @@ module tb_bira_alloc;
         continue;
       end
       repairable_count++;
-      for (int spare = 0; spare < S; spare++) begin
-        if (online(
-                mem, spare
-            ) && (!new_valid[spare] || new_target[spare] != online_target[mem][spare]))
-          online_missing = 1'b1;
-      end
+      online_missing = !online_written(mem, new_valid, new_target);
+      if (search_twice(mem, new_valid, new_target)) duplicate = 1'b1;
       if (alloc_unrep[mem] || alloc_new[mem] != (writes != 0) || duplicate || on_old ||
           online_missing || !covers_all(
               mem, new_valid, new_target
@@ -349,28 +399,27 @@ module tb_bira_alloc;
         bad_memory = 1'b1;
         $display("  %s: memory %0d repairable, got unrep %0b new %0b writes %0d, %0b %0b %0b %s",
                  name, mem, alloc_unrep[mem], alloc_new[mem], writes, duplicate, on_old,
-                 online_missing, "(duplicate, on an old entry, online spare missing)");
+                 online_missing, "(twice, on an old entry, online spare missing)");
         show_memory(mem);
       end
     end
     check(!bad_memory, {name, ": every memory's outcome agrees with the brute force"});
     pass_count++;
     if (cycles > max_cycles) max_cycles = cycles;
-    if (active > max_active) max_active = active;
   endtask
 
   function automatic void show_memory(input int mem);
     $display("    fail %0b unrep %0b", mem_fail[mem], mem_unrep[mem]);
     for (int spare = 0; spare < S; spare++) begin
-      $display("    spare %0d (%s): old %0b %0d, online %0b %0d", spare, is_row(spare
-               ) ? "row" : "col", old_valid[mem][spare], old_target[mem][spare],
-               online_valid[mem][spare], online_target[mem][spare]);
+      string kind = is_row(spare) ? "row" : "col";
+      $display("    spare %0d (%s): old %0b %0d, online %0b %0d", spare, kind,
+               old_valid[mem][spare], old_target[mem][spare], online_valid[mem][spare],
+               online_target[mem][spare]);
     end
     for (int entry = 0; entry < E; entry++) begin
-      if (cell_valid[mem][entry])
-        $display(
-            "    cell %0d: row %0d bit %0d", entry, cell_row[mem][entry], cell_bit[mem][entry]
-        );
+      int row = cell_row[mem][entry];
+      int bit_index = cell_bit[mem][entry];
+      if (cell_valid[mem][entry]) $display("    cell %0d: row %0d bit %0d", entry, row, bit_index);
     end
     foreach (write_mem[index]) begin
       if (write_mem[index] == mem)
@@ -449,8 +498,6 @@ module tb_bira_alloc;
     lane_bira_store_valid = '0;
     lane_bira_store_row = '0;
     lane_bira_store_bit = '0;
-    fuse_tab_valid = '0;
-    fuse_tab_target = '0;
     apply_reset();
     check(!alloc_busy && !alloc_done_p && !alloc_wr_p && alloc_new == '0 && alloc_unrep == '0,
           "idle after reset");

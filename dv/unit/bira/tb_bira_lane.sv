@@ -38,6 +38,7 @@ module tb_bira_shape #(
     parameter int DW = 8,
     parameter int BW = 3,
     parameter int PASSES = 100,
+    parameter int LANE = -1,
     parameter string NAME = "shape"
 ) (
     input logic clk,
@@ -53,7 +54,7 @@ module tb_bira_shape #(
   localparam int TW = 13;
   localparam int SBW = 7;
   localparam int ROWS = 1 << RAW;
-  localparam int DIRECTED = 16;
+  localparam int DIRECTED = 20;
 
   logic sched_bira_clr_p = 1'b0;
   logic bira_en = 1'b0;
@@ -71,33 +72,60 @@ module tb_bira_shape #(
   wire [EV*TW-1:0] bira_store_row;
   wire [EV*SBW-1:0] bira_store_bit;
 
-  hb_bira_lane #(
-      .RAW(RAW),
-      .CAW(CAW),
-      .AW(AW),
-      .DW(DW),
-      .BW(BW),
-      .SPARE_ROWS(SR),
-      .SPARE_COLS(SC)
-  ) u_dut (
-      .clk(clk),
-      .rst_n(rst_n),
-      .sched_bira_clr_p(sched_bira_clr_p),
-      .bira_en(bira_en),
-      .tab_valid(tab_valid),
-      .tab_target(tab_target),
-      .lane_cmp_fail_s1(lane_cmp_fail_s1),
-      .lane_cmp_bits_s1(lane_cmp_bits_s1),
-      .lane_cmp_addr_s1(lane_cmp_addr_s1),
-      .bira_busy(bira_busy),
-      .bira_fail(bira_fail),
-      .bira_unrep(bira_unrep),
-      .bira_new_valid(bira_new_valid),
-      .bira_new_target(bira_new_target),
-      .bira_store_valid(bira_store_valid),
-      .bira_store_row(bira_store_row),
-      .bira_store_bit(bira_store_bit)
-  );
+  // The geometry comes either from the parameters or from a lane of the memory table
+  generate
+    if (LANE >= 0) begin : g_table
+      hb_bira_lane #(
+          .LANE(LANE)
+      ) u_dut (
+          .clk(clk),
+          .rst_n(rst_n),
+          .sched_bira_clr_p(sched_bira_clr_p),
+          .bira_en(bira_en),
+          .tab_valid(tab_valid),
+          .tab_target(tab_target),
+          .lane_cmp_fail_s1(lane_cmp_fail_s1),
+          .lane_cmp_bits_s1(lane_cmp_bits_s1),
+          .lane_cmp_addr_s1(lane_cmp_addr_s1),
+          .bira_busy(bira_busy),
+          .bira_fail(bira_fail),
+          .bira_unrep(bira_unrep),
+          .bira_new_valid(bira_new_valid),
+          .bira_new_target(bira_new_target),
+          .bira_store_valid(bira_store_valid),
+          .bira_store_row(bira_store_row),
+          .bira_store_bit(bira_store_bit)
+      );
+    end else begin : g_explicit
+      hb_bira_lane #(
+          .RAW(RAW),
+          .CAW(CAW),
+          .AW(AW),
+          .DW(DW),
+          .BW(BW),
+          .SPARE_ROWS(SR),
+          .SPARE_COLS(SC)
+      ) u_dut (
+          .clk(clk),
+          .rst_n(rst_n),
+          .sched_bira_clr_p(sched_bira_clr_p),
+          .bira_en(bira_en),
+          .tab_valid(tab_valid),
+          .tab_target(tab_target),
+          .lane_cmp_fail_s1(lane_cmp_fail_s1),
+          .lane_cmp_bits_s1(lane_cmp_bits_s1),
+          .lane_cmp_addr_s1(lane_cmp_addr_s1),
+          .bira_busy(bira_busy),
+          .bira_fail(bira_fail),
+          .bira_unrep(bira_unrep),
+          .bira_new_valid(bira_new_valid),
+          .bira_new_target(bira_new_target),
+          .bira_store_valid(bira_store_valid),
+          .bira_store_row(bira_store_row),
+          .bira_store_bit(bira_store_bit)
+      );
+    end
+  endgenerate
 
   wire [S+S*TW+EV+EV*TW+EV*SBW+1:0] results = {
     bira_fail,
@@ -263,6 +291,31 @@ module tb_bira_shape #(
     end
   endfunction
 
+  // Two rows and two bits with two cells each on rows and bits of their own: eight open
+  // cells, no must-repair, and a cover with every spare
+  function automatic void add_full_store(int extra);
+    int rows[8];
+    int bits[8];
+    int base_row = $urandom_range(0, ROWS - 1);
+    int base_bit = $urandom_range(0, DW - 1);
+    for (int n = 0; n < 8; n++) begin
+      rows[n] = (base_row + n * ((ROWS > 8) ? ROWS / 8 : 1)) % ROWS;
+      bits[n] = (base_bit + n * ((DW > 8) ? DW / 8 : 1)) % DW;
+    end
+    add_cell(rows[0], bits[0]);
+    add_cell(rows[0], bits[1]);
+    add_cell(rows[1], bits[2]);
+    add_cell(rows[1], bits[3]);
+    add_cell(rows[2], bits[4]);
+    add_cell(rows[3], bits[4]);
+    add_cell(rows[4], bits[5]);
+    add_cell(rows[5], bits[5]);
+    shuffle_words();
+    if (extra == 1) add_cell(rows[0], bits[6]);
+    if (extra == 2) add_cell(rows[6], bits[4]);
+    if (extra == 3) add_cell(rows[6], bits[6]);
+  endfunction
+
   function automatic void shuffle_words();
     word_t swap;
     for (int index = words.size() - 1; index > 0; index--) begin
@@ -296,7 +349,7 @@ module tb_bira_shape #(
   endfunction
 
   function automatic void make_random_pass();
-    int kind = $urandom_range(0, 12);
+    int kind = $urandom_range(0, 16);
     word_t word;
     make_pools();
     make_old_table();
@@ -374,6 +427,26 @@ module tb_bira_shape #(
         for (int s = 0; s < SR; s++) if (old_valid[s] != 0) add_cell(old_target[s], pick_bit());
         for (int s = SR; s < S; s++) if (old_valid[s] != 0) add_cell(pick_row(), old_target[s]);
         repeat ($urandom_range(0, 3)) add_cell(pick_row(), pick_bit());
+      end
+      13, 14: begin
+        label = "full store";
+        if (E >= 8 && ROWS >= 8) add_full_store($urandom_range(0, 3));
+        else add_cell(pick_row(), pick_bit());
+      end
+      11, 12: begin
+        // Few rows and bits, many words: must-repair thresholds and re-checks meet often
+        label = "dense small map";
+        pool_rows.delete();
+        pool_bits.delete();
+        repeat ($urandom_range(2, 5)) pool_rows.push_back($urandom_range(0, ROWS - 1));
+        repeat ($urandom_range(2, 5)) pool_bits.push_back($urandom_range(0, DW - 1));
+        repeat ($urandom_range(4, 30)) begin
+          word.row  = pool_rows[$urandom_range(0, pool_rows.size() - 1)];
+          word.col  = $urandom_range(0, (1 << CAW) - 1);
+          word.bits = '0;
+          repeat ($urandom_range(1, 3)) word.bits[pool_bits[$urandom_range(0, pool_bits.size() - 1)]] = 1'b1;
+          words.push_back(word);
+        end
       end
       default: begin
         // Cells only on as many rows and bits as there are spares, so a cover exists
@@ -521,6 +594,11 @@ module tb_bira_shape #(
         add_cell(4, 3);
         add_cell(5, 0);
       end
+      15, 16, 17, 18: begin
+        label = $sformatf("full store, extra %0d", index - 15);
+        if (E >= 8) add_full_store(index - 15);
+        else add_cell(1, 1);
+      end
       default: begin
         label = "old spares without fails";
         set_old(0, 1);
@@ -583,6 +661,20 @@ module tb_bira_shape #(
     end
     check(settle <= 5, $sformatf("%s %s: busy for %0d cycles after the last fail", NAME, label,
                                  settle));
+
+    // The allocator then writes the new spares and others into the table, and the results
+    // must still hold until the next pass
+    for (int s = 0; s < S; s++) begin
+      if (bira_new_valid[s] || $urandom_range(0, 2) == 0) begin
+        tab_valid[s] = 1'b1;
+        tab_target[s*TW+:TW] = bira_new_valid[s] ? bira_new_target[s*TW+:TW] : TW'($urandom());
+      end
+    end
+    repeat (4) begin
+      @(negedge clk);
+      check(results == snapshot, $sformatf("%s %s: results changed after the table was written",
+                                           NAME, label));
+    end
     if (settle > max_settle) max_settle = settle;
 
     // Fail cells of the pass
@@ -729,6 +821,7 @@ module tb_bira_shape #(
   endtask
 
   initial begin
+    int scale;
     done = 1'b0;
     wait (rst_n);
     repeat (2) @(negedge clk);
@@ -736,12 +829,13 @@ module tb_bira_shape #(
       make_directed_pass(index);
       run_pass(1'b1);
     end
-    for (int pass = 0; pass < PASSES; pass++) begin
+    if (!$value$plusargs("scale=%d", scale)) scale = 1;
+    for (int pass = 0; pass < PASSES * scale; pass++) begin
       make_random_pass();
       run_pass($urandom_range(0, 19) != 0);
     end
     $display("tb_bira_lane: %s %0d passes, %0d unrepairable, %0d new spares, %0d stored cells, %0d full stores, busy at most %0d cycles",
-             NAME, PASSES + DIRECTED, unrep_passes, new_spares_seen, stored_seen, overflow_like,
+             NAME, PASSES * scale + DIRECTED, unrep_passes, new_spares_seen, stored_seen, overflow_like,
              max_settle);
     done = 1'b1;
   end
@@ -749,13 +843,17 @@ endmodule
 
 module tb_bira_lane;
   import tb_bira_pkg::*;
+  `include "hb_defs.vh"
+  `include "hb_cfg.vh"
+
+  localparam int TABLE_LANE = 8;
 
   localparam int WATCHDOG = 2_000_000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   int cycle = 0;
-  wire [6:0] done;
+  wire [7:0] done;
 
   always #5 clk = !clk;
 
@@ -871,6 +969,22 @@ module tb_bira_lane;
       .clk (clk),
       .rst_n(rst_n),
       .done(done[6])
+  );
+
+  tb_bira_shape #(
+      .SR(HB_SPARE_ROWS),
+      .SC(HB_SPARE_COLS),
+      .RAW(int'(HB_MEM_RAW[16*TABLE_LANE+:16])),
+      .CAW(int'(HB_MEM_CAW[16*TABLE_LANE+:16])),
+      .DW(int'(HB_MEM_WIDTH[16*TABLE_LANE+:16])),
+      .BW(int'(HB_MEM_BW[16*TABLE_LANE+:16])),
+      .PASSES(200),
+      .LANE(TABLE_LANE),
+      .NAME("table lane 8")
+  ) u_table (
+      .clk (clk),
+      .rst_n(rst_n),
+      .done(done[7])
   );
 
   initial begin
