@@ -19,20 +19,23 @@ Units
      - TAP, APB slave, clock crossings, TAP and APB arbiter, register file
    * - ``hb_sched``
      - 1
-     - engine arbiter, run control, sessions under the power budget, power-on sequence, window requests, watchdog
+     - engine arbiter, run control, sessions under the power budget, power-on sequence, repair sequencing, window requests, watchdog
    * - ``hb_seq``
      - 1
      - program store and parameter table, built-in ROM, element fetch and check, loops, pauses, broadcast, barrier
    * - ``hb_lane``
      - per memory
-     - ``hb_agen``, ``hb_dgen``, ``hb_port`` and the lane part of ``hb_cmp``
+     - ``hb_agen``, ``hb_dgen``, ``hb_port``, the lane part of ``hb_cmp`` and the lane analysis ``hb_bira_lane``
+   * - ``hb_bira_alloc``
+     - 1
+     - shared spare allocator
    * - ``hb_fuse``
      - 1
-     - repair table, fuse load, fuse append, REPAIR window and FUSE_STATUS; built but not yet instantiated in ``hb_top``
+     - repair table, fuse load, fuse append, REPAIR window and FUSE_STATUS
    * - ``hb_rchain``
      - 1
-     - repair chain broadcast with readback; built but not yet instantiated in ``hb_top``
-   * - ``hb_bira``, ``hb_safe``, log part of ``hb_cmp``
+     - repair chain broadcast with readback
+   * - ``hb_safe``, log part of ``hb_cmp``
      - 1
      - not yet built; ``hb_top`` drives their outputs to the reset values of ``interface.rst``
 
