@@ -1,0 +1,60 @@
+// Smoke check of the repair path through the top level
+#include <cstdio>
+
+#include "hb_tb_apb.h"
+#include "hb_tb_flow.h"
+#include "hb_tb_regs.h"
+#include "hb_tb_sram.h"
+#include "hb_tb_tests.h"
+
+// One stuck cell in the first memory of group 0, found by a run with analysis and repair
+// passes, repaired through the table and the chain, and clean on its retest
+HB_TB_TEST(repair_smoke) {
+  env.watchdog_cycles = 20000000;
+  if (!env.power_up(true)) return;
+  uint32_t fuse_status = env.apb->read(hb_reg::fuse_status);
+  env.check(fuse_status & 2u, "FUSE_STATUS 0x%08x after power-on, LOADED expected", fuse_status);
+
+  int mem = 0;
+  while (mem < env.nmem && env.mems[mem].group != 0) mem++;
+  hb_fault fault;
+  fault.kind = hb_fault_kind::stuck_at;
+  fault.victim.row = 1;
+  fault.victim.col = 0;
+  fault.value = 1;
+  fault.label = "stuck-at-1 at row 1, column 0";
+  env.srams[mem]->mem.inject(fault);
+  uint64_t updates = env.srams[mem]->updates;
+
+  hb_run_cfg run_cfg = march_cfg(env, 1u, 1u << mem);
+  run_cfg.bira_en = true;
+  run_cfg.repair_en = true;
+  if (!start_run(env, run_cfg, false)) {
+    env.error("CMD.START with BIRA_EN and REPAIR_EN refused after power-on");
+    return;
+  }
+  if (!wait_run_done(env, 40 * run_cycle_bound(env, run_cfg))) return;
+
+  uint32_t bit = 1u << mem;
+  uint32_t status = env.apb->read(hb_reg::status);
+  uint32_t err = env.apb->read(hb_reg::err);
+  env.check((status & hb_reg::st_done) && (status & hb_reg::st_pass),
+            "STATUS 0x%08x, DONE and PASS expected after the repair", status);
+  env.check(env.apb->read(hb_reg::mem_fail) == bit, "MEM_FAIL only memory %d expected", mem);
+  env.check(env.apb->read(hb_reg::mem_done) == bit, "MEM_DONE only memory %d expected", mem);
+  env.check(env.apb->read(hb_reg::mem_repaired) == bit, "MEM_REPAIRED only memory %d expected",
+            mem);
+  env.check(env.apb->read(hb_reg::mem_unrep) == 0, "MEM_UNREP should be clear");
+  env.check((err & 0x1C0u) == 0, "ERR 0x%08x has FUSE, REPAIR or UNREP", err);
+
+  int soft = 0;
+  int spares = env.build.spare_rows + env.build.spare_cols;
+  for (int spare = 0; spare < spares; spare++) {
+    uint32_t entry = env.apb->read(hb_reg::repair + 16 * mem + 4 * spare);
+    if ((entry >> 16 & 1) && !(entry >> 17 & 1)) soft++;
+  }
+  env.check(soft >= 1, "memory %d has no soft REPAIR entry after the run", mem);
+  env.check(env.srams[mem]->updates > updates && env.srams[mem]->mem.repair_bits() != 0,
+            "memory %d: its repair register was not updated with the new entry", mem);
+  env.info("repair smoke: memory %d repaired with %d soft entries", mem, soft);
+}
