@@ -237,6 +237,7 @@ module hb_top (
   wire [HB_NMEM*STORE_V-1:0] lane_bira_store_valid;
   wire [HB_NMEM*STORE_V*HB_TARGET_W-1:0] lane_bira_store_row;
   wire [HB_NMEM*STORE_V*7-1:0] lane_bira_store_bit;
+  wire [HB_NMEM-1:0] lane_log_hold;
 
   // Repair table, fuse controller, chain and allocator
   wire fuse_load_done_p;
@@ -263,10 +264,16 @@ module hb_top (
   wire [HB_NMEM-1:0] alloc_unrep;
   wire [31:0] regs_fuse_status;
 
-  // Units that land later drive their reset values
-  wire [HB_ERR_W-1:0] err_set;
+  // Diagnosis log
   wire [31:0] log_win_rdata;
   wire [31:0] log_status;
+  wire log_wait;
+  wire log_err_p;
+  wire [HB_LS_COUNT_W-1:0] log_credit_free;
+  wire log_credit_ret_p;
+
+  // Units that land later drive their reset values
+  wire [HB_ERR_W-1:0] err_set;
   wire [31:0] safe_status;
   wire [HB_NMEM-1:0] safe_failed;
   wire [HB_NMEM-1:0] safe_skipped;
@@ -278,8 +285,6 @@ module hb_top (
   reg [4:0] repair_err_mem_q;
   integer port_index;
 
-  assign log_win_rdata = 32'd0;
-  assign log_status = 32'd0;
   assign safe_status = 32'd0;
   assign safe_failed = {HB_NMEM{1'b0}};
   assign safe_skipped = {HB_NMEM{1'b0}};
@@ -308,13 +313,7 @@ module hb_top (
     acc_safe_period,
     acc_safe_mask,
     acc_safe_gnt_to,
-    lane_cmp_valid_s1,
-    lane_cmp_fail_s1,
-    lane_cmp_bits_s1,
-    lane_cmp_addr_s1,
-    lane_cmp_op_s1,
-    lane_cmp_elem_s1,
-    lane_cmp_iter_s1
+    lane_cmp_valid_s1
   };
 
   // Port errors
@@ -342,7 +341,8 @@ module hb_top (
   assign err_set = sched_err_set | ({{(HB_ERR_W - 1) {1'b0}}, port_err_any_s1} << HB_ERR_PORT) |
       ({{(HB_ERR_W - 1) {1'b0}}, seq_err_prog_p} << HB_ERR_PROG) |
       ({{(HB_ERR_W - 1) {1'b0}}, fuse_err_p} << HB_ERR_FUSE) |
-      ({{(HB_ERR_W - 1) {1'b0}}, rchain_err_p} << HB_ERR_REPAIR);
+      ({{(HB_ERR_W - 1) {1'b0}}, rchain_err_p} << HB_ERR_REPAIR) |
+      ({{(HB_ERR_W - 1) {1'b0}}, log_err_p} << HB_ERR_LOG);
 
   // A load or broadcast of the scheduler's own counts as busy from its command to its end
   assign regs_fuse_status = fuse_status | ({31'd0, sched_repair_busy} << HB_FS_BUSY);
@@ -457,6 +457,7 @@ module hb_top (
       .alloc_unrep(alloc_unrep),
       .lane_bira_fail(lane_bira_fail),
       .lane_bira_busy(lane_bira_busy),
+      .log_wait(log_wait),
       .sched_seq_start_p(sched_seq_start_p),
       .sched_seq_alg(sched_seq_alg),
       .sched_seq_ustart(sched_seq_ustart),
@@ -643,6 +644,8 @@ module hb_top (
           .sched_bira_clr_p(sched_bira_clr_p),
           .lane_tab_valid(fuse_tab_valid[SPARES*lane_index+:SPARES]),
           .lane_tab_target(fuse_tab_target[SPARES*HB_TARGET_W*lane_index+:SPARES*HB_TARGET_W]),
+          .log_credit_free(log_credit_free),
+          .log_credit_ret_p(log_credit_ret_p),
           .fn_ce(fn_ce[lane_index]),
           .fn_we(fn_we[lane_index]),
           .fn_addr(fn_addr[AOFF+:AW]),
@@ -677,9 +680,36 @@ module hb_top (
           .lane_bira_store_valid(lane_bira_store_valid[STORE_V*lane_index+:STORE_V]),
           .lane_bira_store_row(
               lane_bira_store_row[STORE_V*HB_TARGET_W*lane_index+:STORE_V*HB_TARGET_W]),
-          .lane_bira_store_bit(lane_bira_store_bit[STORE_V*7*lane_index+:STORE_V*7])
+          .lane_bira_store_bit(lane_bira_store_bit[STORE_V*7*lane_index+:STORE_V*7]),
+          .lane_log_hold(lane_log_hold[lane_index])
       );
     end
   endgenerate
+
+  hb_log u_log (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sched_clr_p(sched_clr_p),
+      .sched_log_en(sched_log_en),
+      .sched_lane_act(sched_lane_act),
+      .lane_cmp_fail_s1(lane_cmp_fail_s1),
+      .lane_cmp_bits_s1(lane_cmp_bits_s1),
+      .lane_cmp_addr_s1(lane_cmp_addr_s1),
+      .lane_cmp_op_s1(lane_cmp_op_s1),
+      .lane_cmp_elem_s1(lane_cmp_elem_s1),
+      .lane_cmp_iter_s1(lane_cmp_iter_s1),
+      .lane_log_hold(lane_log_hold),
+      .acc_win_rd(acc_win_rd),
+      .acc_win_wr(acc_win_wr),
+      .acc_win_addr(acc_win_addr),
+      .acc_win_wdata(acc_win_wdata),
+      .acc_win_strb(acc_win_strb),
+      .log_win_rdata(log_win_rdata),
+      .log_status(log_status),
+      .log_wait(log_wait),
+      .log_err_p(log_err_p),
+      .log_credit_free(log_credit_free),
+      .log_credit_ret_p(log_credit_ret_p)
+  );
 
 endmodule

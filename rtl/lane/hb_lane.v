@@ -30,6 +30,8 @@ module hb_lane (
     sched_bira_clr_p,
     lane_tab_valid,
     lane_tab_target,
+    log_credit_free,
+    log_credit_ret_p,
     fn_ce,
     fn_we,
     fn_addr,
@@ -62,7 +64,8 @@ module hb_lane (
     lane_bira_new_target,
     lane_bira_store_valid,
     lane_bira_store_row,
-    lane_bira_store_bit
+    lane_bira_store_bit,
+    lane_log_hold
 );
   parameter integer LANE = 0;
   `include "hb_defs.vh"
@@ -100,6 +103,8 @@ module hb_lane (
   input wire sched_bira_clr_p;
   input wire [SPARES-1:0] lane_tab_valid;
   input wire [SPARES*HB_TARGET_W-1:0] lane_tab_target;
+  input wire [HB_LS_COUNT_W-1:0] log_credit_free;
+  input wire log_credit_ret_p;
   input wire fn_ce;
   input wire fn_we;
   input wire [AW-1:0] fn_addr;
@@ -133,6 +138,7 @@ module hb_lane (
   output wire [STORE_V-1:0] lane_bira_store_valid;
   output wire [STORE_V*HB_TARGET_W-1:0] lane_bira_store_row;
   output wire [STORE_V*7-1:0] lane_bira_store_bit;
+  output wire lane_log_hold;
 
   // This memory's row of the tables
   localparam integer ROWS = HB_MEM_ROWS[16*LANE+:16];
@@ -152,8 +158,8 @@ module hb_lane (
   localparam integer COUNT_W = 16;
   localparam integer RTAG_W = HB_CTX_W + HB_EL_NOPS_W + AW;
 
-  // The run flag and mode flags are for the log and signature units, which are not built yet
-  wire lane_bc_unused = ^{seq_bc_run, seq_bc_transparent, seq_bc_log_en};
+  // The mode flag is for the signature unit, which is not built yet
+  wire lane_bc_unused = ^{seq_bc_transparent};
 
   // Element context ring. A read carries only the two-bit context of its element. The
   // barrier and broadcast keep element starts at least three cycles apart, so a context is
@@ -197,6 +203,9 @@ module hb_lane (
   reg [COUNT_W-1:0] lane_bc_hammer_s0;
   reg [COUNT_W-1:0] lane_bc_iter_s0;
   reg lane_bc_skip_s0;
+  reg lane_log_live_s0;
+  reg [HB_LS_COUNT_W-1:0] lane_credit_free_s0;
+  reg lane_credit_ret_s0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -204,11 +213,17 @@ module hb_lane (
       lane_bc_abort_s0 <= 1'b0;
       lane_act_s0 <= 1'b0;
       lane_bira_en_s0 <= 1'b0;
+      lane_log_live_s0 <= 1'b0;
+      lane_credit_free_s0 <= {HB_LS_COUNT_W{1'b0}};
+      lane_credit_ret_s0 <= 1'b0;
     end else begin
       lane_bc_start_s0 <= seq_bc_start;
       lane_bc_abort_s0 <= seq_bc_abort;
       lane_act_s0 <= sched_lane_act;
       lane_bira_en_s0 <= seq_bc_bira_en;
+      lane_log_live_s0 <= seq_bc_run && seq_bc_log_en && sched_lane_act;
+      lane_credit_free_s0 <= log_credit_free;
+      lane_credit_ret_s0 <= log_credit_ret_p;
     end
   end
 
@@ -252,6 +267,9 @@ module hb_lane (
   wire [AW-1:0] agen_addr_s1;
   wire agen_busy;
   wire agen_tag;
+  wire agen_hold;
+  wire lane_credit_clean;
+  wire lane_credit_drop;
 
   hb_agen #(
       .ROWS (ROWS),
@@ -277,6 +295,11 @@ module hb_lane (
       .lane_bc_hammer_s0(lane_bc_hammer_s0),
       .lane_bc_iter_s0(lane_bc_iter_s0),
       .lane_bc_skip_s0(lane_bc_skip_s0),
+      .lane_log_live_s0(lane_log_live_s0),
+      .lane_credit_free_s0(lane_credit_free_s0),
+      .lane_credit_ret_s0(lane_credit_ret_s0),
+      .lane_credit_clean(lane_credit_clean),
+      .lane_credit_drop(lane_credit_drop),
       .agen_valid_s1(agen_valid_s1),
       .agen_rd_s1(agen_rd_s1),
       .agen_wr_s1(agen_wr_s1),
@@ -287,7 +310,8 @@ module hb_lane (
       .agen_col_s1(agen_col_s1),
       .agen_addr_s1(agen_addr_s1),
       .agen_busy(agen_busy),
-      .agen_tag(agen_tag)
+      .agen_tag(agen_tag),
+      .agen_hold(agen_hold)
   );
 
   // Data
@@ -415,8 +439,48 @@ module hb_lane (
       .bira_store_bit(lane_bira_store_bit)
   );
 
+  // Clean reads return their log credit
+  // With return stages we take the compare one cycle early from the return registers,
+  // because the small log's eight credits cover the longest read loop only that way.
+  generate
+    if (STAGES > 0) begin : g_credit_early
+      assign lane_credit_clean = port_ret_valid && (port_ret_rdata == port_ret_expect);
+    end else begin : g_credit_cmp
+      assign lane_credit_clean = lane_cmp_valid_s1 && !lane_cmp_fail_s1;
+    end
+  endgenerate
+
+  // A read dropped at the port never compares, so its credit comes back at the drop. The
+  // read flag is delayed to the pins beside the operation.
+  wire lane_rd_at_pin;
+
+  generate
+    if (STAGES > 0) begin : g_rd_stages
+      reg [STAGES-1:0] lane_rd_q;
+      integer stage_index;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          lane_rd_q <= {STAGES{1'b0}};
+        end else begin
+          lane_rd_q[0] <= agen_rd_s1;
+          for (stage_index = 1; stage_index < STAGES; stage_index = stage_index + 1) begin
+            lane_rd_q[stage_index] <= lane_rd_q[stage_index-1];
+          end
+        end
+      end
+
+      assign lane_rd_at_pin = lane_rd_q[STAGES-1];
+    end else begin : g_rd_direct
+      assign lane_rd_at_pin = agen_rd_s1;
+    end
+  endgenerate
+
+  assign lane_credit_drop = lane_port_err_p && lane_rd_at_pin;
+  assign lane_log_hold = agen_hold;
+
   // Barrier answers, both taken from the registers of one edge
-  assign lane_tag  = agen_tag;
+  assign lane_tag = agen_tag;
   assign lane_idle = !(agen_busy || agen_valid_s1 || port_busy || cmp_busy);
 
 endmodule

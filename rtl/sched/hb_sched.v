@@ -42,6 +42,7 @@ module hb_sched (
     alloc_unrep,
     lane_bira_fail,
     lane_bira_busy,
+    log_wait,
     sched_seq_start_p,
     sched_seq_alg,
     sched_seq_ustart,
@@ -136,6 +137,7 @@ module hb_sched (
   input wire [HB_NMEM-1:0] alloc_unrep;
   input wire [HB_NMEM-1:0] lane_bira_fail;
   input wire [HB_NMEM-1:0] lane_bira_busy;
+  input wire log_wait;
   output wire sched_seq_start_p;
   output wire [HB_RUN_ALG_W-1:0] sched_seq_alg;
   output wire [HB_PROG_AW-1:0] sched_seq_ustart;
@@ -587,7 +589,7 @@ module hb_sched (
 
   // Progress watchdog
   assign wdog_count_en = run_active & ~run_abort_q & (acc_wdog != 32'd0);
-  assign wdog_activity = seq_progress | bira_busy_any_q | alloc_busy | rchain_busy;
+  assign wdog_activity = seq_progress | log_wait | bira_busy_any_q | alloc_busy | rchain_busy;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

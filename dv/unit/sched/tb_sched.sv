@@ -122,6 +122,7 @@ module tb_sched;
       .alloc_unrep(alloc_unrep),
       .lane_bira_fail(lane_bira_fail),
       .lane_bira_busy(lane_bira_busy),
+      .log_wait(1'b0),
       .sched_seq_start_p(sched_seq_start_p),
       .sched_seq_alg(sched_seq_alg),
       .sched_seq_ustart(sched_seq_ustart),
