@@ -69,6 +69,8 @@ counts.
      - functional traffic on memories outside the session and after the run, with no test access in functional mode
    * - ``por_off``, ``por_on``, ``por_fault``
      - the power-on sequence with the strap clear and set, and with a fault
+   * - ``repair_smoke``
+     - one stuck cell after power-on, a March C- run with ``BIRA_EN`` and ``REPAIR_EN``, PASS, MEM_REPAIRED, a soft REPAIR entry and an updated repair register
    * - ``cycle_target``
      - March C- cycles at L = 2 with two stages on the smallest, a non-power-of-two and the largest such depth, against 10N+64
    * - ``openocd``
@@ -80,6 +82,16 @@ scheduler (``tb_sched``), the sequencer (``tb_seq``), the lane (``tb_agen``, ``t
 diagnosis log (``tb_log``, ``tb_log_large``). Each computes its expected values from the
 specification, prints one "N passed, M failed" line and starts its design under test from a
 random state.
+
+``tb_sched`` drives the scheduler with behavioral models of the sequencer, the lanes, the
+memory owners, the fuse controller, the repair chain and the spare allocator. In a run with
+analysis each memory follows a script: it fails its first k passes, and the allocator finds
+it unrepairable at a chosen pass or once its free spares are used up. From that script and
+its own session plan the testbench works out the passes, broadcasts and retests of every
+session and the resulting MEM_UNREP, MEM_REPAIRED and ERR.UNREP, and it also checks the
+order of fuse load, broadcast and first session at power-on, the requests held through
+allocation and broadcast, aborts during both, and REPAIR_APPLY with and without loaded
+fuses.
 
 ``tb_log`` runs the real lanes of one build (small, or large for ``tb_log_large``) in front
 of ``hb_log``, with a word-level memory model whose faulty addresses return their word XOR a

@@ -70,9 +70,14 @@ is `doc/design.rst`, and the verification environment is described in
   in operation order. The logged lane holds credits for the free entries and stops before
   a read when they run out, so no fail is dropped and none is repeated, and a run with no
   fail takes no extra cycle.
+- Redundancy analysis and repair: online must-repair and a fail store in every lane, a
+  shared spare allocator with a complete search, one repair table loaded from the fuse
+  macro, fuse append, and a repair chain broadcast with readback. A run with BIRA_EN and
+  REPAIR_EN retests the memories that got new spares until a pass gives none or R+C+1
+  passes have run, and the power-on sequence does the same with `por_repair_en`.
 - Scheduler with an engine arbiter, group-by-group sessions under a programmable power
-  budget, the power-on self-test with its strap, abort, early-release detection and a
-  progress watchdog.
+  budget, the power-on self-test with its straps, fuse load and broadcast, the repair
+  passes, abort, early-release detection and a progress watchdog.
 
 ## Measured results
 
@@ -109,10 +114,10 @@ model does not know IRQ_EN bit 1 yet. `dv/known_issues.txt` lists them.
 
 These features and checks are not built yet:
 
-- Redundancy analysis, the fuse controller, the repair chain and power-on repair: the
-  `rep_*` and `fuse_*` outputs stay low, `por_repair_en` is ignored, MEM_UNREP,
-  MEM_REPAIRED, REPAIR and FUSE_STATUS read zero, RUN_CFG.BIRA_EN and REPAIR_EN have no
-  effect, and CMD.FUSE_APPEND and CMD.REPAIR_APPLY do nothing.
+- Top-level tests of the repair path: the reference model does not predict analysis,
+  repair table or chain results yet, and at the top level only `repair_smoke` runs a
+  repair (one stuck cell, repaired and retested clean). The units and the scheduler's
+  sequencing have unit tests of their own.
 - In-field manager: the SAFE registers store their values without effect, `alarm` and
   `own_intact` stay low, transparent March C- (ALG 11) is refused, and the scheduler has no
   start path for an in-field session yet. The preemption and restore targets are not
