@@ -7,6 +7,26 @@
 #include "hb_tb_sram.h"
 #include "hb_tb_tests.h"
 
+namespace {
+
+int first_of_group0(hb_tb_env& env) {
+  int mem = 0;
+  while (mem < env.nmem && env.mems[mem].group != 0) mem++;
+  return mem;
+}
+
+void inject_stuck_cell(hb_tb_env& env, int mem) {
+  hb_fault fault;
+  fault.kind = hb_fault_kind::stuck_at;
+  fault.victim.row = 1;
+  fault.victim.col = 0;
+  fault.value = 1;
+  fault.label = "stuck-at-1 at row 1, column 0";
+  env.srams[mem]->mem.inject(fault);
+}
+
+}  // namespace
+
 // One stuck cell in the first memory of group 0, found by a run with analysis and repair
 // passes, repaired through the table and the chain, and clean on its retest
 HB_TB_TEST(repair_smoke) {
@@ -15,15 +35,8 @@ HB_TB_TEST(repair_smoke) {
   uint32_t fuse_status = env.apb->read(hb_reg::fuse_status);
   env.check(fuse_status & 2u, "FUSE_STATUS 0x%08x after power-on, LOADED expected", fuse_status);
 
-  int mem = 0;
-  while (mem < env.nmem && env.mems[mem].group != 0) mem++;
-  hb_fault fault;
-  fault.kind = hb_fault_kind::stuck_at;
-  fault.victim.row = 1;
-  fault.victim.col = 0;
-  fault.value = 1;
-  fault.label = "stuck-at-1 at row 1, column 0";
-  env.srams[mem]->mem.inject(fault);
+  int mem = first_of_group0(env);
+  inject_stuck_cell(env, mem);
   uint64_t updates = env.srams[mem]->updates;
 
   hb_run_cfg run_cfg = march_cfg(env, 1u, 1u << mem);
@@ -57,4 +70,24 @@ HB_TB_TEST(repair_smoke) {
   env.check(env.srams[mem]->updates > updates && env.srams[mem]->mem.repair_bits() != 0,
             "memory %d: its repair register was not updated with the new entry", mem);
   env.info("repair smoke: memory %d repaired with %d soft entries", mem, soft);
+}
+
+// The same stuck cell repaired by the power-on sequence with por_repair_en
+HB_TB_TEST(repair_smoke_por) {
+  env.watchdog_cycles = 20000000;
+  int mem = first_of_group0(env);
+  inject_stuck_cell(env, mem);
+  if (!env.power_up(true, true)) return;
+  uint32_t bit = 1u << mem;
+  uint32_t status = env.apb->read(hb_reg::status);
+  env.check(env.top->ready_pass && (status & hb_reg::st_ready_pass),
+            "ready_pass %d, STATUS 0x%08x: the repaired memory should pass", env.top->ready_pass,
+            status);
+  env.check(env.apb->read(hb_reg::mem_fail) == bit, "power-on MEM_FAIL only memory %d expected",
+            mem);
+  env.check(env.apb->read(hb_reg::mem_repaired) == bit,
+            "power-on MEM_REPAIRED only memory %d expected", mem);
+  env.check(env.apb->read(hb_reg::mem_unrep) == 0, "power-on MEM_UNREP should be clear");
+  env.check(env.srams[mem]->mem.repair_bits() != 0, "memory %d: repair register still empty",
+            mem);
 }
