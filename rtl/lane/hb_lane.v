@@ -1,7 +1,7 @@
 // Lane of one memory: the broadcast input register, the address and data generators, the
-// memory port and the lane comparator. The element fields are taken with seq_bc_start and
-// held while the element runs, so the first operation issues two cycles after the start
-// reaches the lane.
+// memory port, the lane comparator and the lane part of the redundancy analysis. The element
+// fields are taken with seq_bc_start and held while the element runs, so the first operation
+// issues two cycles after the start reaches the lane.
 module hb_lane (
     clk,
     rst_n,
@@ -27,6 +27,9 @@ module hb_lane (
     own_req,
     own_gnt,
     sched_clr_p,
+    sched_bira_clr_p,
+    lane_tab_valid,
+    lane_tab_target,
     log_credit_free,
     log_credit_ret_p,
     fn_ce,
@@ -54,6 +57,14 @@ module hb_lane (
     lane_cmp_op_s1,
     lane_cmp_elem_s1,
     lane_cmp_iter_s1,
+    lane_bira_busy,
+    lane_bira_fail,
+    lane_bira_unrep,
+    lane_bira_new_valid,
+    lane_bira_new_target,
+    lane_bira_store_valid,
+    lane_bira_store_row,
+    lane_bira_store_bit,
     lane_log_hold
 );
   parameter integer LANE = 0;
@@ -61,6 +72,9 @@ module hb_lane (
   `include "hb_cfg.vh"
   localparam integer AW = HB_MEM_AW[16*LANE+:16];
   localparam integer DW = HB_MEM_WIDTH[16*LANE+:16];
+  localparam integer SPARES = HB_SPARE_ROWS + HB_SPARE_COLS;
+  localparam integer STORE = 2 * HB_SPARE_ROWS * HB_SPARE_COLS;
+  localparam integer STORE_V = (STORE > 0) ? STORE : 1;
 
   input wire clk;
   input wire rst_n;
@@ -86,6 +100,9 @@ module hb_lane (
   input wire own_req;
   input wire own_gnt;
   input wire sched_clr_p;
+  input wire sched_bira_clr_p;
+  input wire [SPARES-1:0] lane_tab_valid;
+  input wire [SPARES*HB_TARGET_W-1:0] lane_tab_target;
   input wire [HB_LS_COUNT_W-1:0] log_credit_free;
   input wire log_credit_ret_p;
   input wire fn_ce;
@@ -113,6 +130,14 @@ module hb_lane (
   output wire [HB_EL_NOPS_W-1:0] lane_cmp_op_s1;
   output wire [HB_PROG_AW-1:0] lane_cmp_elem_s1;
   output wire [15:0] lane_cmp_iter_s1;
+  output wire lane_bira_busy;
+  output wire lane_bira_fail;
+  output wire lane_bira_unrep;
+  output wire [SPARES-1:0] lane_bira_new_valid;
+  output wire [SPARES*HB_TARGET_W-1:0] lane_bira_new_target;
+  output wire [STORE_V-1:0] lane_bira_store_valid;
+  output wire [STORE_V*HB_TARGET_W-1:0] lane_bira_store_row;
+  output wire [STORE_V*7-1:0] lane_bira_store_bit;
   output wire lane_log_hold;
 
   // This memory's row of the tables
@@ -133,8 +158,8 @@ module hb_lane (
   localparam integer COUNT_W = 16;
   localparam integer RTAG_W = HB_CTX_W + HB_EL_NOPS_W + AW;
 
-  // The mode flags are for the BIRA and signature units, which are not built yet.
-  wire lane_bc_unused = ^{seq_bc_transparent, seq_bc_bira_en};
+  // The mode flag is for the signature unit, which is not built yet
+  wire lane_bc_unused = ^{seq_bc_transparent};
 
   // Element context ring. A read carries only the two-bit context of its element. The
   // barrier and broadcast keep element starts at least three cycles apart, so a context is
@@ -167,6 +192,7 @@ module hb_lane (
   reg lane_bc_start_s0;
   reg lane_bc_abort_s0;
   reg lane_act_s0;
+  reg lane_bira_en_s0;
   reg lane_bc_tag_s0;
   reg [HB_EL_OPS_W-1:0] lane_bc_ops_s0;
   reg [HB_EL_NOPS_W-1:0] lane_bc_nops_s0;
@@ -186,6 +212,7 @@ module hb_lane (
       lane_bc_start_s0 <= 1'b0;
       lane_bc_abort_s0 <= 1'b0;
       lane_act_s0 <= 1'b0;
+      lane_bira_en_s0 <= 1'b0;
       lane_log_live_s0 <= 1'b0;
       lane_credit_free_s0 <= {HB_LS_COUNT_W{1'b0}};
       lane_credit_ret_s0 <= 1'b0;
@@ -193,6 +220,7 @@ module hb_lane (
       lane_bc_start_s0 <= seq_bc_start;
       lane_bc_abort_s0 <= seq_bc_abort;
       lane_act_s0 <= sched_lane_act;
+      lane_bira_en_s0 <= seq_bc_bira_en;
       lane_log_live_s0 <= seq_bc_run && seq_bc_log_en && sched_lane_act;
       lane_credit_free_s0 <= log_credit_free;
       lane_credit_ret_s0 <= log_credit_ret_p;
@@ -387,6 +415,29 @@ module hb_lane (
   assign lane_cmp_op_s1   = cmp_rtag_s1[AW+:HB_EL_NOPS_W];
   assign lane_cmp_elem_s1 = lane_ctx_elem[cmp_ctx_s1];
   assign lane_cmp_iter_s1 = lane_ctx_iter[cmp_ctx_s1];
+
+  // Redundancy analysis
+  hb_bira_lane #(
+      .LANE(LANE)
+  ) u_bira (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sched_bira_clr_p(sched_bira_clr_p),
+      .bira_en(lane_bira_en_s0),
+      .tab_valid(lane_tab_valid),
+      .tab_target(lane_tab_target),
+      .lane_cmp_fail_s1(lane_cmp_fail_s1),
+      .lane_cmp_bits_s1(lane_cmp_bits_s1),
+      .lane_cmp_addr_s1(lane_cmp_addr_s1),
+      .bira_busy(lane_bira_busy),
+      .bira_fail(lane_bira_fail),
+      .bira_unrep(lane_bira_unrep),
+      .bira_new_valid(lane_bira_new_valid),
+      .bira_new_target(lane_bira_new_target),
+      .bira_store_valid(lane_bira_store_valid),
+      .bira_store_row(lane_bira_store_row),
+      .bira_store_bit(lane_bira_store_bit)
+  );
 
   // Clean reads return their log credit
   // With return stages we take the compare one cycle early from the return registers,
