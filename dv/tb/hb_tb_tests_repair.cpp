@@ -978,6 +978,16 @@ HB_TB_TEST(por_unrep) {
   if (!b.large)
     env.check(out.p.unrep & (1u << b.row_mem),
               "mem %d with a defective spare row was not found unrepairable", b.row_mem);
+
+  // Without por_repair_en a fault that a fuse record covers still passes, and nothing is
+  // analyzed
+  clear_faults(env);
+  env.fuse->blank();
+  env.fuse->preload_record(0, b.other, 0, 4);
+  fault_cell(env, b.other, 4, 2, 1);
+  por_outcome plain = repair_power_on(env, false, nullptr, 0, "power-on with a fused repair only");
+  if (!plain.up) return;
+  env.check(env.top->ready_pass, "ready_pass low although the fuse record covers the only fault");
 }
 
 namespace {
