@@ -72,7 +72,7 @@ counts.
    * - ``por_repair``
      - power-on repair with blank fuses, the append of what it found, and a second power-on that loads those records with bad records after them, a hidden fault in a fused row, a fault in a fused spare row and a bad record whose repair the self-test finds again
    * - ``por_unrep``
-     - power-on with a memory that has no cover (and, on the small build, one whose only spare row is defective), ``ready_pass`` low and ``MEM_UNREP``
+     - power-on with a memory that has no cover (and, on the small build, one whose only spare row is defective), ``ready_pass`` low and ``MEM_UNREP``, then a power-on without analysis whose only fault a fuse record covers
    * - ``dr10_spare``
      - a stuck bit placed in the first spare row or column that a run gives a memory, the retest and the second allocation, then a plain March C- on the repaired memories
    * - ``bira_many_fails``
@@ -80,13 +80,15 @@ counts.
    * - ``fuse_append``
      - appended words and pulse order, the busy time-out, a read-back mismatch and an append into a full array
    * - ``chain_readback``
-     - the broadcast bit stream and its steps, a repeated ``CMD.REPAIR_APPLY``, a repair port that spoils a bit (``ERR.REPAIR`` and ``ERR_INFO``) and the same at power-on
+     - the broadcast bit stream and its steps, a repeated ``CMD.REPAIR_APPLY``, a repair port that spoils a bit (``ERR.REPAIR`` and ``ERR_INFO``), and the same at power-on with both repair commands refused while it runs
    * - ``dr7_append_cut``
      - ``rst_n`` at each bit of a two-record append, the next load, and the next append after the cut record
    * - ``repair_ownership``
      - memory 0 alone in a session of a repair run keeps its window through analysis, broadcast and retest, and later broadcasts and the functional traffic around the run leave it and the other memories alone
    * - ``repair_cmds``
      - ``FUSE_APPEND``, ``REPAIR_APPLY`` and ``START`` refused before the load, during a run and during an append, and CMD writes with two commands
+   * - ``repair_abort``
+     - a repair run under a watchdog limit shorter than one broadcast, and an abort during a broadcast that lets it finish and ends the run without a retest
    * - ``repair_smoke``
      - one stuck cell after power-on, a March C- run with ``BIRA_EN`` and ``REPAIR_EN``, PASS, MEM_REPAIRED, a soft REPAIR entry and an updated repair register
    * - ``cycle_target``
