@@ -88,7 +88,7 @@ counts.
    * - ``repair_cmds``
      - ``FUSE_APPEND``, ``REPAIR_APPLY`` and ``START`` refused before the load, during a run and during an append, and CMD writes with two commands
    * - ``repair_abort``
-     - a repair run under a watchdog limit shorter than one broadcast, and an abort during a broadcast that lets it finish and ends the run without a retest
+     - a repair run under a watchdog limit shorter than one broadcast, and an abort or an early release during a broadcast, which lets it finish and ends the run without a retest
    * - ``repair_smoke``
      - one stuck cell after power-on, a March C- run with ``BIRA_EN`` and ``REPAIR_EN``, PASS, MEM_REPAIRED, a soft REPAIR entry and an updated repair register
    * - ``cycle_target``

@@ -1635,62 +1635,76 @@ HB_TB_TEST(repair_abort) {
   bira_run(env, bira_cfg(env, 1u << b.single), nullptr, "run with a short watchdog");
   env.apb->write(hb_reg::wdog, 0x10000);
 
-  // Abort as soon as the broadcast of the first pass starts
-  int mem = b.row_mem;
-  fault_cell(env, mem, 9, 2, 0);
-  hb_run_cfg run_cfg = bira_cfg(env, 1u << mem);
-  table start = read_table(env);
-  marks m = mark(env);
-  auto abort_write = std::make_shared<std::shared_ptr<hb_apb_xfer>>();
-  auto last_chain = std::make_shared<uint64_t>(0);
-  auto armed = std::make_shared<bool>(false);
-  env.before_clk.push_back([&env, abort_write, last_chain, armed] {
-    const Vhb_top& top = *env.top;
-    if (!*armed) return;
-    if (top.rep_shift || top.rep_update || top.rep_capture) *last_chain = env.clk_cycles;
-    if (top.rep_shift && !*abort_write)
-      *abort_write = env.apb->issue(true, hb_reg::cmd, hb_reg::cmd_abort);
-  });
-  uint64_t windows = env.masters[mem]->windows;
-  *armed = true;
-  if (!start_run(env, run_cfg, false)) {
-    env.error("CMD.START refused");
-    return;
-  }
-  if (!wait_run_done(env, repair_cycle_bound(env, run_cfg))) return;
-  *armed = false;
-  env.check(*abort_write && (*abort_write)->done && !(*abort_write)->slverr,
-            "the abort during the broadcast was not written or was refused");
+  // Abort, or an early release by the owner, as soon as the broadcast of the first pass
+  // starts. Both let the broadcast finish and end the run without a retest.
+  for (int release = 0; release < 2; release++) {
+    const char* label = release ? "early release during the broadcast" : "abort during the broadcast";
+    int mem = release ? b.other : b.row_mem;
+    fault_cell(env, mem, 9, 2, 0);
+    hb_run_cfg run_cfg = bira_cfg(env, 1u << mem);
+    table start = read_table(env);
+    marks m = mark(env);
+    auto abort_write = std::make_shared<std::shared_ptr<hb_apb_xfer>>();
+    auto last_chain = std::make_shared<uint64_t>(0);
+    auto armed = std::make_shared<bool>(false);
+    auto acted = std::make_shared<bool>(false);
+    env.before_clk.push_back([&env, abort_write, last_chain, armed, acted, release, mem] {
+      const Vhb_top& top = *env.top;
+      if (!*armed) return;
+      if (top.rep_shift || top.rep_update || top.rep_capture) *last_chain = env.clk_cycles;
+      if (top.rep_shift && !*acted) {
+        *acted = true;
+        if (release)
+          env.masters[mem]->release_after = 1;
+        else
+          *abort_write = env.apb->issue(true, hb_reg::cmd, hb_reg::cmd_abort);
+      }
+    });
+    uint64_t windows = env.masters[mem]->windows;
+    *armed = true;
+    if (!start_run(env, run_cfg, false)) {
+      env.error("%s: CMD.START refused", label);
+      return;
+    }
+    if (!wait_run_done(env, repair_cycle_bound(env, run_cfg))) return;
+    *armed = false;
+    env.masters[mem]->release_after = 0;
+    env.check(*acted, "%s: no broadcast started", label);
+    if (!release)
+      env.check(*abort_write && (*abort_write)->done && !(*abort_write)->slverr,
+                "%s: the abort was not written or was refused", label);
 
-  // One pass and its broadcast, then the end of the run
-  hb_run_cfg one_pass = run_cfg;
-  one_pass.repair_en = false;
-  prediction p = predict(env, one_pass, start, m, nullptr, true, "abort during the broadcast");
-  uint32_t status = env.apb->read(hb_reg::status);
-  env.check((status & 0xF) == (hb_reg::st_done | hb_reg::st_aborted),
-            "STATUS 0x%08x after the abort, DONE and ABORTED expected", status);
-  uint32_t done = env.apb->read(hb_reg::mem_done);
-  uint32_t repaired = env.apb->read(hb_reg::mem_repaired);
-  uint32_t unrep = env.apb->read(hb_reg::mem_unrep);
-  env.check(!(done >> mem & 1) && !(repaired >> mem & 1) && !(unrep >> mem & 1),
-            "mem %d after the abort: MEM_DONE 0x%08x MEM_REPAIRED 0x%08x MEM_UNREP 0x%08x", mem,
-            done, repaired, unrep);
-  uint32_t stat = env.apb->read(hb_reg::mem_stat + 4 * mem);
-  env.check((stat & 0xFFFF) == std::min<uint32_t>(p.mems[mem].count, HB_FAIL_COUNT_MAX),
-            "mem %d COUNT %u after the abort, the first pass gives %u", mem, stat & 0xFFFF,
-            p.mems[mem].count);
-  uint64_t reads = env.srams[mem]->test_reads - m.reads[mem];
-  env.check(reads == 5ull * env.mems[mem].depth, "mem %d saw %llu test reads, one pass expected",
-            mem, static_cast<unsigned long long>(reads));
-  check_table(env, p.final_table, "after the abort");
-  bool got = false;
-  for (int s = 0; s < spare_count(env); s++) got |= p.final_table[mem][s].valid;
-  env.check(got, "the broadcast under way at the abort carried no new entry for mem %d", mem);
-  env.check(env.masters[mem]->windows == windows + 1 && !env.masters[mem]->last_intact &&
-                env.masters[mem]->last_intact_cycle > *last_chain,
-            "mem %d was returned at cycle %llu, the broadcast ended at %llu", mem,
-            static_cast<unsigned long long>(env.masters[mem]->last_intact_cycle),
-            static_cast<unsigned long long>(*last_chain));
-  env.check(env.apb->read(hb_reg::err) == 0, "ERR 0x%03x after the abort",
-            env.apb->read(hb_reg::err));
+    // One pass and its broadcast, then the end of the run
+    hb_run_cfg one_pass = run_cfg;
+    one_pass.repair_en = false;
+    prediction p = predict(env, one_pass, start, m, nullptr, true, label);
+    uint32_t status = env.apb->read(hb_reg::status);
+    env.check((status & 0xF) == (hb_reg::st_done | hb_reg::st_aborted),
+              "%s: STATUS 0x%08x, DONE and ABORTED expected", label, status);
+    uint32_t done = env.apb->read(hb_reg::mem_done);
+    uint32_t repaired = env.apb->read(hb_reg::mem_repaired);
+    uint32_t unrep = env.apb->read(hb_reg::mem_unrep);
+    env.check(!(done >> mem & 1) && !(repaired >> mem & 1) && !(unrep >> mem & 1),
+              "%s: mem %d MEM_DONE 0x%08x MEM_REPAIRED 0x%08x MEM_UNREP 0x%08x", label, mem, done,
+              repaired, unrep);
+    uint32_t stat = env.apb->read(hb_reg::mem_stat + 4 * mem);
+    env.check((stat & 0xFFFF) == std::min<uint32_t>(p.mems[mem].count, HB_FAIL_COUNT_MAX),
+              "%s: mem %d COUNT %u, the first pass gives %u", label, mem, stat & 0xFFFF,
+              p.mems[mem].count);
+    uint64_t reads = env.srams[mem]->test_reads - m.reads[mem];
+    env.check(reads == 5ull * env.mems[mem].depth, "%s: mem %d saw %llu test reads, one pass "
+              "expected", label, mem, static_cast<unsigned long long>(reads));
+    check_table(env, p.final_table, label);
+    bool got = false;
+    for (int s = 0; s < spare_count(env); s++) got |= p.final_table[mem][s].valid;
+    env.check(got, "%s: the broadcast under way carried no new entry for mem %d", label, mem);
+    env.check(env.masters[mem]->windows == windows + 1 && !env.masters[mem]->last_intact &&
+                  env.masters[mem]->last_intact_cycle > *last_chain,
+              "%s: mem %d was returned at cycle %llu, the broadcast ended at %llu", label, mem,
+              static_cast<unsigned long long>(env.masters[mem]->last_intact_cycle),
+              static_cast<unsigned long long>(*last_chain));
+    uint32_t err = env.apb->read(hb_reg::err);
+    uint32_t want = release ? 1u << HB_ERR_RELEASE : 0;
+    env.check(err == want, "%s: ERR 0x%03x, 0x%03x expected", label, err, want);
+  }
 }
