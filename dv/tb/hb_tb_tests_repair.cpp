@@ -16,6 +16,7 @@
 #include "hb_repair_model.h"
 #include "hb_tb_regs.h"
 #include "hb_tb_sram.h"
+#include "hb_tb_tap.h"
 #include "hb_tb_tests.h"
 
 namespace {
@@ -1059,6 +1060,18 @@ HB_TB_TEST(bira_many_fails) {
     if (mask >> i & 1)
       env.info("mem %d: %u fails counted over %d passes", i, p.mems[i].count, p.mems[i].passes);
 
+  // REPAIR_APPLY with soft entries in the table changes no memory and reads no fuse
+  table soft = read_table(env);
+  std::vector<uint64_t> registers;
+  for (auto& sram : env.srams) registers.push_back(sram->mem.repair_bits());
+  uint64_t reads = env.fuse->reads;
+  repair_apply(env, "REPAIR_APPLY after the run");
+  env.check(env.fuse->reads == reads, "REPAIR_APPLY after the load read the fuses");
+  for (int i = 0; i < env.nmem; i++)
+    env.check(env.srams[i]->mem.repair_bits() == registers[i],
+              "mem %d repair register changed on REPAIR_APPLY after the run", i);
+  check_table(env, soft, "after REPAIR_APPLY with soft entries");
+
   // Without REPAIR_EN the spares are given after one pass and nothing is retested
   int single = b.large ? 17 : b.single;
   fault_cell(env, single, 9, 1);
@@ -1560,12 +1573,21 @@ HB_TB_TEST(repair_cmds) {
   refused(hb_reg::cmd_start | hb_reg::cmd_fuse_append, "START and FUSE_APPEND");
   refused(hb_reg::cmd_fuse_append | hb_reg::cmd_repair_apply, "FUSE_APPEND and REPAIR_APPLY");
   refused(hb_reg::cmd_start | hb_reg::cmd_fuse_append | hb_reg::cmd_repair_apply, "three commands");
+  env.check(env.tap->write(hb_reg::cmd, hb_reg::cmd_fuse_append),
+            "FUSE_APPEND through the TAP before the load completed without ERROR");
   env.run_cycles(50);
   nothing_started("before the load");
   env.check(env.apb->read(hb_reg::fuse_status) == 0 && env.fuse->reads == reads &&
                 env.srams[0]->updates == updates,
             "a refused command loaded the fuses or broadcast");
-  if (!repair_apply(env, "REPAIR_APPLY")) return;
+  for (auto& master : env.masters) master->traffic = false;
+  env.run_cycles(8);
+  env.check(!env.tap->write(hb_reg::cmd, hb_reg::cmd_repair_apply),
+            "REPAIR_APPLY through the TAP ended with ERROR");
+  wait_fuse_idle(env, 4000 + 3 * chain_length(env), "REPAIR_APPLY through the TAP");
+  for (auto& master : env.masters) master->traffic = true;
+  env.check(env.apb->read(hb_reg::fuse_status) == fs_loaded && env.srams[0]->updates == updates + 1,
+            "REPAIR_APPLY through the TAP did not load and broadcast once");
 
   // During a run with analysis
   int deep = b.large ? 10 : 2;
@@ -1632,8 +1654,16 @@ HB_TB_TEST(repair_abort) {
             limit);
   env.apb->write(hb_reg::wdog, limit);
   fault_cell(env, b.single, 5, 1, 1);
+  auto busy_read = std::make_shared<std::shared_ptr<hb_apb_xfer>>();
+  env.before_clk.push_back([&env, busy_read] {
+    if (env.top->rep_shift && !*busy_read && get_bits(env.top->own_req, 0, env.nmem) != 0)
+      *busy_read = env.apb->issue(false, hb_reg::fuse_status);
+  });
   bira_run(env, bira_cfg(env, 1u << b.single), nullptr, "run with a short watchdog");
   env.apb->write(hb_reg::wdog, 0x10000);
+  env.check(*busy_read && (*busy_read)->done && ((*busy_read)->rdata & fs_busy),
+            "FUSE_STATUS read during the broadcast of a run: BUSY clear or no read (0x%08x)",
+            *busy_read ? (*busy_read)->rdata : 0);
 
   // Abort, or an early release by the owner, as soon as the broadcast of the first pass
   // starts. Both let the broadcast finish and end the run without a retest.
