@@ -873,8 +873,9 @@ module tb_fuse;
     append("busy stuck on the first bit", stuck_fault(0));
     keep_stuck = 1'b0;
     append("append while the macro stays busy", blocked_fault());
-    check(err_cycles.size() == 1 && seen_ops.size() == 0,
-          "macro stays busy: fuse error and no pulse");
+    check(err_cycles.size() == 1 && pgm_cycles.size() == 0, $sformatf(
+          "macro stays busy: %0d fuse errors and %0d pulses, expected 1 and 0",
+          err_cycles.size(), pgm_cycles.size()));
     macro_stuck = 1'b0;
     wait_macro();
     append("append once the macro is free", NO_FAULT);
