@@ -212,7 +212,8 @@ no entry, so the record is bad. The target limit of the named memory (``2^raw`` 
 limit, and the third writes the entry or counts the record as bad with an ERR.FUSE pulse.
 A blank record or the last record of the array ends the load with LOADED set and
 ``fuse_load_done_p``. A load of n records before a blank one therefore takes 7(n+1)+1
-cycles from the request, and a full array of the large build (128 records) takes 897.
+cycles from the request, so a full array takes 897 cycles in the large build (128 records)
+and 113 in the small build (16 records), as the unit tests measure.
 
 A load request while LOADED is already set gives ``fuse_load_done_p`` in the next cycle and
 reads nothing, because records are read at most once after reset.

@@ -161,6 +161,8 @@ module tb_fuse;
   int pgm_cycles[$];
   int err_cycles[$];
   int done_count = 0;
+  int done_cycle = 0;
+  int load_cycle = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -171,7 +173,11 @@ module tb_fuse;
       end
       if (fuse_rd) seen_ops.push_back('{1'b0, int'(fuse_addr), 0});
       if (fuse_err_p) err_cycles.push_back(cycle);
-      if (fuse_load_done_p) done_count++;
+      if (fuse_load_done_p) begin
+        done_count++;
+        done_cycle = cycle;
+      end
+      if (sched_fuse_load_p) load_cycle = cycle;
     end
   end
 
@@ -395,6 +401,8 @@ module tb_fuse;
     idle(2);
   endtask
 
+  int longest_load = 0;
+
   task automatic load(input string name);
     bit reads_ok = 1'b1;
     seen_ops.delete();
@@ -407,6 +415,7 @@ module tb_fuse;
     wait_idle(name);
     model_load();
     check(done_count == 1, $sformatf("%s: %0d done pulses", name, done_count));
+    if (done_cycle - load_cycle > longest_load) longest_load = done_cycle - load_cycle;
     check(err_cycles.size() == model_bad, $sformatf(
           "%s: %0d fuse errors, expected %0d", name, err_cycles.size(), model_bad));
     if (seen_ops.size() != model_reads) reads_ok = 1'b0;
@@ -988,6 +997,7 @@ module tb_fuse;
 
     $display("build: %0d memories, %0d spares each, %0d records, %0d program pulses in all", NM, S,
              NREC, pulse_count);
+    $display("longest load: %0d cycles from the request to the done pulse", longest_load);
     $display("tb_fuse: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_fuse failed");
     $finish;
