@@ -12,6 +12,7 @@ BUILD_DIR := build
 LINT_DIR := $(BUILD_DIR)/lint
 ELAB_DIR := $(BUILD_DIR)/elab
 SYNTH_DIR := $(BUILD_DIR)/synth
+FORMAL_DIR := $(BUILD_DIR)/formal
 
 # Process kit, slow corner
 PDK_ROOT ?= /opt/pdk
@@ -37,7 +38,7 @@ VERILATOR_FLAGS := $(VERILATOR_BASE) --top-module $(TOP)
 SLANG_FLAGS := --top $(TOP) $(addprefix --top ,$(UNIT_TOPS)) -Wextra -Wunused -Werror --error-limit 0 -q -f rtl/lint/hb_slang.f \
   --map-keyword-version '1364-2005+$(CURDIR)/rtl/.../*.v,$(CURDIR)/rtl/.../*.vh'
 
-.PHONY: ci lint test elab synth format format-check check-tools versions clean \
+.PHONY: ci lint test elab synth formal format format-check check-tools versions clean \
   $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(SYNTH_BUILDS))
 
 # Continuous integration
@@ -96,6 +97,24 @@ $(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
 	done; \
 	sed 's/^/synth $*: /' $(SYNTH_DIR)/$*/summary.txt; \
 	echo "synth $*: $$(( $$(date +%s) - start )) s, reports in $(SYNTH_DIR)/$*"
+
+# Formal proofs of unit properties, each job on both shipped builds
+FORMAL_JOBS := dv/unit/repair/fv_rchain.sby dv/unit/repair/fv_fuse.sby
+FORMAL_BUILDS := small large
+
+formal:
+	@mkdir -p $(FORMAL_DIR)
+	@status=0; \
+	for job in $(FORMAL_JOBS); do \
+	  name=$$(basename $$job .sby); \
+	  for task in $(FORMAL_BUILDS); do \
+	    log=$(CURDIR)/$(FORMAL_DIR)/$$name.$$task.log; \
+	    if (cd $$(dirname $$job) && sby -f $$name.sby -d $(CURDIR)/$(FORMAL_DIR)/$${name}_$$task $$task) \
+	      > $$log 2>&1; then echo "formal $$name $$task: proved"; \
+	    else tail -n 20 $$log; echo "formal $$name $$task: not proved"; status=1; fi; \
+	  done; \
+	done; \
+	exit $$status
 
 # Formatting
 format:

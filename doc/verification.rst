@@ -164,6 +164,31 @@ line per test and a closing "N passed, M failed" line, and fails on any failure,
 time-out or missing tool. A test named in ``dv/known_issues.txt`` is reported but does not
 fail the run. Seeds have names, which the runner hashes into the simulator's seed.
 
+Formal proofs
+-------------
+
+``make formal`` proves unit properties with SymbiYosys, without a bound, on the small and
+large builds. The harnesses sit beside the unit testbenches (``dv/unit/repair/fv_*.sv``)
+and restate rules of the bound checkers as immediate assertions, because Yosys reads only
+that form. Reset is asserted in the first step and is free afterwards, and every other input
+is free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - properties
+     - builds
+   * - ``fv_rchain``
+     - at most one of ``rep_shift``, ``rep_update`` and ``rep_capture``, controls only while busy, serial data only with a shift, busy low with the done pulse
+     - small, large
+   * - ``fv_fuse``
+     - no valid or fused bit falls, fused implies valid, a valid entry keeps its target, ``fuse_rd`` and ``fuse_pgm`` never together, no two pulses in a row, pins only while busy, FUSE_STATUS.BUSY, done only when loaded, window data only after a read
+     - small, large
+   * - ``fv_fuse``
+     - USED at most the record count, BAD at most USED
+     - small
+
 Reference model
 ---------------
 

@@ -101,8 +101,8 @@ module tb_fuse;
     return (spare < SR) ? (1 << raw_of(mem)) : width_of(mem);
   endfunction
 
-  // Fuse macro: reads answer from the next cycle, a program pulse raises busy for a chosen
-  // number of cycles and the bit is blown when busy falls. Nothing here sees rst_n.
+  // The fuse macro answers a read from the next cycle. A program pulse raises busy for a
+  // chosen number of cycles, and the bit is blown when busy falls. Nothing here sees rst_n.
   logic [31:0] fuse_array[FW];
   logic [31:0] macro_rdata = 32'd0;
   logic macro_busy = 1'b0;
@@ -206,7 +206,7 @@ module tb_fuse;
     model_loaded = 1'b0;
   endfunction
 
-  // Record form: payload and complement, commit field in bits 31:30 of the second word
+  // Record words
   function automatic logic [31:0] payload_of(input int mem, input int spare, input int target);
     return 32'(mem) | (32'(spare) << HB_FR_SPARE_LSB) | (32'(target) << HB_FR_TARGET_LSB);
   endfunction
@@ -215,7 +215,7 @@ module tb_fuse;
     return {2'b11, 10'd0, ~payload[19:0]};
   endfunction
 
-  // Record check of the fuse load; returns 1 when the record loads
+  // Whether a record passes the check of the fuse load
   function automatic bit record_loads(input logic [31:0] word0, input logic [31:0] word1);
     int mem = int'(word0[4:0]);
     int spare = int'(word0[6:5]);
@@ -233,7 +233,7 @@ module tb_fuse;
   int model_bad_records[$];
   int model_reads;
 
-  // Fuse load on the model: records until the first blank one or the end of the array
+  // Fuse load on the model, up to the first blank record or the end of the array
   function automatic void model_load();
     model_bad_records.delete();
     model_reads = 0;
@@ -321,8 +321,7 @@ module tb_fuse;
     endcase
   endfunction
 
-  // A record that the load must refuse, of the chosen kind; returns 0 when the build
-  // cannot express that kind
+  // A record of the chosen bad kind, or 0 when the build cannot express that kind
   function automatic bit bad_record(input int kind, input int mem, input int spare,
                                     input int target, output logic [31:0] word0,
                                     output logic [31:0] word1);
@@ -617,7 +616,7 @@ module tb_fuse;
     return fault;
   endfunction
 
-  // Window reads against the model: data in the cycle after each read, zero otherwise
+  // Window data in the cycle after each read and zero otherwise
   bit win_monitor = 1'b0;
   logic [31:0] win_expect = 32'd0;
   int win_reads = 0;

@@ -91,8 +91,8 @@ module tb_rchain;
     return (field_t'(1) << len_of(mem)) - 1;
   endfunction
 
-  // Repair register of one memory from the table: spare fields from bit 0 up, each its
-  // target's low bits and then its valid bit
+  // Repair register of one memory from the table, spare fields from bit 0 up, each with its
+  // target's low bits below its valid bit
   function automatic field_t register_of(input int mem);
     field_t value = '0;
     int offset = 0;
@@ -109,7 +109,7 @@ module tb_rchain;
     return value;
   endfunction
 
-  // Bits in shift order: bit 0 of memory NM-1 first, bit LEN-1 of memory 0 last
+  // Bits in shift order, from bit 0 of memory NM-1 to bit LEN-1 of memory 0
   bit expect_stream[$];
   int expect_owner[$];
 

@@ -1,0 +1,24 @@
+# Proof of the fuse controller's table and pin rules on both builds, and of its counts on
+# the small build
+
+[tasks]
+small
+large
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+small: read_slang -I . -D FV_COUNTS hb_fuse.v fv_fuse.sv --top fv_fuse
+large: read_slang -I . hb_fuse.v fv_fuse.sv --top fv_fuse
+prep -top fv_fuse
+
+[files]
+../../../rtl/repair/hb_fuse.v
+../../../rtl/include/hb_defs.vh
+fv_fuse.sv
+small: ../../../rtl/cfg/small/hb_cfg.vh
+large: ../../../rtl/cfg/large/hb_cfg.vh

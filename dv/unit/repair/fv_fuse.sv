@@ -1,0 +1,142 @@
+// Formal harness of hb_fuse with immediate forms of the checker's table and pin rules
+module fv_fuse (
+    clk,
+    rst_n,
+    sched_fuse_load_p,
+    acc_cmd_fuse_append_p,
+    rchain_busy,
+    alloc_wr_p,
+    alloc_wr_mem,
+    alloc_wr_spare,
+    alloc_wr_target,
+    acc_win_rd,
+    acc_win_addr,
+    fuse_rdata,
+    fuse_busy
+);
+  `include "hb_defs.vh"
+  `include "hb_cfg.vh"
+
+  localparam integer NE = HB_NMEM * (HB_SPARE_ROWS + HB_SPARE_COLS);
+  localparam integer TW = HB_TARGET_W;
+  localparam integer RECORDS = HB_FUSE_WORDS / 2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire sched_fuse_load_p;
+  input wire acc_cmd_fuse_append_p;
+  input wire rchain_busy;
+  input wire alloc_wr_p;
+  input wire [4:0] alloc_wr_mem;
+  input wire [1:0] alloc_wr_spare;
+  input wire [TW-1:0] alloc_wr_target;
+  input wire acc_win_rd;
+  input wire [HB_REG_AW-1:0] acc_win_addr;
+  input wire [31:0] fuse_rdata;
+  input wire fuse_busy;
+
+  wire fuse_load_done_p;
+  wire fuse_ctl_busy;
+  wire fuse_loaded;
+  wire fuse_err_p;
+  wire [31:0] fuse_status;
+  wire [NE-1:0] fuse_tab_valid;
+  wire [NE*TW-1:0] fuse_tab_target;
+  wire [NE-1:0] fuse_tab_fused;
+  wire [31:0] fuse_win_rdata;
+  wire [HB_FUSE_AW-1:0] fuse_addr;
+  wire fuse_rd;
+  wire fuse_pgm;
+  wire [4:0] fuse_pgm_bit;
+
+  hb_fuse dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sched_fuse_load_p(sched_fuse_load_p),
+      .fuse_load_done_p(fuse_load_done_p),
+      .acc_cmd_fuse_append_p(acc_cmd_fuse_append_p),
+      .fuse_ctl_busy(fuse_ctl_busy),
+      .fuse_loaded(fuse_loaded),
+      .fuse_err_p(fuse_err_p),
+      .rchain_busy(rchain_busy),
+      .fuse_status(fuse_status),
+      .alloc_wr_p(alloc_wr_p),
+      .alloc_wr_mem(alloc_wr_mem),
+      .alloc_wr_spare(alloc_wr_spare),
+      .alloc_wr_target(alloc_wr_target),
+      .fuse_tab_valid(fuse_tab_valid),
+      .fuse_tab_target(fuse_tab_target),
+      .fuse_tab_fused(fuse_tab_fused),
+      .acc_win_rd(acc_win_rd),
+      .acc_win_addr(acc_win_addr),
+      .fuse_win_rdata(fuse_win_rdata),
+      .fuse_addr(fuse_addr),
+      .fuse_rd(fuse_rd),
+      .fuse_rdata(fuse_rdata),
+      .fuse_pgm(fuse_pgm),
+      .fuse_pgm_bit(fuse_pgm_bit),
+      .fuse_busy(fuse_busy)
+  );
+
+  // Reset in the first step, free after it
+  reg fv_first = 1'b1;
+  always @(posedge clk) fv_first <= 1'b0;
+  always @(*) if (fv_first) assume (!rst_n);
+
+  // Previous step, cleared by reset like the table
+  reg [NE-1:0] fv_valid_q;
+  reg [NE-1:0] fv_fused_q;
+  reg [NE*TW-1:0] fv_target_q;
+  reg fv_pgm_q;
+  reg fv_win_rd_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fv_valid_q <= {NE{1'b0}};
+      fv_fused_q <= {NE{1'b0}};
+      fv_target_q <= {NE * TW{1'b0}};
+      fv_pgm_q <= 1'b0;
+      fv_win_rd_q <= 1'b0;
+    end else begin
+      fv_valid_q <= fuse_tab_valid;
+      fv_fused_q <= fuse_tab_fused;
+      fv_target_q <= fuse_tab_target;
+      fv_pgm_q <= fuse_pgm;
+      fv_win_rd_q <= acc_win_rd;
+    end
+  end
+
+  reg [NE*TW-1:0] fv_kept;
+  integer entry;
+  always @(*) begin
+    for (entry = 0; entry < NE; entry = entry + 1) begin
+      fv_kept[entry*TW+:TW] = {TW{fv_valid_q[entry]}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !fv_first) begin
+      assert ((fv_valid_q & ~fuse_tab_valid) == {NE{1'b0}});
+      assert ((fv_fused_q & ~fuse_tab_fused) == {NE{1'b0}});
+      assert ((fuse_tab_fused & ~fuse_tab_valid) == {NE{1'b0}});
+      assert (((fuse_tab_target ^ fv_target_q) & fv_kept) == {NE * TW{1'b0}});
+      assert (!(fuse_rd && fuse_pgm));
+      assert (!(fuse_pgm && fv_pgm_q));
+      assert (!(fuse_rd || fuse_pgm) || fuse_ctl_busy);
+      assert (fuse_status[HB_FS_BUSY] == (fuse_ctl_busy || rchain_busy));
+      assert (!fuse_load_done_p || fuse_loaded);
+      assert (fuse_win_rdata == 32'd0 || fv_win_rd_q);
+    end
+  end
+
+  // The counts are proved on the small build only, because they need invariants over a
+  // whole load and the solver had not closed them on the large array after seven minutes
+`ifdef FV_COUNTS
+  always @(posedge clk) begin
+    if (rst_n && !fv_first) begin
+      assert (fuse_status[HB_FS_USED_LSB+:8] <= RECORDS);
+      assert (fuse_status[HB_FS_BAD_LSB+:8] <= fuse_status[HB_FS_USED_LSB+:8]);
+    end
+  end
+`endif
+
+endmodule

@@ -96,6 +96,7 @@ make lint      # Verilator -Wall and slang on every build
 make test      # unit and top-level tests (python3 dv/run_tests.py)
 make elab      # synthesis-tool elaboration: no latch, loop, undriven or multiply driven net
 make synth     # synthesis of the small and large builds at 80 MHz, slow corner (not in CI)
+make formal    # proofs of unit properties on the small and large builds (not in CI)
 ```
 
 `make test TEST_ARGS="-k marchc"` runs a subset, and `TEST_ARGS=--verilator` runs the same
@@ -123,7 +124,8 @@ These features and checks are not built yet:
   accepted but runs with the solid background.
 - Neighborhood pattern faults are not injected at the top level, and retention faults only
   in user programs with pauses.
-- Coverage, formal proofs, the mutation table and `make pnr` are not set up.
+- Coverage, the mutation table and `make pnr` are not set up, and formal proofs cover only
+  the fuse controller and the repair chain.
 - The bound checkers slow the simulator down about tenfold on the large build; the whole
   test list still takes about five minutes on eight cores.
 - REFUSED of the register-access DR is checked only in the TAP unit test, because at
