@@ -372,9 +372,9 @@ pulse, the append stops with ERR.FUSE in the next cycle. It also stops at the fi
 that reads back wrong. In both cases the entry stays soft and the controller goes idle
 without waiting for busy to fall. Busy can therefore still be high when the next append
 reaches its first bit, and because the macro ignores a pulse while busy, each pulse waits
-for busy low under the same 256-cycle limit. Neither an abort nor the watchdog reaches ``hb_fuse``, so
-only ``rst_n`` can cut a record short, and the commit field, blown last, makes such a
-record bad at the next load.
+for busy low under the same 256-cycle limit. Neither an abort nor the watchdog reaches
+``hb_fuse``, so only ``rst_n`` can cut a record short, and the commit field, blown last,
+makes such a record bad at the next load.
 
 Window and timing
 ~~~~~~~~~~~~~~~~~
