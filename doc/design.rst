@@ -338,9 +338,9 @@ no entry, so the record is bad. The target limit of the named memory (``2^raw`` 
 ``width``) comes from the constant table. The second cycle compares the target with the
 limit, and the third writes the entry or counts the record as bad with an ERR.FUSE pulse.
 A blank record or the last record of the array ends the load with LOADED set and
-``fuse_load_done_p``. A load of n records before a blank one therefore takes 7(n+1)+1
-cycles from the request, so a full array takes 897 cycles in the large build (128 records)
-and 113 in the small build (16 records), as the unit tests measure.
+``fuse_load_done_p``. A load that reads r records therefore takes 7r+1 cycles from the
+request. A full array has no blank record, so it takes 897 cycles in the large build (128
+records) and 113 in the small build (16 records), as the unit tests measure.
 
 A load request while LOADED is already set gives ``fuse_load_done_p`` in the next cycle and
 reads nothing, because records are read at most once after reset.
