@@ -1038,8 +1038,8 @@ module tb_sched;
     acc_cmd_repair_apply_p <= 1'b0;
   endtask
 
-  // Abort while the first session is in its allocation or its broadcast
-  task automatic abort_in_analysis(input bit in_chain, input string name);
+  // Abort or early release while the first session is in its allocation or its broadcast
+  task automatic abort_in_analysis(input bit in_chain, input bit by_release, input string name);
     bit timed_out;
     int waited = 0;
     mask_t first = members_of(0);
@@ -1056,12 +1056,19 @@ module tb_sched;
       @(posedge clk);
       waited++;
     end
-    acc_cmd_abort_p <= 1'b1;
-    @(posedge clk);
-    acc_cmd_abort_p <= 1'b0;
+    if (by_release) begin
+      release_after = 0;
+      release_mem   = fail_inject;
+    end else begin
+      acc_cmd_abort_p <= 1'b1;
+      @(posedge clk);
+      acc_cmd_abort_p <= 1'b0;
+    end
     wait_for_done(timed_out);
+    release_mem = '0;
     check(!timed_out, {name, ": run ends"});
     check(sched_done && sched_aborted && !sched_pass && !sched_busy, {name, ": aborted result"});
+    check((err_release_count - run_release_base >= 1) == by_release, {name, ": ERR.RELEASE"});
     check(alloc_starts - run_alloc_base == 1 && chain_starts - run_chain_base == 1 &&
           seq_starts - run_seq_base == 1, {name, ": allocation and broadcast finish, no retest"});
     check(chain_done_cycle > chain_start_cycle, {name, ": broadcast completed"});
@@ -1370,8 +1377,10 @@ module tb_sched;
     reset_knobs();
 
     // Abort during the allocation and during the broadcast
-    abort_in_analysis(1'b0, "abort in the allocation");
-    abort_in_analysis(1'b1, "abort in the broadcast");
+    abort_in_analysis(1'b0, 1'b0, "abort in the allocation");
+    abort_in_analysis(1'b1, 1'b0, "abort in the broadcast");
+    abort_in_analysis(1'b0, 1'b1, "early release in the allocation");
+    abort_in_analysis(1'b1, 1'b1, "early release in the broadcast");
     clean_run('1, '1, 9, 1'b0, "run after aborts in the analysis");
 
     // Power-on with repair: repairable, unrepairable and a chain mismatch
