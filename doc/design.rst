@@ -338,8 +338,9 @@ no entry, so the record is bad. The target limit of the named memory (``2^raw`` 
 ``width``) comes from the constant table. The second cycle compares the target with the
 limit, and the third writes the entry or counts the record as bad with an ERR.FUSE pulse.
 A blank record or the last record of the array ends the load with LOADED set and
-``fuse_load_done_p``. A load of n records before a blank one therefore takes 7(n+1)+1
-cycles from the request, and a full array of the large build (128 records) takes 897.
+``fuse_load_done_p``. A load that reads r records therefore takes 7r+1 cycles from the
+request. A full array has no blank record, so it takes 897 cycles in the large build (128
+records) and 113 in the small build (16 records), as the unit tests measure.
 
 A load request while LOADED is already set gives ``fuse_load_done_p`` in the next cycle and
 reads nothing, because records are read at most once after reset.
@@ -371,9 +372,9 @@ pulse, the append stops with ERR.FUSE in the next cycle. It also stops at the fi
 that reads back wrong. In both cases the entry stays soft and the controller goes idle
 without waiting for busy to fall. Busy can therefore still be high when the next append
 reaches its first bit, and because the macro ignores a pulse while busy, each pulse waits
-for busy low under the same 256-cycle limit. Neither an abort nor the watchdog reaches ``hb_fuse``, so
-only ``rst_n`` can cut a record short, and the commit field, blown last, makes such a
-record bad at the next load.
+for busy low under the same 256-cycle limit. Neither an abort nor the watchdog reaches
+``hb_fuse``, so only ``rst_n`` can cut a record short, and the commit field, blown last,
+makes such a record bad at the next load.
 
 Window and timing
 ~~~~~~~~~~~~~~~~~
