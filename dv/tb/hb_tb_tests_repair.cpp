@@ -1,4 +1,4 @@
-// Repair path at the top level: power-on repair, fuse load and append, analysis passes, chain
+// Top-level tests of the repair path
 #include <algorithm>
 #include <cstdio>
 #include <functional>
@@ -682,7 +682,6 @@ uint64_t repair_cycle_bound(hb_tb_env& env, const hb_run_cfg& run_cfg) {
          (spare_count(env) + 1) * 4ull * (chain_length(env) + 200);
 }
 
-// A power-on with por_en high, its checks against the fuse load and the replayed passes
 struct por_outcome {
   bool up = false;
   fuse_load load;
@@ -1640,8 +1639,8 @@ HB_TB_TEST(repair_cmds) {
   check_table(env, current, "after the append");
 }
 
-// The watchdog does not count the broadcast, and an abort during a broadcast lets it finish
-// and ends the run without a retest
+// The watchdog does not count a broadcast, and an abort or early release during one lets it
+// finish and ends the run without a retest
 HB_TB_TEST(repair_abort) {
   env.watchdog_cycles = 40000000;
   build_picks b = picks(env);
