@@ -72,7 +72,9 @@ counts.
    * - ``por_repair``
      - power-on repair with blank fuses, the append of what it found, and a second power-on that loads those records with bad records after them, a hidden fault in a fused row, a fault in a fused spare row and a bad record whose repair the self-test finds again
    * - ``por_unrep``
-     - power-on with a memory that has no cover (and, on the small build, one whose only spare row is defective), ``ready_pass`` low and ``MEM_UNREP``, then a power-on without analysis whose only fault a fuse record covers
+     - power-on with a memory that has no cover (and, on the small build, one whose only spare row is defective), ``ready_pass`` low and ``MEM_UNREP``
+   * - ``por_fused_only``
+     - a power-on without analysis whose only fault a fuse record covers, with ``ready_pass`` high
    * - ``dr10_spare``
      - a stuck bit placed in the first spare row or column that a run gives a memory, the retest and the second allocation, then a plain March C- on the repaired memories
    * - ``bira_many_fails``

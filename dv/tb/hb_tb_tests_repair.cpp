@@ -978,10 +978,14 @@ HB_TB_TEST(por_unrep) {
   if (!b.large)
     env.check(out.p.unrep & (1u << b.row_mem),
               "mem %d with a defective spare row was not found unrepairable", b.row_mem);
+}
 
-  // Without por_repair_en a fault that a fuse record covers still passes, and nothing is
-  // analyzed
-  clear_faults(env);
+// Without por_repair_en a fault that a fuse record covers still passes, and nothing is
+// analyzed
+HB_TB_TEST(por_fused_only) {
+  env.watchdog_cycles = 30000000;
+  watch_ready(env);
+  build_picks b = picks(env);
   env.fuse->blank();
   env.fuse->preload_record(0, b.other, 0, 4);
   fault_cell(env, b.other, 4, 2, 1);
