@@ -24,7 +24,8 @@ holding read data, address range check and serial repair port, built on the faul
 model below. A fuse macro model stands behind the fuse pins. Each memory has a functional
 master that sends random traffic while the memory is its own, follows the request and grant
 protocol, checks its own data against a shadow copy, and flags any access that reaches the
-memory outside a window. The APB master inserts random wait and idle cycles, and the TAP
+memory outside a window. A master can also keep its grant up for a chosen number of cycles
+after the request falls, as a slow owner may, while it already drives its own accesses. The APB master inserts random wait and idle cycles, and the TAP
 driver performs IR and DR scans and register accesses that poll DONE with a chosen
 Run-Test/Idle count. A remote_bitbang server on the loopback address lets OpenOCD drive the
 TAP pins.
@@ -73,6 +74,8 @@ counts.
      - March C- cycles at L = 2 with two stages on the smallest, a non-power-of-two and the largest such depth, against 10N+64
    * - ``openocd``
      - OpenOCD over remote_bitbang reads IDCODE, writes and reads registers polling DONE, runs March C- and reads the results
+   * - ``stale_grant``
+     - March C- on one or two memories of a group, then a second START as soon as DONE rises while the owner keeps its old grant up for 1 to 40 cycles: the second request rises only after that grant has fallen, no test access reaches the memory before two cycles after a fresh grant, and the second run's results equal the model's
 
 Unit testbenches in SystemVerilog cover the access unit (``tb_tap``, ``tb_apb``), the
 scheduler (``tb_sched``), the sequencer (``tb_seq``) and the lane (``tb_agen``, ``tb_port``,

@@ -81,8 +81,15 @@ void hb_tb_master::sample() {
           lost_windows++;
           shadow_.clear();
         }
-        gnt_ = false;
-        mode = state::own;
+        if (stale_grant) {
+          linger_left_ = stale_grant;
+          stale_grants++;
+          mode = state::lingering;
+        } else {
+          gnt_ = false;
+          grant_fall_cycle = env.clk_cycles;
+          mode = state::own;
+        }
       } else if (mode == state::granted) {
         granted_cycles_++;
         if (release_after && granted_cycles_ >= release_after) {
@@ -92,6 +99,13 @@ void hb_tb_master::sample() {
         }
       }
       break;
+    case state::lingering:
+      if (--linger_left_ == 0) {
+        gnt_ = false;
+        grant_fall_cycle = env.clk_cycles;
+        mode = state::own;
+      }
+      break;
   }
   req_prev_ = req_;
 }
@@ -99,7 +113,8 @@ void hb_tb_master::sample() {
 void hb_tb_master::drive() {
   Vhb_top& top = *env.top;
   set_bit(top.own_gnt, index, gnt_);
-  bool may_access = mode == state::own && traffic && top.ready && top.rst_n;
+  bool may_access = (mode == state::own || mode == state::lingering) && traffic && top.ready &&
+                    top.rst_n;
   if (may_access && static_cast<int>(env.rng() % 100) < access_percent)
     issue();
   else

@@ -13,7 +13,7 @@ class hb_tb_master {
  public:
   hb_tb_master(hb_tb_env& env, int index);
 
-  enum class state { own, draining, granted, releasing };
+  enum class state { own, draining, granted, releasing, lingering };
 
   void sample();
   void drive();
@@ -29,6 +29,9 @@ class hb_tb_master {
   int grant_delay_max = 6;
   // Drops the grant this many cycles into a window to ask for early release, 0 never
   uint64_t release_after = 0;
+  // Keeps the grant up this many cycles after own_req falls, as a slow owner may. The
+  // owner already drives its own accesses while the old grant is still high.
+  uint64_t stale_grant = 0;
 
   state mode = state::own;
   uint64_t windows = 0;
@@ -39,6 +42,8 @@ class hb_tb_master {
   uint64_t data_errors = 0;
   uint64_t last_intact_cycle = 0;
   bool last_intact = false;
+  uint64_t stale_grants = 0;
+  uint64_t grant_fall_cycle = 0;
 
  private:
   struct pending_read {
@@ -60,6 +65,7 @@ class hb_tb_master {
   bool gnt_ = false;
   int grant_wait_ = 0;
   uint64_t granted_cycles_ = 0;
+  uint64_t linger_left_ = 0;
   std::deque<pending_read> reads_;
   std::unordered_map<uint32_t, shadow_word> shadow_;
   std::vector<uint32_t> hot_;
