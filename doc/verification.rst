@@ -25,9 +25,9 @@ model below. A fuse macro model stands behind the fuse pins. Each memory has a f
 master that sends random traffic while the memory is its own, follows the request and grant
 protocol, checks its own data against a shadow copy, and flags any access that reaches the
 memory outside a window. A master can also keep its grant up for a chosen number of cycles
-after the request falls, as a slow owner may, while it already drives its own accesses. The APB master inserts random wait and idle cycles, and the TAP
-driver performs IR and DR scans and register accesses that poll DONE with a chosen
-Run-Test/Idle count. A remote_bitbang server on the loopback address lets OpenOCD drive the
+after the request falls, as a slow owner may, while it already drives its own accesses. The
+APB master inserts random wait and idle cycles, and the TAP driver performs IR and DR scans
+and register accesses that poll DONE with a chosen Run-Test/Idle count. A remote_bitbang server on the loopback address lets OpenOCD drive the
 TAP pins.
 
 Expected values come from the reference model. A run's prediction starts from a copy of
