@@ -58,9 +58,47 @@ constexpr uint32_t st_log_wait = 1u << 7;
 constexpr int st_owner_lsb = 8;
 constexpr int st_elem_lsb = 16;
 
+constexpr int st_elem_width = 6;
+
+constexpr uint32_t irq_done = 1u << 0;
+constexpr uint32_t irq_log = 1u << 1;
+
+constexpr uint32_t err_prog = 1u << 0;
+constexpr uint32_t err_wdog = 1u << 1;
+constexpr uint32_t err_budget = 1u << 2;
+constexpr uint32_t err_port = 1u << 4;
+constexpr uint32_t err_release = 1u << 5;
+constexpr uint32_t err_fuse = 1u << 6;
+constexpr uint32_t err_repair = 1u << 7;
+constexpr uint32_t err_unrep = 1u << 8;
+constexpr uint32_t err_log = 1u << 10;
+constexpr uint32_t err_all = 0x7FF;
+
 constexpr int ms_fail = 16;
 constexpr int ms_done = 17;
 constexpr int ms_skip = 18;
+constexpr int ms_unrep = 19;
+constexpr int ms_repaired = 20;
+
+// LOG_STATUS and the words of a log slot
+constexpr uint32_t log_count_mask = 0x3F;
+constexpr int log_next_lsb = 8;
+constexpr int log_slot_bytes = 32;
+constexpr int log_words = 8;
+constexpr int log_seq_lsb = 0;
+constexpr int log_mem_lsb = 8;
+constexpr int log_elem_lsb = 16;
+constexpr int log_op_lsb = 24;
+constexpr uint32_t log_valid = 1u << 31;
+constexpr int log_iter_lsb = 16;
+
+// FUSE_STATUS and REPAIR
+constexpr uint32_t fs_busy = 1u << 0;
+constexpr uint32_t fs_loaded = 1u << 1;
+constexpr int fs_used_lsb = 8;
+constexpr int fs_bad_lsb = 16;
+constexpr uint32_t rep_valid = 1u << 16;
+constexpr uint32_t rep_fused = 1u << 17;
 
 constexpr uint32_t ir_idcode = 0x1;
 constexpr uint32_t ir_regacc = 0x8;
@@ -120,9 +158,9 @@ inline info lookup(uint32_t addr, const hb_build_cfg& b) {
     r.index = entry;
     return r;
   }
-  if (addr >= log && addr < log + 32u * b.log_depth) {
+  if (addr >= log && addr < log + log_slot_bytes * static_cast<uint32_t>(b.log_depth)) {
     set(access::ro, 0, 0, "LOG");
-    r.index = (addr - log) / 32;
+    r.index = (addr - log) / log_slot_bytes;
     return r;
   }
   uint32_t build_value = (b.nmem & 0x3F) | ((b.ngrp - 1) << 8) | (b.spare_rows << 12) |
@@ -143,7 +181,7 @@ inline info lookup(uint32_t addr, const hb_build_cfg& b) {
     case mem_skip: set(access::ro, 0, 0, "MEM_SKIP"); break;
     case mem_unrep: set(access::ro, 0, 0, "MEM_UNREP"); break;
     case mem_repaired: set(access::ro, 0, 0, "MEM_REPAIRED"); break;
-    case irq_en: set(access::rw, 0, 1, "IRQ_EN"); break;
+    case irq_en: set(access::rw, 0, irq_done | irq_log, "IRQ_EN"); break;
     case err_info: set(access::ro, 0, 0, "ERR_INFO"); break;
     case scratch: set(access::rw, 0, 0xFFFFFFFFu, "SCRATCH"); break;
     case log_status: set(access::ro, 0, 0, "LOG_STATUS"); break;

@@ -5,6 +5,7 @@
 #include "hb_tb_apb.h"
 #include "hb_tb_bits.h"
 #include "hb_tb_flow.h"
+#include "hb_tb_fuse.h"
 #include "hb_tb_master.h"
 #include "hb_tb_regs.h"
 #include "hb_tb_sram.h"
@@ -14,10 +15,8 @@
 namespace {
 
 bool reset_value_matches(const hb_reg::info& info, uint32_t addr, uint32_t value) {
-  // Read after power-on with por_en low, so STATUS shows ready and a loaded, blank fuse
-  // array may show FUSE_STATUS.loaded
+  // Read after power-on with por_en low, so STATUS shows ready and no fuse has been read
   if (addr == hb_reg::status) return value == (hb_reg::st_ready | hb_reg::st_ready_pass);
-  if (addr == hb_reg::fuse_status) return value == 0 || value == 0x2;
   return value == info.reset;
 }
 
@@ -105,14 +104,116 @@ void check_tap_registers(hb_tb_env& env) {
             pack(captured, 0, 32));
 }
 
+// Fuse records for the first REPAIR_APPLY: two good ones and a repeat of the first
+struct fuse_plan {
+  int mem[2];
+  int spare[2];
+  int target[2];
+};
+
+fuse_plan preload_fuses(hb_tb_env& env) {
+  fuse_plan plan;
+  int spares = env.build.spare_rows + env.build.spare_cols;
+  plan.mem[0] = static_cast<int>(env.rng() % env.nmem);
+  plan.spare[0] = 0;
+  plan.mem[1] = (plan.mem[0] + 1 + static_cast<int>(env.rng() % (env.nmem - 1))) % env.nmem;
+  plan.spare[1] = spares - 1;
+  for (int k = 0; k < 2; k++) {
+    const hb_mem_cfg& cfg = env.mems[plan.mem[k]];
+    bool column = plan.spare[k] >= env.build.spare_rows;
+    int limit = column ? cfg.width : 1 << cfg.raw;
+    plan.target[k] = static_cast<int>(env.rng() % limit);
+    env.fuse->preload_record(k, plan.mem[k], plan.spare[k], plan.target[k]);
+  }
+  env.fuse->preload_record(2, plan.mem[0], plan.spare[0], (plan.target[0] + 1) % 2);
+  return plan;
+}
+
+bool wait_fuse_idle(hb_tb_env& env, uint32_t& fuse_status) {
+  for (int poll = 0; poll < 400; poll++) {
+    fuse_status = env.apb->read(hb_reg::fuse_status);
+    if (!(fuse_status & hb_reg::fs_busy)) return true;
+    env.run_cycles(40);
+  }
+  return false;
+}
+
+void check_first_apply(hb_tb_env& env, const fuse_plan& plan) {
+  env.check(env.fuse->reads == 0, "%llu fuse reads with por_en low before any REPAIR_APPLY",
+            static_cast<unsigned long long>(env.fuse->reads));
+
+  // The masters stop, because the broadcast changes the mapping under their data
+  for (auto& master : env.masters) master->traffic = false;
+  env.run_cycles(10);
+  env.apb->write(hb_reg::err, hb_reg::err_all);
+  env.check(!env.apb->write(hb_reg::cmd, hb_reg::cmd_repair_apply),
+            "first CMD.REPAIR_APPLY with the engine free was refused");
+  uint32_t fuse_status = 0;
+  if (!wait_fuse_idle(env, fuse_status)) {
+    env.error("FUSE_STATUS.BUSY still set 16,000 cycles after REPAIR_APPLY");
+    return;
+  }
+
+  // Three records used, the repeat is bad
+  uint32_t expected_status = hb_reg::fs_loaded | 3u << hb_reg::fs_used_lsb | 1u << hb_reg::fs_bad_lsb;
+  env.check(fuse_status == expected_status, "FUSE_STATUS 0x%08x after the load, 0x%08x expected",
+            fuse_status, expected_status);
+  uint32_t err = env.apb->read(hb_reg::err);
+  env.check(err == hb_reg::err_fuse, "ERR 0x%03x after a load with one bad record, FUSE only expected",
+            err);
+  int spares = env.build.spare_rows + env.build.spare_cols;
+  for (int m = 0; m < env.nmem; m++) {
+    for (int s = 0; s < spares; s++) {
+      uint32_t want = 0;
+      for (int k = 0; k < 2; k++)
+        if (plan.mem[k] == m && plan.spare[k] == s)
+          want = static_cast<uint32_t>(plan.target[k]) | hb_reg::rep_valid | hb_reg::rep_fused;
+      uint32_t value = env.apb->read(hb_reg::repair + 16u * m + 4u * s);
+      env.check(value == want, "REPAIR[%d][%d] 0x%08x after the load, 0x%08x expected", m, s, value,
+                want);
+
+      // The memory's own repair register holds the table
+      bool column = s >= env.build.spare_rows;
+      hb_spare spare = column ? env.srams[m]->mem.spare_col(s - env.build.spare_rows)
+                              : env.srams[m]->mem.spare_row(s);
+      bool valid = want & hb_reg::rep_valid;
+      env.check(spare.valid == valid && (!valid || spare.target == static_cast<int>(want & 0x1FFF)),
+                "mem %d spare %d holds valid %d target %d after the broadcast, table says 0x%08x",
+                m, s, spare.valid, spare.target, want);
+    }
+  }
+  env.check(env.apb->read(hb_reg::err_info) == 0, "ERR_INFO not zero after a clean broadcast");
+
+  // A second apply broadcasts again without reading the fuses
+  uint64_t reads = env.fuse->reads;
+  uint64_t updates = env.srams[0]->updates;
+  env.check(!env.tap->write(hb_reg::cmd, hb_reg::cmd_repair_apply),
+            "second CMD.REPAIR_APPLY through the TAP was refused");
+  if (!wait_fuse_idle(env, fuse_status)) {
+    env.error("FUSE_STATUS.BUSY stuck after the second REPAIR_APPLY");
+    return;
+  }
+  env.check(fuse_status == expected_status, "FUSE_STATUS 0x%08x after the second apply, 0x%08x",
+            fuse_status, expected_status);
+  env.check(env.fuse->reads == reads, "the second REPAIR_APPLY read the fuses again");
+  env.check(env.srams[0]->updates == updates + 1, "the second REPAIR_APPLY pulsed rep_update %llu times",
+            static_cast<unsigned long long>(env.srams[0]->updates - updates));
+  for (auto& master : env.masters) {
+    master->forget();
+    master->traffic = true;
+  }
+}
+
 }  // namespace
 
 HB_TB_TEST(regs_reset) {
   env.watchdog_cycles = 4000000;
+  fuse_plan plan = preload_fuses(env);
   if (!env.power_up(false)) return;
   sweep_reset_values(env, false);
   check_tap_registers(env);
   sweep_reset_values(env, true);
+  check_first_apply(env, plan);
 }
 
 // PSLVERR cases at the top, and the TAP's ERROR for the same accesses
@@ -142,10 +243,125 @@ void expect_no_run(hb_tb_env& env, const char* why) {
             why);
 }
 
+// Fuse and chain activity, to show that a refused command started nothing
+struct fuse_activity {
+  uint64_t reads = 0;
+  uint64_t programs = 0;
+  uint64_t shifts = 0;
+  uint64_t updates = 0;
+};
+
+fuse_activity activity_now(hb_tb_env& env, uint64_t shifts) {
+  fuse_activity now;
+  now.reads = env.fuse->reads;
+  now.programs = env.fuse->programs;
+  now.shifts = shifts;
+  now.updates = env.srams[0]->updates;
+  return now;
+}
+
+void expect_no_command(hb_tb_env& env, bool via_tap, uint32_t data, const uint64_t& shifts,
+                       const char* why) {
+  fuse_activity before = activity_now(env, shifts);
+  uint32_t fuse_before = env.apb->read(hb_reg::fuse_status);
+  env.check(reg_write(env, via_tap, hb_reg::cmd, data),
+            "%s CMD write 0x%02x (%s) was not refused", via_tap ? "TAP" : "APB", data, why);
+  expect_no_run(env, why);
+  fuse_activity after = activity_now(env, shifts);
+  env.check(after.reads == before.reads && after.programs == before.programs &&
+                after.shifts == before.shifts && after.updates == before.updates,
+            "refused CMD 0x%02x (%s) moved the fuse or the chain: %llu reads, %llu programs, "
+            "%llu shifts",
+            data, why, static_cast<unsigned long long>(after.reads - before.reads),
+            static_cast<unsigned long long>(after.programs - before.programs),
+            static_cast<unsigned long long>(after.shifts - before.shifts));
+  uint32_t fuse_after = env.apb->read(hb_reg::fuse_status);
+  env.check(fuse_after == fuse_before, "refused CMD 0x%02x (%s) changed FUSE_STATUS 0x%08x to 0x%08x",
+            data, why, fuse_before, fuse_after);
+}
+
+int smallest_memory(hb_tb_env& env) {
+  int pick = 0;
+  for (int i = 0; i < env.nmem; i++)
+    if (env.mems[i].depth < env.mems[pick].depth) pick = i;
+  return pick;
+}
+
+// With por_en low the fuses wait for the first REPAIR_APPLY
+void check_unloaded_commands(hb_tb_env& env, const uint64_t& shifts) {
+  uint32_t fuse_status = env.apb->read(hb_reg::fuse_status);
+  env.check(fuse_status == 0, "FUSE_STATUS 0x%08x after a power-up with por_en low", fuse_status);
+  int mem = smallest_memory(env);
+  hb_run_cfg run_cfg = march_cfg(env, 1u << env.mems[mem].group, 1u << mem);
+  env.apb->write(hb_reg::group_en, run_cfg.group_en);
+  env.apb->write(hb_reg::mem_en, run_cfg.mem_en);
+  for (int port = 0; port < 2; port++) {
+    bool tap = port;
+    expect_no_command(env, tap, hb_reg::cmd_fuse_append, shifts, "FUSE_APPEND before the load");
+    env.check(!reg_write(env, tap, hb_reg::run_cfg, HB_ALG_MARCHCM | 1u << 17),
+              "RUN_CFG write with BIRA_EN refused while idle");
+    expect_no_command(env, tap, hb_reg::cmd_start, shifts, "START with BIRA_EN before the load");
+  }
+  env.apb->write(hb_reg::run_cfg, HB_ALG_MARCHCM);
+
+  // Commands that land while the load and the broadcast run
+  for (auto& master : env.masters) master->traffic = false;
+  env.run_cycles(10);
+  uint64_t shifts_before = shifts;
+  uint64_t updates_before = env.srams[0]->updates;
+  env.check(!env.apb->write(hb_reg::cmd, hb_reg::cmd_repair_apply),
+            "first REPAIR_APPLY with por_en low was refused");
+  const uint32_t during[3] = {hb_reg::cmd_start, hb_reg::cmd_fuse_append, hb_reg::cmd_repair_apply};
+  uint64_t chain_bits = 0;
+  for (auto& sram : env.srams) chain_bits += sram->shift.size();
+  for (uint32_t command : during) {
+    bool refused = env.apb->write(hb_reg::cmd, command);
+    bool still_busy = shifts - shifts_before < 2 * chain_bits;
+    env.check(still_busy, "CMD 0x%02x completed after the broadcast had ended, so the BUSY case "
+              "was not reached", command);
+    env.check(refused, "CMD 0x%02x while FUSE_STATUS.BUSY was not refused", command);
+  }
+  if (!wait_fuse_idle(env, fuse_status)) {
+    env.error("FUSE_STATUS.BUSY still set 16,000 cycles after REPAIR_APPLY");
+    return;
+  }
+  env.check(fuse_status == hb_reg::fs_loaded, "FUSE_STATUS 0x%08x after loading a blank array",
+            fuse_status);
+  env.check(shifts - shifts_before == 2 * chain_bits,
+            "the broadcast shifted the chain %llu times, twice its %llu bits expected",
+            static_cast<unsigned long long>(shifts - shifts_before),
+            static_cast<unsigned long long>(chain_bits));
+  env.check(env.srams[0]->updates == updates_before + 1, "rep_update pulsed %llu times by one broadcast",
+            static_cast<unsigned long long>(env.srams[0]->updates - updates_before));
+  for (auto& master : env.masters) {
+    master->forget();
+    master->traffic = true;
+  }
+
+  // Loaded: an append with nothing soft, and a run with analysis
+  uint64_t programs = env.fuse->programs;
+  env.check(!env.apb->write(hb_reg::cmd, hb_reg::cmd_fuse_append),
+            "FUSE_APPEND with the fuses loaded and the engine free was refused");
+  if (wait_fuse_idle(env, fuse_status))
+    env.check(fuse_status == hb_reg::fs_loaded && env.fuse->programs == programs,
+              "an append with no soft entry gave FUSE_STATUS 0x%08x and %llu programs", fuse_status,
+              static_cast<unsigned long long>(env.fuse->programs - programs));
+  else
+    env.error("FUSE_STATUS.BUSY stuck after an append with no soft entry");
+  run_cfg.bira_en = true;
+  march_and_compare(env, run_cfg, false, false, "BIRA_EN run after the load");
+  env.check(env.apb->read(hb_reg::mem_unrep) == 0 && env.apb->read(hb_reg::mem_repaired) == 0,
+            "a clean run with BIRA_EN reported MEM_UNREP or MEM_REPAIRED");
+}
+
 }  // namespace
 
 HB_TB_TEST(pslverr) {
   env.watchdog_cycles = 6000000;
+  uint64_t shifts = 0;
+  env.before_clk.push_back([&] {
+    if (env.top->rep_shift) shifts++;
+  });
 
   // Power-on client holds the engine: run registers and START are refused
   env.top->por_en = 1;
@@ -159,6 +375,8 @@ HB_TB_TEST(pslverr) {
     for (int port = 0; port < 2; port++) {
       expect_refused(env, port, hb_reg::run_cfg, 0x3, "power-on holds the engine");
       expect_refused(env, port, hb_reg::cmd, hb_reg::cmd_start, "START before ready");
+      expect_refused(env, port, hb_reg::cmd, hb_reg::cmd_repair_apply, "REPAIR_APPLY before ready");
+      expect_refused(env, port, hb_reg::cmd, hb_reg::cmd_fuse_append, "FUSE_APPEND before ready");
     }
   } else {
     env.error("ready rose 40 cycles into a power-on self-test");
@@ -206,6 +424,36 @@ HB_TB_TEST(pslverr) {
   }
   env.apb->write(hb_reg::run_cfg, 0x4);
 
+  // The power-on sequence loaded the blank fuse array
+  uint32_t fuse_status = env.apb->read(hb_reg::fuse_status);
+  env.check(fuse_status == hb_reg::fs_loaded, "FUSE_STATUS 0x%08x after a power-on with por_en high",
+            fuse_status);
+
+  // More than one of START, FUSE_APPEND and REPAIR_APPLY
+  const uint32_t combined[5] = {
+      hb_reg::cmd_start | hb_reg::cmd_fuse_append, hb_reg::cmd_start | hb_reg::cmd_repair_apply,
+      hb_reg::cmd_fuse_append | hb_reg::cmd_repair_apply,
+      hb_reg::cmd_start | hb_reg::cmd_fuse_append | hb_reg::cmd_repair_apply,
+      hb_reg::cmd_start | hb_reg::cmd_repair_apply | hb_reg::cmd_abort};
+  for (int port = 0; port < 2; port++)
+    for (uint32_t data : combined) expect_no_command(env, port, data, shifts, "two commands");
+
+  // LOG_FREE naming no valid entry sets ERR.LOG, and a write without byte 0 does nothing
+  for (int port = 0; port < 2; port++) {
+    bool tap = port;
+    env.apb->write(hb_reg::err, hb_reg::err_all);
+    env.check(!reg_write(env, tap, hb_reg::log_free, env.rng() & 0xFF),
+              "%s write to LOG_FREE was refused", tap ? "TAP" : "APB");
+    uint32_t err = env.apb->read(hb_reg::err);
+    env.check(err == hb_reg::err_log, "ERR 0x%03x after freeing an entry of an empty log", err);
+  }
+  env.apb->write(hb_reg::err, hb_reg::err_all);
+  env.check(!env.apb->write(hb_reg::log_free, 0x00, 0xE), "LOG_FREE write without byte 0 refused");
+  env.check(env.apb->read(hb_reg::err) == 0, "LOG_FREE write without byte 0 set ERR 0x%03x",
+            env.apb->read(hb_reg::err));
+  uint32_t log_status = env.apb->read(hb_reg::log_status);
+  env.check(log_status == 0, "LOG_STATUS 0x%08x with an empty log", log_status);
+
   // While busy: run registers, program store and parameter table are refused, START too
   uint32_t deepest = 0;
   int deep_mem = 0;
@@ -231,6 +479,16 @@ HB_TB_TEST(pslverr) {
     expect_refused(env, tap, hb_reg::param + 4, 0x55, "busy");
     env.check(reg_write(env, tap, hb_reg::cmd, hb_reg::cmd_start),
               "CMD.START while busy was not refused");
+    env.check(reg_write(env, tap, hb_reg::cmd, hb_reg::cmd_fuse_append),
+              "CMD.FUSE_APPEND during a run was not refused");
+    env.check(reg_write(env, tap, hb_reg::cmd, hb_reg::cmd_repair_apply),
+              "CMD.REPAIR_APPLY during a run was not refused");
+
+    // The ABORT of a refused write is dropped, so the run still ends normally
+    env.check(reg_write(env, tap, hb_reg::cmd, hb_reg::cmd_start | hb_reg::cmd_abort),
+              "CMD.START with ABORT while busy was not refused");
+    env.check(reg_write(env, tap, hb_reg::cmd, hb_reg::cmd_fuse_append | hb_reg::cmd_abort),
+              "CMD.FUSE_APPEND with ABORT during a run was not refused");
     uint32_t value = 0x600DF00Du + port;
     env.check(!reg_write(env, tap, hb_reg::scratch, value), "SCRATCH write refused while busy");
     env.check(reg_read(env, tap, hb_reg::scratch) == value, "SCRATCH lost a write while busy");
@@ -262,11 +520,14 @@ HB_TB_TEST(pslverr) {
   env.check(xfer->slverr && xfer->waits <= 4,
             "APB read after presetn release during BIST reset: PSLVERR %d after %d waits",
             xfer->slverr, xfer->waits);
+  env.top->por_en = 0;
+  env.por_en = false;
   env.set_rst_n(true);
-  if (!env.wait_ready(env.por_cycle_bound())) env.error("ready did not return after the BIST reset");
+  if (!env.wait_ready(40)) env.error("ready did not return after the BIST reset");
   bool error = false;
   env.check(env.apb->read(hb_reg::id, &error) == hb_reg::lookup(hb_reg::id, env.build).reset && !error,
             "ID not readable after the BIST reset");
+  check_unloaded_commands(env, shifts);
 }
 
 // DR-6: reset of one domain at many offsets of an APB or a TAP access

@@ -121,7 +121,7 @@ class register_model {
       case 0x030: set(access_type::read_only, 0, 0, "MEM_SKIP"); break;
       case 0x034: set(access_type::read_only, 0, 0, "MEM_UNREP"); break;
       case 0x038: set(access_type::read_only, 0, 0, "MEM_REPAIRED"); break;
-      case 0x03C: set(access_type::read_write, 0x1, 0, "IRQ_EN"); break;
+      case 0x03C: set(access_type::read_write, 0x3, 0, "IRQ_EN"); break;
       case 0x040: set(access_type::read_only, 0, 0, "ERR_INFO"); break;
       case 0x044: set(access_type::read_write, 0xFFFFFFFFu, 0, "SCRATCH"); break;
       case 0x050: set(access_type::read_only, 0, 0, "LOG_STATUS"); break;
@@ -139,23 +139,32 @@ class register_model {
     return word;
   }
 
-  // FUSE_STATUS may show a loaded, blank fuse array after power-on
-  bool read_matches(uint32_t addr, uint32_t value) const {
-    if (addr == 0x060) return value == 0 || value == 0x2;
-    return value == expected(addr);
-  }
+  bool read_matches(uint32_t addr, uint32_t value) const { return value == expected(addr); }
 
   uint32_t expected(uint32_t addr) const {
     register_word word = describe(addr);
     if (word.type == access_type::read_write) return stored_.at(addr);
     if (word.type == access_type::read_only) return word.reset;
+    if (addr == 0x024) return err_;
     return 0;
   }
 
+  // The log stays empty, so every free names no valid entry and sets ERR.LOG
   void write(uint32_t addr, uint32_t data, uint8_t strb) {
     register_word word = describe(addr);
+    if (addr == 0x024) err_ &= ~(data & strobe_mask(strb));
+    if (addr == 0x054 && (strb & 1)) err_ |= hb_reg::err_log;
     if (word.type != access_type::read_write) return;
     stored_[addr] = merge(stored_[addr], data, strb) & word.mask;
+  }
+
+  // Only commands that must be refused while idle with blank, unloaded fuses are sent,
+  // apart from ABORT alone, which does nothing while idle
+  bool refuses_command(uint32_t data, uint8_t strb) const {
+    uint32_t bits = data & strobe_mask(strb);
+    int commands = !!(bits & hb_reg::cmd_start) + !!(bits & hb_reg::cmd_fuse_append) +
+                   !!(bits & hb_reg::cmd_repair_apply);
+    return commands > 1 || (bits & hb_reg::cmd_fuse_append);
   }
 
   void force(uint32_t addr, uint32_t value) { stored_[addr] = value; }
@@ -168,6 +177,7 @@ class register_model {
  private:
   const build_facts& facts_;
   std::map<uint32_t, uint32_t> stored_;
+  uint32_t err_ = 0;
 };
 
 const build_facts* facts_of_build(hb_tb_env& env) {
@@ -214,6 +224,17 @@ class traffic {
     return target.first + 4 * static_cast<uint32_t>(env_.rng() % target.second);
   }
 
+  // Two or three commands, FUSE_APPEND alone or ABORT alone, with random other bits
+  uint32_t pick_command() {
+    const uint32_t choices[6] = {
+        hb_reg::cmd_start | hb_reg::cmd_fuse_append, hb_reg::cmd_start | hb_reg::cmd_repair_apply,
+        hb_reg::cmd_fuse_append | hb_reg::cmd_repair_apply,
+        hb_reg::cmd_start | hb_reg::cmd_fuse_append | hb_reg::cmd_repair_apply,
+        hb_reg::cmd_fuse_append, hb_reg::cmd_abort};
+    uint32_t noise = static_cast<uint32_t>(env_.rng()) & ~0x33u;
+    return choices[env_.rng() % 6] | (env_.rng() % 2 ? hb_reg::cmd_abort : 0) | noise;
+  }
+
   uint8_t pick_strobe() {
     // Full words half of the time, so a register also sees whole values
     return static_cast<uint8_t>(env_.rng() % 2 ? 0xF : env_.rng() & 0xF);
@@ -239,7 +260,7 @@ class traffic {
   }
 
   void write(uint32_t addr, uint32_t data, uint8_t strb) {
-    bool refuse = model_.refuses_write(addr);
+    bool refuse = addr == hb_reg::cmd ? model_.refuses_command(data, strb) : model_.refuses_write(addr);
     auto xfer = env_.apb->issue(true, addr | (env_.rng() & 3), data, strb);
     env_.apb->wait(xfer);
     counts.writes++;
@@ -258,22 +279,26 @@ class traffic {
       // SAFE_CTRL.EN stays low so that no in-field test can take the engine mid-traffic
       if (addr == hb_reg::safe_ctrl) data &= ~1u;
       write(addr, data, pick_strobe());
-    } else if (roll < 85) {
+    } else if (roll < 82) {
       read(readable_[env_.rng() % readable_.size()]);
-    } else if (roll < 89) {
+    } else if (roll < 86) {
       read(holes_[env_.rng() % holes_.size()]);
-    } else if (roll < 92) {
+    } else if (roll < 89) {
       write(holes_[env_.rng() % holes_.size()], data, pick_strobe());
-    } else if (roll < 96) {
+    } else if (roll < 93) {
       if (env_.rng() % 2)
         read(hb_reg::param);
       else
         write(hb_reg::param, data, static_cast<uint8_t>(1 + env_.rng() % 15));
-    } else if (roll < 98) {
+    } else if (roll < 95) {
       write(read_only_[env_.rng() % read_only_.size()], data,
             static_cast<uint8_t>(1 + env_.rng() % 15));
-    } else {
+    } else if (roll < 96) {
       write(hb_reg::err, data, pick_strobe());
+    } else if (roll < 98) {
+      write(hb_reg::log_free, data, pick_strobe());
+    } else {
+      write(hb_reg::cmd, pick_command(), pick_strobe());
     }
     env_.check(!env_.top->irq, "irq high during register traffic");
   }
