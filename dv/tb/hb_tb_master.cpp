@@ -53,7 +53,9 @@ void hb_tb_master::sample() {
     case state::own:
       if (req_) {
         mode = state::draining;
-        grant_wait_ = grant_delay_max > 0 ? static_cast<int>(env.rng() % (grant_delay_max + 1)) : 0;
+        int span = grant_delay_max - grant_delay_min;
+        grant_wait_ = grant_delay_min;
+        if (grant_delay_max > 0 && span > 0) grant_wait_ += static_cast<int>(env.rng() % (span + 1));
       }
       break;
     case state::draining:

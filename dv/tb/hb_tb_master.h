@@ -26,6 +26,7 @@ class hb_tb_master {
   // Traffic settings
   bool traffic = true;
   int access_percent = 40;
+  int grant_delay_min = 0;
   int grant_delay_max = 6;
   // Drops the grant this many cycles into a window to ask for early release, 0 never
   uint64_t release_after = 0;

@@ -136,7 +136,8 @@ void hb_tb_sram::perform(bool test_access) {
       read_now = true;
       if (test_access) {
         test_reads++;
-        if (corrupt_read && test_reads == corrupt_read) value = value ^ corrupt_bits;
+        if (corrupt_read && test_reads >= corrupt_read && test_reads - corrupt_read < corrupt_count)
+          value = value ^ corrupt_bits;
       } else {
         fn_reads++;
       }

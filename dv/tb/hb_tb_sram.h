@@ -45,8 +45,10 @@ class hb_tb_sram {
   uint64_t mode_violations = 0;
   uint64_t range_errors = 0;
 
-  // Corrupts the data of test read number corrupt_read (1 is the first), 0 off
+  // Corrupts the data of test read number corrupt_read (1 is the first) and of the
+  // corrupt_count - 1 reads after it, 0 off
   uint64_t corrupt_read = 0;
+  uint64_t corrupt_count = 1;
   hb_word corrupt_bits;
 
   // Repair port
