@@ -74,6 +74,20 @@ counts.
      - March C- cycles at L = 2 with two stages on the smallest, a non-power-of-two and the largest such depth, against 10N+64
    * - ``openocd``
      - OpenOCD over remote_bitbang reads IDCODE, writes and reads registers polling DONE, runs March C- and reads the results
+   * - ``log_fill``
+     - DR-5: March C- on the smallest memory with L = 2 and two stages, with two stuck cells in every word so that every read fails, into the full log. Software frees late (after the watchdog limit of 256 cycles), early, one at a time and in bursts, through APB and through the TAP. Every entry equals the model's fail of the same SEQ with none lost or repeated, the run stops exactly when the reads issued minus the entries freed reach the depth, STATUS.LOG_WAIT and ``irq`` with IRQ_EN.LOG mark every stop and fall within 8 cycles of the free, the stopped read reaches the memory within 16 cycles plus the pipeline, and the memory's accesses equal the model's operation stream
+   * - ``log_random``
+     - built-in algorithms on one to three memories with random stuck-at, transition and decoder faults and random free timing and order, entry by entry against the model, with the accesses of every memory and the results
+   * - ``log_resets``
+     - ``presetn`` and ``trst_n`` alone while the log waits, and either one during or just after a log read: every entry stays and the run goes on. ``rst_n`` alone in a stop resets the log, STATUS and the run registers, and the next logged run starts from an empty log
+   * - ``log_abort``
+     - CMD.ABORT through the TAP while the log waits: the run ends at once with no further read, the entries stay, and a restart empties the log before its window opens and gives the entries and results of a run without the abort
+   * - ``log_last_read``
+     - the last depth+1 reads of March C- fail, so the last read of the last element meets a full log: one stop before that read, and every entry after one free
+   * - ``log_watchdog``
+     - stops of 3 to 7 times a WDOG of 100 cycles, with no ERR.WDOG and every entry equal to the model's
+   * - ``log_cycles``
+     - the ``cycle_target`` memories with LOG_EN and no fail, against 10N+64, and the same cycle count from ``own_req`` to ``irq`` as without LOG_EN
    * - ``stale_grant``
      - March C- on one or two memories of a group, then a second START as soon as DONE rises while the owner keeps its old grant up for 1 to 40 cycles: the second request rises only after that grant has fallen, no test access reaches the memory before two cycles after a fresh grant, and the second run's results equal the model's
 
