@@ -748,6 +748,15 @@ HB_TB_TEST(log_fill) {
   for (int k = 0; k < 4; k++)
     env.check(stats.per_style[k] > 0, "no stop was handled %s", style_name(static_cast<style>(k)));
   env.check(stats.tap_stops > 0, "no stop was handled through the TAP");
+
+  // DONE reaches irq only through IRQ_EN.DONE
+  env.check(!env.top->irq, "irq high after the run with IRQ_EN.LOG alone");
+  env.apb->write(hb_reg::irq_en, hb_reg::irq_done);
+  env.run_cycles(4);
+  env.check(env.top->irq, "irq low after the run with IRQ_EN.DONE");
+  env.apb->write(hb_reg::irq_en, 0);
+  env.run_cycles(4);
+  env.check(!env.top->irq, "irq high with IRQ_EN clear");
 }
 
 HB_TB_TEST(log_watchdog) {
