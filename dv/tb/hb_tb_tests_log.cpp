@@ -379,6 +379,7 @@ class wait_monitor {
       rise_cycle = env_.clk_cycles;
       frees_at_rise = reader_.frees_started;
       reads_at_rise = reads;
+      free_in_flight = reader_.frees_started != reader_.frees_done;
       // With every read failing, each credit is one read: the lane stops when the reads
       // issued minus the entries freed equal the depth
       if (every_read_fails) {
@@ -396,8 +397,10 @@ class wait_monitor {
     if (reads > mark_reads && !first_read && mark_cycle) first_read = env_.clk_cycles;
     irq_ = irq;
 
-    // Nothing reads the memory between a stop and the first free after it
-    if (irq && reader_.frees_started == frees_at_rise && reads != reads_at_rise) {
+    // Nothing reads the memory between a stop and the first free after it. A stop that
+    // began while a free was still crossing may end through that free.
+    if (irq && !free_in_flight && reader_.frees_started == frees_at_rise &&
+        reads != reads_at_rise) {
       early_reads++;
       env_.error("a read reached the memory while the log waited and nothing had been freed");
       reads_at_rise = reads;
@@ -419,6 +422,7 @@ class wait_monitor {
   uint64_t rise_cycle = 0;
   uint64_t frees_at_rise = 0;
   uint64_t reads_at_rise = 0;
+  bool free_in_flight = false;
   uint64_t mark_cycle = 0;
   uint64_t mark_reads = 0;
   uint64_t first_fall = 0;
@@ -547,11 +551,15 @@ drain_stats drain(hb_tb_env& env, log_reader& reader, wait_monitor& monitor, con
       continue;
     }
 
-    // Wait for a stop, or for the end of the run
+    // Wait for a stop, or for the end of the run. LOG_WAIT may take 8 cycles to fall after
+    // a free, so a stop counts only when irq is still high 10 cycles after the last one.
     if (!env.wait_for([&] { return env.top->irq != 0; }, 400)) {
       busy = run_busy(env, reader.via_tap);
       continue;
     }
+    if (env.clk_cycles < reader.free_done_cycle + 10)
+      env.run_cycles(reader.free_done_cycle + 10 - env.clk_cycles);
+    if (!env.top->irq) continue;
     stats.stops++;
     stats.per_style[static_cast<int>(now.kind)]++;
     if (now.tap) stats.tap_stops++;
