@@ -55,7 +55,8 @@ void hb_tb_master::sample() {
         mode = state::draining;
         int span = grant_delay_max - grant_delay_min;
         grant_wait_ = grant_delay_min;
-        if (grant_delay_max > 0 && span > 0) grant_wait_ += static_cast<int>(env.rng() % (span + 1));
+        if (grant_delay_max > 0 && span > 0)
+          grant_wait_ += static_cast<int>(env.rng() % (span + 1));
       }
       break;
     case state::draining:

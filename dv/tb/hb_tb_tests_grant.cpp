@@ -123,11 +123,13 @@ HB_TB_TEST(stale_grant) {
     for (int mem : chosen) mask |= 1u << mem;
     int linger = 1 + (trial * 7 + static_cast<int>(env.rng() % 3)) % max_linger;
     for (int mem : chosen) {
-      env.masters[mem]->stale_grant = mem == stale ? linger : (env.rng() % 3 ? 0 : 1 + env.rng() % 5);
+      uint64_t other = env.rng() % 3 ? 0 : 1 + env.rng() % 5;
+      env.masters[mem]->stale_grant = mem == stale ? linger : other;
       env.masters[mem]->grant_delay_max = static_cast<int>(env.rng() % 4);
     }
     char label[96];
-    std::snprintf(label, sizeof label, "trial %d, mem %d grant held %d cycles", trial, stale, linger);
+    std::snprintf(label, sizeof label, "trial %d, mem %d grant held %d cycles", trial, stale,
+                  linger);
 
     // First run
     hb_run_cfg run_cfg = march_cfg(env, 1u << group, mask);

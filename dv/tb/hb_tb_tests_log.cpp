@@ -128,9 +128,9 @@ class log_reader {
                  static_cast<unsigned long long>(sequence));
       return false;
     }
-    free_requested_cycle = env_.clk_cycles;
     frees_started++;
-    bool refused = reg_write(env_, via_tap, hb_reg::log_free, static_cast<uint32_t>(sequence & 0xFF));
+    uint32_t seq = static_cast<uint32_t>(sequence & 0xFF);
+    bool refused = reg_write(env_, via_tap, hb_reg::log_free, seq);
     env_.check(!refused, "%s write of LOG_FREE %llu was refused", port(),
                static_cast<unsigned long long>(sequence & 0xFF));
     frees_done++;
@@ -248,7 +248,6 @@ class log_reader {
   int mismatched = 0;
   uint64_t frees_started = 0;
   uint64_t frees_done = 0;
-  uint64_t free_requested_cycle = 0;
   uint64_t free_done_cycle = 0;
   // Completion of the first free since the caller cleared it
   uint64_t first_done_cycle = 0;
@@ -435,7 +434,9 @@ class wait_monitor {
   bool irq_ = false;
 };
 
-uint32_t read_status(hb_tb_env& env, bool via_tap) { return reg_read(env, via_tap, hb_reg::status); }
+uint32_t read_status(hb_tb_env& env, bool via_tap) {
+  return reg_read(env, via_tap, hb_reg::status);
+}
 
 bool run_busy(hb_tb_env& env, bool via_tap) { return read_status(env, via_tap) & hb_reg::st_busy; }
 
@@ -590,8 +591,8 @@ drain_stats drain(hb_tb_env& env, log_reader& reader, wait_monitor& monitor, con
   return stats;
 }
 
-void report(hb_tb_env& env, const char* label, const log_reader& reader, const wait_monitor& monitor,
-            const drain_stats& stats) {
+void report(hb_tb_env& env, const char* label, const log_reader& reader,
+            const wait_monitor& monitor, const drain_stats& stats) {
   std::string styles;
   for (int k = 0; k < 5; k++) {
     if (!stats.per_style[k]) continue;
@@ -715,7 +716,8 @@ HB_TB_TEST(log_fill) {
     env.error("no memory with L = 2 and two stages in this build");
     return;
   }
-  prepare_fill(env, setup, mem, static_cast<int>(env.plusarg_int("alg", HB_ALG_MARCHCM)), "log fill");
+  int alg = static_cast<int>(env.plusarg_int("alg", HB_ALG_MARCHCM));
+  prepare_fill(env, setup, mem, alg, "log fill");
   log_reader reader(env);
   run_traces traces(env, 1u << mem);
   wait_monitor monitor(env, reader, traces);
@@ -817,7 +819,8 @@ HB_TB_TEST(log_last_read) {
   env.masters[mem]->traffic = false;
 
   // The last depth + 1 reads of March C- fail, all in its last element
-  std::vector<hb_op> stream = hb_ref_model(env.build, env.mems, env.nmem).op_stream(mem, HB_ALG_MARCHCM);
+  hb_ref_model model(env.build, env.mems, env.nmem);
+  std::vector<hb_op> stream = model.op_stream(mem, HB_ALG_MARCHCM);
   std::vector<const hb_op*> reads;
   for (const hb_op& op : stream)
     if (op.kind != hb_op_kind::write) reads.push_back(&op);
@@ -825,7 +828,8 @@ HB_TB_TEST(log_last_read) {
   sram.corrupt_read = sram.test_reads + first_bad;
   sram.corrupt_count = depth + 1;
   sram.corrupt_bits = hb_word();
-  for (int k = 0; k < 3; k++) sram.corrupt_bits.set_bit(static_cast<int>(env.rng() % cfg.width), true);
+  for (int k = 0; k < 3; k++)
+    sram.corrupt_bits.set_bit(static_cast<int>(env.rng() % cfg.width), true);
   std::vector<hb_fail> list;
   for (uint64_t k = first_bad - 1; k < reads.size(); k++) {
     hb_fail fail;
@@ -842,9 +846,9 @@ HB_TB_TEST(log_last_read) {
             reads.back()->element);
 
   log_reader reader(env);
+  reader.full_words = true;
   run_traces traces(env, 1u << mem);
   wait_monitor monitor(env, reader, traces);
-  monitor.every_read_fails = false;
   uint64_t reads_at_stop = 0;
   env.before_clk.push_back([&] { traces.sample(); });
   env.after_clk.push_back([&] {
@@ -859,8 +863,8 @@ HB_TB_TEST(log_last_read) {
   }
   drain_plan plan;
   plan.repeat = {{style::one_at_a_time, false, 1}};
-  drain_stats stats = drain(env, reader, monitor, plan, cfg.stages, logged_bound(env, run_cfg, depth),
-                            "last read");
+  drain_stats stats =
+      drain(env, reader, monitor, plan, cfg.stages, logged_bound(env, run_cfg, depth), "last read");
   hb_run_result clean = predict_run(env, run_cfg);
   env.check(clean.mems[mem].fails.empty(), "the model fails %zu reads of a memory without faults",
             clean.mems[mem].fails.size());
@@ -872,9 +876,10 @@ HB_TB_TEST(log_last_read) {
 
   uint32_t status = env.apb->read(hb_reg::status);
   uint32_t stat = env.apb->read(hb_reg::mem_stat + 4 * mem);
-  env.check((status & hb_reg::st_done) && !(status & hb_reg::st_pass) && !(status & hb_reg::st_aborted),
+  env.check((status & (hb_reg::st_done | hb_reg::st_pass | hb_reg::st_aborted)) == hb_reg::st_done,
             "STATUS 0x%08x after the run, DONE set, PASS and ABORTED clear expected", status);
-  env.check((stat & 0xFFFF) == depth + 1 && (stat >> hb_reg::ms_done & 1) && (stat >> hb_reg::ms_fail & 1),
+  env.check((stat & 0xFFFF) == depth + 1 && (stat >> hb_reg::ms_done & 1) &&
+                (stat >> hb_reg::ms_fail & 1),
             "MEM_STAT 0x%08x, %llu fails, DONE and FAIL expected", stat,
             static_cast<unsigned long long>(depth + 1));
   report(env, "last read", reader, monitor, stats);
@@ -920,13 +925,14 @@ HB_TB_TEST(log_abort) {
   env.check(!get_bit(env.top->own_req, mem), "own_req still high %llu cycles after the abort",
             static_cast<unsigned long long>(env.clk_cycles - abort_done));
   uint32_t status = env.tap->read(hb_reg::status);
-  env.check((status & (hb_reg::st_done | hb_reg::st_aborted)) == (hb_reg::st_done | hb_reg::st_aborted) &&
-                !(status & (hb_reg::st_busy | hb_reg::st_pass | hb_reg::st_log_wait)),
+  uint32_t ended = hb_reg::st_done | hb_reg::st_aborted;
+  env.check((status & (ended | hb_reg::st_busy | hb_reg::st_pass | hb_reg::st_log_wait)) == ended,
             "STATUS 0x%08x after the abort, DONE and ABORTED alone expected", status);
   env.check(!env.top->irq, "irq high after the abort with IRQ_EN.LOG alone");
   env.check(traces.reads() == reads, "%llu reads reached the memory after the stop and the abort",
             static_cast<unsigned long long>(traces.reads() - reads));
-  env.check((env.tap->read(hb_reg::mem_done) >> mem & 1) == 0, "MEM_DONE set for the aborted memory");
+  env.check((env.tap->read(hb_reg::mem_done) >> mem & 1) == 0,
+            "MEM_DONE set for the aborted memory");
   uint32_t log_status = reader.status();
   env.check(log_status == (depth | (depth & 0xFF) << hb_reg::log_next_lsb),
             "LOG_STATUS 0x%08x after the abort, COUNT and NEXT %llu expected", log_status,
@@ -934,7 +940,8 @@ HB_TB_TEST(log_abort) {
   reader.via_tap = true;
   reader.verify_slots();
   reader.via_tap = false;
-  std::vector<hb_fail> head(setup.list.begin(), setup.list.begin() + std::min<size_t>(depth, setup.list.size()));
+  size_t kept = std::min<size_t>(depth, setup.list.size());
+  std::vector<hb_fail> head(setup.list.begin(), setup.list.begin() + kept);
   reader.compare(head, "aborted run");
 
   // The restart empties the log before its window can open
@@ -1056,7 +1063,8 @@ HB_TB_TEST(log_resets) {
       trials++;
       env.run_cycles(40);
       reader.verify_slots();
-      check_stopped(env, reader, which == 0 ? "presetn after a log read" : "trst_n after a log read");
+      check_stopped(env, reader,
+                    which == 0 ? "presetn after a log read" : "trst_n after a log read");
       monitor.mark();
       reader.free_oldest();
       check_resumed(env, monitor, reader, env.mems[mem].stages, "read reset");
@@ -1070,7 +1078,8 @@ HB_TB_TEST(log_resets) {
   if (!predict_fill(env, setup, "log resets")) return;
   reader.scan();
   size_t seen = static_cast<size_t>(reader.seen());
-  std::vector<hb_fail> head(setup.list.begin(), setup.list.begin() + std::min(seen, setup.list.size()));
+  std::vector<hb_fail> head(setup.list.begin(),
+                            setup.list.begin() + std::min(seen, setup.list.size()));
   reader.compare(head, "before rst_n");
 
   // rst_n alone in a stop resets everything
@@ -1168,7 +1177,8 @@ HB_TB_TEST(log_random) {
       step.entries = 1 + env.rng() % (step.tap ? depth : 3 * depth);
       plan.repeat.push_back(step);
     }
-    drain_stats stats = drain(env, reader, monitor, plan, 2, logged_bound(env, run_cfg, 20000), label);
+    drain_stats stats =
+        drain(env, reader, monitor, plan, 2, logged_bound(env, run_cfg, 20000), label);
     hb_run_result expected = predict_run(env, run_cfg);
     std::vector<hb_fail> list = expected_log(expected);
     reader.compare(list, label);
@@ -1260,20 +1270,22 @@ HB_TB_TEST(log_cycles) {
       }
       cycles[logged] = irq_edge - start_edge;
       from_request[logged] = irq_edge - req_edge;
-      compare_results(env, predict_run(env, run_cfg), false, logged ? "logged cycle target" : "cycle target");
+      compare_results(env, predict_run(env, run_cfg), false,
+                      logged ? "logged cycle target" : "cycle target");
       uint32_t log_status = env.apb->read(hb_reg::log_status);
       env.check(log_status == 0, "LOG_STATUS 0x%08x after a run without fails", log_status);
     }
     uint64_t bound = 10 * depth + 64;
     std::printf("INFO  March C- cycle target with LOG_EN: mem %d, N = %llu, L = 2, 2 stages: %llu "
                 "cycles, bound %llu (without LOG_EN %llu)\n",
-                mem, static_cast<unsigned long long>(depth), static_cast<unsigned long long>(cycles[1]),
+                mem, static_cast<unsigned long long>(depth),
+                static_cast<unsigned long long>(cycles[1]),
                 static_cast<unsigned long long>(bound), static_cast<unsigned long long>(cycles[0]));
-    env.check(cycles[1] && cycles[1] <= bound, "mem %d: March C- with LOG_EN took %llu cycles, bound "
-              "10N+64 = %llu", mem, static_cast<unsigned long long>(cycles[1]),
+    env.check(cycles[1] && cycles[1] <= bound,
+              "mem %d: March C- with LOG_EN took %llu cycles, bound 10N+64 = %llu", mem, static_cast<unsigned long long>(cycles[1]),
               static_cast<unsigned long long>(bound));
     env.check(from_request[0] == from_request[1],
-              "mem %d: from own_req to irq %llu cycles with LOG_EN and %llu without, equal expected",
+              "mem %d: own_req to irq took %llu cycles with LOG_EN and %llu without",
               mem, static_cast<unsigned long long>(from_request[1]),
               static_cast<unsigned long long>(from_request[0]));
     master.traffic = true;

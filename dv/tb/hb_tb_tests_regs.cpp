@@ -155,12 +155,13 @@ void check_first_apply(hb_tb_env& env, const fuse_plan& plan) {
   }
 
   // Three records used, the repeat is bad
-  uint32_t expected_status = hb_reg::fs_loaded | 3u << hb_reg::fs_used_lsb | 1u << hb_reg::fs_bad_lsb;
+  uint32_t expected_status =
+      hb_reg::fs_loaded | 3u << hb_reg::fs_used_lsb | 1u << hb_reg::fs_bad_lsb;
   env.check(fuse_status == expected_status, "FUSE_STATUS 0x%08x after the load, 0x%08x expected",
             fuse_status, expected_status);
   uint32_t err = env.apb->read(hb_reg::err);
-  env.check(err == hb_reg::err_fuse, "ERR 0x%03x after a load with one bad record, FUSE only expected",
-            err);
+  env.check(err == hb_reg::err_fuse,
+            "ERR 0x%03x after a load with one bad record, FUSE alone expected", err);
   int spares = env.build.spare_rows + env.build.spare_cols;
   for (int m = 0; m < env.nmem; m++) {
     for (int s = 0; s < spares; s++) {
@@ -196,7 +197,8 @@ void check_first_apply(hb_tb_env& env, const fuse_plan& plan) {
   env.check(fuse_status == expected_status, "FUSE_STATUS 0x%08x after the second apply, 0x%08x",
             fuse_status, expected_status);
   env.check(env.fuse->reads == reads, "the second REPAIR_APPLY read the fuses again");
-  env.check(env.srams[0]->updates == updates + 1, "the second REPAIR_APPLY pulsed rep_update %llu times",
+  env.check(env.srams[0]->updates == updates + 1,
+            "the second REPAIR_APPLY pulsed rep_update %llu times",
             static_cast<unsigned long long>(env.srams[0]->updates - updates));
   for (auto& master : env.masters) {
     master->forget();
@@ -276,7 +278,8 @@ void expect_no_command(hb_tb_env& env, bool via_tap, uint32_t data, const uint64
             static_cast<unsigned long long>(after.programs - before.programs),
             static_cast<unsigned long long>(after.shifts - before.shifts));
   uint32_t fuse_after = env.apb->read(hb_reg::fuse_status);
-  env.check(fuse_after == fuse_before, "refused CMD 0x%02x (%s) changed FUSE_STATUS 0x%08x to 0x%08x",
+  env.check(fuse_after == fuse_before,
+            "refused CMD 0x%02x (%s) changed FUSE_STATUS 0x%08x to 0x%08x",
             data, why, fuse_before, fuse_after);
 }
 
@@ -331,7 +334,8 @@ void check_unloaded_commands(hb_tb_env& env, const uint64_t& shifts) {
             "the broadcast shifted the chain %llu times, twice its %llu bits expected",
             static_cast<unsigned long long>(shifts - shifts_before),
             static_cast<unsigned long long>(chain_bits));
-  env.check(env.srams[0]->updates == updates_before + 1, "rep_update pulsed %llu times by one broadcast",
+  env.check(env.srams[0]->updates == updates_before + 1,
+            "rep_update pulsed %llu times by one broadcast",
             static_cast<unsigned long long>(env.srams[0]->updates - updates_before));
   for (auto& master : env.masters) {
     master->forget();
@@ -426,8 +430,8 @@ HB_TB_TEST(pslverr) {
 
   // The power-on sequence loaded the blank fuse array
   uint32_t fuse_status = env.apb->read(hb_reg::fuse_status);
-  env.check(fuse_status == hb_reg::fs_loaded, "FUSE_STATUS 0x%08x after a power-on with por_en high",
-            fuse_status);
+  env.check(fuse_status == hb_reg::fs_loaded,
+            "FUSE_STATUS 0x%08x after a power-on with por_en high", fuse_status);
 
   // More than one of START, FUSE_APPEND and REPAIR_APPLY
   const uint32_t combined[5] = {

@@ -260,7 +260,8 @@ class traffic {
   }
 
   void write(uint32_t addr, uint32_t data, uint8_t strb) {
-    bool refuse = addr == hb_reg::cmd ? model_.refuses_command(data, strb) : model_.refuses_write(addr);
+    bool refuse =
+        addr == hb_reg::cmd ? model_.refuses_command(data, strb) : model_.refuses_write(addr);
     auto xfer = env_.apb->issue(true, addr | (env_.rng() & 3), data, strb);
     env_.apb->wait(xfer);
     counts.writes++;
