@@ -41,11 +41,11 @@ counts.
    * - test
      - what it checks
    * - ``regs_reset``
-     - reset value and access type of every register, through APB and through the TAP
+     - reset value and access type of every register, through APB and through the TAP, then the first CMD.REPAIR_APPLY over two good records and a repeated one: FUSE_STATUS, ERR.FUSE, the repair table and the memories' repair registers, and a second apply that reads no fuse
    * - ``regs_random``
      - thousands of random APB accesses with random idle cycles and strobes against a register model, and TAP and APB accesses to one register in flight together (either order accepted)
    * - ``pslverr``
-     - every PSLVERR case of the specification at the top level
+     - every PSLVERR case of the specification at the top level, including START, FUSE_APPEND and REPAIR_APPLY before the fuses are loaded and while the load and broadcast run, two commands in one write, and the ABORT of a refused write, which is dropped
    * - ``dr6_resets``
      - a reset of each domain alone at many offsets of an APB write, an APB read and a TAP access, the outcome rules of the specification, register state and the next access
    * - ``dr11_idle``
