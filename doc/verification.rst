@@ -43,7 +43,7 @@ counts.
    * - ``regs_reset``
      - reset value and access type of every register, through APB and through the TAP, then the first CMD.REPAIR_APPLY over two good records and a repeated one: FUSE_STATUS, ERR.FUSE, the repair table and the memories' repair registers, and a second apply that reads no fuse
    * - ``regs_random``
-     - thousands of random APB accesses with random idle cycles and strobes against a register model, and TAP and APB accesses to one register in flight together (either order accepted)
+     - thousands of random APB accesses with random idle cycles and strobes against a register model (LOG_FREE writes set ERR.LOG on the empty log, and CMD writes carry refused command mixes), and TAP and APB accesses to one register in flight together (either order accepted)
    * - ``pslverr``
      - every PSLVERR case of the specification at the top level, including START, FUSE_APPEND and REPAIR_APPLY before the fuses are loaded and while the load and broadcast run, two commands in one write, and the ABORT of a refused write, which is dropped
    * - ``dr6_resets``
