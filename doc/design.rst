@@ -26,7 +26,13 @@ Units
    * - ``hb_lane``
      - per memory
      - ``hb_agen``, ``hb_dgen``, ``hb_port`` and the lane part of ``hb_cmp``
-   * - ``hb_fuse``, ``hb_rchain``, ``hb_bira``, ``hb_safe``, log part of ``hb_cmp``
+   * - ``hb_fuse``
+     - 1
+     - repair table, fuse load, fuse append, REPAIR window and FUSE_STATUS; built but not yet instantiated in ``hb_top``
+   * - ``hb_rchain``
+     - 1
+     - repair chain broadcast with readback; built but not yet instantiated in ``hb_top``
+   * - ``hb_bira``, ``hb_safe``, log part of ``hb_cmp``
      - 1
      - not yet built; ``hb_top`` drives their outputs to the reset values of ``interface.rst``
 
@@ -146,6 +152,289 @@ give exactly the reverse of the up sequence, and the counters can be cleared bet
 elements without a load cycle. The scramble to the pin address is plain wiring from the
 memory table.
 
+Fuse controller
+---------------
+
+``hb_fuse`` owns the repair table and the fuse macro pins. The table is plain flops, one
+entry per memory and spare at index ``m*S + s``, each with a valid bit, a fused bit and a
+13-bit target (1,920 flops in the large build, 120 in the small one). Every lane, the
+allocator and the chain read the whole table at once on ``fuse_tab_valid``,
+``fuse_tab_target`` and ``fuse_tab_fused``. An entry is written in only three ways:
+
+* the fuse load makes an invalid entry valid and fused;
+* ``alloc_wr_p`` makes an invalid entry valid and soft in the next cycle;
+* a completed append sets the fused bit of a valid entry.
+
+A write that names a valid entry is dropped, so nothing but ``rst_n`` removes or changes an
+entry. The allocator must not issue one, and the bound checker flags it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - with
+     - use
+   * - ``sched_fuse_load_p``, ``fuse_load_done_p``, ``fuse_loaded``
+     - ``hb_sched``
+     - start of the load, its end, FUSE_STATUS.LOADED
+   * - ``acc_cmd_fuse_append_p``
+     - ``hb_acc``
+     - CMD.FUSE_APPEND, already accepted by the register file
+   * - ``fuse_ctl_busy``
+     - ``hb_sched``, ``hb_acc``
+     - a load or an append is running
+   * - ``fuse_err_p``
+     - ``hb_acc``
+     - ERR.FUSE, one pulse per bad record or failed append
+   * - ``alloc_wr_p``, ``alloc_wr_mem``, ``alloc_wr_spare``, ``alloc_wr_target``
+     - ``hb_bira_alloc``
+     - one new soft entry per cycle at most
+   * - ``acc_win_rd``, ``acc_win_addr``, ``fuse_win_rdata``
+     - ``hb_acc``
+     - REPAIR window reads
+   * - ``rchain_busy``, ``fuse_status``
+     - ``hb_rchain``, ``hb_acc``
+     - FUSE_STATUS, with BUSY the OR of both units' busy
+
+Load
+~~~~
+
+The load walks the records from 0. Each record takes seven cycles: the reads of words 2k
+and 2k+1 are issued back to back, the two words are captured, and the check runs over three
+cycles so that no path is long. The first check cycle compares the form of the record and
+decodes its memory and spare index into a one-hot entry select. The same select looks up
+whether the entry is already valid, and a memory or spare index outside the build selects
+no entry, so the record is bad. The target limit of the named memory (``2^raw`` or
+``width``) comes from the constant table. The second cycle compares the target with the
+limit, and the third writes the entry or counts the record as bad with an ERR.FUSE pulse.
+A blank record or the last record of the array ends the load with LOADED set and
+``fuse_load_done_p``. A load of n records before a blank one therefore takes 7(n+1)+1
+cycles from the request, and a full array of the large build (128 records) takes 897.
+
+A load request while LOADED is already set gives ``fuse_load_done_p`` in the next cycle and
+reads nothing, because records are read at most once after reset.
+
+Append
+~~~~~~
+
+An append walks the table in memory and then spare order, one entry per cycle, and stops at
+each soft entry. It takes record k = USED for it and counts the record as used at once, so
+a record cut short by a time-out or a read-back mismatch stays counted. No free record left
+ends the append with ERR.FUSE before any pin moves. The record's words are then programmed
+in three phases (word 2k, word 2k+1 below bit 30, bits 30 and 31), each followed by a read
+back, and the last phase reads both words back. A bit counter walks each phase in ascending
+order and spends one cycle on each 0 bit. For a 1 bit it pulses ``fuse_pgm`` and waits for
+``fuse_busy`` to fall. Only after the final read-back of both words matches is the entry's
+fused bit set.
+
+For example, the entry of memory 5, spare 2 with target 17 (a spare column in the large
+build) has the payload 0x008C5, so word 2k is 0x000008C5 and word 2k+1 is 0xC00FF73A. The
+append pulses bits 0, 2, 6, 7 and 11 of word 2k and reads it back, pulses the 15 ones of
+word 2k+1 below bit 30 and reads it back, pulses bits 30 and 31, and reads word 2k and then
+word 2k+1. Every record takes exactly 22 pulses, because the payload and its complement
+together hold 20 ones.
+
+The wait counts from the cycle in which ``fuse_pgm`` is high. The macro raises busy only in
+the next cycle, so busy is not looked at in the pulse cycle itself, and a macro that never
+raises busy lets the read-back decide. When busy is still high in the 256th cycle after the
+pulse, the append stops with ERR.FUSE in the next cycle. It also stops at the first word
+that reads back wrong. In both cases the entry stays soft and the controller goes idle
+without waiting for busy to fall. Neither an abort nor the watchdog reaches ``hb_fuse``, so
+only ``rst_n`` can cut a record short, and the commit field, blown last, makes such a
+record bad at the next load.
+
+Window and timing
+~~~~~~~~~~~~~~~~~
+
+A REPAIR window read decodes ``acc_win_addr[8:2]`` into the same kind of one-hot select and
+registers the selected entry in the cycle after ``acc_win_rd``, which is the timing of
+``seq_win_rdata``. ``fuse_win_rdata`` is zero in every other cycle, so the register file
+can OR it with the other windows.
+
+Every macro pin comes from a flop, and ``fuse_rdata`` is captured before it is compared.
+The longest paths are the three OR trees over all entries (the duplicate lookup, the walked
+entry and the window read), each of which ends in a register. ``fuse_busy`` goes straight
+into the next-state logic of the wait.
+
+Both units were synthesized alone from the large build at 80 MHz at the slow corner, with
+``syn/hb_unit.sdc``, which leaves a quarter of the period on every port. These are the
+synthesis tool's estimates.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - worst setup slack
+     - worst path
+   * - ``hb_fuse``
+     - 13,536
+     - +5.32 ns
+     - captured record word through the entry decode into a target flop
+   * - ``hb_rchain``
+     - 1,874
+     - +6.27 ns
+     - memory counter through the field length lookup back into itself
+
+Repair chain
+------------
+
+``hb_rchain`` produces the chain stream from counters rather than from a ``sum(LEN)``-bit
+shift register. A memory counter runs from NM-1 down to 0, a spare counter from 0 to S-1
+and a position counter over the spare's field, whose last position (the valid bit) is the
+memory's ``raw`` or ``bw`` from the constant table. Two register stages follow. The entry
+stage selects the walked entry's valid bit and target through a one-hot OR tree, and the
+pin stage picks the target bit or the valid bit and drives ``rep_sdi_first``. The three
+controls are decoded from one state into the same pin stage, so exactly one of
+``rep_shift``, ``rep_update`` and ``rep_capture`` is high in a cycle, or none.
+
+A broadcast runs the walk once with ``rep_shift``, then one ``rep_update`` cycle and one
+``rep_capture`` cycle, and then the same walk a second time. The chain holds exactly
+``sum(LEN)`` bits, so the bit that leaves ``rep_sdo_last`` in shift i of the second walk is
+the one shifted in by shift i of the first walk, which is the bit being shifted in at that
+moment. We therefore compare ``rep_sdo_last`` with ``rep_sdi_first`` in every shift cycle
+of the second walk, with both sampled at the same edge. The memory counter travels with
+each bit, so the first mismatch names the memory whose repair register held that bit. The
+bits of memory NM-1 leave first, so with faults in memories 6 and 19 the error names 19.
+
+``rchain_err_p`` pulses once, at the first mismatch, and ``rchain_err_mem`` holds its memory
+until the next error. ``rchain_busy`` is high from the cycle after ``sched_chain_start_p``
+to the cycle before ``rchain_done_p``, and the error pulse comes at the latest together with
+``rchain_done_p``. The walk reads the table live, so the table must not change during a
+broadcast, which the bound checker asserts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - ``sum(LEN)``
+     - cycles from the start pulse to ``rchain_done_p``
+     - limit ``2 * sum(LEN) + 16``
+   * - large
+     - 904
+     - 1,814
+     - 1,824
+   * - small
+     - 64
+     - 134
+     - 144
+
+The count is ``2 * sum(LEN) + 6``: two cycles into the pin stage, one update and one capture
+cycle, and two cycles for the last compare and the done pulse.
+
+Redundancy analysis, lane part
+------------------------------
+
+Each lane has an ``hb_bira_lane`` that watches its own compare record during an analysis
+pass. It does the online half of the analysis: it takes the spares that the fails force
+(must-repair) as soon as they are forced, and keeps the other open fail cells in a small fail
+store for the shared allocator, which searches the rest after the pass. A lane never stalls,
+so the unit takes one failing read per cycle, every cycle, with up to 72 failing bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``sched_bira_clr_p``
+     - in
+     - starts a pass, which empties the store and clears the new spares and flags
+   * - ``bira_en``
+     - in
+     - turns the analysis on for this pass (with it low the record is ignored)
+   * - ``tab_valid``, ``tab_target``
+     - in
+     - this memory's repair table entries (the old spares), stable from the clear until ``bira_busy`` falls after the pass
+   * - ``lane_cmp_fail_s1``, ``lane_cmp_bits_s1``, ``lane_cmp_addr_s1``
+     - in
+     - the compare record
+   * - ``bira_busy``
+     - out
+     - a fail or a re-check is still in the unit
+   * - ``bira_fail``, ``bira_unrep``
+     - out
+     - the pass saw a fail, and the lane found that no cover exists
+   * - ``bira_new_valid``, ``bira_new_target``
+     - out
+     - spares taken by must-repair in this pass, rows first
+   * - ``bira_store_valid``, ``bira_store_row``, ``bira_store_bit``
+     - out
+     - the fail store, E = 2RC entries (8 in the large build, none in the small)
+
+Word split
+~~~~~~~~~~
+
+``hb_bira_word`` looks at the failing word in the compare cycle and registers what the
+update step needs, so the step never touches the 72-bit word itself:
+
+* The row part of the address and the spare rows it may use (free, and above every old row
+  on that row).
+* Which old spare columns sit on a failing bit. Such a cell is served by the old column, so
+  only a higher column can cover it.
+* Up to 2C cells from the other failing bits, the C lowest and the C highest, and a flag
+  saying that more bits fail. With more than 2C open bits the row must take a spare row
+  whatever happens to the rest, because the new columns can cover at most C of them, so the
+  step never needs more cells than that.
+
+Update step
+~~~~~~~~~~~
+
+The state is plain registers: the new spare rows and columns of the pass, and E store
+entries, each with its row, its bit and the spare rows that its row may use. One step per
+cycle works on the registered word together with the store, at the free counts of that
+cycle, in this order:
+
+1. Rows. The word row takes a spare row when its open cells (new cells, cells already stored
+   in that row, and cells on old columns) outnumber the free columns. Any stored row with more
+   cells than free columns does the same.
+2. Columns, counted after the rows of the same step. A stored bit with more cells left than
+   free rows takes a spare column, and so does a new cell whose bit would then have more
+   cells than free rows. A cell whose row has no usable spare row left, and every new cell
+   on an old column, takes a column at once.
+3. Every request gets the lowest free spare of its kind that it may use. The usable sets of
+   one kind are all of the form "above some index", so taking the requests in a fixed order
+   finds an assignment whenever one exists.
+4. Stored cells that the new spares cover are dropped in the same step. We chose to drop
+   them rather than leave them for the allocator, so the store only ever holds open cells
+   and a full store is a real overflow. New cells that are still open and not yet stored
+   take the lowest free entries.
+
+A step that runs out of spares, or finds no entry for an open cell, sets ``bira_unrep``.
+The open cells it counts are those left after its own must-repair, and no row or bit in the
+store ever holds more cells than the free counts allowed when they came in. A cover then has
+room for at most 2RC open cells, and for fewer once any spare has been taken, so E+1 open
+cells mean that no cover exists and the overflow is exact.
+After ``bira_unrep`` the unit holds its state for the rest of the pass and only
+``bira_fail`` still follows the record.
+
+Each allocation lowers a free count, which can force more spares. The step in the next cycle
+re-checks the store at the new counts while it already takes the next word. Taking the rows
+before the columns lets one step follow a row with the columns it forces, so with two rows
+and two columns the longest chain after the last fail is three steps, and the outputs are
+final four cycles after the last compare. ``bira_busy`` is high while a fail is in the
+compare cycle or in the step, and for one cycle after any step that took a spare. Only
+those steps may change the state. The allocator writes new spares into the table soon after
+the pass, and the free counts seen by the lane then drop, so a step running on its own
+would start taking spares again and move the results under the allocator's feet.
+
+For example, take the large build with no old spares and single-bit fails at the cells
+(row, bit) (1,0), (2,0), (3,1), (3,2), (6,4), (7,4) and (4,3), in that order. Every row and bit holds at most two cells, so
+all seven are stored. Then (5,0) arrives. Bit 0 now has three cells for two free rows, so
+it takes spare column 0 and (1,0) and (2,0) leave the store. In the next step row 3 has two
+cells for one free column and takes spare row 0. That leaves one free row for the two cells
+of bit 4, so the same step gives bit 4 spare column 1. In the third step (4,3) has no free
+column left and takes spare row 1, and the store is empty.
+
+Timing and size
+~~~~~~~~~~~~~~~
+
+The update step reads its own registers and the word registers only, and the 8-entry row and
+bit compares are shared by every rule. The unit was synthesized alone for the 72-bit lane
+of the large build (5,761 cells, 238 of them registers) and met 80 MHz at the slow corner by
+the synthesis tool's estimate. Its longest path is the word split from ``tab_target`` to the
+word registers.
+
 Redundancy analysis, allocator
 ------------------------------
 
@@ -192,9 +481,10 @@ one that covers every cell wins:
      - C C R R
      -
 
-We always run the six orderings, also when some spares are already valid. An ordering
-fails at a step that has an open cell but no spare to give it, and since every sequence of
-at most two rows and two columns is the start of one of the six, nothing is lost. The spare
+We always run every ordering of the build, also when some spares are already valid. An
+ordering fails at a step that has an open cell but no spare to give it, and since every
+sequence of at most ``R`` rows and ``C`` columns is the start of one of the orderings,
+nothing is lost. The spare
 given to a target is the lowest-numbered spare of that kind that is free (not valid in the
 table, not taken online, not used earlier in the ordering) and above every valid spare of
 that kind with the same target. The coverage rules of the specification then reduce to
@@ -209,7 +499,10 @@ three facts per stored cell, which we compute once per memory:
 A new column is always above the valid columns on its bit, so it covers every cell on that
 bit, and a new row covers every cell on its row that no column blocks. Coverage only grows
 during an ordering, and each step is a priority encode over the open cells and a few OR
-gates. A memory is unrepairable (``alloc_unrep``) when ``lane_bira_unrep`` is set or no
+gates. A row step whose open cell has a valid or online column on its bit also ends the
+ordering, because the row would cover nothing there. Every spare that the search gives
+therefore covers at least its own cell, and no two new spares of one kind get the same
+target. A memory is unrepairable (``alloc_unrep``) when ``lane_bira_unrep`` is set or no
 ordering covers its cells, and it then gets no write at all, online spares included. An
 online spare that the lane reports on an entry that is already valid is ignored.
 
@@ -259,14 +552,15 @@ from the cycle after the start pulse through the cycle of ``alloc_done_p``, and
 ``alloc_unrep`` are cleared by the start pulse and set at each memory's pick. A start pulse
 while ``alloc_busy`` is high is ignored.
 
-With N failing memories in the mask, ``alloc_done_p`` comes ``(S + 1) * N + 5 + W`` cycles
-after the start pulse, where W is the number of writes of the last memory. In the large
+With N failing memories in the mask (N of 1 or more), ``alloc_done_p`` comes
+``(S + 1) * N + 5 + W`` cycles after the start pulse, where W is the number of writes of the
+last memory. In the large
 build that is 5 cycles per memory, so 32 memories that all need four spares take 169
 cycles, and a single one takes 14. With no failing memory the pulse comes 2 cycles after
 the start. The small build has one spare row and no fail store, so the search is empty and a
 memory with an online spare only gets it written, at 2 cycles per memory.
 
 Synthesized alone for the large build at 80 MHz and the slow corner, the unit has about
-15,500 cells, 1,057 of them registers, and 2.8 ns of setup slack. The worst path is a search
+15,700 cells, 1,057 of them registers, and 2.6 ns of setup slack. The worst path is a search
 step, from the stage valid bit that selects the first step's input to the ordering state.
 The 32-way select is the largest part of the area.
