@@ -93,8 +93,40 @@ counts.
 
 Unit testbenches in SystemVerilog cover the access unit (``tb_tap``, ``tb_apb``), the
 scheduler (``tb_sched``), the sequencer (``tb_seq``), the lane (``tb_agen``, ``tb_port``,
-``tb_lane``), the fuse controller (``tb_fuse``) and the repair chain (``tb_rchain``). Each computes its expected values from the specification, prints one
-"N passed, M failed" line and starts its design under test from a random state.
+``tb_lane``), the fuse controller (``tb_fuse``), the repair chain (``tb_rchain``) and the
+diagnosis log (``tb_log``, ``tb_log_large``). Each computes its expected values from the
+specification, prints one "N passed, M failed" line and starts its design under test from a
+random state.
+
+``tb_log`` runs the real lanes of one build (small, or large for ``tb_log_large``) in front
+of ``hb_log``, with a word-level memory model whose faulty addresses return their word XOR a
+fixed mask. The model follows each element at the pins and lists every read that differs
+from the last good write, in order, as the expected entries. A software process reads the
+slots over the window bus, checks every word of an entry against that list, and frees it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - how
+   * - entries in order with the right fields and SEQ, none lost or doubled
+     - every expected fail found once with all eight words, frees in random order after random delays, a run of more than 256 fails for the wrap
+   * - stop and resume
+     - frees only at LOG_WAIT: LOG_WAIT falls within 8 cycles of the LOG_FREE write and the held read reaches the memory within 16
+   * - LOG_WAIT
+     - never without every slot valid, always when a held lane meets a full log
+   * - credits across sessions
+     - a second session on another lane starting with a partly full log
+   * - ERR.LOG and byte strobes
+     - a free naming no valid entry, a free without byte 0, a good free
+   * - emptying at START
+     - ``sched_clr_p`` with entries valid, then a run whose SEQs start at 0
+   * - abort while waiting
+     - the lane stops, LOG_WAIT falls and the full log keeps exactly the fails issued before
+   * - no cycle cost
+     - March C- on the slowest read loop (L = 2, two stages) and on L = 1, logged and unlogged, with the same cycle count
+   * - reads dropped at the port
+     - a logged run outside test mode drops every operation and still ends, with nothing logged
 
 ``tb_fuse`` places a fuse macro model behind the pins, with a busy time of 16 to 200 cycles
 drawn per bit and knobs for a busy that never falls or lasts a chosen time and for a bit
