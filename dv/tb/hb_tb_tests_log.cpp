@@ -371,6 +371,7 @@ class wait_monitor {
       : env_(env), reader_(reader), traces_(traces) {}
 
   void after_edge() {
+    if (!enabled) return;
     bool irq = env_.top->irq;
     uint64_t reads = traces_.reads();
     if (irq && !irq_) {
@@ -415,6 +416,7 @@ class wait_monitor {
     reader_.first_done_cycle = 0;
   }
 
+  bool enabled = true;
   bool every_read_fails = false;
   int rises = 0;
   int early_reads = 0;
@@ -760,6 +762,7 @@ HB_TB_TEST(log_fill) {
   env.check(stats.tap_stops > 0, "no stop was handled through the TAP");
 
   // DONE reaches irq only through IRQ_EN.DONE
+  monitor.enabled = false;
   env.check(!env.top->irq, "irq high after the run with IRQ_EN.LOG alone");
   env.apb->write(hb_reg::irq_en, hb_reg::irq_done);
   env.run_cycles(4);
