@@ -1147,7 +1147,7 @@ HB_TB_TEST(log_random) {
     for (int i = 0; i < env.nmem; i++) {
       if (!(mask >> i & 1)) continue;
       std::vector<hb_fault> faults = campaign_faults(env, i);
-      int injected = static_cast<int>(env.rng() % 4);
+      int injected = static_cast<int>(env.rng() % 6);
       for (int k = 0; k < injected && !faults.empty(); k++)
         env.srams[i]->mem.inject(faults[env.rng() % faults.size()]);
     }
