@@ -86,6 +86,8 @@ counts.
      - the last depth+1 reads of March C- fail, so the last read of the last element meets a full log: one stop before that read, and every entry after one free
    * - ``log_watchdog``
      - stops of 3 to 7 times a WDOG of 100 cycles, with no ERR.WDOG and every entry equal to the model's
+   * - ``log_empty``
+     - a logged run with GROUP_EN 0 and one with MEM_EN 0, right after a run of several memories without LOG_EN: each ends at once with DONE and PASS, no request and an empty log
    * - ``log_cycles``
      - the ``cycle_target`` memories with LOG_EN and no fail, against 10N+64, and the same cycle count from ``own_req`` to ``irq`` as without LOG_EN
    * - ``stale_grant``

@@ -359,6 +359,17 @@ class run_traces {
     return env_.errors - before;
   }
 
+  // A memory that the run left out gets no access at all
+  int compare(int alg, const hb_run_result& result, const char* label) {
+    int before = env_.errors;
+    hb_ref_model model(env_.build, env_.mems, env_.nmem);
+    for (auto& trace : traces_) {
+      bool tested = result.mems[trace->mem()].tested;
+      trace->compare(tested ? model.op_stream(trace->mem(), alg) : std::vector<hb_op>(), label);
+    }
+    return env_.errors - before;
+  }
+
  private:
   hb_tb_env& env_;
   std::vector<std::unique_ptr<pin_trace>> traces_;
@@ -1153,8 +1164,12 @@ HB_TB_TEST(log_random) {
     }
     int alg = algs[env.rng() % 9];
     hb_run_cfg run_cfg = logged_cfg(env, alg, mask);
-    char label[64];
-    std::snprintf(label, sizeof label, "run %d, ALG %d, memories 0x%08x", run, alg, mask);
+
+    // Now and then a budget that leaves some memories out
+    if (env.rng() % 3 == 0) run_cfg.budget = 1 + static_cast<uint32_t>(env.rng() % 6);
+    char label[80];
+    std::snprintf(label, sizeof label, "run %d, ALG %d, memories 0x%08x, budget %u", run, alg,
+                  mask, run_cfg.budget);
 
     log_reader reader(env);
     run_traces traces(env, mask);
@@ -1185,7 +1200,7 @@ HB_TB_TEST(log_random) {
     hb_run_result expected = predict_run(env, run_cfg);
     std::vector<hb_fail> list = expected_log(expected);
     reader.compare(list, label);
-    traces.compare(alg, label);
+    traces.compare(alg, expected, label);
     compare_results(env, expected, false, label);
     report(env, label, reader, monitor, stats);
     total_entries += reader.seen();
@@ -1293,5 +1308,35 @@ HB_TB_TEST(log_cycles) {
               static_cast<unsigned long long>(from_request[0]));
     master.traffic = true;
     master.grant_delay_max = 6;
+  }
+}
+
+// A logged run that tests nothing, right after a run of several memories without LOG_EN
+
+HB_TB_TEST(log_empty) {
+  env.watchdog_cycles = 4000000;
+  if (!env.power_up(false)) return;
+  uint32_t mask = 0;
+  for (int i = 0; i < env.nmem; i++)
+    if (env.mems[i].group == 0 && env.mems[i].depth <= 512) mask |= 1u << i;
+  march_and_compare(env, march_cfg(env, 1, mask), false, false, "run before the empty one");
+
+  for (int variant = 0; variant < 2; variant++) {
+    hb_run_cfg run_cfg = logged_cfg(env, HB_ALG_MARCHCM, mask);
+    if (variant == 0)
+      run_cfg.group_en = 0;
+    else
+      run_cfg.mem_en = 0;
+    const char* label = variant == 0 ? "logged run with GROUP_EN 0" : "logged run with MEM_EN 0";
+    if (!start_logged(env, run_cfg, hb_reg::irq_done | hb_reg::irq_log)) {
+      env.error("%s: CMD.START refused", label);
+      continue;
+    }
+    if (!wait_run_done(env, 2000)) continue;
+    hb_run_result expected = predict_now(env, run_cfg);
+    compare_results(env, expected, false, label);
+    uint32_t log_status = env.apb->read(hb_reg::log_status);
+    env.check(log_status == 0, "%s: LOG_STATUS 0x%08x", label, log_status);
+    env.check(get_bits(env.top->own_req, 0, env.nmem) == 0, "%s raised own_req", label);
   }
 }
