@@ -70,6 +70,8 @@ counts.
      - functional traffic on memories outside the session and after the run, with no test access in functional mode
    * - ``por_off``, ``por_on``, ``por_fault``
      - the power-on sequence with the strap clear and set, and with a fault
+   * - ``repair_smoke``
+     - one stuck cell after power-on, a March C- run with ``BIRA_EN`` and ``REPAIR_EN``, PASS, MEM_REPAIRED, a soft REPAIR entry and an updated repair register
    * - ``cycle_target``
      - March C- cycles at L = 2 with two stages on the smallest, a non-power-of-two and the largest such depth, against 10N+64
    * - ``openocd``
@@ -99,6 +101,16 @@ scheduler (``tb_sched``), the sequencer (``tb_seq``), the lane (``tb_agen``, ``t
 diagnosis log (``tb_log``, ``tb_log_large``). Each computes its expected values from the
 specification, prints one "N passed, M failed" line and starts its design under test from a
 random state.
+
+``tb_sched`` drives the scheduler with behavioral models of the sequencer, the lanes, the
+memory owners, the fuse controller, the repair chain and the spare allocator. In a run with
+analysis each memory follows a script: it fails its first k passes, and the allocator finds
+it unrepairable at a chosen pass or once its free spares are used up. From that script and
+its own session plan the testbench works out the passes, broadcasts and retests of every
+session and the resulting MEM_UNREP, MEM_REPAIRED and ERR.UNREP, and it also checks the
+order of fuse load, broadcast and first session at power-on, the requests held through
+allocation and broadcast, aborts during both, and REPAIR_APPLY with and without loaded
+fuses.
 
 ``tb_log`` runs the real lanes of one build (small, or large for ``tb_log_large``) in front
 of ``hb_log``, with a word-level memory model whose faulty addresses return their word XOR a
@@ -145,7 +157,7 @@ bit that a memory captures.
    * - test
      - what it checks
    * - ``tb_fuse``, ``tb_fuse_small``
-     - blank fuses, good records, every kind of bad record the build can hold, duplicates, a full array, a second load request, allocator writes, appends with the exact pulse and read order, busy at 255 and 256 cycles and stuck, a weak bit in each word and in the commit field, a stray record behind the blank one, no free record, a reset during each of the 22 pulses of a record followed by a new load, REPAIR window reads and FUSE_STATUS
+     - blank fuses, good records, every kind of bad record the build can hold, duplicates, a full array, a second load request, allocator writes, appends with the exact pulse and read order, busy at 255 and 256 cycles and stuck, an append that meets a macro still busy from a time-out, a weak bit in each word and in the commit field, a stray record behind the blank one, no free record, a reset during each of the 22 pulses of a record followed by a new load, twelve random rounds of loads, allocations and appends with faults, each checked by a reload, REPAIR window reads and FUSE_STATUS
    * - ``tb_rchain``, ``tb_rchain_small``
      - the bit stream of both shifts against the specified order, one update then one capture, every repair register after the update, a clean readback, a flipped or stuck bit in one memory and faults in two memories against the memory of the first mismatching bit, a reset inside a broadcast, back-to-back broadcasts and the cycle bound
 
@@ -176,7 +188,8 @@ deep. For every pass the test checks that:
 * every fail cell is covered by a new spare or stored, and every stored cell is open,
   unique and leaves no must-repair undone;
 * the new spares and the store have a cover exactly when the whole fail map has;
-* the results hold from the fourth cycle after the last fail.
+* the results hold from the fourth cycle after the last fail, also while new entries are
+  then written into the table.
 
 ``dv/run_tests.py`` builds and runs the list in ``dv/testlist.txt`` on every core, prints one
 line per test and a closing "N passed, M failed" line, and fails on any failure, crash,
