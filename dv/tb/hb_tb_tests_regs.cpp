@@ -500,6 +500,17 @@ HB_TB_TEST(pslverr) {
   if (wait_run_done(env, run_cycle_bound(env, run_cfg)))
     compare_results(env, predict_run(env, run_cfg), false, "busy run");
 
+  // START and ABORT in one write while idle: the ABORT does nothing and the run goes on
+  int small_mem = smallest_memory(env);
+  hb_run_cfg small_cfg = march_cfg(env, 1u << env.mems[small_mem].group, 1u << small_mem);
+  arm_snapshots(env);
+  env.apb->write(hb_reg::group_en, small_cfg.group_en);
+  env.apb->write(hb_reg::mem_en, small_cfg.mem_en);
+  env.check(!env.apb->write(hb_reg::cmd, hb_reg::cmd_start | hb_reg::cmd_abort),
+            "CMD.START with ABORT while idle was refused");
+  if (wait_run_done(env, run_cycle_bound(env, small_cfg)))
+    compare_results(env, predict_run(env, small_cfg), false, "START with ABORT");
+
   // BIST domain in reset: PSLVERR within 4 pclk cycles, TAP shows NOT_READY
   env.set_rst_n(false);
   env.run_cycles(8);
