@@ -352,6 +352,8 @@ class run_traces {
     for (auto& trace : traces_) trace->clear();
   }
 
+  std::vector<std::unique_ptr<pin_trace>>& traces() { return traces_; }
+
   int compare(int alg, const char* label) {
     int before = env_.errors;
     hb_ref_model model(env_.build, env_.mems, env_.nmem);
@@ -673,7 +675,8 @@ hb_run_cfg logged_cfg(hb_tb_env& env, int alg, uint32_t mem_mask) {
 // run before
 bool start_logged(hb_tb_env& env, const hb_run_cfg& run_cfg, uint32_t irq_en) {
   uint32_t cfg_value = (run_cfg.alg & 0x1F) | (run_cfg.ustart & 0x3F) << 8 |
-                       (run_cfg.log_en ? run_log_en : 0);
+                       (run_cfg.log_en ? run_log_en : 0) | (run_cfg.bira_en ? 1u << 17 : 0) |
+                       (run_cfg.repair_en ? 1u << 18 : 0);
   arm_snapshots(env);
   bool refused = env.apb->write(hb_reg::irq_en, irq_en);
   refused |= env.apb->write(hb_reg::err, hb_reg::err_all);
@@ -1339,4 +1342,125 @@ HB_TB_TEST(log_empty) {
     env.check(log_status == 0, "%s: LOG_STATUS 0x%08x", label, log_status);
     env.check(get_bits(env.top->own_req, 0, env.nmem) == 0, "%s raised own_req", label);
   }
+}
+
+// Every pass of a repair run is logged. Every read fails through two stuck bits in every
+// word, so the only cover is the two spare columns, and their own cells are stuck at 1, so
+// the retest fails on every r0 and the memory ends unrepairable. The small build has no
+// spare column and ends unrepairable after the first pass.
+
+HB_TB_TEST(log_repair) {
+  env.watchdog_cycles = 60000000;
+  if (!env.power_up(false)) return;
+  int mem = longest_pipeline(env);
+  if (mem < 0) {
+    env.error("no memory with L = 2 and two stages in this build");
+    return;
+  }
+  const hb_mem_cfg& cfg = env.mems[mem];
+  hb_tb_sram& sram = *env.srams[mem];
+  bool retest = env.build.spare_cols >= 2;
+
+  // The fuses must be loaded before a run with BIRA_EN
+  env.check(!env.apb->write(hb_reg::cmd, hb_reg::cmd_repair_apply), "CMD.REPAIR_APPLY refused");
+  uint32_t fuse_status = 0;
+  for (int poll = 0; poll < 400; poll++) {
+    fuse_status = env.apb->read(hb_reg::fuse_status);
+    if (!(fuse_status & hb_reg::fs_busy)) break;
+    env.run_cycles(40);
+  }
+  if (!env.check(fuse_status == hb_reg::fs_loaded, "FUSE_STATUS 0x%08x after REPAIR_APPLY",
+                 fuse_status))
+    return;
+
+  fill_setup setup;
+  prepare_fill(env, setup, mem, HB_ALG_MARCHCM, "log repair");
+  for (int column = 0; column < env.build.spare_cols; column++)
+    for (int row = 0; row < cfg.rows; row++)
+      for (int position = 0; position < cfg.cmux; position++) {
+        hb_fault fault;
+        fault.kind = hb_fault_kind::stuck_at;
+        fault.victim.row = row;
+        fault.victim.col = cfg.width * cfg.cmux + column * cfg.cmux + position;
+        fault.value = 1;
+        fault.label = "spare column";
+        sram.mem.inject(fault);
+      }
+  setup.run_cfg.bira_en = true;
+  setup.run_cfg.repair_en = true;
+
+  log_reader reader(env);
+  run_traces traces(env, 1u << mem);
+  wait_monitor monitor(env, reader, traces);
+  monitor.every_read_fails = !retest;
+  env.before_clk.push_back([&] { traces.sample(); });
+  env.after_clk.push_back([&] { monitor.after_edge(); });
+  if (!start_logged(env, setup.run_cfg, hb_reg::irq_log)) {
+    env.error("CMD.START with LOG_EN, BIRA_EN and REPAIR_EN refused");
+    return;
+  }
+  drain_plan plan;
+  plan.repeat = {{style::burst, false, 40}, {style::one_at_a_time, false, 6},
+                 {style::early, false, 20}};
+  uint64_t reads = read_count(env, mem, HB_ALG_MARCHCM);
+  drain_stats stats = drain(env, reader, monitor, plan, cfg.stages,
+                            logged_bound(env, setup.run_cfg, 2 * reads), "log repair");
+
+  // Pass 1 from the window's snapshot, pass 2 through the two spare columns
+  if (!predict_fill(env, setup, "log repair")) return;
+  std::vector<hb_fail> list = setup.list;
+  if (retest) {
+    hb_mem_model second(sram.mem);
+    second.set_spare_col(0, true, 0);
+    second.set_spare_col(1, true, 1);
+    hb_ref_model model(env.build, env.mems, env.nmem);
+    std::vector<hb_mem_model*> memories(env.nmem, nullptr);
+    memories[mem] = &second;
+    hb_run_cfg plain = setup.run_cfg;
+    plain.bira_en = plain.repair_en = false;
+    hb_run_result pass = model.run(plain, memories);
+    for (hb_fail fail : pass.mems[mem].fails) {
+      fail.sequence += setup.list.size();
+      list.push_back(fail);
+    }
+  }
+  reader.compare(list, "log repair");
+  std::vector<hb_op> stream = hb_ref_model(env.build, env.mems, env.nmem).op_stream(mem, setup.alg);
+  std::vector<hb_op> both = stream;
+  if (retest) both.insert(both.end(), stream.begin(), stream.end());
+  traces.traces()[0]->compare(both, "log repair");
+
+  // Results of the whole run
+  uint32_t status = env.apb->read(hb_reg::status);
+  uint32_t err = env.apb->read(hb_reg::err);
+  uint32_t stat = env.apb->read(hb_reg::mem_stat + 4 * mem);
+  uint32_t unrep = env.apb->read(hb_reg::mem_unrep);
+  uint32_t repaired = env.apb->read(hb_reg::mem_repaired);
+  env.check((status & (hb_reg::st_done | hb_reg::st_pass | hb_reg::st_busy)) == hb_reg::st_done,
+            "STATUS 0x%08x after the repair run, DONE alone expected", status);
+  env.check(err == hb_reg::err_unrep, "ERR 0x%03x after the repair run, UNREP alone expected", err);
+  env.check(unrep == 1u << mem && repaired == 0, "MEM_UNREP 0x%08x and MEM_REPAIRED 0x%08x", unrep,
+            repaired);
+  env.check((stat & 0xFFFF) == list.size() && (stat >> hb_reg::ms_unrep & 1) &&
+                (stat >> hb_reg::ms_done & 1) && !(stat >> hb_reg::ms_repaired & 1),
+            "MEM_STAT 0x%08x, %zu fails over every pass, DONE and UNREP expected", stat,
+            list.size());
+
+  // The table holds the two spare columns on bits 0 and 1, soft
+  int spares = env.build.spare_rows + env.build.spare_cols;
+  uint32_t targets = 0;
+  for (int spare = 0; spare < spares; spare++) {
+    uint32_t entry = env.apb->read(hb_reg::repair + 16u * mem + 4u * spare);
+    bool column = spare >= env.build.spare_rows;
+    if (column && retest) {
+      env.check((entry & (hb_reg::rep_valid | hb_reg::rep_fused)) == hb_reg::rep_valid &&
+                    (entry & 0x1FFF) < 2,
+                "REPAIR[%d][%d] 0x%08x, a soft column on bit 0 or 1 expected", mem, spare, entry);
+      targets |= 1u << (entry & 1);
+    } else {
+      env.check(entry == 0, "REPAIR[%d][%d] 0x%08x, unused expected", mem, spare, entry);
+    }
+  }
+  if (retest) env.check(targets == 3, "the spare columns do not cover bits 0 and 1");
+  report(env, "log repair", reader, monitor, stats);
 }
