@@ -91,7 +91,7 @@ counts.
    * - ``log_empty``
      - a logged run with GROUP_EN 0 and one with MEM_EN 0, right after a run of several memories without LOG_EN: each ends at once with DONE and PASS, no request and an empty log
    * - ``log_repair``
-     - a logged run with BIRA_EN and REPAIR_EN on the every-read-fails memory whose spare column cells are stuck at 1: the two spare columns take bits 0 and 1, the retest fails on every r0, and both passes are logged with SEQ running on (large build). The small build has no spare column and ends unrepairable after the first pass. Results, the repair table and the accesses of both passes are checked
+     - a logged run with BIRA_EN and REPAIR_EN on the every-read-fails memory whose spare column cells are stuck at 1: the two spare columns take bits 0 and 1, the retest fails on every r0, and both passes are logged with SEQ running on (large build). The small build has no spare column, and its smallest memory ends unrepairable after the first pass. Results, the repair table and the accesses of both passes are checked
    * - ``log_cycles``
      - the ``cycle_target`` memories with LOG_EN and no fail, against 10N+64, and the same cycle count from ``own_req`` to ``irq`` as without LOG_EN
    * - ``stale_grant``

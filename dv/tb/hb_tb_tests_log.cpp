@@ -1324,7 +1324,8 @@ HB_TB_TEST(log_empty) {
     if (env.mems[i].group == 0 && env.mems[i].depth <= 512) mask |= 1u << i;
   march_and_compare(env, march_cfg(env, 1, mask), false, false, "run before the empty one");
 
-  for (int variant = 0; variant < 2; variant++) {
+  int first = static_cast<int>(env.plusarg_int("first_variant", 0));
+  for (int variant = first; variant < 2; variant++) {
     hb_run_cfg run_cfg = logged_cfg(env, HB_ALG_MARCHCM, mask);
     if (variant == 0)
       run_cfg.group_en = 0;
@@ -1352,14 +1353,14 @@ HB_TB_TEST(log_empty) {
 HB_TB_TEST(log_repair) {
   env.watchdog_cycles = 60000000;
   if (!env.power_up(false)) return;
-  int mem = longest_pipeline(env);
+  bool retest = env.build.spare_cols >= 2;
+  int mem = retest ? longest_pipeline(env) : smallest_memory(env);
   if (mem < 0) {
     env.error("no memory with L = 2 and two stages in this build");
     return;
   }
   const hb_mem_cfg& cfg = env.mems[mem];
   hb_tb_sram& sram = *env.srams[mem];
-  bool retest = env.build.spare_cols >= 2;
 
   // The fuses must be loaded before a run with BIRA_EN
   env.check(!env.apb->write(hb_reg::cmd, hb_reg::cmd_repair_apply), "CMD.REPAIR_APPLY refused");
