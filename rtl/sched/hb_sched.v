@@ -544,8 +544,9 @@ module hb_sched (
         end
 
         ST_REPORT: begin
-          busy_q  <= 1'b0;
+          busy_q <= 1'b0;
           owner_q <= HB_OWN_NONE;
+          lane_act_q <= MEM_NONE;
           if (run_por) begin
             ready_q <= 1'b1;
             ready_pass_q <= ~por_ran_q | (~run_err_q & ~run_abort_q & ~fail_any_q);
