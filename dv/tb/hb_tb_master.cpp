@@ -90,7 +90,6 @@ void hb_tb_master::sample() {
           mode = state::lingering;
         } else {
           gnt_ = false;
-          grant_fall_cycle = env.clk_cycles;
           mode = state::own;
         }
       } else if (mode == state::granted) {
@@ -105,7 +104,6 @@ void hb_tb_master::sample() {
     case state::lingering:
       if (--linger_left_ == 0) {
         gnt_ = false;
-        grant_fall_cycle = env.clk_cycles;
         mode = state::own;
       }
       break;

@@ -44,7 +44,6 @@ class hb_tb_master {
   uint64_t last_intact_cycle = 0;
   bool last_intact = false;
   uint64_t stale_grants = 0;
-  uint64_t grant_fall_cycle = 0;
 
  private:
   struct pending_read {

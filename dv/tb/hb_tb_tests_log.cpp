@@ -1,4 +1,4 @@
-// Diagnosis log: filling, freeing, waiting, abort, resets and the cycle budget
+// Top-level tests of the diagnosis log
 #include <algorithm>
 #include <cstdio>
 #include <map>
