@@ -86,8 +86,8 @@ is `doc/design.rst`, and the verification environment is described in
 | March C- cycles, L = 2, two stages, from the START write's first access cycle to `irq` | 10N+64 | 10N+56 (N = 128 large build), 10N+55 (N = 200), 10N+55 (N = 8,192) | `make test` (`cycle_target_large`) |
 | the same on the small build | 10N+64 | 10N+54 (N = 2,048), 10N+56 (N = 8,192) | `make test` (`cycle_target_small`) |
 | fault campaign, stuck-at, transition and decoder faults on every memory | every injection detected, counts equal to the model | 2,142 of 2,142 (large), 520 of 520 (small) | `make test` (`fault_campaign_*`) |
-| worst setup slack at 80 MHz, slow corner, small build | 0 or more | +2.62 ns, 48,984 cells | `make synth` |
-| worst setup slack at 80 MHz, slow corner, large build | 0 or more | +1.90 ns, 104,745 cells | `make synth` |
+| worst setup slack at 80 MHz, slow corner, small build | 0 or more | +2.56 ns, 52,521 cells | `make synth` |
+| worst setup slack at 80 MHz, slow corner, large build | 0 or more | -2.64 ns, 280,734 cells (lane analysis, see the known issues) | `make synth` |
 
 The synthesis figures are the synthesis tool's own estimate with the technology LEF; no
 layout has been made yet. The TCK and PCLK domains have more than 6 ns of slack in both
@@ -110,8 +110,16 @@ tests under Verilator. The tools, their versions and the step each one runs are 
 
 ## Known issues
 
-Every test in `dv/testlist.txt` passes except the two `regs_random` tests, whose register
-model does not know IRQ_EN bit 1 yet. `dv/known_issues.txt` lists them.
+Every test in `dv/testlist.txt` passes except the ones that `dv/known_issues.txt` lists
+with their reasons: the two `regs_random` tests, whose register model does not know IRQ_EN
+bit 1 yet, `tb_apb`, whose register model does not know the refusals of FUSE_APPEND,
+REPAIR_APPLY and CMD writes with several commands, and `repair_smoke_por_small`, whose
+ready bound leaves no room for the power-on retest.
+
+The large build misses 80 MHz now that the top instantiates the lane analysis. Every one
+of the ten worst paths ends in `hb_bira_lane` (the new-column and new-row registers and the
+fail store), 2.5 to 2.64 ns short. The small build meets timing, and so does the scheduler
+synthesized alone with the large memory table (+3.53 ns).
 
 These features and checks are not built yet:
 
