@@ -116,10 +116,10 @@ bit 1 yet, `tb_apb`, whose register model does not know the refusals of FUSE_APP
 REPAIR_APPLY and CMD writes with several commands, and `repair_smoke_por_small`, whose
 ready bound leaves no room for the power-on retest.
 
-The large build misses 80 MHz now that the top instantiates the lane analysis. Every one
-of the ten worst paths ends in `hb_bira_lane` (the new-column and new-row registers and the
-fail store), 2.5 to 2.64 ns short. The small build meets timing, and so does the scheduler
-synthesized alone with the large memory table (+3.53 ns).
+The large build misses 80 MHz now that the top instantiates the lane analysis. The ten
+worst paths all end in `hb_bira_lane` (the new-column and new-row registers and the fail
+store), 2.5 to 2.64 ns short. The small build meets timing, and so does the scheduler of
+the large build synthesized alone under `syn/hb_unit.sdc` (+3.53 ns).
 
 These features and checks are not built yet:
 
