@@ -71,6 +71,10 @@ counts.
      - the power-on sequence with the strap clear and set, and with a fault
    * - ``repair_smoke``
      - one stuck cell after power-on, a March C- run with ``BIRA_EN`` and ``REPAIR_EN``, PASS, MEM_REPAIRED, a soft REPAIR entry and an updated repair register
+   * - ``repair_smoke_por``
+     - the same stuck cell repaired by the power-on sequence with ``por_repair_en``, ``ready_pass`` high and MEM_REPAIRED
+   * - ``repair_smoke_fuse``
+     - the repaired entry appended with ``CMD.FUSE_APPEND`` (USED, FUSED, no ERR.FUSE), then loaded by the next power-on, whose self-test passes with the entry fused
    * - ``cycle_target``
      - March C- cycles at L = 2 with two stages on the smallest, a non-power-of-two and the largest such depth, against 10N+64
    * - ``openocd``

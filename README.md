@@ -124,8 +124,9 @@ the large build synthesized alone under `syn/hb_unit.sdc` (+3.53 ns).
 These features and checks are not built yet:
 
 - Top-level tests of the repair path: the reference model does not predict analysis,
-  repair table or chain results yet, and at the top level only `repair_smoke` runs a
-  repair (one stuck cell, repaired and retested clean). The units and the scheduler's
+  repair table or chain results yet, and at the top level only the three `repair_smoke`
+  checks run a repair (one stuck cell: repaired by a run, by the power-on sequence, and
+  appended to the fuses and restored by the next power-on). The units and the scheduler's
   sequencing have unit tests of their own.
 - In-field manager: the SAFE registers store their values without effect, `alarm` and
   `own_intact` stay low, transparent March C- (ALG 11) is refused, and the scheduler has no
