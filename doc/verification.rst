@@ -24,9 +24,10 @@ holding read data, address range check and serial repair port, built on the faul
 model below. A fuse macro model stands behind the fuse pins. Each memory has a functional
 master that sends random traffic while the memory is its own, follows the request and grant
 protocol, checks its own data against a shadow copy, and flags any access that reaches the
-memory outside a window. The APB master inserts random wait and idle cycles, and the TAP
-driver performs IR and DR scans and register accesses that poll DONE with a chosen
-Run-Test/Idle count. A remote_bitbang server on the loopback address lets OpenOCD drive the
+memory outside a window. A master can also keep its grant up for a chosen number of cycles
+after the request falls, as a slow owner may, while it already drives its own accesses. The
+APB master inserts random wait and idle cycles, and the TAP driver performs IR and DR scans
+and register accesses that poll DONE with a chosen Run-Test/Idle count. A remote_bitbang server on the loopback address lets OpenOCD drive the
 TAP pins.
 
 Expected values come from the reference model. A run's prediction starts from a copy of
@@ -40,11 +41,11 @@ counts.
    * - test
      - what it checks
    * - ``regs_reset``
-     - reset value and access type of every register, through APB and through the TAP
+     - reset value and access type of every register, through APB and through the TAP, then the first CMD.REPAIR_APPLY over two good records and a repeated one: FUSE_STATUS, ERR.FUSE, the repair table and the memories' repair registers, and a second apply that reads no fuse
    * - ``regs_random``
-     - thousands of random APB accesses with random idle cycles and strobes against a register model, and TAP and APB accesses to one register in flight together (either order accepted)
+     - thousands of random APB accesses with random idle cycles and strobes against a register model (LOG_FREE writes set ERR.LOG on the empty log, and CMD writes carry refused command mixes), and TAP and APB accesses to one register in flight together (either order accepted)
    * - ``pslverr``
-     - every PSLVERR case of the specification at the top level
+     - every PSLVERR case of the specification at the top level, including START, FUSE_APPEND and REPAIR_APPLY before the fuses are loaded and while the load and broadcast run, two commands in one write, and the ABORT of a refused write, which is dropped
    * - ``dr6_resets``
      - a reset of each domain alone at many offsets of an APB write, an APB read and a TAP access, the outcome rules of the specification, register state and the next access
    * - ``dr11_idle``
@@ -79,6 +80,26 @@ counts.
      - March C- cycles at L = 2 with two stages on the smallest, a non-power-of-two and the largest such depth, against 10N+64
    * - ``openocd``
      - OpenOCD over remote_bitbang reads IDCODE, writes and reads registers polling DONE, runs March C- and reads the results
+   * - ``log_fill``
+     - DR-5: March C- on the smallest memory with L = 2 and two stages, with two stuck cells in every word so that every read fails, into the full log. Software frees late (after the watchdog limit of 256 cycles), early, one at a time and in bursts, through APB and through the TAP. Every entry equals the model's fail of the same SEQ with none lost or repeated, the run stops exactly when the reads issued minus the entries freed reach the depth, STATUS.LOG_WAIT and ``irq`` with IRQ_EN.LOG mark every stop and fall within 8 cycles of the free, the stopped read reaches the memory within 16 cycles plus the pipeline, and the memory's accesses equal the model's operation stream
+   * - ``log_random``
+     - built-in algorithms on one to three memories with random stuck-at, transition and decoder faults and random free timing and order, entry by entry against the model, with the accesses of every memory and the results
+   * - ``log_resets``
+     - ``presetn`` and ``trst_n`` alone while the log waits, and either one during or just after a log read: every entry stays and the run goes on. ``rst_n`` alone in a stop resets the log, STATUS and the run registers, and the next logged run starts from an empty log
+   * - ``log_abort``
+     - CMD.ABORT through the TAP while the log waits: the run ends at once with no further read, the entries stay, and a restart empties the log before its window opens and gives the entries and results of a run without the abort
+   * - ``log_last_read``
+     - the last depth+1 reads of March C- fail, so the last read of the last element meets a full log: one stop before that read, and every entry after one free
+   * - ``log_watchdog``
+     - stops of 3 to 7 times a WDOG of 100 cycles, with no ERR.WDOG and every entry equal to the model's
+   * - ``log_empty``
+     - a logged run with GROUP_EN 0 and one with MEM_EN 0, right after a run of several memories without LOG_EN: each ends at once with DONE and PASS, no request and an empty log
+   * - ``log_repair``
+     - a logged run with BIRA_EN and REPAIR_EN on the every-read-fails memory whose spare column cells are stuck at 1: the two spare columns take bits 0 and 1, the retest fails on every r0, and both passes are logged with SEQ running on (large build). The small build has no spare column, and its smallest memory ends unrepairable after the first pass. Results, the repair table and the accesses of both passes are checked
+   * - ``log_cycles``
+     - the ``cycle_target`` memories with LOG_EN and no fail, against 10N+64, and the same cycle count from ``own_req`` to ``irq`` as without LOG_EN
+   * - ``stale_grant``
+     - March C- on one or two memories of a group, then a second START as soon as DONE rises while the owner keeps its old grant up for 1 to 40 cycles: the second request rises only after that grant has fallen, no test access reaches the memory before two cycles after a fresh grant, and the second run's results equal the model's
 
 Unit testbenches in SystemVerilog cover the access unit (``tb_tap``, ``tb_apb``), the
 scheduler (``tb_sched``), the sequencer (``tb_seq``), the lane (``tb_agen``, ``tb_port``,
