@@ -245,15 +245,17 @@ The decision after each allocation works on the memories of the pass:
 
 For example, with two spare rows and two spare columns, a memory whose pass 1 fails and
 whose retest is clean takes two passes, one allocation with new entries, one broadcast and
-a second allocation that gives nothing. A memory that keeps failing takes all five passes
-and ends unrepairable, because pass 5 is the last one allowed.
+a second allocation that gives nothing. A memory whose new spares keep turning out faulty
+can take all five passes, and it ends unrepairable when pass 5 still fails, because that
+is the last pass allowed.
 
 An abort, an early release or the watchdog in ``ST_SETTLE``, ``ST_ALLOC``, ``ST_TALLY`` or
 the session's ``ST_CHAIN`` is only recorded. The allocation and the broadcast it started
 finish, no retest follows, and the run then ends aborted with the session's ``MEM_DONE``
 bits clear. An abort during a pass stops the sequencer as in any run, and that pass is not
 analyzed. The watchdog counts none of the cycles in which the allocator or the chain is
-busy or a lane reports ``lane_bira_busy``, so only the few cycles of ``ST_TALLY`` count.
+busy or a lane reports ``lane_bira_busy``, so in these states it counts only the few idle
+cycles of ``ST_SETTLE`` and ``ST_TALLY``.
 
 Repair commands
 ~~~~~~~~~~~~~~~
