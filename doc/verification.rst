@@ -85,11 +85,11 @@ counts.
    * - ``chain_readback``
      - the broadcast bit stream and its steps, a repeated ``CMD.REPAIR_APPLY``, a repair port that spoils a bit (``ERR.REPAIR`` and ``ERR_INFO``), and the same at power-on with both repair commands refused while it runs
    * - ``dr7_append_cut``
-     - ``rst_n`` at each bit of a two-record append, the next load, and the next append after the cut record
+     - ``rst_n`` at a bit of a two-record append (every bit on the small build, every eleventh on the large), the next load, and the next append after the cut record
    * - ``repair_ownership``
      - memory 0 alone in a session of a repair run keeps its window through analysis, broadcast and retest, and later broadcasts and the functional traffic around the run leave it and the other memories alone
    * - ``repair_cmds``
-     - ``FUSE_APPEND``, ``REPAIR_APPLY`` and ``START`` refused before the load, during a run and during an append, and CMD writes with two commands
+     - ``FUSE_APPEND``, ``REPAIR_APPLY`` and ``START`` refused before the load, during a run and during an append, CMD writes with two commands, and the commands through the TAP
    * - ``repair_abort``
      - a repair run under a watchdog limit shorter than one broadcast, and an abort or an early release during a broadcast, which lets it finish and ends the run without a retest
    * - ``repair_smoke``
