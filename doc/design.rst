@@ -591,8 +591,12 @@ Search
 The search is complete because it tries every ordering of the spare kinds, and in each
 ordering it gives the next spare to the first stored cell (lowest store index) that is still
 open. A row spare takes the cell's row and a column spare its bit. The orderings are the
-arrangements of the build's ``R`` rows and ``C`` columns, tried in this order, and the first
-one that covers every cell wins:
+arrangements of the build's ``R`` rows and ``C`` columns, ranked as below. Of the orderings
+that cover every cell, the one that uses the fewest spares wins, and the lower rank breaks a
+tie. Both rules are there for the retest: a spare left free can still replace a new spare
+that turns out faulty, and an ordering that starts with one spare of each kind leaves the
+higher-numbered spare of both kinds free, which is the one that can override a faulty spare
+on its target.
 
 .. list-table::
    :header-rows: 1
@@ -601,19 +605,19 @@ one that covers every cell wins:
      - large build (2 rows, 2 columns)
      - small build (1 row)
    * - 0
-     - R R C C
+     - R C R C
      - R
    * - 1
-     - R C R C
-     -
-   * - 2
      - R C C R
      -
-   * - 3
+   * - 2
      - C R R C
      -
-   * - 4
+   * - 3
      - C R C R
+     -
+   * - 4
+     - R R C C
      -
    * - 5
      - C C R R
@@ -646,10 +650,11 @@ online spare that the lane reports on an entry that is already valid is ignored.
 
 For example, take a memory of the large build with no valid entry and the stored cells
 (5, 3), (12, 3), (20, 3), (5, 9), (40, 1), (41, 1), (42, 1) and (50, 6), written as (row,
-bit). Ordering 0 spends both rows on rows 5 and 12 before bit 3 gets a column, and ordering
-1 spends a row on row 40, so both end with (50, 6) open. Ordering 2 takes row 5, a column
-on bit 3, a column on bit 1 and finally row 50, which covers everything. The writes are
-spare 0 to row 5, spare 1 to row 50, spare 2 to bit 3 and spare 3 to bit 1.
+bit). Ordering 0 (R C R C) spends a row on row 40 and ends with (50, 6) open. Ordering 1
+(R C C R) takes row 5, a column on bit 3, a column on bit 1 and finally row 50, which covers
+everything with four spares. Ordering 3 (C R C R) finds the same four, and no ordering covers
+with fewer, so the rank picks ordering 1. The writes are spare 0 to row 5, spare 1 to row 50,
+spare 2 to bit 3 and spare 3 to bit 1.
 
 Pipeline
 ~~~~~~~~

@@ -64,19 +64,27 @@ module hb_bira_alloc (
     end
   endfunction
 
+  // Orderings whose first two steps are of different kinds come first. A cover that uses
+  // one spare of each kind leaves the higher-numbered spare of both kinds free, and a spare
+  // that turns out faulty in the retest can then still be overridden on its target.
   function integer order_code;
     input integer spares;
     input integer columns;
     input integer rank;
     integer code;
     integer seen;
+    integer round;
+    integer mixed;
     begin
       order_code = 0;
       seen = 0;
-      for (code = 0; code < (1 << spares); code = code + 1) begin
-        if (popcount(code) == columns) begin
-          if (seen == rank) order_code = code;
-          seen = seen + 1;
+      for (round = 0; round < 2; round = round + 1) begin
+        for (code = 0; code < (1 << spares); code = code + 1) begin
+          mixed = (spares < 2) ? 1 : (((code >> (spares - 1)) ^ (code >> (spares - 2))) & 1);
+          if ((popcount(code) == columns) && ((round == 0) == (mixed != 0))) begin
+            if (seen == rank) order_code = code;
+            seen = seen + 1;
+          end
         end
       end
     end
@@ -526,8 +534,32 @@ module hb_bira_alloc (
     end
   endgenerate
 
-  // First ordering that covers every cell
-  wire [NORD-1:0] winner = order_ok & ~(order_ok - ORDER_ONE);
+  // Covering ordering with the fewest spares, the first one of those on a tie. Spares left
+  // free are what a retest can still use when a new spare turns out faulty.
+  reg [NORD-1:0] fewest;
+  reg [NORD-1:0] fewest_found;
+  integer spare_count;
+  integer count_order;
+  integer count_spare;
+  integer used_count;
+
+  always @(*) begin
+    fewest = {NORD{1'b0}};
+    fewest_found = {NORD{1'b0}};
+    for (spare_count = S; spare_count >= 0; spare_count = spare_count - 1) begin
+      fewest_found = {NORD{1'b0}};
+      for (count_order = 0; count_order < NORD; count_order = count_order + 1) begin
+        used_count = 0;
+        for (count_spare = 0; count_spare < S; count_spare = count_spare + 1) begin
+          used_count = used_count + order_used[S*count_order+count_spare];
+        end
+        if (order_ok[count_order] && (used_count == spare_count)) fewest_found[count_order] = 1'b1;
+      end
+      if (fewest_found != {NORD{1'b0}}) fewest = fewest_found;
+    end
+  end
+
+  wire [NORD-1:0] winner = fewest & ~(fewest - ORDER_ONE);
   wire unrep_pick = unrep_s2 || (order_ok == {NORD{1'b0}});
 
   reg [S-1:0] search_used;

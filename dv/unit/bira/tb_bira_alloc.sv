@@ -536,8 +536,9 @@ module tb_bira_alloc;
       check(write_mem.size() == 1 && write_spare[0] == 0 && write_target[0] == 5,
             "single cell: spare row 0 on row 5");
 
-      // Two cells on two rows take rows 0 and 1, and two bitlines of three rows then take
-      // the columns in order
+      // Two cells on two rows and bits take a row and a column, because the covers with two
+      // spares tie and the mixed ordering comes first, and two bitlines of three rows take
+      // the two columns, the only cover with two spares
       clear_all();
       add_cell(1, 1, 1);
       add_cell(1, 2, 2);
@@ -545,15 +546,14 @@ module tb_bira_alloc;
       for (int row = 0; row < 3; row++) add_cell(2, 20 + row, 2);
       run_pass(all_mems, "spare order", cycles);
       check(
-          write_mem.size() == 6 && write_mem[0] == 1 && write_spare[0] == 0 &&
-            write_target[0] == 1 && write_spare[1] == 1 && write_target[1] == 2 &&
-            write_mem[2] == 2 && write_spare[2] == 0 && write_target[2] == 10 &&
-            write_spare[3] == 1 && write_target[3] == 11 && write_spare[4] == 2 &&
-            write_target[4] == 1 && write_spare[5] == 3 && write_target[5] == 2,
-          "spare order: rows, then columns, lowest spare first");
+          write_mem.size() == 4 && write_mem[0] == 1 && write_spare[0] == 0 &&
+            write_target[0] == 1 && write_spare[1] == 2 && write_target[1] == 2 &&
+            write_mem[2] == 2 && write_spare[2] == 2 && write_target[2] == 1 &&
+            write_mem[3] == 2 && write_spare[3] == 3 && write_target[3] == 2,
+          "spare order: fewest spares, mixed ordering first, lowest spare first");
 
-      // Example of the design notes: the first two orderings leave (50, 6) open, and RCCR
-      // covers everything with rows 5 and 50 and columns on bits 3 and 1
+      // Example of the design notes: RCRC leaves (50, 6) open, and RCCR covers everything
+      // with rows 5 and 50 and columns on bits 3 and 1, tied with CRCR and ranked before it
       clear_all();
       add_cell(0, 5, 3);
       add_cell(0, 12, 3);
