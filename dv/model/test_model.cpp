@@ -10,6 +10,7 @@
 #include "hb_cfg_small.h"
 #include "hb_mem_model.h"
 #include "hb_ref_model.h"
+#include "hb_repair_model.h"
 
 namespace {
 
@@ -712,6 +713,489 @@ static void test_repair() {
   check(range.address_errors() == 1, "address at depth is an error");
 }
 
+// Repair table, fuse records and the repair chain
+
+static void test_repair_table() {
+  hb_repair_entry entry;
+  entry.valid = true;
+  entry.target = 0x123;
+  entry.fused = true;
+  check(entry.reg() == 0x30123 && hb_repair_entry::from_reg(0x30123) == entry,
+        "REPAIR value of a fused entry");
+  check(hb_repair_entry().reg() == 0 && !hb_repair_entry::from_reg(0).valid,
+        "an unused entry reads zero");
+
+  // mem 5, spare 2, target 0x1A3: payload 0xD1C5
+  hb_fuse_record record;
+  record.mem = 5;
+  record.spare = 2;
+  record.target = 0x1A3;
+  uint32_t word0 = 0;
+  uint32_t word1 = 0;
+  hb_fuse_encode(record, word0, word1);
+  check(word0 == 0x0000D1C5 && word1 == 0xC00F2E3A, "hand-computed fuse record");
+  hb_fuse_record back;
+  check(hb_fuse_decode(word0, word1, back) == hb_fuse_form::good && back.mem == 5 &&
+            back.spare == 2 && back.target == 0x1A3,
+        "fuse record round trip");
+  check(hb_fuse_decode(0, 0, back) == hb_fuse_form::blank, "two zero words are blank");
+  check(hb_fuse_decode(word0 | (1u << 20), word1, back) == hb_fuse_form::bad &&
+            hb_fuse_decode(word0, word1 | (1u << 25), back) == hb_fuse_form::bad &&
+            hb_fuse_decode(word0, word1 & ~(1u << 31), back) == hb_fuse_form::bad &&
+            hb_fuse_decode(word0, word1 ^ 1u, back) == hb_fuse_form::bad &&
+            hb_fuse_decode(0, 0xC0000000u, back) == hb_fuse_form::bad,
+        "malformed records are bad");
+
+  // Load: good, good, malformed, memory out of range, entry already valid, target out
+  // of range, blank, and a good record after the blank one
+  hb_repair_table table(hb_cfg_large::build, hb_cfg_large::mems, hb_cfg_large::build.nmem);
+  std::vector<uint32_t> fuse(hb_cfg_large::build.fuse_words, 0);
+  auto put = [&](int index, int mem, int spare, int target) {
+    hb_fuse_record fields;
+    fields.mem = mem;
+    fields.spare = spare;
+    fields.target = target;
+    hb_fuse_encode(fields, fuse[2 * index], fuse[2 * index + 1]);
+  };
+  put(0, 0, 0, 5);
+  put(1, 1, 2, 7);
+  put(2, 3, 1, 4);
+  fuse[5] ^= 1u << 3;
+  put(3, 32, 0, 1);
+  put(4, 0, 0, 9);
+  put(5, 4, 1, 1 << hb_cfg_large::mems[4].raw);
+  put(7, 6, 0, 2);
+  hb_fuse_load load = table.load(fuse);
+  check(load.used == 6 && load.bad == 4 && load.loaded == 2 && load.err &&
+            load.bad_records == std::vector<int>({2, 3, 4, 5}),
+        "fuse load stops at the first blank record and counts the bad ones");
+  check(table.entry(0, 0).valid && table.entry(0, 0).target == 5 && table.entry(0, 0).fused &&
+            table.entry(1, 2).valid && table.entry(1, 2).target == 7 && !table.entry(3, 1).valid &&
+            !table.entry(6, 0).valid && !table.entry(4, 1).valid,
+        "fuse load fills exactly the good records' entries");
+
+  hb_repair_table column(hb_cfg_large::build, hb_cfg_large::mems, hb_cfg_large::build.nmem);
+  std::fill(fuse.begin(), fuse.end(), 0);
+  put(0, 2, 3, hb_cfg_large::mems[2].width - 1);
+  put(1, 2, 2, hb_cfg_large::mems[2].width);
+  hb_fuse_load columns = column.load(fuse);
+  check(columns.used == 2 && columns.bad == 1 && column.entry(2, 3).valid,
+        "a column target must be below the width");
+
+  hb_repair_table full(hb_cfg_large::build, hb_cfg_large::mems, hb_cfg_large::build.nmem);
+  for (int k = 0; k < full.records(); ++k) put(k, k % 32, (k / 32) % 4, 1);
+  hb_fuse_load whole = full.load(fuse);
+  check(whole.used == 128 && whole.bad == 0 && whole.loaded == 128 && full.soft_count() == 0,
+        "a full fuse array loads every record");
+
+  hb_repair_table small(hb_cfg_small::build, hb_cfg_small::mems, hb_cfg_small::build.nmem);
+  std::vector<uint32_t> small_fuse(hb_cfg_small::build.fuse_words, 0);
+  hb_fuse_record spare_one;
+  spare_one.mem = 2;
+  spare_one.spare = 1;
+  hb_fuse_encode(spare_one, small_fuse[0], small_fuse[1]);
+  hb_fuse_load small_load = small.load(small_fuse);
+  check(small_load.bad == 1 && small_load.used == 1, "the small build has only spare 0");
+
+  // Append of three soft entries after two used records
+  hb_repair_table soft(hb_cfg_large::build, hb_cfg_large::mems, hb_cfg_large::build.nmem);
+  std::fill(fuse.begin(), fuse.end(), 0);
+  put(0, 9, 0, 3);
+  put(1, 9, 1, 2);
+  soft.load(fuse);
+  soft.entry(3, 2) = {true, 11, false};
+  soft.entry(0, 1) = {true, 40, false};
+  soft.entry(3, 0) = {true, 0, false};
+  hb_fuse_append plan = soft.plan_append(2);
+  bool order = plan.records.size() == 3 && plan.pulses.size() == 66 && plan.used_after == 5 &&
+               !plan.err && plan.records[0].mem == 0 && plan.records[1].mem == 3 &&
+               plan.records[1].spare == 0 && plan.records[2].spare == 2;
+  for (size_t k = 1; k < plan.pulses.size() && order; ++k) {
+    const hb_fuse_pulse& a = plan.pulses[k - 1];
+    const hb_fuse_pulse& b = plan.pulses[k];
+    if (a.record == b.record)
+      order = b.word > a.word || (b.word == a.word && b.bit > a.bit);
+    else
+      order = b.record == a.record + 1 && a.word == 2 * a.record + 1 && a.bit == 31;
+  }
+  check(order, "append programs records in entry order, each word's bits ascending, commit last");
+  check(plan.pulses[20].word == 5 && plan.pulses[20].bit == 30 && plan.pulses[21].bit == 31,
+        "the commit field closes each record");
+  std::vector<uint32_t> image = hb_repair_table::append_image(fuse, plan);
+  hb_repair_table reread(hb_cfg_large::build, hb_cfg_large::mems, hb_cfg_large::build.nmem);
+  hb_fuse_load after = reread.load(image);
+  soft.apply_append(plan);
+  bool same = after.used == 5 && after.bad == 0 && soft.soft_count() == 0;
+  for (int m = 0; m < 32 && same; ++m) same = reread.entries(m) == soft.entries(m);
+  check(same, "a reload after the append gives the fused table");
+
+  // Cut after every number of pulses: complete records load, the cut one is bad
+  bool cuts = true;
+  for (size_t done = 0; done <= plan.pulses.size() && cuts; ++done) {
+    hb_repair_table cut_table(hb_cfg_large::build, hb_cfg_large::mems, hb_cfg_large::build.nmem);
+    hb_fuse_load cut = cut_table.load(hb_repair_table::append_image(fuse, plan, static_cast<long>(done)));
+    size_t complete = done / 22;
+    bool partial = done % 22 != 0;
+    cuts = cut.used == 2 + static_cast<int>(complete) + (partial ? 1 : 0) &&
+           cut.bad == (partial ? 1 : 0) && cut.loaded == 2 + static_cast<int>(complete);
+    hb_repair_table marked(hb_cfg_large::build, hb_cfg_large::mems, hb_cfg_large::build.nmem);
+    marked.entry(0, 1) = {true, 40, false};
+    marked.entry(3, 0) = {true, 0, false};
+    marked.entry(3, 2) = {true, 11, false};
+    marked.apply_append(plan, static_cast<long>(done));
+    cuts = cuts && marked.entry(0, 1).fused == (complete >= 1) &&
+           marked.entry(3, 0).fused == (complete >= 2) && marked.entry(3, 2).fused == (complete >= 3);
+  }
+  check(cuts, "an append cut after any pulse reloads as its complete records plus one bad");
+
+  hb_fuse_append crowded = soft.plan_append(hb_cfg_large::build.fuse_words / 2 - 1);
+  hb_repair_table room(hb_cfg_large::build, hb_cfg_large::mems, hb_cfg_large::build.nmem);
+  room.entry(7, 0) = {true, 1, false};
+  room.entry(8, 0) = {true, 2, false};
+  hb_fuse_append last = room.plan_append(127);
+  check(crowded.records.empty() && !crowded.err && last.records.size() == 1 && last.err &&
+            last.used_after == 128,
+        "an append with no record left stops with ERR.FUSE");
+
+  // Chain: sum of LEN over the small build is 64 bits
+  hb_repair_table chain(hb_cfg_small::build, hb_cfg_small::mems, hb_cfg_small::build.nmem);
+  check(chain.chain_length() == 64 && chain.repair_length(7) == 7, "small build chain length");
+  chain.entry(7, 0) = {true, 0x15, false};
+  chain.entry(0, 0) = {true, 0x1FF, false};
+  std::vector<uint8_t> stream = chain.chain_stream();
+  std::vector<uint8_t> head(stream.begin(), stream.begin() + 7);
+  std::vector<uint8_t> tail(stream.end() - 10, stream.end());
+  check(head == std::vector<uint8_t>({1, 0, 1, 0, 1, 0, 1}) && tail == std::vector<uint8_t>(10, 1),
+        "chain stream starts with bit 0 of the last memory and ends with the top bit of memory 0");
+
+  // Shift the stream through every memory's port as the specification defines it
+  for (const build_entry& entry_build : builds()) {
+    hb_repair_table shifted(entry_build.build, entry_build.mems);
+    uint64_t state = 99;
+    for (int m = 0; m < shifted.memories(); ++m)
+      for (int s = 0; s < shifted.spares(); ++s) {
+        state = state * 6364136223846793005ull + 1442695040888963407ull;
+        if ((state >> 60) & 1) continue;
+        int limit = shifted.is_row(s) ? 1 << entry_build.mems[m].raw : entry_build.mems[m].width;
+        shifted.entry(m, s) = {true, static_cast<int>((state >> 20) % limit), false};
+      }
+    std::vector<std::vector<uint8_t>> registers;
+    for (int m = 0; m < shifted.memories(); ++m) registers.emplace_back(shifted.repair_length(m), 0);
+    for (uint8_t bit : shifted.chain_stream()) {
+      uint8_t carry = bit;
+      for (auto& reg : registers) {
+        uint8_t out = reg[0];
+        reg.erase(reg.begin());
+        reg.push_back(carry);
+        carry = out;
+      }
+    }
+    bool match = true;
+    for (int m = 0; m < shifted.memories(); ++m) {
+      uint64_t bits = 0;
+      for (size_t k = 0; k < registers[m].size(); ++k) bits |= static_cast<uint64_t>(registers[m][k]) << k;
+      hb_mem_model memory(entry_build.mems[m], entry_build.build.spare_rows, entry_build.build.spare_cols);
+      shifted.apply(m, memory);
+      match = match && bits == shifted.repair_bits(m) && memory.repair_bits() == bits;
+    }
+    check(match, std::string("chain stream lands in every repair register, ") + entry_build.name);
+  }
+}
+
+// Spare allocation
+
+namespace {
+
+hb_fault stuck_cell(int row, int col, int value) {
+  hb_fault fault;
+  fault.kind = hb_fault_kind::stuck_at;
+  fault.victim = {row, col};
+  fault.value = value;
+  return fault;
+}
+
+hb_fault dead_wordline(int row) {
+  hb_fault fault;
+  fault.kind = hb_fault_kind::decoder_no_access;
+  fault.victim = {row, -1};
+  fault.aggressor = {row, -1};
+  return fault;
+}
+
+// Every cover of a pass by every choice of free spares, checked on the whole memory
+struct brute_search {
+  const hb_repair_alloc& alloc;
+  const hb_mem_model& memory;
+  int spares;
+  int spare_rows;
+  bool too_big = false;
+  std::map<std::string, bool> seen;
+
+  bool solve(const hb_spare_set& entries, int pass) {
+    std::string key = std::to_string(pass) + ":";
+    for (const hb_repair_entry& e : entries) key += e.valid ? std::to_string(e.target) + "," : "-,";
+    auto found = seen.find(key);
+    if (found != seen.end()) return found->second;
+    bool result = search(entries, pass);
+    seen[key] = result;
+    return result;
+  }
+
+  bool search(const hb_spare_set& entries, int pass) {
+    std::vector<hb_fail_cell> cells = alloc.check(memory, entries).cells;
+    if (cells.empty()) return true;
+    if (pass > spares) return false;
+    std::vector<int> free;
+    int free_rows = 0;
+    for (int s = 0; s < spares; ++s) {
+      if (entries[s].valid) continue;
+      free.push_back(s);
+      free_rows += s < spare_rows;
+    }
+    int free_cols = static_cast<int>(free.size()) - free_rows;
+
+    // A row with more failing bits than free columns can only take a row, and a bit
+    // failing in more rows than free rows only a column
+    std::map<int, int> bits_in_row;
+    std::map<int, int> rows_in_bit;
+    for (const hb_fail_cell& cell : cells) {
+      bits_in_row[cell.row]++;
+      rows_in_bit[cell.bit]++;
+    }
+    std::set<int> rows;
+    std::set<int> bits;
+    for (const hb_fail_cell& cell : cells) {
+      if (rows_in_bit[cell.bit] <= free_rows) rows.insert(cell.row);
+      if (bits_in_row[cell.row] <= free_cols) bits.insert(cell.bit);
+    }
+    if (rows.size() > 8 || bits.size() > 8) {
+      too_big = true;
+      return false;
+    }
+    std::vector<std::vector<int>> options;
+    for (int s : free) {
+      std::vector<int> choice = {-1};
+      for (int value : s < spare_rows ? rows : bits) choice.push_back(value);
+      options.push_back(choice);
+    }
+    std::vector<size_t> pick(free.size(), 0);
+    while (true) {
+      size_t k = 0;
+      while (k < pick.size() && ++pick[k] == options[k].size()) pick[k++] = 0;
+      if (k == pick.size()) break;
+      hb_spare_set trial = entries;
+      std::vector<bool> fresh(spares, false);
+      for (size_t n = 0; n < free.size(); ++n) {
+        if (options[n][pick[n]] < 0) continue;
+        trial[free[n]] = {true, options[n][pick[n]], false};
+        fresh[free[n]] = true;
+      }
+      bool covered = true;
+      for (const hb_fail_cell& cell : cells)
+        covered = covered && hb_covered(trial, fresh, spare_rows, cell);
+      if (covered && solve(trial, pass + 1)) return true;
+    }
+    return false;
+  }
+};
+
+}  // namespace
+
+static void test_allocation() {
+  hb_ref_model model(hb_cfg_large::build, table(hb_cfg_large::mems));
+  const int m = 2;
+  const hb_mem_cfg& cfg = hb_cfg_large::mems[m];
+  hb_repair_alloc alloc(model, m);
+  hb_spare_set none(4);
+  int main_cols = cfg.width * cfg.cmux;
+
+  // Cover rule
+  hb_spare_set cover(4);
+  cover[0] = {true, 12, false};
+  cover[2] = {true, 3, false};
+  cover[3] = {true, 3, false};
+  check(hb_covered(cover, {true, false, false, true}, 2, {12, 5}) &&
+            !hb_covered(cover, {true, false, true, false}, 2, {12, 3}) &&
+            hb_covered(cover, {false, false, false, true}, 2, {12, 3}) &&
+            !hb_covered(cover, {true, false, false, false}, 2, {12, 3}),
+        "cover rule: the higher spare column wins, a spare row yields to any column on its bit");
+
+  // One stuck cell takes one spare
+  hb_mem_model memory(cfg, 2, 2);
+  memory.randomize(5);
+  hb_cell cell = memory.cell_of(0x123, 9);
+  memory.inject(stuck_cell(cell.row, cell.col, 1));
+  hb_alloc_result one = alloc.solve(memory, none);
+  check(one.failing && one.repairable && one.added == 1 && alloc.check(memory, one.entries).pass &&
+            one.first_cells == std::vector<hb_fail_cell>({{0x123 >> cfg.caw, 9}}),
+        "one stuck cell: one fail cell, one spare");
+
+  // Three dead wordlines need three spare rows
+  hb_mem_model rows(cfg, 2, 2);
+  for (int row : {3, 40, 77}) rows.inject(dead_wordline(row));
+  hb_alloc_result three = alloc.solve(rows, none);
+  check(three.failing && !three.repairable, "three dead wordlines are unrepairable");
+  rows.clear_faults();
+  for (int row : {3, 40}) rows.inject(dead_wordline(row));
+  rows.inject(stuck_cell(60, hb_bitline(cfg, 4, 2), 0));
+  rows.inject(stuck_cell(61, hb_bitline(cfg, 4, 5), 1));
+  rows.inject(stuck_cell(10, hb_bitline(cfg, 11, 0), 1));
+  hb_alloc_result mixed = alloc.solve(rows, none);
+  check(mixed.repairable && mixed.added == 4 && alloc.check(rows, mixed.entries).pass,
+        "two dead wordlines and cells on two bits take every spare");
+
+  // A broken spare row is replaced by the other one on the same target
+  hb_mem_model spare(cfg, 2, 2);
+  spare.inject(dead_wordline(20));
+  spare.inject(dead_wordline(cfg.rows));
+  hb_alloc_result swap = alloc.solve(spare, none);
+  check(swap.repairable && swap.entries[1].valid && alloc.check(spare, swap.entries).pass,
+        "a dead spare row 0 leaves spare row 1");
+  spare.inject(stuck_cell(cfg.rows + 1, hb_bitline(cfg, 6, 0), 1));
+  hb_alloc_result patched = alloc.solve(spare, none);
+  check(patched.repairable && patched.passes >= 2 && alloc.check(spare, patched.entries).pass &&
+            ((patched.entries[2].valid && patched.entries[2].target == 6) ||
+             (patched.entries[3].valid && patched.entries[3].target == 6)),
+        "a stuck cell in the only good spare row takes a spare column on its bit");
+
+  // Old spare columns: a faulty one is covered only by a higher column on its bit
+  hb_mem_model old_col(cfg, 2, 2);
+  old_col.inject(stuck_cell(7, main_cols + 3, 1));
+  hb_spare_set old(4);
+  old[2] = {true, 5, true};
+  int pin_row = static_cast<int>(hb_scramble(cfg, (7u << cfg.caw) | 3) >> cfg.caw);
+  hb_alloc_result higher = alloc.solve(old_col, old);
+  check(higher.failing && higher.repairable && higher.entries[2] == old[2] && higher.entries[3].valid &&
+            higher.entries[3].target == 5 && !higher.entries[0].valid && !higher.entries[1].valid &&
+            higher.first_cells == std::vector<hb_fail_cell>({{pin_row, 5}}),
+        "a stuck cell in old spare column 0 is covered by spare column 1");
+  hb_mem_model top_col(cfg, 2, 2);
+  top_col.inject(stuck_cell(7, main_cols + cfg.cmux + 3, 1));
+  hb_spare_set top(4);
+  top[3] = {true, 5, true};
+  hb_alloc_result blocked = alloc.solve(top_col, top);
+  check(blocked.failing && !blocked.repairable,
+        "a stuck cell in old spare column 1 has no cover, although both spare rows are free");
+
+  // Restricted passes against whole-memory runs, and the search against every choice
+  int agree = 0;
+  int compared = 0;
+  int brute_runs = 0;
+  int brute_agree = 0;
+  for (const build_entry& entry : builds()) {
+    if (std::string(entry.name) == "large8") continue;
+    hb_ref_model build_model(entry.build, entry.mems);
+    int spares = entry.build.spare_rows + entry.build.spare_cols;
+    for (int mem = 0; mem < static_cast<int>(entry.mems.size()); ++mem) {
+      if (entry.mems[mem].depth > 1024) continue;
+      hb_repair_alloc build_alloc(build_model, mem);
+      for (int k = 0; k < 6; ++k) {
+        std::string name = std::string(entry.name) + ".self." + std::to_string(k) + ".m" + std::to_string(mem);
+        hb_fault_map map = hb_repair_map(entry.mems[mem], entry.build.spare_rows, entry.build.spare_cols, name);
+        hb_mem_model target(entry.mems[mem], entry.build.spare_rows, entry.build.spare_cols);
+        target.randomize(k + 17 * mem);
+        for (const hb_fault& fault : map.faults) target.inject(fault);
+        hb_alloc_result result = build_alloc.solve(target, hb_spare_set(spares));
+
+        std::vector<hb_spare_set> trials = {hb_spare_set(spares), result.entries};
+        for (const hb_spare_set& trial : trials) {
+          compared++;
+          agree += build_alloc.fail_cells(target, trial) == build_alloc.check(target, trial).cells;
+        }
+        if (result.repairable) {
+          compared++;
+          agree += build_alloc.check(target, result.entries).pass;
+        }
+
+        brute_search brute{build_alloc, target, spares, entry.build.spare_rows};
+        bool found = brute.solve(hb_spare_set(spares), 1);
+        if (brute.too_big) continue;
+        brute_runs++;
+        brute_agree += found == result.repairable;
+        if (found != result.repairable)
+          std::printf("FAIL allocator says %d, every choice says %d on %s (%s)\n", result.repairable,
+                      found, name.c_str(), map.recipe.c_str());
+      }
+    }
+  }
+  check(compared > 300 && agree == compared,
+        "restricted passes give the whole memory's fail cells, and solutions pass (" +
+            std::to_string(agree) + " of " + std::to_string(compared) + ")");
+  std::printf("INFO  allocator against every choice of spares on %d maps, against whole-memory runs "
+              "on %d passes\n", brute_runs, compared);
+  check(brute_runs > 100 && brute_agree == brute_runs,
+        "allocator agrees with trying every choice of spares (" + std::to_string(brute_agree) +
+            " of " + std::to_string(brute_runs) + ")");
+}
+
+// Fault maps
+
+static void test_fault_maps() {
+  hb_fault_map one = hb_repair_map(hb_cfg_large::mems[5], 2, 2, "maple.3.m5");
+  hb_fault_map two = hb_repair_map(hb_cfg_large::mems[5], 2, 2, "maple.3.m5");
+  hb_fault_map other = hb_repair_map(hb_cfg_large::mems[5], 2, 2, "maple.4.m5");
+  bool same = one.recipe == two.recipe && one.faults.size() == two.faults.size();
+  for (size_t k = 0; k < one.faults.size() && same; ++k) same = one.faults[k].label == two.faults[k].label;
+  bool differs = one.recipe != other.recipe || one.faults.size() != other.faults.size();
+  for (size_t k = 0; k < one.faults.size() && !differs; ++k)
+    differs = one.faults[k].label != other.faults[k].label;
+  check(same && differs, "fault maps follow their seed names");
+
+  for (const build_entry& entry : builds()) {
+    if (std::string(entry.name) == "large8") continue;
+    hb_ref_model model(entry.build, entry.mems);
+    int spares = entry.build.spare_rows + entry.build.spare_cols;
+    std::set<std::string> parts;
+    bool inside = true;
+    int maps = 0;
+    int unrepairable = 0;
+    int several = 0;
+    int repairable = 0;
+    for (int mem = 0; mem < static_cast<int>(entry.mems.size()); ++mem) {
+      hb_repair_alloc alloc(model, mem);
+      for (int k = 0; k < 8; ++k) {
+        std::string name = std::string(entry.name) + ".mix." + std::to_string(k) + ".m" + std::to_string(mem);
+        hb_fault_map map = hb_repair_map(entry.mems[mem], entry.build.spare_rows, entry.build.spare_cols, name);
+        size_t start = 0;
+        while (start <= map.recipe.size()) {
+          size_t end = map.recipe.find('+', start);
+          if (end == std::string::npos) end = map.recipe.size();
+          parts.insert(map.recipe.substr(start, end - start));
+          start = end + 1;
+        }
+        hb_mem_model memory(entry.mems[mem], entry.build.spare_rows, entry.build.spare_cols);
+        try {
+          for (const hb_fault& fault : map.faults) memory.inject(fault);
+        } catch (const std::exception&) {
+          inside = false;
+          continue;
+        }
+        hb_alloc_result result = alloc.solve(memory, hb_spare_set(spares));
+        maps++;
+        if (!result.failing) continue;
+        if (result.repairable) {
+          repairable++;
+          several += result.added >= 2;
+        } else {
+          unrepairable++;
+        }
+      }
+    }
+    double share = maps ? 100.0 * unrepairable / maps : 0;
+    std::printf("INFO  %s: %d maps, %d repairable, %d unrepairable (%.0f%%), %d need two spares or more\n",
+                entry.name, maps, repairable, unrepairable, share, several);
+    check(inside, std::string("every map fault lies inside the array, ") + entry.name);
+    check(share > 25 && share < 42, std::string("about a third of the maps are unrepairable, ") + entry.name);
+    std::set<std::string> wanted = {"cell", "row", "word", "samerow", "sparerow"};
+    if (entry.build.spare_cols) wanted = {"cell", "cells", "row", "column", "cluster", "word", "samerow", "sparerow", "sparecol"};
+    bool all = true;
+    for (const std::string& part : wanted) all = all && parts.count(part);
+    check(all, std::string("maps use every kind of part, ") + entry.name);
+    if (entry.build.spare_cols)
+      check(several * 2 > repairable, "most repairable maps of the large build need several spares");
+  }
+}
+
 // Campaign determinism
 
 static void test_campaign() {
@@ -761,6 +1245,9 @@ int main() {
   test_algorithm_table();
   test_other_faults();
   test_repair();
+  test_repair_table();
+  test_allocation();
+  test_fault_maps();
   test_campaign();
   std::printf("test_model: %d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
