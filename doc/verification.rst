@@ -73,6 +73,8 @@ counts.
      - March C- cycles at L = 2 with two stages on the smallest, a non-power-of-two and the largest such depth, against 10N+64
    * - ``openocd``
      - OpenOCD over remote_bitbang reads IDCODE, writes and reads registers polling DONE, runs March C- and reads the results
+   * - ``repair_maps``
+     - seeded fault maps on every memory at once through analysis, allocation, retest and the chain, the repair target, and the fuses end to end (see Repair target)
 
 Unit testbenches in SystemVerilog cover the access unit (``tb_tap``, ``tb_apb``), the
 scheduler (``tb_sched``), the sequencer (``tb_seq``) and the lane (``tb_agen``, ``tb_port``,
@@ -216,6 +218,40 @@ slots and pauses. Fixed pipeline and barrier overheads are not counted.
    * - ``unmodeled``
      - the program used something the specification does not define yet (neighborhood backgrounds)
 
+Repair
+~~~~~~
+
+``hb_repair_model`` holds the repair side of the specification. ``hb_repair_table`` is the
+table of one build, with an ``hb_repair_entry`` (valid, target, fused) per memory and spare
+and the ``REPAIR[i][s]`` value of each. It encodes and decodes fuse records, loads a whole
+fuse array (filling the entries and returning USED, BAD and ERR.FUSE), and plans an append:
+the exact list of ``fuse_pgm`` pulses (word and bit) for every soft entry, the fuse array
+after all of them or after any number of them, and which entries are fused at that point.
+It also gives each memory's repair register and the chain's bit stream for a broadcast, in
+the order the bits are shifted in.
+
+``hb_repair_alloc`` is the allocator of one memory. We first run March C- with the old
+entries in use and collect the fail cells (row part, bit). Then we try every cover of those
+cells by the free spares under the cover rule of the specification, retest each cover, and
+cover the retest's cells with the spares still free, until a retest is clean or no spare is
+left. The search branches on the first uncovered cell over every free spare that covers
+it, so every row or bit that matters is tried and no other. A memory is repairable when
+some sequence of covers ends clean, and ``solve`` returns the entries of the first one
+found. To keep this fast, a retest runs only the rows that a fault or a spare row touches;
+the self-test shows that this gives the same cells as the whole memory.
+
+``check`` is the independent judge of a result: it applies a set of entries to a copy of
+the memory with ``set_spare_row`` and ``set_spare_col``, runs the reference model's whole
+March C- stream and reports the fails.
+
+``hb_repair_map`` draws a fault map for one memory from a seed name (for example
+``quarry.r3.m17``), made of one to five parts: single cells (stuck-at or transition), whole
+wordlines, whole bitlines, clusters of a few neighboring cells, word decoder faults, more
+cells on a wordline already hit, and faults in spare rows and spare columns. The mix is
+tuned so that about a third of the maps are unrepairable. In the large build most
+repairable maps take two spares or more, while a small-build memory has a single spare
+row.
+
 Self-test
 ~~~~~~~~~
 
@@ -249,3 +285,70 @@ and run with::
      - large memory 9
    * - repair register layout and round trip, spare selection and priority
      - hand-computed cases
+   * - REPAIR values, fuse record coding, load with good, bad and duplicate records, append order, cut appends, no free record
+     - hand-computed cases
+   * - the chain stream lands in every memory's repair register through the serial ports
+     - every memory of the three builds
+   * - allocator on hand-made cases: one cell, too many rows, every spare taken, a dead spare row, old spare columns
+     - large memory 2
+   * - restricted retests equal whole-memory runs, and the allocator agrees with an enumeration of every choice of spares
+     - about 400 maps on the memories up to 1,024 words of both builds
+   * - fault maps are deterministic, lie inside the array, use every kind of part, and a third are unrepairable
+     - eight maps per memory of both builds
+
+Repair target
+-------------
+
+The test ``repair_maps`` gives every memory of the build its own fault map and runs them
+together. Each run of the test powers the block up on blank fuses (with ``por_en`` set,
+or with ``por_en`` clear and ``CMD.REPAIR_APPLY`` when ``+por=0``), so the fuses are loaded
+and the table is empty, and then starts March C- on every memory with ``BIRA_EN`` and
+``REPAIR_EN``. After the run we read MEM_FAIL, MEM_REPAIRED, MEM_UNREP and every
+``REPAIR[i][s]`` and judge each memory:
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - block
+     - outcome
+   * - repairable
+     - MEM_REPAIRED, entries pass the check
+     - hit
+   * - repairable
+     - not repaired
+     - miss, printed with the map, its fail cells and the model's solution
+   * - any
+     - MEM_REPAIRED, entries leave fails
+     - failure
+   * - unrepairable
+     - MEM_REPAIRED, entries pass the check
+     - failure (the model missed a repair)
+
+Every memory is also a failure when its REPAIR entries differ from the repair register that
+its memory model received through the chain, when a spare that once held a target is
+changed or dropped by a later broadcast, when MEM_FAIL differs from the model, or when a
+failing memory is neither repaired nor unrepairable. The test prints::
+
+   repair target: H of R repairable maps repaired (P%)
+
+and fails below 99% or on any failure. R counts the maps that fail and that the model can
+repair.
+
+With ``+fuses=1`` every run also goes end to end through the fuses. After the run we write
+``CMD.FUSE_APPEND`` and compare every ``fuse_pgm`` pulse, in order, and the whole fuse array
+with the model's plan, then check FUSE_STATUS.USED and that every entry is fused. A reset of
+the BIST domain alone with ``por_en`` set then loads the fuses again. The table read back
+must equal the model's fused entries and its load of the fuse array, the repair registers
+must hold the same, and the power-on MEM_FAIL must match the model with the repairs in
+place. With ``+rerun=1`` a second manufacturing run follows on the same faults, where every
+entry is old. Old entries must stay as they are, and the results are judged as above
+against the allocator given those entries.
+
+``+runs=N`` sets the number of runs, and ``+shards`` and ``+shard`` split them across
+testlist lines as in ``fault_campaign``. Map names are the seed, the run and the memory
+(``quarry.r3.m17``), so a printed miss can be rerun alone. ``+fuse_busy_min`` and
+``+fuse_busy_max`` narrow the fuse macro's programming time (16 to 40 cycles by default,
+within the specified 16 to 200) to keep appends short. The lines run with::
+
+   make test TEST_ARGS="-k repair_maps"
