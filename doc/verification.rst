@@ -77,9 +77,89 @@ counts.
      - seeded fault maps on every memory at once through analysis, allocation, retest and the chain, the repair target, and the fuses end to end (see Repair target)
 
 Unit testbenches in SystemVerilog cover the access unit (``tb_tap``, ``tb_apb``), the
-scheduler (``tb_sched``), the sequencer (``tb_seq``) and the lane (``tb_agen``, ``tb_port``,
-``tb_lane``). Each computes its expected values from the specification, prints one
-"N passed, M failed" line and starts its design under test from a random state.
+scheduler (``tb_sched``), the sequencer (``tb_seq``), the lane (``tb_agen``, ``tb_port``,
+``tb_lane``), the fuse controller (``tb_fuse``), the repair chain (``tb_rchain``) and the
+diagnosis log (``tb_log``, ``tb_log_large``). Each computes its expected values from the
+specification, prints one "N passed, M failed" line and starts its design under test from a
+random state.
+
+``tb_log`` runs the real lanes of one build (small, or large for ``tb_log_large``) in front
+of ``hb_log``, with a word-level memory model whose faulty addresses return their word XOR a
+fixed mask. The model follows each element at the pins and lists every read that differs
+from the last good write, in order, as the expected entries. A software process reads the
+slots over the window bus, checks every word of an entry against that list, and frees it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - how
+   * - entries in order with the right fields and SEQ, none lost or doubled
+     - every expected fail found once with all eight words, frees in random order after random delays, a run of more than 256 fails for the wrap
+   * - stop and resume
+     - frees only at LOG_WAIT: LOG_WAIT falls within 8 cycles of the LOG_FREE write and the held read reaches the memory within 16
+   * - LOG_WAIT
+     - never without every slot valid, always when a held lane meets a full log
+   * - credits across sessions
+     - a second session on another lane starting with a partly full log
+   * - ERR.LOG and byte strobes
+     - a free naming no valid entry, a free without byte 0, a good free
+   * - emptying at START
+     - ``sched_clr_p`` with entries valid, then a run whose SEQs start at 0
+   * - abort while waiting
+     - the lane stops, LOG_WAIT falls and the full log keeps exactly the fails issued before
+   * - no cycle cost
+     - March C- on the slowest read loop (L = 2, two stages) and on L = 1, logged and unlogged, with the same cycle count
+   * - reads dropped at the port
+     - a logged run outside test mode drops every operation and still ends, with nothing logged
+
+``tb_fuse`` places a fuse macro model behind the pins, with a busy time of 16 to 200 cycles
+drawn per bit and knobs for a busy that never falls or lasts a chosen time and for a bit
+that does not blow. The model ignores ``rst_n``, so a bit whose pulse was issued is still
+blown after a reset. Its table model loads the same array by the rules of the
+specification, and its append model issues the specified pulses and reads against its own
+copy of the array, so it stops exactly where a time-out or a mismatch must stop the block.
+``tb_rchain`` chains one serial repair port model per memory and can flip or force any
+bit that a memory captures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``tb_fuse``, ``tb_fuse_small``
+     - blank fuses, good records, every kind of bad record the build can hold, duplicates, a full array, a second load request, allocator writes, appends with the exact pulse and read order, busy at 255 and 256 cycles and stuck, a weak bit in each word and in the commit field, a stray record behind the blank one, no free record, a reset during each of the 22 pulses of a record followed by a new load, REPAIR window reads and FUSE_STATUS
+   * - ``tb_rchain``, ``tb_rchain_small``
+     - the bit stream of both shifts against the specified order, one update then one capture, every repair register after the update, a clean readback, a flipped or stuck bit in one memory and faults in two memories against the memory of the first mismatching bit, a reset inside a broadcast, back-to-back broadcasts and the cycle bound
+
+``tb_bira_alloc`` drives the spare allocator's lane inputs directly, in the large build and
+in the small one (``tb_bira_alloc_small``). For every memory of every pass it takes the
+written entries and checks them against the coverage rules of the specification, and it
+decides whether a memory is repairable by trying every assignment of the free spares to
+the rows and bits of the stored cells. A memory must be reported unrepairable exactly when
+that search finds no cover. The passes are directed cases (faulty old spares on the same
+targets, online columns, full stores, the example of the design notes) and several hundred
+random ones whose cells, old entries and online spares share a few rows and bits.
+
+``tb_bira_lane`` runs the lane analysis on five geometries of the large build's spare shape
+(two rows, two columns) and two of the small build's (one row), from 8 to 72 bits and with
+column parts of 0 to 4 address bits, and on lane 8 of the large build through its ``LANE``
+parameter. Each pass loads an old table, often with spares on the rows and bits that then
+fail (faulty spares), and sends a fail stream at full rate with random gaps. The streams
+are single cells, whole rows and columns, clusters, repeated cells, multi-bit and dense
+words, maps built to be repairable, full stores that still have a cover, and store
+overflows, after 20 directed passes. The expected outcome comes from a complete search
+written in the testbench from the cover rules of the specification. It tries the row and
+the column of the first open cell, each with the lowest usable spare, at most R+C levels
+deep. For every pass the test checks that:
+
+* a pass flagged unrepairable has no cover;
+* every new spare is free, above the old ones on its target, the lowest such spare, the
+  only one on its target and needed by every cover;
+* every fail cell is covered by a new spare or stored, and every stored cell is open,
+  unique and leaves no must-repair undone;
+* the new spares and the store have a cover exactly when the whole fail map has;
+* the results hold from the fourth cycle after the last fail.
 
 ``dv/run_tests.py`` builds and runs the list in ``dv/testlist.txt`` on every core, prints one
 line per test and a closing "N passed, M failed" line, and fails on any failure, crash,
