@@ -1,5 +1,4 @@
-// Lane analysis invariants: spares taken once and kept, old entries left alone, store
-// entries unique, every fail taken in its cycle and nothing lost
+// Invariants of the lane analysis, bound into every instance
 module hb_bira_lane_chk (
     clk,
     rst_n,
@@ -112,6 +111,22 @@ module hb_bira_lane_chk (
             assert (bira_store_row[first*TW+:TW] != bira_store_row[second*TW+:TW] ||
                 bira_store_bit[first*SBW+:SBW] != bira_store_bit[second*SBW+:SBW])
             else $error("hb_bira_lane_chk: store entries %0d and %0d hold one cell", first, second);
+          end
+        end
+      end
+    end
+  end
+
+  // Stored cells are open, because a new spare drops the cells it covers
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int entry = 0; entry < E; entry++) begin
+        for (int spare = 0; spare < S; spare++) begin
+          if (bira_store_valid[entry] && bira_new_valid[spare]) begin
+            a_store_open :
+            assert ((spare < SR) ? bira_new_target[spare*TW+:TW] != bira_store_row[entry*TW+:TW] :
+                bira_new_target[spare*TW+:TW] != TW'(bira_store_bit[entry*SBW+:SBW]))
+            else $error("hb_bira_lane_chk: store entry %0d is covered by spare %0d", entry, spare);
           end
         end
       end
