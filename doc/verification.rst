@@ -426,7 +426,10 @@ failing memory is neither repaired nor unrepairable. The test prints::
    repair target: H of R repairable maps repaired (P%)
 
 and fails below 99% or on any failure. R counts the maps that fail and that the model can
-repair.
+repair. A second line splits the hits between maps with and without faults in the spares,
+because a broken spare is what most often turns a legal cover into a dead end: the block may
+give the broken spare row its first target, and the retest then finds a whole row that only
+the spent spares could have taken.
 
 With ``+fuses=1`` every run also goes end to end through the fuses. After the run we write
 ``CMD.FUSE_APPEND`` and compare every ``fuse_pgm`` pulse, in order, and the whole fuse array

@@ -113,6 +113,8 @@ struct totals {
   int fused_maps = 0;
   int second_maps = 0;
   int second_misses = 0;
+  int spare_fault_repairable = 0;
+  int spare_fault_hits = 0;
 };
 
 class repair_maps {
@@ -271,10 +273,13 @@ void repair_maps::run(int index, bool power_on, bool through_fuses) {
                   map.recipe.c_str(), reported.c_str());
     }
 
+    bool spare_fault = map.recipe.find("spare") != std::string::npos;
     if (verdict.repairable && verdict.failing) {
       repairable++;
+      sum.spare_fault_repairable += spare_fault;
       if (repaired && env.errors == before) {
         hits++;
+        sum.spare_fault_hits += spare_fault;
       } else if (!repaired) {
         sum.misses++;
         env.info("miss: map %s (%s, %zu faults, %zu fail cells) not reported repaired, REPAIR shows %s, the "
@@ -478,6 +483,9 @@ HB_TB_TEST(repair_maps) {
               "unrepairable, %d with a failure, %d through the fuses\n",
               sum.maps, sum.failing, sum.repairable, sum.misses, sum.rejected, sum.failures,
               sum.fused_maps);
+  std::printf("INFO  maps with faults in spares: %d of %d repairable maps repaired; without: %d of %d\n",
+              sum.spare_fault_hits, sum.spare_fault_repairable, sum.hits - sum.spare_fault_hits,
+              sum.repairable - sum.spare_fault_repairable);
   if (sum.second_maps)
     std::printf("INFO  second runs with the fused entries: %d maps, %d misses\n", sum.second_maps,
                 sum.second_misses);
