@@ -445,6 +445,15 @@ against the allocator given those entries.
 testlist lines as in ``fault_campaign``. Map names are the seed, the run and the memory
 (``quarry.r3.m17``), so a printed miss can be rerun alone. ``+fuse_busy_min`` and
 ``+fuse_busy_max`` narrow the fuse macro's programming time (16 to 40 cycles by default,
-within the specified 16 to 200) to keep appends short. The lines run with::
+within the specified 16 to 200) to keep appends short.
+
+A top-level run is slow, so the test list holds only 48 maps. One large-build run covers 32
+maps in about 7 minutes of CPU time, and it runs without the initial power-on, the fuses
+and the second run (``+por=0 +fuses=0 +rerun=0``), because with them it passes the
+runner's 15-minute limit. Two small-build shards with everything on cover 8 maps each in
+about a minute. The 2,000 maps of the requirement would take several hours this way. The
+route for them is a unit harness around the lanes' analysis and the allocator, fed with
+the compare records of the model's operation streams, where a pass costs a few cycles per
+fail instead of a March C- over the whole memory. The lines run with::
 
    make test TEST_ARGS="-k repair_maps"
