@@ -101,8 +101,8 @@ module tb_fuse;
     return (spare < SR) ? (1 << raw_of(mem)) : width_of(mem);
   endfunction
 
-  // Fuse macro: reads answer from the next cycle, a program pulse raises busy for a chosen
-  // number of cycles and the bit is blown when busy falls. Nothing here sees rst_n.
+  // The fuse macro answers a read from the next cycle. A program pulse raises busy for a
+  // chosen number of cycles, and the bit is blown when busy falls. Nothing here sees rst_n.
   logic [31:0] fuse_array[FW];
   logic [31:0] macro_rdata = 32'd0;
   logic macro_busy = 1'b0;
@@ -161,6 +161,8 @@ module tb_fuse;
   int pgm_cycles[$];
   int err_cycles[$];
   int done_count = 0;
+  int done_cycle = 0;
+  int load_cycle = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -171,7 +173,11 @@ module tb_fuse;
       end
       if (fuse_rd) seen_ops.push_back('{1'b0, int'(fuse_addr), 0});
       if (fuse_err_p) err_cycles.push_back(cycle);
-      if (fuse_load_done_p) done_count++;
+      if (fuse_load_done_p) begin
+        done_count++;
+        done_cycle = cycle;
+      end
+      if (sched_fuse_load_p) load_cycle = cycle;
     end
   end
 
@@ -200,7 +206,7 @@ module tb_fuse;
     model_loaded = 1'b0;
   endfunction
 
-  // Record form: payload and complement, commit field in bits 31:30 of the second word
+  // Record words
   function automatic logic [31:0] payload_of(input int mem, input int spare, input int target);
     return 32'(mem) | (32'(spare) << HB_FR_SPARE_LSB) | (32'(target) << HB_FR_TARGET_LSB);
   endfunction
@@ -209,7 +215,7 @@ module tb_fuse;
     return {2'b11, 10'd0, ~payload[19:0]};
   endfunction
 
-  // Record check of the fuse load; returns 1 when the record loads
+  // Whether a record passes the check of the fuse load
   function automatic bit record_loads(input logic [31:0] word0, input logic [31:0] word1);
     int mem = int'(word0[4:0]);
     int spare = int'(word0[6:5]);
@@ -227,7 +233,7 @@ module tb_fuse;
   int model_bad_records[$];
   int model_reads;
 
-  // Fuse load on the model: records until the first blank one or the end of the array
+  // Fuse load on the model, up to the first blank record or the end of the array
   function automatic void model_load();
     model_bad_records.delete();
     model_reads = 0;
@@ -315,8 +321,7 @@ module tb_fuse;
     endcase
   endfunction
 
-  // A record that the load must refuse, of the chosen kind; returns 0 when the build
-  // cannot express that kind
+  // A record of the chosen bad kind, or 0 when the build cannot express that kind
   function automatic bit bad_record(input int kind, input int mem, input int spare,
                                     input int target, output logic [31:0] word0,
                                     output logic [31:0] word1);
@@ -395,6 +400,8 @@ module tb_fuse;
     idle(2);
   endtask
 
+  int longest_load = 0;
+
   task automatic load(input string name);
     bit reads_ok = 1'b1;
     seen_ops.delete();
@@ -407,6 +414,7 @@ module tb_fuse;
     wait_idle(name);
     model_load();
     check(done_count == 1, $sformatf("%s: %0d done pulses", name, done_count));
+    if (done_cycle - load_cycle > longest_load) longest_load = done_cycle - load_cycle;
     check(err_cycles.size() == model_bad, $sformatf(
           "%s: %0d fuse errors, expected %0d", name, err_cycles.size(), model_bad));
     if (seen_ops.size() != model_reads) reads_ok = 1'b0;
@@ -608,7 +616,7 @@ module tb_fuse;
     return fault;
   endfunction
 
-  // Window reads against the model: data in the cycle after each read, zero otherwise
+  // Window data in the cycle after each read and zero otherwise
   bit win_monitor = 1'b0;
   logic [31:0] win_expect = 32'd0;
   int win_reads = 0;
@@ -873,8 +881,9 @@ module tb_fuse;
     append("busy stuck on the first bit", stuck_fault(0));
     keep_stuck = 1'b0;
     append("append while the macro stays busy", blocked_fault());
-    check(err_cycles.size() == 1 && seen_ops.size() == 0,
-          "macro stays busy: fuse error and no pulse");
+    check(err_cycles.size() == 1 && pgm_cycles.size() == 0, $sformatf(
+          "macro stays busy: %0d fuse errors and %0d pulses, expected 1 and 0",
+          err_cycles.size(), pgm_cycles.size()));
     macro_stuck = 1'b0;
     wait_macro();
     append("append once the macro is free", NO_FAULT);
@@ -987,6 +996,7 @@ module tb_fuse;
 
     $display("build: %0d memories, %0d spares each, %0d records, %0d program pulses in all", NM, S,
              NREC, pulse_count);
+    $display("longest load: %0d cycles from the request to the done pulse", longest_load);
     $display("tb_fuse: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_fuse failed");
     $finish;
