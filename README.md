@@ -112,8 +112,9 @@ tests under Verilator. The tools, their versions and the step each one runs are 
 ## Known issues
 
 Every test in `dv/testlist.txt` passes except those in `dv/known_issues.txt`: the two
-`regs_random` tests, whose register model does not know IRQ_EN bit 1 yet, the power-on
-repair smoke checks, and `repair_maps_large_0`, which misses the repair target. Both of its
+`regs_random` tests, whose register model does not know IRQ_EN bit 1 yet, `tb_apb`, whose
+register model predates the new command refusals, the power-on repair smoke checks, and
+`repair_maps_large_0`, which misses the repair target. Both of its
 misses come from a faulty spare row that the allocator gave the first target, after which
 the retest found a whole row that no free spare could take.
 
@@ -132,7 +133,8 @@ These features and checks are not built yet:
   in user programs with pauses.
 - Coverage, the mutation table and `make pnr` are not set up, and formal proofs cover only
   the fuse controller and the repair chain.
-- The bound checkers slow the simulator down about tenfold on the large build; the whole
-  test list still takes about five minutes on eight cores.
+- The bound checkers slow the simulator down about tenfold on the large build. The whole
+  test list takes at least as long as its longest line, the large-build `repair_maps` run
+  of about 7 minutes.
 - REFUSED of the register-access DR is checked only in the TAP unit test, because at
   20 MHz a full scan cannot overlap an access at the top level.
