@@ -182,9 +182,10 @@ void repair_maps::run(int index, bool power_on, bool through_fuses) {
     for (const hb_fault& fault : maps.back().faults) env.srams[i]->mem.inject(fault);
   }
 
-  // Blank fuses loaded, by the power-on sequence or by REPAIR_APPLY
-  if (!env.power_up(power_on)) return;
+  // Blank fuses loaded, by the power-on sequence or by REPAIR_APPLY. Powering the memories
+  // down clears their repair registers, so the chain watch starts over first.
   chain.restart();
+  if (!env.power_up(power_on)) return;
   if (!power_on) {
     if (env.apb->write(hb_reg::cmd, hb_reg::cmd_repair_apply))
       env.error("run %d: CMD.REPAIR_APPLY refused after power-up", index);
