@@ -557,10 +557,27 @@ function automatic logic [31:0] model_read(logic [11:0] a);
   endcase
 endfunction
 
+// FUSE_STATUS bit 0 is BUSY and bit 1 LOADED
+function automatic bit command_free();
+  return sched_owner == 2'd0 && !sched_busy && sched_ready && !fuse_status[0];
+endfunction
+
 function automatic bit start_allowed();
   int alg = int'(m_run_cfg[4:0]);
   bit defined = (alg <= 8) || (alg == 10) || (alg == 31);
-  return sched_owner == 2'd0 && !sched_busy && sched_ready && defined;
+  return command_free() && defined && (!m_run_cfg[17] || fuse_status[1]);
+endfunction
+
+// Commands of one CMD write: START bit 0, FUSE_APPEND bit 4, REPAIR_APPLY bit 5
+function automatic bit command_refused(logic [31:0] data, logic [3:0] strb);
+  bit start = strb[0] && data[0];
+  bit append = strb[0] && data[4];
+  bit apply = strb[0] && data[5];
+  if (int'(start) + int'(append) + int'(apply) > 1) return 1'b1;
+  if (start && !start_allowed()) return 1'b1;
+  if (append && !(command_free() && fuse_status[1])) return 1'b1;
+  if (apply && !command_free()) return 1'b1;
+  return 1'b0;
 endfunction
 
 function automatic bit engine_held();
@@ -584,10 +601,7 @@ function automatic bit model_access(bit write, logic [11:0] a, logic [31:0] data
   end
   if (kind == K_RO) return 1'b1;
   if (guarded && engine_held()) return 1'b1;
-  if (kind == K_W1P) begin
-    if (strb[0] && data[0] && !start_allowed()) return 1'b1;
-    return 1'b0;
-  end
+  if (kind == K_W1P) return command_refused(data, strb);
   if (kind == K_W1C) begin
     m_err &= ~(data & mask & 32'h0000_07FF);
     return 1'b0;

@@ -50,10 +50,11 @@ module tb_apb;
       apb_write(12'(a), 32'hFFFF_FFFF, "all ones");
       settle(4);
       if (12'(a) == A_CMD) begin
+        // Several commands in one write are refused, with every other bit of it
         check(
-            start_pulses == starts + 1 && abort_pulses == aborts + 1 &&
-              fuse_append_pulses == appends + 1 && repair_apply_pulses == applies + 1,
-            "CMD all ones gives one pulse of each command");
+            start_pulses == starts && abort_pulses == aborts && fuse_append_pulses == appends &&
+              repair_apply_pulses == applies,
+            "CMD all ones is refused and gives no command pulse");
       end else begin
         check(
             start_pulses == starts && abort_pulses == aborts && fuse_append_pulses == appends &&
