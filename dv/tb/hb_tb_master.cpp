@@ -53,7 +53,10 @@ void hb_tb_master::sample() {
     case state::own:
       if (req_) {
         mode = state::draining;
-        grant_wait_ = grant_delay_max > 0 ? static_cast<int>(env.rng() % (grant_delay_max + 1)) : 0;
+        int span = grant_delay_max - grant_delay_min;
+        grant_wait_ = grant_delay_min;
+        if (grant_delay_max > 0 && span > 0)
+          grant_wait_ += static_cast<int>(env.rng() % (span + 1));
       }
       break;
     case state::draining:
@@ -81,8 +84,15 @@ void hb_tb_master::sample() {
           lost_windows++;
           shadow_.clear();
         }
-        gnt_ = false;
-        mode = state::own;
+        if (stale_grant) {
+          linger_left_ = stale_grant;
+          stale_grants++;
+          mode = state::lingering;
+        } else {
+          gnt_ = false;
+          grant_fall_cycle = env.clk_cycles;
+          mode = state::own;
+        }
       } else if (mode == state::granted) {
         granted_cycles_++;
         if (release_after && granted_cycles_ >= release_after) {
@@ -92,6 +102,13 @@ void hb_tb_master::sample() {
         }
       }
       break;
+    case state::lingering:
+      if (--linger_left_ == 0) {
+        gnt_ = false;
+        grant_fall_cycle = env.clk_cycles;
+        mode = state::own;
+      }
+      break;
   }
   req_prev_ = req_;
 }
@@ -99,7 +116,8 @@ void hb_tb_master::sample() {
 void hb_tb_master::drive() {
   Vhb_top& top = *env.top;
   set_bit(top.own_gnt, index, gnt_);
-  bool may_access = mode == state::own && traffic && top.ready && top.rst_n;
+  bool may_access = (mode == state::own || mode == state::lingering) && traffic && top.ready &&
+                    top.rst_n;
   if (may_access && static_cast<int>(env.rng() % 100) < access_percent)
     issue();
   else
