@@ -111,10 +111,8 @@ tests under Verilator. The tools, their versions and the step each one runs are 
 
 ## Known issues
 
-Every test in `dv/testlist.txt` passes except those in `dv/known_issues.txt`: the two
-`regs_random` tests, whose register model does not know IRQ_EN bit 1 yet, `tb_apb`, whose
-register model predates the new command refusals, the power-on repair smoke checks, and
-`repair_maps_large_0`, which misses the repair target. Both of its
+Every test in `dv/testlist.txt` passes except those in `dv/known_issues.txt`: the power-on
+repair smoke checks and `repair_maps_large_0`, which misses the repair target. Both of its
 misses come from a faulty spare row that the allocator gave the first target, after which
 the retest found a whole row that no free spare could take.
 
