@@ -72,6 +72,10 @@ counts.
      - the power-on sequence with the strap clear and set, and with a fault
    * - ``repair_smoke``
      - one stuck cell after power-on, a March C- run with ``BIRA_EN`` and ``REPAIR_EN``, PASS, MEM_REPAIRED, a soft REPAIR entry and an updated repair register
+   * - ``repair_smoke_por``
+     - the same stuck cell repaired by the power-on sequence with ``por_repair_en``, ``ready_pass`` high and MEM_REPAIRED
+   * - ``repair_smoke_fuse``
+     - the repaired entry appended with ``CMD.FUSE_APPEND`` (USED, FUSED, no ERR.FUSE), then loaded by the next power-on, whose self-test passes with the entry fused
    * - ``cycle_target``
      - March C- cycles at L = 2 with two stages on the smallest, a non-power-of-two and the largest such depth, against 10N+64
    * - ``openocd``
@@ -494,7 +498,7 @@ testlist lines as in ``fault_campaign``. Map names are the seed, the run and the
 within the specified 16 to 200) to keep appends short.
 
 A top-level run is slow, so the test list holds only 48 maps. One large-build run covers 32
-maps in about 7 minutes of CPU time, and it runs without the initial power-on, the fuses
+maps in 7 to 10 minutes of CPU time, and it runs without the initial power-on, the fuses
 and the second run (``+por=0 +fuses=0 +rerun=0``), because with them it passes the
 runner's 15-minute limit. Two small-build shards with everything on cover 8 maps each in
 about a minute. The 2,000 maps of the requirement would take several hours this way. The
