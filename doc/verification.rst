@@ -380,8 +380,8 @@ cover the retest's cells with the spares still free, until a retest is clean or 
 left. The search branches on the first uncovered cell over every free spare that covers
 it, so every row or bit that matters is tried and no other. A memory is repairable when
 some sequence of covers ends clean, and ``solve`` returns the entries of the first one
-found. To keep this fast, a retest runs only the rows that a fault or a spare row touches;
-the self-test shows that this gives the same cells as the whole memory.
+found. To keep this fast, a retest runs only the rows that a fault or a spare row touches,
+and the self-test shows that this gives the same cells as the whole memory.
 
 ``check`` is the independent judge of a result: it applies a set of entries to a copy of
 the memory with ``set_spare_row`` and ``set_spare_col``, runs the reference model's whole
