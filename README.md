@@ -86,6 +86,7 @@ is `doc/design.rst`, and the verification environment is described in
 | March C- cycles, L = 2, two stages, from the START write's first access cycle to `irq` | 10N+64 | 10N+56 (N = 128 large build), 10N+55 (N = 200), 10N+55 (N = 8,192) | `make test` (`cycle_target_large`) |
 | the same on the small build | 10N+64 | 10N+54 (N = 2,048), 10N+56 (N = 8,192) | `make test` (`cycle_target_small`) |
 | fault campaign, stuck-at, transition and decoder faults on every memory | every injection detected, counts equal to the model | 2,142 of 2,142 (large), 520 of 520 (small) | `make test` (`fault_campaign_*`) |
+| repair target, a seeded fault map on every memory, March C- with BIRA_EN and REPAIR_EN | 99% of the maps that the exhaustive allocator repairs | 28 of 30 (93.3%) over 48 maps, 14 of 16 on the large build and 14 of 14 on the small one | `make test` (`repair_maps_*`) |
 | worst setup slack at 80 MHz, slow corner, small build | 0 or more | +2.56 ns, 52,521 cells | `make synth` |
 | worst setup slack at 80 MHz, slow corner, large build | 0 or more | -2.64 ns, 280,734 cells (lane analysis, see the known issues) | `make synth` |
 
@@ -110,11 +111,10 @@ tests under Verilator. The tools, their versions and the step each one runs are 
 
 ## Known issues
 
-Every test in `dv/testlist.txt` passes except the ones that `dv/known_issues.txt` lists
-with their reasons: the two `regs_random` tests, whose register model does not know IRQ_EN
-bit 1 yet, `tb_apb`, whose register model does not know the refusals of FUSE_APPEND,
-REPAIR_APPLY and CMD writes with several commands, and `repair_smoke_por_small`, whose
-ready bound leaves no room for the power-on retest.
+Every test in `dv/testlist.txt` passes except `repair_maps_large_0`, which
+`dv/known_issues.txt` lists because it misses the repair target. Both of its misses come
+from a faulty spare row that the allocator gave the first target, after which the retest
+found a whole row that no free spare could take.
 
 The large build misses 80 MHz now that the top instantiates the lane analysis. The ten
 worst paths all end in `hb_bira_lane` (the new-column and new-row registers and the fail
@@ -123,11 +123,9 @@ the large build synthesized alone under `syn/hb_unit.sdc` (+3.53 ns).
 
 These features and checks are not built yet:
 
-- Top-level tests of the repair path: the reference model does not predict analysis,
-  repair table or chain results yet, and at the top level only the three `repair_smoke`
-  checks run a repair (one stuck cell: repaired by a run, by the power-on sequence, and
-  appended to the fuses and restored by the next power-on). The units and the scheduler's
-  sequencing have unit tests of their own.
+- The repair target is measured on 48 maps rather than 2,000, because one large-build run
+  of `repair_maps` (32 maps) takes 7 to 10 minutes of CPU time at the top level. The full
+  count needs a unit harness around the lane analysis and the allocator.
 - In-field manager: the SAFE registers store their values without effect, `alarm` and
   `own_intact` stay low, transparent March C- (ALG 11) is refused, and the scheduler has no
   start path for an in-field session yet. The preemption and restore targets are not
@@ -138,7 +136,9 @@ These features and checks are not built yet:
   in user programs with pauses.
 - Coverage, the mutation table and `make pnr` are not set up, and formal proofs cover only
   the fuse controller and the repair chain.
-- The bound checkers slow the simulator down about tenfold on the large build; the whole
-  test list still takes about five minutes on eight cores.
+- The bound checkers slow the simulator down about tenfold on the large build. The whole
+  test list takes at least as long as its longest line, the large-build `repair_maps` run.
+  That run took 7 minutes with the machine lightly loaded and came within a minute of the
+  runner's 15-minute limit with it heavily loaded.
 - REFUSED of the register-access DR is checked only in the TAP unit test, because at
   20 MHz a full scan cannot overlap an access at the top level.
