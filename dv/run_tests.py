@@ -45,10 +45,13 @@ class Test:
             raise ValueError(f"testlist line {line_number}: name, kind and target expected")
         self.name, self.kind, self.target = fields[0], fields[1], fields[2]
         self.args = fields[3:]
-        if self.kind not in ("top", "unit", "cpp"):
-            raise ValueError(f"testlist line {line_number}: kind must be top, unit or cpp")
-        if self.kind == "unit" and not self.args:
-            raise ValueError(f"testlist line {line_number}: a unit test names its top module")
+        if self.kind not in ("top", "unit", "cpp", "harness"):
+            raise ValueError(f"testlist line {line_number}: kind must be top, unit, cpp or harness")
+        if self.kind in ("unit", "harness") and not self.args:
+            raise ValueError(f"testlist line {line_number}: a {self.kind} test names its top module")
+        if self.kind == "harness" and not any(arg[6:] in BUILD_DEFINES for arg in self.args
+                                              if arg.startswith("build=")):
+            raise ValueError(f"testlist line {line_number}: a harness test names its build=")
 
     def seed_text(self):
         for arg in self.args:
@@ -224,6 +227,114 @@ def run_unit(test, tool, sim_run, verilate, run_dir, timeout, jobs, random_init)
     return "fail", f"{passed} passed, {failed} failed: {first_error(log)}", seconds, log
 
 
+harness_builds = {}
+harness_lock = threading.Lock()
+
+
+def build_harness(test, verilate, out_root, jobs):
+    """Verilates a unit wrapper with its C++ harness once for every test that shares them."""
+    top = test.args[0]
+    build = [arg[6:] for arg in test.args if arg.startswith("build=")][0]
+    key = (test.target, top, build)
+    with harness_lock:
+        if key not in harness_builds:
+            harness_builds[key] = (threading.Lock(), [])
+        lock, result = harness_builds[key]
+    with lock:
+        if result:
+            return result[0]
+        stem = os.path.splitext(os.path.basename(test.target))[0]
+        out_dir = os.path.join(out_root, "harness", stem + "." + top)
+        os.makedirs(out_dir, exist_ok=True)
+        obj = os.path.join(out_dir, "obj")
+        log = os.path.join(out_dir, "build.log")
+        main_source = os.path.join(ROOT, os.path.dirname(test.target), top + ".cpp")
+        model_sources = sorted(os.path.join(MODEL_DIR, name) for name in os.listdir(MODEL_DIR)
+                               if name.endswith(".cpp") and not name.startswith("test_"))
+        cflags = " ".join(["-O2", "-std=c++17", "-I" + TB_DIR, "-I" + MODEL_DIR,
+                           "-D" + BUILD_DEFINES[build]])
+        command = shlex.split(verilate) + [
+            "--cc", "--exe", "--build", "--assert", "-j", str(jobs),
+            "--x-initial", "unique", "--top-module", top,
+            "-Wno-fatal", "-Mdir", obj, "-o", top,
+            "-CFLAGS", cflags, "-f", os.path.join(ROOT, test.target),
+            main_source] + model_sources
+        binary = None
+        if shutil.which(command[0]) is None:
+            with open(log, "w") as handle:
+                handle.write(f"{command[0]} is not installed\n")
+        elif not os.path.exists(main_source):
+            with open(log, "w") as handle:
+                handle.write(f"harness source {main_source} does not exist\n")
+        else:
+            code, _ = run_logged(command, log, ROOT, 3600)
+            if code == 0 and os.path.exists(os.path.join(obj, top)):
+                binary = os.path.join(obj, top)
+        result.append((binary, log))
+        return result[0]
+
+
+def run_harness(test, verilate, out_root, run_dir, timeout, jobs):
+    """A Verilated unit wrapper driven by a C++ harness with the unit test's summary line."""
+    os.makedirs(run_dir, exist_ok=True)
+    log = os.path.join(run_dir, "test.log")
+    binary, build_log = build_harness(test, verilate, out_root, jobs)
+    if binary is None:
+        return "crash", "build failed, see " + build_log, 0.0, build_log
+    top = test.args[0]
+    args = [arg for arg in test.args[1:] if not arg.startswith("build=")]
+    if not any(arg.startswith("+seed=") for arg in args):
+        args.append("+seed=" + test.name)
+    args += ["+verilator+rand+reset+2", f"+verilator+seed+{seed_number(test.seed_text()) or 1}"]
+    code, seconds = run_logged([binary] + args, log, run_dir, timeout)
+    if code is None:
+        return "crash", f"time-out after {timeout} s", seconds, log
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    summary = re.findall(r"^\s*" + re.escape(top) + r": (\d+) passed, (\d+) failed\s*$", text, re.M)
+    if not summary:
+        return "crash" if code == 0 else "fail", first_error(log) or "no summary line", seconds, log
+    passed, failed = (int(value) for value in summary[-1])
+    if code == 0 and failed == 0 and passed > 0:
+        return "pass", "", seconds, log
+    return "fail", f"{passed} passed, {failed} failed: {first_error(log)}", seconds, log
+
+
+def repair_target_lines(results):
+    """Sums the repair target of every harness log, per build and overall."""
+    totals = {}
+    for test, log in results:
+        if test.kind != "harness":
+            continue
+        build = [arg[6:] for arg in test.args if arg.startswith("build=")][0]
+        try:
+            with open(log, errors="replace") as handle:
+                text = handle.read()
+        except OSError:
+            continue
+        for hits, repairable in re.findall(
+                r"^repair target: (\d+) of (\d+) repairable maps repaired", text, re.M):
+            entry = totals.setdefault(build, [0, 0])
+            entry[0] += int(hits)
+            entry[1] += int(repairable)
+    lines = []
+    if not totals:
+        return lines
+    overall = [0, 0]
+    for build in sorted(totals):
+        hits, repairable = totals[build]
+        overall[0] += hits
+        overall[1] += repairable
+        percent = 100.0 * hits / repairable if repairable else 100.0
+        lines.append(f"repair target, {build} build: {hits} of {repairable} repairable maps "
+                     f"repaired ({percent:.1f}%)")
+    if len(totals) > 1:
+        percent = 100.0 * overall[0] / overall[1] if overall[1] else 100.0
+        lines.append(f"repair target, overall: {overall[0]} of {overall[1]} repairable maps "
+                     f"repaired ({percent:.1f}%)")
+    return lines
+
+
 def run_cpp(test, run_dir, timeout):
     """A self-checking C++ program: target is a source glob, the first argument its name."""
     os.makedirs(run_dir, exist_ok=True)
@@ -342,13 +453,17 @@ def main():
             return (test,) + run_top(test, binary, run_dir, options.timeout)
         if test.kind == "cpp":
             return (test,) + run_cpp(test, run_dir, options.timeout)
+        if test.kind == "harness":
+            return (test,) + run_harness(test, verilate, out_root, run_dir, options.timeout, 2)
         return (test,) + run_unit(test, tool, sim_run, verilate, run_dir, options.timeout, 2,
                                   random_init)
 
     passed = failed = broken = 0
     known_failing = now_passing = 0
+    logs = []
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
         for test, outcome, detail, seconds, log in pool.map(one, tests):
+            logs.append((test, log))
             in_known = test.name in known
             if outcome == "pass":
                 if in_known:
@@ -370,6 +485,8 @@ def main():
                 known_failing += 1
             say(f"FAIL {test.name} ({seconds:.1f} s): {detail} [{log}]")
 
+    for line in repair_target_lines(logs):
+        print(line)
     print(f"{passed} passed, {failed} failed")
     print(f"{known_failing + now_passing} known issues: {known_failing} still fail, {now_passing} now pass")
     return 1 if failed or broken else 0

@@ -1,0 +1,10 @@
++incdir+rtl/cfg/large
++incdir+rtl/include
+rtl/bira/hb_bira_word.v
+rtl/bira/hb_bira_lane.v
+rtl/bira/hb_bira_alloc.v
+dv/sva/hb_bira_lane_chk.sv
+dv/sva/hb_bira_lane_bind.sv
+dv/sva/hb_bira_alloc_chk.sv
+dv/sva/hb_bira_alloc_bind.sv
+dv/unit/bira/tb_bira_maps.v
