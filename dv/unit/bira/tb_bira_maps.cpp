@@ -50,6 +50,34 @@ struct map_outcome {
   std::vector<pass_note> passes;
 };
 
+hb_fault stuck_cell(int row, int col, int value) {
+  hb_fault fault;
+  fault.kind = hb_fault_kind::stuck_at;
+  fault.victim = {row, col};
+  fault.value = value;
+  fault.label = "cell sa" + std::to_string(value) + " r" + std::to_string(row) + " c" + std::to_string(col);
+  return fault;
+}
+
+// Two single cells on different rows and bits, and a spare row whose wordline never
+// fires (spare row 1 on even memories, spare row 0 on odd ones)
+hb_fault_map dead_spare_row(const hb_mem_cfg& cfg, int mem, int spare_rows, const std::string& name) {
+  hb_fault_map map;
+  map.name = name;
+  map.recipe = "cells+deadsparerow";
+  if (cfg.rows < 3 || cfg.width < 2 || spare_rows < 2) return map;
+  map.faults.push_back(stuck_cell(1, hb_bitline(cfg, 0, 0), 1));
+  map.faults.push_back(stuck_cell(2, hb_bitline(cfg, 1, 0), 0));
+  int wordline = cfg.rows + (mem % 2 == 0 ? 1 : 0);
+  hb_fault dead;
+  dead.kind = hb_fault_kind::decoder_no_access;
+  dead.victim = {wordline, -1};
+  dead.aggressor = {wordline, -1};
+  dead.label = "spare_row decoder_no_access r" + std::to_string(wordline);
+  map.faults.push_back(dead);
+  return map;
+}
+
 struct totals {
   int maps = 0;
   int failing = 0;
@@ -67,6 +95,7 @@ class harness {
   void summary(const char* label, const totals& sum) const;
 
   std::string seed;
+  std::string directed;
   totals sum;
   int errors = 0;
   uint64_t cycles = 0;
@@ -108,6 +137,7 @@ harness::harness(int argc, char** argv)
   context->commandArgs(argc, argv);
   top.reset(new Vtb_bira_maps(context.get(), "tb_bira_maps"));
   seed = plusarg(argc, argv, "seed", "bira");
+  directed = plusarg(argc, argv, "directed", "");
   for (int i = 0; i < nmem; i++) {
     allocators.emplace_back(new hb_repair_alloc(model, i));
     march.push_back(model.op_stream(i, HB_ALG_MARCHCM));
@@ -239,7 +269,8 @@ void harness::run(int index) {
   std::vector<std::unique_ptr<hb_mem_model>> faulty;
   for (int i = 0; i < nmem; i++) {
     std::string name = seed + ".r" + std::to_string(index) + ".m" + std::to_string(i);
-    maps.push_back(hb_repair_map(mems[i], spare_rows, spare_cols, name));
+    maps.push_back(directed == "dead_spare_row" ? dead_spare_row(mems[i], i, spare_rows, name)
+                                                : hb_repair_map(mems[i], spare_rows, spare_cols, name));
     faulty.emplace_back(new hb_mem_model(mems[i], spare_rows, spare_cols));
     for (const hb_fault& fault : maps.back().faults) faulty.back()->inject(fault);
   }
