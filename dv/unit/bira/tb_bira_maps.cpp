@@ -41,6 +41,8 @@ struct pass_note {
   bool got_new = false;
   bool unrep = false;
   bool cover_existed = false;
+  int fewest = -1;
+  int taken = 0;
 };
 
 struct map_outcome {
@@ -107,7 +109,8 @@ class harness {
   hb_spare_set entries(int mem) const;
   bool cover_exists(int mem, const std::vector<hb_fail_cell>& cells) const;
   bool cover_search(hb_spare_set& work, std::vector<bool>& fresh,
-                    const std::vector<hb_fail_cell>& cells) const;
+                    const std::vector<hb_fail_cell>& cells, int budget) const;
+  int fewest_spares(const hb_spare_set& start, const std::vector<hb_fail_cell>& cells) const;
   std::vector<slot> stream(int mem, const hb_mem_model& faulty, std::vector<hb_fail_cell>& cells) const;
   void error(const char* format, ...) __attribute__((format(printf, 2, 3)));
 
@@ -233,7 +236,7 @@ std::vector<slot> harness::stream(int mem, const hb_mem_model& faulty,
 }
 
 bool harness::cover_search(hb_spare_set& work, std::vector<bool>& fresh,
-                           const std::vector<hb_fail_cell>& cells) const {
+                           const std::vector<hb_fail_cell>& cells, int budget) const {
   const hb_fail_cell* open = nullptr;
   for (const hb_fail_cell& cell : cells)
     if (!hb_covered(work, fresh, spare_rows, cell)) {
@@ -241,23 +244,28 @@ bool harness::cover_search(hb_spare_set& work, std::vector<bool>& fresh,
       break;
     }
   if (!open) return true;
+  if (budget == 0) return false;
   for (int s = 0; s < spares; s++) {
     if (work[s].valid) continue;
     work[s].valid = true;
     work[s].target = s < spare_rows ? open->row : open->bit;
     fresh[s] = true;
-    if (hb_covered(work, fresh, spare_rows, *open) && cover_search(work, fresh, cells)) return true;
+    if (hb_covered(work, fresh, spare_rows, *open) && cover_search(work, fresh, cells, budget - 1))
+      return true;
     work[s] = hb_repair_entry();
     fresh[s] = false;
   }
   return false;
 }
 
-// Whether the free spares of the table can cover one pass's cells
-bool harness::cover_exists(int mem, const std::vector<hb_fail_cell>& cells) const {
-  hb_spare_set work = entries(mem);
-  std::vector<bool> fresh(spares, false);
-  return cover_search(work, fresh, cells);
+// Fewest free spares that cover one pass's cells, or -1 when none do
+int harness::fewest_spares(const hb_spare_set& start, const std::vector<hb_fail_cell>& cells) const {
+  for (int budget = 0; budget <= spares; budget++) {
+    hb_spare_set work = start;
+    std::vector<bool> fresh(spares, false);
+    if (cover_search(work, fresh, cells, budget)) return budget;
+  }
+  return -1;
 }
 
 void harness::run(int index) {
@@ -436,11 +444,9 @@ void harness::run(int index) {
         is_new[s] = fresh[i * spares + s];
         if (is_new[s]) before[s] = hb_repair_entry();
       }
-      {
-        hb_spare_set work = before;
-        std::vector<bool> none(spares, false);
-        note.cover_existed = cover_search(work, none, cells[i]);
-      }
+      note.fewest = fewest_spares(before, cells[i]);
+      note.cover_existed = note.fewest >= 0;
+      for (int s = 0; s < spares; s++) note.taken += is_new[s];
       outcome[i].passes.push_back(note);
       if (unrep && got_new) {
         error("map %s pass %d: alloc_unrep and alloc_new both set", maps[i].name.c_str(), pass);
@@ -500,12 +506,17 @@ void harness::run(int index) {
     sum.misses++;
     std::string history;
     for (const pass_note& note : outcome[i].passes) {
-      char text[160];
-      std::snprintf(text, sizeof text, "%spass %d %zu cells%s%s%s%s", history.empty() ? "" : ", ", note.pass,
-                    note.cells, note.got_new ? " new" : "", note.unrep ? " unrep" : "",
-                    note.lane_unrep ? " lane_unrep" : "",
-                    note.cells && !note.cover_existed ? " no cover" : note.cells && note.unrep ? " cover missed" : "");
+      char text[200];
+      std::snprintf(text, sizeof text, "%spass %d %zu cells", history.empty() ? "" : ", ", note.pass, note.cells);
       history += text;
+      if (note.got_new) {
+        std::snprintf(text, sizeof text, " new (%d spares, fewest %d)", note.taken, note.fewest);
+        history += text;
+      }
+      if (note.unrep) history += " unrep";
+      if (note.lane_unrep) history += " lane_unrep";
+      if (note.cells && !note.cover_existed) history += " no cover";
+      if (note.cells && note.cover_existed && note.unrep) history += " cover missed";
     }
     std::string faults;
     for (const hb_fault& fault : map.faults) {
