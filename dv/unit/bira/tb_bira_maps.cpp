@@ -94,7 +94,7 @@ class harness {
  public:
   harness(int argc, char** argv);
   void run(int index);
-  void summary(const char* label, const totals& sum) const;
+  void summary(const char* label, const totals& total) const;
 
   std::string seed;
   std::string directed;
@@ -107,7 +107,6 @@ class harness {
   void reset();
   void drive_table();
   hb_spare_set entries(int mem) const;
-  bool cover_exists(int mem, const std::vector<hb_fail_cell>& cells) const;
   bool cover_search(hb_spare_set& work, std::vector<bool>& fresh,
                     const std::vector<hb_fail_cell>& cells, int budget) const;
   int fewest_spares(const hb_spare_set& start, const std::vector<hb_fail_cell>& cells) const;
@@ -141,6 +140,7 @@ harness::harness(int argc, char** argv)
   top.reset(new Vtb_bira_maps(context.get(), "tb_bira_maps"));
   seed = plusarg(argc, argv, "seed", "bira");
   directed = plusarg(argc, argv, "directed", "");
+  if (!directed.empty() && directed != "dead_spare_row") error("unknown directed map %s", directed.c_str());
   for (int i = 0; i < nmem; i++) {
     allocators.emplace_back(new hb_repair_alloc(model, i));
     march.push_back(model.op_stream(i, HB_ALG_MARCHCM));
@@ -484,6 +484,9 @@ void harness::run(int index) {
     if (verdict.failing != outcome[i].failing || verdict.first_cells != first_cells[i])
       error("map %s: the first pass gives %zu fail cells, the exhaustive allocator %zu", map.name.c_str(),
             first_cells[i].size(), verdict.first_cells.size());
+    if (outcome[i].failing && outcome[i].repaired == outcome[i].unrepairable)
+      error("map %s: a failing memory must end repaired or unrepairable, repaired %d unrepairable %d",
+            map.name.c_str(), outcome[i].repaired, outcome[i].unrepairable);
     if (outcome[i].repaired) {
       hb_repair_check retest = allocators[i]->check(*faulty[i], held);
       if (!retest.pass)
