@@ -301,10 +301,10 @@ def run_harness(test, verilate, out_root, run_dir, timeout, jobs):
 
 
 def repair_target_lines(results):
-    """Sums the repair target of every harness log, per build and overall."""
+    """Sums the repair target of the seeded harness logs, per build and overall."""
     totals = {}
     for test, log in results:
-        if test.kind != "harness":
+        if test.kind != "harness" or any(arg.startswith("+directed=") for arg in test.args):
             continue
         build = [arg[6:] for arg in test.args if arg.startswith("build=")][0]
         try:
