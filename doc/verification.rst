@@ -176,8 +176,10 @@ deep. For every pass the test checks that:
 
 ``dv/run_tests.py`` builds and runs the list in ``dv/testlist.txt`` on every core, prints one
 line per test and a closing "N passed, M failed" line, and fails on any failure, crash,
-time-out or missing tool. A test named in ``dv/known_issues.txt`` is reported but does not
-fail the run. Seeds have names, which the runner hashes into the simulator's seed.
+time-out or missing tool. A ``harness`` line Verilates a wrapper of ``dv/unit/`` with the C++
+file of the same name and the model, once for all lines that share them, and reads the same
+"N passed, M failed" line as a unit test. A test named in ``dv/known_issues.txt`` is reported
+but does not fail the run. Seeds have names, which the runner hashes into the simulator's seed.
 
 Formal proofs
 -------------
@@ -476,9 +478,193 @@ A top-level run is slow, so the test list holds only 48 maps. One large-build ru
 maps in about 7 minutes of CPU time, and it runs without the initial power-on, the fuses
 and the second run (``+por=0 +fuses=0 +rerun=0``), because with them it passes the
 runner's 15-minute limit. Two small-build shards with everything on cover 8 maps each in
-about a minute. The 2,000 maps of the requirement would take several hours this way. The
-route for them is a unit harness around the lanes' analysis and the allocator, fed with
-the compare records of the model's operation streams, where a pass costs a few cycles per
-fail instead of a March C- over the whole memory. The lines run with::
+about a minute. The 2,000 maps of the requirement would take several hours this way, so
+they run on the analysis harness below. The lines run with::
 
    make test TEST_ARGS="-k repair_maps"
+
+
+Analysis harness
+~~~~~~~~~~~~~~~~
+
+The 2,000-map figure comes from ``tb_bira_maps``, a small wrapper in ``dv/unit/bira/`` with
+one ``hb_bira_lane`` per memory of the build (``LANE`` = i) and one ``hb_bira_alloc``, wired to
+each other as ``hb_top`` wires them. The repair table and the compare records are inputs of
+the wrapper, and the allocator's writes and results are outputs. A C++ harness
+(``tb_bira_maps.cpp``) keeps the table, drives it onto ``fuse_tab_valid`` and
+``fuse_tab_target``, and plays the scheduler.
+
+Each run gives every memory its own map from ``hb_repair_map`` (``heron.r12.m5`` is run 12,
+memory 5) and then runs up to R+C+1 passes:
+
+1. For every memory of the pass we compute its March C- compare stream from the model's
+   operation stream and a copy of the faulty memory with the table's entries applied as
+   spares. Cells start at zero in every pass, as in the exhaustive allocator's retests,
+   and March C- writes every word before it reads one.
+2. We pulse ``sched_bira_clr_p`` and then send every lane its stream at the same time, one
+   operation per cycle, so a read gives a record in its own cycle and a write leaves the
+   cycle empty.
+3. Four cycles after every lane's ``bira_busy`` is low we pulse ``sched_alloc_start_p`` with
+   the pass's memories in the mask and wait for ``alloc_done_p``. Each ``alloc_wr_p`` reaches
+   the table one cycle later, as in the fuse controller, and becomes the memory's spare in
+   the next pass.
+4. Exactly the memories with ``alloc_new`` set are retested. A clean retest means repaired.
+   A memory that is flagged in ``alloc_unrep``, or still fails in pass R+C+1, is
+   unrepairable.
+
+The harness checks every pass as it goes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - failure when
+   * - fail cells
+     - the harness stream and the model's ``fail_cells`` give different cells
+   * - ``bira_fail``
+     - it differs from whether the pass had fail cells
+   * - writes
+     - a write goes outside the mask, to an entry that is already valid or was written
+       earlier in the run, or with a target at or above ``2^raw`` (rows) or ``width``
+       (columns)
+   * - new entries
+     - ``alloc_new`` differs from the writes, or the new entries leave a fail cell of the
+       pass uncovered under the cover rule
+   * - results
+     - a clean pass gets ``alloc_new`` or ``alloc_unrep``, a failing memory gets neither,
+       or it gets both
+   * - time-outs
+     - ``bira_busy`` stays high or ``alloc_done_p`` is missing for 100,000 cycles
+
+At the end of the run every memory is judged against ``hb_repair_alloc::solve`` on the same
+faults with an empty table, and every claimed repair goes through ``check``, as in the
+top-level test (hit, miss, failure). A miss line gives the map, its recipe, every pass
+(its fail cells, ``new`` or ``unrep``, the lane's own ``bira_unrep``, and whether the free
+spares had a cover for that pass at all), the table at the end, the model's solution and
+the fault list. The bound checkers of both units run in every pass.
+
+Each testlist line prints::
+
+   repair target: H of R repairable maps repaired (P%)
+
+and the runner adds up the lines of the seeded maps per build and overall. A line fails
+below 99% or on any failure. The large build runs 63 runs (2,016 maps) of seed ``heron`` in
+nine lines of seven runs, and the small build 250 runs (2,000 maps) of seed ``wren`` in two
+lines. A large-build run simulates about 180,000 cycles, most of them the 81,920 slots of
+March C- on the 8192-word memory, in about 10 seconds of CPU time. A small-build run of 8
+maps takes about half a second. The lines run with::
+
+   make test TEST_ARGS="-k bira_maps"
+
+Map mix
+~~~~~~~
+
+The maps are those of ``hb_repair_map``, drawn from the seed name alone. The number of
+parts in the main array is 1 to 5 with weights 14, 30, 28, 18 and 10 percent when the
+memory has two spares or more, and 1 or 2 (62 and 38 percent) with a single spare. Each
+part is drawn as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - with spare columns
+     - without (small build)
+   * - one to three single cells (70% stuck-at, otherwise transition)
+     - 26%
+     - 60%, one or two cells
+   * - a dead wordline or a broken stretch of 3 to 6 bits on a wordline
+     - 18%
+     - 25%
+   * - a whole bitline stuck at one value
+     - 16%
+     - none
+   * - a cluster of up to 3 by 4 neighboring cells
+     - 18%
+     - none
+   * - a word decoder fault (no access, many to one, one to many)
+     - 10%
+     - 15%
+   * - one to three more cells on the wordline of the last fault
+     - 12%
+     - 60% of the later parts
+
+After that, a spare row gets a fault with 30% odds (14% without spare columns): one or two
+stuck cells, a dead wordline or a wordline that also opens a main row. A spare column gets
+one with 30% odds: a whole bitline stuck at 1 (a quarter of them) or one or two stuck
+cells. Every map of these seeds fails in pass 1.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - maps
+     - repairable
+     - repaired
+     - misses
+     - failures
+     - repair target
+   * - large
+     - 2,016
+     - 1,263
+     - 1,162
+     - 101
+     - 0
+     - 92.0%
+   * - small
+     - 2,000
+     - 1,294
+     - 1,294
+     - 0
+     - 0
+     - 100.0%
+   * - both
+     - 4,016
+     - 2,557
+     - 2,456
+     - 101
+     - 0
+     - 96.1%
+
+No claimed repair was rejected by the checker, and no entry was written twice. The large
+build misses the 99% target, so its nine lines are listed in ``dv/known_issues.txt``.
+
+Every one of the 101 misses has a fault in a spare (74 in a spare row, 5 in a spare
+column, 22 in both). In each of them the allocator covered an earlier pass with a legal
+cover that included the faulty spare, and a later pass (pass 2 in 94 maps, pass 3 in 6,
+pass 4 in one) then had fail cells that the spares still free could not cover, so the lane
+and the allocator both flagged it unrepairable, as the specification asks. The
+allocator never flagged a pass whose free spares had a cover. The exhaustive allocator
+gets past these maps only because it tries every cover of the first pass against the
+faulty memory before it commits to one, which the block cannot do.
+
+The smallest map that shows it is ``bira_dead_spare_row_large``. On memory 0 of the large
+build (64 rows of 8 bits, one column position) it holds two stuck cells, (row 1, bit 0)
+and (row 2, bit 1), and a dead wordline on spare row 1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - pass
+     - fail cells
+     - block
+     - exhaustive allocator
+   * - 1
+     - (1, 0) and (2, 1)
+     - R0 takes row 1, R1 takes row 2
+     - R0 takes row 1, C0 takes bit 1
+   * - 2
+     - all 8 bits of row 2, read from the dead spare row
+     - C0 and C1 cannot cover 8 bits, unrepairable
+     - clean, repaired
+
+All 32 memories of that test miss in the same way, with the dead wordline on spare row 1
+of the even memories and on spare row 0 of the odd ones. Two ways out are a test of the
+spare rows and columns before they are given out, or a cover choice that takes as few
+spares as it can, although only 22 of the 101 misses had a pass that took more spares than
+its smallest cover. Both are design decisions. The small build has a
+single spare row, so a faulty one leaves the exhaustive allocator no other choice either,
+and the two agree on every small-build map.

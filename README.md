@@ -87,6 +87,7 @@ is `doc/design.rst`, and the verification environment is described in
 | the same on the small build | 10N+64 | 10N+54 (N = 2,048), 10N+56 (N = 8,192) | `make test` (`cycle_target_small`) |
 | fault campaign, stuck-at, transition and decoder faults on every memory | every injection detected, counts equal to the model | 2,142 of 2,142 (large), 520 of 520 (small) | `make test` (`fault_campaign_*`) |
 | repair target, a seeded fault map on every memory, March C- with BIRA_EN and REPAIR_EN | 99% of the maps that the exhaustive allocator repairs | 28 of 30 (93.3%) over 48 maps, 14 of 16 on the large build and 14 of 14 on the small one | `make test` (`repair_maps_*`) |
+| repair target on the analysis lanes and the allocator alone, 2,000 maps per build with their retest passes | 99% of the maps that the exhaustive allocator repairs | 2,456 of 2,557 (96.1%), 1,162 of 1,263 (92.0%) on the large build and 1,294 of 1,294 on the small one, no false repair | `make test` (`bira_maps_*`) |
 | worst setup slack at 80 MHz, slow corner, small build | 0 or more | +2.62 ns, 48,984 cells | `make synth` |
 | worst setup slack at 80 MHz, slow corner, large build | 0 or more | +1.90 ns, 104,745 cells | `make synth` |
 
@@ -114,15 +115,17 @@ tests under Verilator. The tools, their versions and the step each one runs are 
 Every test in `dv/testlist.txt` passes except those in `dv/known_issues.txt`: the two
 `regs_random` tests, whose register model does not know IRQ_EN bit 1 yet, `tb_apb`, whose
 register model predates the new command refusals, the power-on repair smoke checks, and
-`repair_maps_large_0`, which misses the repair target. Both of its
-misses come from a faulty spare row that the allocator gave the first target, after which
-the retest found a whole row that no free spare could take.
+`repair_maps_large_0` and the nine large-build `bira_maps` lines, which miss the repair
+target, and `bira_dead_spare_row_large`, the smallest map that shows why. Every miss comes
+from a faulty spare that the allocator used in a legal cover, after which the retest found
+cells that no free spare could take (see doc/verification.rst).
 
 These features and checks are not built yet:
 
-- The repair target is measured on 48 maps rather than 2,000, because one large-build run
-  of `repair_maps` (32 maps) takes about 7 minutes of CPU time at the top level. The full
-  count needs a unit harness around the lane analysis and the allocator.
+- At the top level the repair target is measured on 48 maps, because one large-build run
+  of `repair_maps` (32 maps) takes about 7 minutes of CPU time. The 2,000-map figure comes
+  from the harness of the lane analysis and the allocator (`bira_maps_*`), which leaves out
+  the scheduler, the fuse controller and the chain.
 - In-field manager: the SAFE registers store their values without effect, `alarm` and
   `own_intact` stay low, transparent March C- (ALG 11) is refused, and the scheduler has no
   start path for an in-field session yet. The preemption and restore targets are not
