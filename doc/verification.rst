@@ -668,10 +668,10 @@ Results
    * - large
      - 2,016
      - 1,263
-     - 1,162
-     - 101
+     - 1,182
+     - 81
      - 0
-     - 92.0%
+     - 93.6%
    * - small
      - 2,000
      - 1,294
@@ -682,47 +682,64 @@ Results
    * - both
      - 4,016
      - 2,557
-     - 2,456
-     - 101
+     - 2,476
+     - 81
      - 0
-     - 96.1%
+     - 96.8%
 
 No claimed repair was rejected by the checker, and no entry was written twice. The large
 build misses the 99% target, so its nine lines are listed in ``dv/known_issues.txt``.
 
-Every one of the 101 misses has a fault in a spare (74 in a spare row, 5 in a spare
-column, 22 in both). In each of them the allocator covered an earlier pass with a legal
-cover that included the faulty spare, and a later pass (pass 2 in 94 maps, pass 3 in 6,
-pass 4 in one) then had fail cells that the spares still free could not cover, so the lane
-and the allocator both flagged it unrepairable, as the specification asks. The
-allocator never flagged a pass whose free spares had a cover. The exhaustive allocator
-gets past these maps only because it tries every cover of the first pass against the
-faulty memory before it commits to one, which the block cannot do.
+Every one of the 81 misses has a fault in a spare. In each of them the allocator covered an
+earlier pass with a legal cover that included the faulty spare, and a later pass then had
+fail cells that the spares still free could not cover, so the lane and the allocator both
+flagged it unrepairable, as the specification asks. The first pass of every miss took no
+more spares than its smallest cover. The allocator never flagged a pass whose free spares
+had a cover. The exhaustive allocator gets past these maps only because it tries every
+cover of the first pass against the faulty memory before it commits to one, which the block
+cannot do.
 
-The smallest map that shows it is ``bira_dead_spare_row_large``. On memory 0 of the large
-build (64 rows of 8 bits, one column position) it holds two stuck cells, (row 1, bit 0)
-and (row 2, bit 1), and a dead wordline on spare row 1:
+The directed map ``bira_dead_spare_row_large`` shows the pattern that the allocator's choice
+of cover now avoids. On memory 0 of the large build (64 rows of 8 bits, one column position)
+it holds two stuck cells, (row 1, bit 0) and (row 2, bit 1), and a dead wordline on spare
+row 1 of the even memories and spare row 0 of the odd ones:
 
 .. list-table::
    :header-rows: 1
 
    * - pass
      - fail cells
-     - block
-     - exhaustive allocator
+     - first covering ordering (earlier allocator)
+     - fewest spares, mixed ordering first (allocator now)
    * - 1
      - (1, 0) and (2, 1)
      - R0 takes row 1, R1 takes row 2
      - R0 takes row 1, C0 takes bit 1
    * - 2
-     - all 8 bits of row 2, read from the dead spare row
+     - with R1 dead, all 8 bits of row 2
      - C0 and C1 cannot cover 8 bits, unrepairable
-     - clean, repaired
+     - clean, or with R0 dead all of row 1, which R1 takes
 
-All 32 memories of that test miss in the same way, with the dead wordline on spare row 1
-of the even memories and on spare row 0 of the odd ones. Two ways out are a test of the
-spare rows and columns before they are given out, or a cover choice that takes as few
-spares as it can, although only 22 of the 101 misses had a pass that took more spares than
-its smallest cover. Both are design decisions. The small build has a
-single spare row, so a faulty one leaves the exhaustive allocator no other choice either,
-and the two agree on every small-build map.
+All 32 memories of that test are now repaired. The misses that remain need a cover that
+avoids a faulty spare from the start, which takes a test of the spare rows and columns before
+they are given out. The small build has a single spare row, so a faulty one leaves the
+exhaustive allocator no other choice either, and the two agree on every small-build map.
+
+Planned tests of the in-field manager
+-------------------------------------
+
+The in-field manager is not built, so these cases are written down for its tests. Each
+takes its expected values from the reference model and from the rules of the specification's
+"In-field test" section.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - what the test must show
+   * - transition fault that appears while the owner's data is in the memory
+     - the signature mismatch, the alarm and SAFE_FAILED bit, and ``own_intact`` low with the falling request, also when the mismatch comes before a preemption
+   * - signature comparator forced to "match" in the testbench
+     - the self-check at the start of the window reports a mismatch on its compacted sequence with one bit inverted, and raises the alarm
+   * - owner whose grant falls many cycles after the request, followed at once by an in-field claim
+     - no test access before a new grant, as ``stale_grant`` shows for manufacturing runs

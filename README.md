@@ -1,10 +1,12 @@
 # Hillsboro-MBIST
 
-Hillsboro-MBIST is a programmable memory built-in self-test block for up to 32 embedded
-SRAMs of 64 to 8,192 words by 8 to 72 bits. One march sequencer broadcasts run-time
-programs to a lane per memory, and each lane sweeps its own memory at one operation per
-cycle. Software reaches the block through an IEEE 1149.1 TAP or an AMBA APB4 slave, and
-both land on one register file in the 80 MHz BIST clock domain.
+Hillsboro-MBIST is a programmable memory built-in self-test and self-repair block for up
+to 32 embedded SRAMs of 64 to 8,192 words by 8 to 72 bits. One march sequencer broadcasts
+run-time programs to a lane per memory, and each lane sweeps its own memory at one operation
+per cycle, compares, logs fails and analyzes them for redundancy repair. Repairs are kept in
+one table that the fuse macro fills at power-on and the block extends, and a serial chain
+broadcasts them to the memories. Software reaches the block through an IEEE 1149.1 TAP or an
+AMBA APB4 slave, and both land on one register file in the 80 MHz BIST clock domain.
 
 ```
       tck tms tdi trst_n                 APB4 (pclk, presetn)
@@ -16,19 +18,20 @@ both land on one register file in the 80 MHz BIST clock domain.
             |      four-phase crossings         |
       +-----v-----------------------------------v-----+  clk, rst_n
       |          register file (hb_acc)               |
-      +----+------------------+-----------------+-----+
-           |                  |                 |
-     +-----v------+     +-----v------+    program store,
-     | hb_sched   |---->| hb_seq     |    parameters, ROM
-     | sessions,  |     | elements,  |
-     | power-on,  |     | loops,     |
-     | watchdog   |     | barrier    |
-     +-----+------+     +-----+------+
-           | own_req/own_gnt  | registered broadcast
-  +--------v------------------v-------------------------+
-  | lane i: hb_agen -> hb_dgen -> hb_port -> hb_cmp_lane |<--> SRAM i
-  |         (one lane per memory, i = 0 .. N-1)          |<--> functional master i
-  +------------------------------------------------------+
+      +---+-----------+-----------+-----------+-------+
+          |           |           |           |
+    +-----v----+ +----v-----+ +---v------+ +--v-------+   fuse_*
+    | hb_sched | | hb_seq   | | hb_log   | | hb_fuse  |<-------> fuse macro
+    | sessions,|>| elements,| | diagnosis| | repair   |
+    | repair   | | loops,   | | log      | | table    |---> hb_rchain ---> rep_*
+    | passes   | | barrier  | +---^------+ +--^-------+     (through every memory)
+    +----+-----+ +----+-----+     |           |
+         |            |           |      hb_bira_alloc (shared spare search)
+         | own_req    | broadcast | fails     ^
+  +------v------------v-----------+-----------+--------------------------+
+  | lane i: hb_agen -> hb_dgen -> hb_port -> hb_cmp_lane -> hb_bira_lane |<--> SRAM i
+  |         (one lane per memory, i = 0 .. N-1)                          |<--> master i
+  +----------------------------------------------------------------------+
 ```
 
 ## Builds
