@@ -38,17 +38,17 @@ that covers the finding in this repository. A finding whose test has not landed 
      - An 8-entry log with every read failing: with the free count two cycles late, ten reads issued for eight slots and two entries were lost.
      - high
      - The lane owns the log credits, spending one per read and getting it back on a clean compare or when software frees the entry.
-     - ``tb_log`` and ``tb_log_large``: the full 8-entry and 32-entry logs on a memory with L = 2 and two stages and on one with every address faulty, no entry lost or repeated, and the held read resuming within 16 cycles of the free. The lane and log checkers assert that no read issues without a credit and that a failing record always finds a slot. The top-level log tests have not landed.
+     - ``tb_log`` and ``tb_log_large``: the full 8-entry and 32-entry logs on a memory with L = 2 and two stages and on one with every address faulty, no entry lost or repeated, and the held read resuming within 16 cycles of the free. The lane and log checkers assert that no read issues without a credit and that a failing record always finds a slot. At the top level ``log_fill`` fills the 8-entry and 32-entry logs with every read failing at two stages and L = 2, frees late, early, in bursts and one at a time through APB and the TAP, and compares every entry with the model's list.
    * - DR-6
      - ``presetn`` asserted while a write crossed: the payload flops reset under the receiver, which wrote a mixed value. A TAP reset after a read that popped a log entry lost the entry.
      - high
      - Payload flops have no reset and load only while request and acknowledge are low, the receiver latches on first sight of the request, no register has a read side effect, and sticky bits are write-one-to-clear.
-     - ``tb_apb`` and ``tb_tap`` (reset of each domain at every offset), ``dr6_resets`` and ``domain_reset_run``.
+     - ``tb_apb`` and ``tb_tap`` (reset of each domain at every offset), ``dr6_resets`` and ``domain_reset_run``, and ``log_resets`` (a TAP or APB reset just after a log read loses no entry).
    * - DR-7
      - An append cut short after two bits blew gave an even-weight record that passed parity and loaded as a repair for another memory.
      - high
      - Every field is stored with its complement, a commit field is blown last, and a duplicate record for a fused spare is a fuse error.
-     - Not landed: the fuse controller is not built. The record format is specified.
+     - ``tb_fuse`` (reset at every bit of an append, then a load that reads the cut record as bad and every earlier one as good) and ``dr7_append_cut`` at the top level (the next power-on or REPAIR_APPLY, FUSE_STATUS.BAD, unchanged fused entries, and the next append after the cut record).
    * - DR-8
      - Grant drops just after element 1 of an 8,192-word memory: a restore by read-then-write-complement at L+1 slots took 24,602 cycles against 16,448.
      - high
@@ -58,12 +58,12 @@ that covers the finding in this repository. A finding whose test has not landed 
      - A wordline fault with column mux 8 gives 8 fails in 8 cycles, each needing row, column and duplicate matches over 8 store entries, so a single-port store cannot keep up.
      - medium
      - Each lane's spare state and fail store are plain flops with every entry visible.
-     - Not landed: redundancy analysis is not built.
+     - ``tb_bira_lane`` (wordlines, bitlines and bursts of single cells at one fail per cycle against a complete cover search), ``bira_many_fails`` at the top level, and ``bira_maps`` (2,000 maps per build against the model's exhaustive allocator).
    * - DR-10
      - Row 7 takes spare row 0 whose bit 3 is stuck: a single retest fails and the memory is reported bad although spare row 1 is free.
      - medium
      - A retest with analysis on follows every repair pass, up to R+C+1 passes, and repair is claimed only after a clean retest.
-     - Not landed: redundancy analysis is not built.
+     - ``dr10_spare`` (a spare row with a stuck bit, and a spare column in the large build, taken by the first allocation and replaced after the retest, at power-on and in a run) and ``bira_dead_spare_row_large``.
    * - DR-11
      - Update-DR to Capture-DR is at least 125 ns at 20 MHz, shorter than the crossing's round trip, so captures returned stale data with no flag.
      - medium

@@ -88,14 +88,16 @@ is `doc/design.rst`, and the verification environment is described in
 |---|---|---|---|
 | March C- cycles, L = 2, two stages, from the START write's first access cycle to `irq` | 10N+64 | 10N+56 (N = 128 large build), 10N+55 (N = 200), 10N+55 (N = 8,192) | `make test` (`cycle_target_large`) |
 | the same on the small build | 10N+64 | 10N+54 (N = 2,048), 10N+56 (N = 8,192) | `make test` (`cycle_target_small`) |
+| the same with RUN_CFG.LOG_EN and no fail, from the first request to `irq` | 10N+64 | 1,337, 2,057 and 81,976 cycles (N = 128, 200 and 8,192, large build), 20,536 and 81,974 (N = 2,048 and 8,192, small build), equal to the runs without LOG_EN | `make test` (`log_cycles_*`) |
 | fault campaign, stuck-at, transition and decoder faults on every memory | every injection detected, counts equal to the model | 2,142 of 2,142 (large), 520 of 520 (small) | `make test` (`fault_campaign_*`) |
-| repair target, a seeded fault map on every memory, March C- with BIRA_EN and REPAIR_EN | 99% of the maps that the exhaustive allocator repairs | 28 of 30 (93.3%) over 48 maps, 14 of 16 on the large build and 14 of 14 on the small one | `make test` (`repair_maps_*`) |
-| repair target on the analysis lanes and the allocator alone, 2,000 maps per build with their retest passes | 99% of the maps that the exhaustive allocator repairs | 2,456 of 2,557 (96.1%), 1,162 of 1,263 (92.0%) on the large build and 1,294 of 1,294 on the small one, no false repair | `make test` (`bira_maps_*`) |
-| worst setup slack at 80 MHz, slow corner, small build | 0 or more | +2.62 ns, 48,984 cells | `make synth` |
-| worst setup slack at 80 MHz, slow corner, large build | 0 or more | +1.90 ns, 104,745 cells | `make synth` |
+| repair target on the analysis lanes and the allocator, 2,000 seeded maps per build with their retest passes | 99% of the maps that the exhaustive allocator repairs | 2,476 of 2,557 (96.8%): 1,182 of 1,263 (93.6%) on the large build and 1,294 of 1,294 on the small one, no false repair | `make test` (`bira_maps_*`) |
+| repair target end to end at the top level (fuses, chain, retest) | 99% of the maps that the exhaustive allocator repairs | 15 of 16 (large build, 32 maps) and 14 of 14 (small build, 32 maps, through the fuses and a second power-on), no false repair | `make test` (`repair_maps_*`) |
+| repair broadcast, start to done | at most 2 sum(LEN)+16 cycles | 1,814 cycles (large, sum(LEN) 904), 134 (small, sum(LEN) 64) | `make test` (`tb_rchain*`) |
+| worst setup slack at 80 MHz, slow corner, small build | 0 or more | +2.25 ns, 52,607 cells | `make synth` |
+| worst setup slack at 80 MHz, slow corner, large build | 0 or more | -2.36 ns, 280,275 cells (in `hb_bira_lane`, see the known issues) | `make synth` |
 
 The synthesis figures are the synthesis tool's own estimate with the technology LEF; no
-layout has been made yet. The TCK and PCLK domains have more than 6 ns of slack in both
+layout has been made yet. The TCK and PCLK domains have more than 5 ns of slack in both
 builds.
 
 ## Running the checks
@@ -115,32 +117,40 @@ tests under Verilator. The tools, their versions and the step each one runs are 
 
 ## Known issues
 
-Every test in `dv/testlist.txt` passes except those in `dv/known_issues.txt`: the two
-`regs_random` tests, whose register model does not know IRQ_EN bit 1 yet, `tb_apb`, whose
-register model predates the new command refusals, the power-on repair smoke checks, and
-`repair_maps_large_0` and the nine large-build `bira_maps` lines, which miss the repair
-target, and `bira_dead_spare_row_large`, the smallest map that shows why. Every miss comes
-from a faulty spare that the allocator used in a legal cover, after which the retest found
-cells that no free spare could take (see doc/verification.rst).
+Every test in `dv/testlist.txt` passes except the ones in `dv/known_issues.txt`, which all
+miss the repair target on the large build (below). These targets are missed and these
+features are not built yet:
 
-These features and checks are not built yet:
-
-- At the top level the repair target is measured on 48 maps, because one large-build run
-  of `repair_maps` (32 maps) takes about 7 minutes of CPU time. The 2,000-map figure comes
-  from the harness of the lane analysis and the allocator (`bira_maps_*`), which leaves out
-  the scheduler, the fuse controller and the chain.
+- The repair target is missed on the large build, at 93.6% of the 2,016 harness maps and 15
+  of 16 at the top level. Every miss has a fault in a spare that a legal cover of an earlier
+  pass used, so the retest found cells that the spares still free could not cover. Two
+  designs were measured: the first covering ordering (92.0% on the same maps) and the
+  ordering with the fewest spares, mixed kinds first (93.6%). Closing the gap needs the
+  spare rows and columns tested before they are given out.
+- The large build misses 80 MHz by 2.36 ns (`make synth`). The worst paths are the
+  single-cycle update step of `hb_bira_lane` (the new-column and new-row registers and the
+  fail store), which met the clock when each lane was synthesized alone but not in the
+  whole design. The small build meets timing.
+- The 32 lane analysis units take about 138,000 of the large build's 280,000 cells, most of
+  it the fail store's pairwise compares and counts.
+- The bound checkers slow the simulator about twentyfold on the large build, because it
+  evaluates about a thousand concurrent assertions in the 32 lanes every cycle. The whole
+  test list takes about 40 minutes on eight cores, and the longest large-build tests
+  (`repair_maps_large_0`, `pslverr_large`, `por_repair_large`, `dr7_append_cut_large`,
+  `log_fill_large`) take five to ten minutes each against the runner's 15-minute limit.
+- `hb_rchain` reads the repair table while it shifts. The scheduler never writes the table
+  during a broadcast, and a bound checker asserts that, but the chain does not hold a copy.
 - In-field manager: the SAFE registers store their values without effect, `alarm` and
   `own_intact` stay low, transparent March C- (ALG 11) is refused, and the scheduler has no
   start path for an in-field session yet. The preemption and restore targets are not
-  measured.
+  measured. The rules for the intact flag and the signature self-check are in the
+  specification, and the test plan lists their cases.
 - Static neighborhood pattern test: ALG 9 is refused, and a user element with BG 5 or 6 is
   accepted but runs with the solid background.
 - Neighborhood pattern faults are not injected at the top level, and retention faults only
   in user programs with pauses.
 - Coverage, the mutation table and `make pnr` are not set up, and formal proofs cover only
-  the fuse controller and the repair chain.
-- The bound checkers slow the simulator down about tenfold on the large build. The whole
-  test list takes at least as long as its longest line, the large-build `repair_maps` run
-  of about 7 minutes.
+  the fuse controller and the repair chain (`make formal`, not in CI). The fuse USED and
+  BAD count properties are proved on the small build only.
 - REFUSED of the register-access DR is checked only in the TAP unit test, because at
   20 MHz a full scan cannot overlap an access at the top level.
