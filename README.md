@@ -134,10 +134,10 @@ features are not built yet:
 - The 32 lane analysis units take about 138,000 of the large build's 280,000 cells, most of
   it the fail store's pairwise compares and counts.
 - The bound checkers slow the simulator about twentyfold on the large build, because it
-  evaluates about a thousand concurrent assertions in the 32 lanes every cycle. The whole
-  test list takes about 40 minutes on eight cores, and the longest large-build tests
-  (`repair_maps_large_0`, `pslverr_large`, `por_repair_large`, `dr7_append_cut_large`,
-  `log_fill_large`) take five to ten minutes each against the runner's 15-minute limit.
+  evaluates about a thousand concurrent assertions in the 32 lanes every cycle. `.ci/run`
+  (lint, test and elab) took 1,809 s on eight cores, and the longest large-build tests (the
+  `fault_campaign_large` shards, `por_repair_large`, `builtins_large`, `log_fill_large` and
+  `pslverr_large`) take six to ten minutes each against the runner's 15-minute limit.
 - `hb_rchain` reads the repair table while it shifts. The scheduler never writes the table
   during a broadcast, and a bound checker asserts that, but the chain does not hold a copy.
 - In-field manager: the SAFE registers store their values without effect, `alarm` and
