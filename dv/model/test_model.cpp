@@ -473,7 +473,7 @@ static void test_detection() {
       check(clean.pass && clean.mem_done == (1u << m), "fault-free " + where(entry, m) + " passes");
 
       std::vector<hb_fault> faults = hb_fault_campaign(cfg, entry.build.spare_rows,
-                                                       entry.build.spare_cols, "milestone1");
+                                                       entry.build.spare_cols, "lantern");
       int tried = 0;
       int missed = 0;
       int coupling_missed = 0;
