@@ -538,22 +538,25 @@ module hb_bira_alloc (
   // free are what a retest can still use when a new spare turns out faulty.
   reg [NORD-1:0] fewest;
   reg [NORD-1:0] fewest_found;
+  reg [GAP_W-1:0] used_count[0:NORD-1];
   integer spare_count;
   integer count_order;
   integer count_spare;
-  integer used_count;
 
   always @(*) begin
+    for (count_order = 0; count_order < NORD; count_order = count_order + 1) begin
+      used_count[count_order] = {GAP_W{1'b0}};
+      for (count_spare = 0; count_spare < S; count_spare = count_spare + 1) begin
+        used_count[count_order] = used_count[count_order] +
+            {{(GAP_W - 1) {1'b0}}, order_used[S*count_order+count_spare]};
+      end
+    end
     fewest = {NORD{1'b0}};
     fewest_found = {NORD{1'b0}};
     for (spare_count = S; spare_count >= 0; spare_count = spare_count - 1) begin
-      fewest_found = {NORD{1'b0}};
       for (count_order = 0; count_order < NORD; count_order = count_order + 1) begin
-        used_count = 0;
-        for (count_spare = 0; count_spare < S; count_spare = count_spare + 1) begin
-          used_count = used_count + order_used[S*count_order+count_spare];
-        end
-        if (order_ok[count_order] && (used_count == spare_count)) fewest_found[count_order] = 1'b1;
+        fewest_found[count_order] = order_ok[count_order] &&
+            (used_count[count_order] == spare_count[GAP_W-1:0]);
       end
       if (fewest_found != {NORD{1'b0}}) fewest = fewest_found;
     end
