@@ -105,6 +105,19 @@
 /* IRQ_EN */
 #define HB_IRQ_DONE (1u << 0)
 #define HB_IRQ_LOG (1u << 1)
+#define HB_IRQ_SAFE (1u << 2)
+
+/* SAFE_CTRL, SAFE_STATUS */
+#define HB_SAFE_CTRL_EN (1u << 0)
+#define HB_SAFE_CTRL_SELFCHECK_EN (1u << 1)
+#define HB_SAFE_CTRL_BIT(b) (((uint32_t)(b) & 0x7Fu) << 8)
+#define HB_SAFE_STATUS_LAST(s) ((s) & 0x1Fu)
+#define HB_SAFE_STATUS_CODE(s) (((s) >> 8) & 0xFu)
+#define HB_SAFE_STATUS_ACTIVE (1u << 16)
+#define HB_SAFE_STATUS_AMEM(s) (((s) >> 24) & 0x1Fu)
+#define HB_ALARM_SIGNATURE 1u
+#define HB_ALARM_CMP_CHECK 2u
+#define HB_ALARM_SIG_CHECK 3u
 
 /* LOG_STATUS, LOG_FREE and the words of a LOG slot */
 #define HB_LOG_STATUS_COUNT(s) ((s) & 0x3Fu)

@@ -187,6 +187,25 @@ localparam [7:0] HB_ID_VERSION = 8'h01;
 // Interrupt enables (IRQ_EN)
 localparam integer HB_IRQ_DONE = 0;
 localparam integer HB_IRQ_LOG = 1;
+localparam integer HB_IRQ_SAFE = 2;
+
+// In-field manager registers
+localparam integer HB_SAFE_CTRL_EN = 0;
+localparam integer HB_SAFE_CTRL_SELFCHECK = 1;
+localparam integer HB_SAFE_CTRL_BIT_LSB = 8;
+localparam integer HB_SAFE_CTRL_BIT_W = 7;
+localparam integer HB_SAFE_ST_LAST_LSB = 0;
+localparam integer HB_SAFE_ST_CODE_LSB = 8;
+localparam integer HB_SAFE_ST_ACTIVE = 16;
+localparam integer HB_SAFE_ST_AMEM_LSB = 24;
+localparam [3:0] HB_ALARM_NONE = 4'd0;
+localparam [3:0] HB_ALARM_SIGNATURE = 4'd1;
+localparam [3:0] HB_ALARM_CMP_CHECK = 4'd2;
+localparam [3:0] HB_ALARM_SIG_CHECK = 4'd3;
+
+// Transparent test signature: x^72 + x^66 + x^25 + x^19 + 1
+localparam integer HB_MISR_W = 72;
+localparam [71:0] HB_MISR_POLY = 72'h04_0000_0000_0208_0001;
 
 // Diagnosis log entry, eight words per slot
 localparam integer HB_LOG_WORDS = 8;
