@@ -358,7 +358,7 @@ module hb_regs (
   // A start pulse still on its way to the scheduler counts as busy, because the
   // scheduler raises sched_busy only in the cycle after it.
   wire s1_engine_held = sched_busy | (sched_owner == HB_OWN_POR) | cmd_start_q;
-  wire s1_alg_defined = (run_alg_q <= HB_ALG_PROC1) | (run_alg_q == HB_ALG_DISTURB) |
+  wire s1_alg_defined = (run_alg_q <= HB_ALG_PROC2) | (run_alg_q == HB_ALG_DISTURB) |
       (run_alg_q == HB_ALG_USER);
 
   // The fuse controller and the scheduler show FUSE_STATUS.BUSY up to three cycles after

@@ -18,6 +18,9 @@ module hb_agen (
     lane_bc_amode_s0,
     lane_bc_hammer_s0,
     lane_bc_iter_s0,
+    lane_bc_has_below_s0,
+    lane_bc_has_above_s0,
+    lane_bc_past_rows_s0,
     lane_bc_skip_s0,
     lane_log_live_s0,
     lane_credit_free_s0,
@@ -33,6 +36,10 @@ module hb_agen (
     agen_row_s1,
     agen_col_s1,
     agen_addr_s1,
+    agen_load_s0,
+    agen_row_s0,
+    agen_col_s0,
+    agen_inv_s0,
     agen_busy,
     agen_tag,
     agen_hold
@@ -53,8 +60,6 @@ module hb_agen (
   localparam integer ROW_LAST = ROWS - 1;
   localparam integer COL_LAST = CMUX - 1;
   localparam integer ROWS_POW2 = (ROWS == (1 << RAW)) ? 1 : 0;
-  localparam [COUNT_W-1:0] ROWS_WIDE = ROWS[COUNT_W-1:0];
-  localparam [COUNT_W-1:0] ROW_LAST_WIDE = ROW_LAST[COUNT_W-1:0];
 
   // Slot phases of one operation
   localparam [1:0] PH_OP = 2'd0;
@@ -74,6 +79,9 @@ module hb_agen (
   input wire [HB_EL_AMODE_W-1:0] lane_bc_amode_s0;
   input wire [COUNT_W-1:0] lane_bc_hammer_s0;
   input wire [COUNT_W-1:0] lane_bc_iter_s0;
+  input wire lane_bc_has_below_s0;
+  input wire lane_bc_has_above_s0;
+  input wire lane_bc_past_rows_s0;
   input wire lane_bc_skip_s0;
   input wire lane_log_live_s0;
   input wire [CREDIT_W-1:0] lane_credit_free_s0;
@@ -89,6 +97,10 @@ module hb_agen (
   output reg [RAW-1:0] agen_row_s1;
   output reg [COL_W-1:0] agen_col_s1;
   output wire [AW-1:0] agen_addr_s1;
+  output wire agen_load_s0;
+  output wire [RAW-1:0] agen_row_s0;
+  output wire [COL_W-1:0] agen_col_s0;
+  output wire agen_inv_s0;
   output reg agen_busy;
   output reg agen_tag;
   output reg agen_hold;
@@ -103,9 +115,12 @@ module hb_agen (
   // Element exclusion
   wire amode_all = (lane_bc_amode_s0 != HB_AMODE_WL) && (lane_bc_amode_s0 != HB_AMODE_NBR);
   wire amode_nbr = (lane_bc_amode_s0 == HB_AMODE_NBR);
-  wire iter_past_rows = (lane_bc_iter_s0 >= ROWS_WIDE);
-  wire has_below = (lane_bc_iter_s0 != {COUNT_W{1'b0}});
-  wire has_above = (lane_bc_iter_s0 < ROW_LAST_WIDE);
+  // The lane compares the target wordline with the rows when it takes the element, which
+  // keeps the compares out of the issue cycle that the data generator also needs.
+  wire iter_past_rows = lane_bc_past_rows_s0;
+  wire has_below = lane_bc_has_below_s0;
+  wire has_above = lane_bc_has_above_s0;
+  wire agen_iter_unused = ^lane_bc_iter_s0[COUNT_W-1:RAW];
   wire wordline_excluded = !amode_all && (iter_past_rows || (amode_nbr && !has_below && !has_above));
   wire elem_skip = !lane_act_s0 || lane_bc_abort_s0 || lane_bc_skip_s0 || wordline_excluded;
   wire elem_begin = lane_bc_start_s0 && !elem_skip;
@@ -170,6 +185,12 @@ module hb_agen (
   wire issue_rwc = op_slot && (op_kind == HB_OPK_RWC);
   wire issue_cw = agen_busy && (agen_phase == PH_CW);
   wire op_done = (op_slot && !issue_rwc) || issue_cw;
+
+  // The data generator registers its word from the operation being issued
+  assign agen_load_s0 = op_slot;
+  assign agen_row_s0  = row_phys;
+  assign agen_col_s0  = col_phys;
+  assign agen_inv_s0  = op_inv;
 
   // Stepping
   wire [RAW-1:0] row_limit = amode_all ? ROW_LAST[RAW-1:0] : {{(RAW - 1) {1'b0}}, nbr_both};

@@ -157,6 +157,8 @@ module hb_lane (
   localparam integer COL_W = (CAW > 0) ? CAW : 1;
   localparam integer COUNT_W = 16;
   localparam integer RTAG_W = HB_CTX_W + HB_EL_NOPS_W + AW;
+  localparam [COUNT_W-1:0] ROWS_WIDE = ROWS[COUNT_W-1:0];
+  localparam [COUNT_W-1:0] ROW_LAST_WIDE = ROWS_WIDE - 1'b1;
 
   // The mode flag is for the signature unit, which is not built yet
   wire lane_bc_unused = ^{seq_bc_transparent};
@@ -202,6 +204,9 @@ module hb_lane (
   reg [HB_EL_BG_W-1:0] lane_bc_bg_s0;
   reg [COUNT_W-1:0] lane_bc_hammer_s0;
   reg [COUNT_W-1:0] lane_bc_iter_s0;
+  reg lane_bc_has_below_s0;
+  reg lane_bc_has_above_s0;
+  reg lane_bc_past_rows_s0;
   reg lane_bc_skip_s0;
   reg lane_log_live_s0;
   reg [HB_LS_COUNT_W-1:0] lane_credit_free_s0;
@@ -240,6 +245,9 @@ module hb_lane (
       lane_bc_bg_s0 <= HB_BG_SOLID;
       lane_bc_hammer_s0 <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
       lane_bc_iter_s0 <= {COUNT_W{1'b0}};
+      lane_bc_has_below_s0 <= 1'b0;
+      lane_bc_has_above_s0 <= 1'b1;
+      lane_bc_past_rows_s0 <= 1'b0;
       lane_bc_skip_s0 <= 1'b0;
     end else if (seq_bc_start) begin
       lane_bc_tag_s0 <= seq_bc_tag;
@@ -251,6 +259,9 @@ module hb_lane (
       lane_bc_bg_s0 <= seq_bc_bg;
       lane_bc_hammer_s0 <= seq_bc_hammer;
       lane_bc_iter_s0 <= seq_bc_iter;
+      lane_bc_has_below_s0 <= (seq_bc_iter != {COUNT_W{1'b0}});
+      lane_bc_has_above_s0 <= (seq_bc_iter < ROW_LAST_WIDE);
+      lane_bc_past_rows_s0 <= (seq_bc_iter >= ROWS_WIDE);
       lane_bc_skip_s0 <= seq_bc_skip;
     end
   end
@@ -265,6 +276,10 @@ module hb_lane (
   wire [RAW-1:0] agen_row_s1;
   wire [COL_W-1:0] agen_col_s1;
   wire [AW-1:0] agen_addr_s1;
+  wire agen_load_s0;
+  wire [RAW-1:0] agen_row_s0;
+  wire [COL_W-1:0] agen_col_s0;
+  wire agen_inv_s0;
   wire agen_busy;
   wire agen_tag;
   wire agen_hold;
@@ -294,6 +309,9 @@ module hb_lane (
       .lane_bc_amode_s0(lane_bc_amode_s0),
       .lane_bc_hammer_s0(lane_bc_hammer_s0),
       .lane_bc_iter_s0(lane_bc_iter_s0),
+      .lane_bc_has_below_s0(lane_bc_has_below_s0),
+      .lane_bc_has_above_s0(lane_bc_has_above_s0),
+      .lane_bc_past_rows_s0(lane_bc_past_rows_s0),
       .lane_bc_skip_s0(lane_bc_skip_s0),
       .lane_log_live_s0(lane_log_live_s0),
       .lane_credit_free_s0(lane_credit_free_s0),
@@ -309,12 +327,19 @@ module hb_lane (
       .agen_row_s1(agen_row_s1),
       .agen_col_s1(agen_col_s1),
       .agen_addr_s1(agen_addr_s1),
+      .agen_load_s0(agen_load_s0),
+      .agen_row_s0(agen_row_s0),
+      .agen_col_s0(agen_col_s0),
+      .agen_inv_s0(agen_inv_s0),
       .agen_busy(agen_busy),
       .agen_tag(agen_tag),
       .agen_hold(agen_hold)
   );
 
   // Data
+  // The data generator works from the issue stage, so the registered copies of the
+  // operation are for the address and the checkers only.
+  wire lane_issue_unused = ^{agen_inv_s1, agen_row_s1, agen_col_s1};
   wire [DW-1:0] dgen_data_s1;
 
   hb_dgen #(
@@ -325,9 +350,12 @@ module hb_lane (
       .LAYOUT(LAYOUT),
       .TWIST (TWIST)
   ) u_dgen (
-      .agen_row_s1(agen_row_s1),
-      .agen_col_s1(agen_col_s1),
-      .agen_inv_s1(agen_inv_s1),
+      .clk(clk),
+      .rst_n(rst_n),
+      .agen_load_s0(agen_load_s0),
+      .agen_row_s0(agen_row_s0),
+      .agen_col_s0(agen_col_s0),
+      .agen_inv_s0(agen_inv_s0),
       .lane_bc_bg_s0(lane_bc_bg_s0),
       .lane_bc_iter_s0(lane_bc_iter_s0),
       .dgen_data_s1(dgen_data_s1)

@@ -28,6 +28,8 @@ DIR_CODES = {"U": 0, "D": 1, "A": 0}
 DIR_SYMBOLS = {"U": "up", "D": "down", "A": "any"}
 AMODE_CODES = {"ALL": 0, "WL": 1, "NBR": 2}
 LCOUNT_ROWS = 14
+BG_NPSF_A = 5
+BG_NPSF_B = 6
 
 # Built-in algorithms: (ALG, name, elements). An element is (direction, address mode,
 # operations, extra fields). Direction A is "either order", which runs up.
@@ -104,6 +106,19 @@ ALGORITHMS = [
             ("U", "ALL", "r1"),
         ],
     ),
+    # Each loop runs its two elements once per pattern step, PARAM[1] (16) times, on the
+    # neighborhood background of set A and then of set B.
+    (
+        9,
+        "Procedure II",
+        [
+            ("U", "ALL", "w0"),
+            ("U", "ALL", "w0", {"bg": BG_NPSF_A}),
+            ("U", "ALL", "r0,w1,r1,w0", {"bg": BG_NPSF_A, "loop": 1, "lstart": 1, "lcount": 1}),
+            ("U", "ALL", "w0", {"bg": BG_NPSF_B}),
+            ("U", "ALL", "r0,w1,r1,w0", {"bg": BG_NPSF_B, "loop": 1, "lstart": 3, "lcount": 1}),
+        ],
+    ),
     # Elements 2 to 5 run once per wordline t of the largest memory in the session.
     # Element 3 takes its hammer count from parameter entry 2.
     (
@@ -136,6 +151,7 @@ def encode(direction, amode, ops, extra, last):
     word |= DIR_CODES[direction] << DIR_BIT
     word |= AMODE_CODES[amode] << AMODE_LSB
     word |= int(last) << END_BIT
+    word |= extra.get("bg", 0) << BG_LSB
     word |= extra.get("loop", 0) << LOOP_BIT
     word |= extra.get("lstart", 0) << LSTART_LSB
     word |= extra.get("lcount", 0) << LCOUNT_LSB
@@ -146,10 +162,15 @@ def encode(direction, amode, ops, extra, last):
 
 def notation(direction, amode, ops, extra):
     text = "%s %s(%s)" % (DIR_SYMBOLS[direction], amode, ops)
+    if "bg" in extra:
+        text += " BG %d" % extra["bg"]
     if "hammer" in extra:
         text += " hammer PARAM[%d]" % extra["hammer"]
     if extra.get("loop"):
-        text += " loop to %d over rows" % extra["lstart"]
+        if extra["lcount"] == LCOUNT_ROWS:
+            text += " loop to %d over rows" % extra["lstart"]
+        else:
+            text += " loop to %d, PARAM[%d] times" % (extra["lstart"], extra["lcount"])
     return text
 
 

@@ -151,6 +151,21 @@ module hb_seq_rom (
         6'd10: rom_elem = 64'h8000000080000003;
         default: rom_elem = 64'h8000000000000000;
       endcase
+      // Procedure II
+      5'd9:
+      case (rom_index)
+        // up ALL(w0)
+        6'd0: rom_elem = 64'h0000000000000000;
+        // up ALL(w0) BG 5
+        6'd1: rom_elem = 64'h0000000500000000;
+        // up ALL(r0,w1,r1,w0) BG 5 loop to 1, PARAM[1] times
+        6'd2: rom_elem = 64'h800020A5030000CA;
+        // up ALL(w0) BG 6
+        6'd3: rom_elem = 64'h0000000600000000;
+        // up ALL(r0,w1,r1,w0) BG 6 loop to 3, PARAM[1] times
+        6'd4: rom_elem = 64'h800021A6830000CA;
+        default: rom_elem = 64'h8000000000000000;
+      endcase
       // wordline disturb
       5'd10:
       case (rom_index)

@@ -564,7 +564,7 @@ endfunction
 
 function automatic bit start_allowed();
   int alg = int'(m_run_cfg[4:0]);
-  bit defined = (alg <= 8) || (alg == 10) || (alg == 31);
+  bit defined = (alg <= 10) || (alg == 31);
   return command_free() && defined && (!m_run_cfg[17] || fuse_status[1]);
 endfunction
 

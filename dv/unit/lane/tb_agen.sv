@@ -4,6 +4,7 @@ package tb_agen_pkg;
   int passed = 0;
   int failed = 0;
   int reported = 0;
+  int issue_copies = 0;
 
   // Slot kinds of the expected issue stream
   localparam int SLOT_OP = 0;
@@ -416,8 +417,9 @@ module tb_agen;
 
     repeat (5) @(negedge clk);
     $display("tb_agen: %0d elements, %0d cycles", elements, cycles);
+    $display("tb_agen: %0d issue-stage copies checked", issue_copies);
     $display("tb_agen: %0d passed, %0d failed", passed, failed);
-    if (failed != 0 || passed == 0) $fatal(1, "tb_agen failed");
+    if (failed != 0 || passed == 0 || issue_copies == 0) $fatal(1, "tb_agen failed");
     $finish;
   end
 endmodule

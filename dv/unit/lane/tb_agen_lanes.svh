@@ -25,6 +25,22 @@ for (genvar lane = 0; lane < HB_NMEM; lane++) begin : g_lane
   logic busy;
   logic agen_tag;
   logic skip;
+  logic load_s0;
+  logic [RAW-1:0] row_s0;
+  logic [COL_W-1:0] col_s0;
+  logic inv_s0;
+  logic load_q = 1'b0;
+  logic [RAW-1:0] row_q;
+  logic [COL_W-1:0] col_q;
+  logic inv_q;
+
+  // Target wordline against the rows, as the lane registers it with the element
+  logic has_below;
+  logic has_above;
+  logic past_rows;
+  assign has_below = iter != 16'd0;
+  assign has_above = int'(iter) + 1 < ROWS;
+  assign past_rows = int'(iter) >= ROWS;
 
   // Own bound against the shared bound code
   assign skip = ((bound == 2'd1) && (int'(iter) >= ROWS)) || ((bound == 2'd2) && (int'(iter) >= WBG));
@@ -52,6 +68,9 @@ for (genvar lane = 0; lane < HB_NMEM; lane++) begin : g_lane
       .lane_bc_amode_s0(amode),
       .lane_bc_hammer_s0(hammer),
       .lane_bc_iter_s0(iter),
+      .lane_bc_has_below_s0(has_below),
+      .lane_bc_has_above_s0(has_above),
+      .lane_bc_past_rows_s0(past_rows),
       .lane_bc_skip_s0(skip),
       .lane_log_live_s0(1'b0),
       .lane_credit_free_s0('0),
@@ -66,6 +85,10 @@ for (genvar lane = 0; lane < HB_NMEM; lane++) begin : g_lane
       .agen_row_s1(row_s1),
       .agen_col_s1(col_s1),
       .agen_addr_s1(addr_s1),
+      .agen_load_s0(load_s0),
+      .agen_row_s0(row_s0),
+      .agen_col_s0(col_s0),
+      .agen_inv_s0(inv_s0),
       .agen_busy(busy),
       .agen_tag(agen_tag),
       .agen_hold()
@@ -109,4 +132,27 @@ for (genvar lane = 0; lane < HB_NMEM; lane++) begin : g_lane
   );
 
   assign lane_done[lane] = (agen_tag == tag) && !busy && !start;
+
+  // The issue-stage copy that the data generator registers belongs to the operation that
+  // issues next, and every issued read or write has one
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (load_q) begin
+        tb_agen_pkg::issue_copies++;
+        if (!(valid_s1 && !cw_s1 && row_s1 == row_q && col_s1 == col_q && inv_s1 == inv_q))
+          tb_agen_pkg::fail(
+              $sformatf(
+              "memory %0d: issue-stage copy differs from the issued operation", 100 * BUILD + lane
+              ));
+      end else if (valid_s1 && !cw_s1) begin
+        tb_agen_pkg::fail(
+            $sformatf("memory %0d: operation issued without an issue-stage copy", 100 * BUILD + lane
+            ));
+      end
+    end
+    load_q <= load_s0;
+    row_q  <= row_s0;
+    col_q  <= col_s0;
+    inv_q  <= inv_s0;
+  end
 end

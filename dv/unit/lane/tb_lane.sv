@@ -1,5 +1,6 @@
-// Lane test on every memory of the small build: backgrounds in the physical array, compares,
-// fail counts, hammer, abort and the broadcast timing, with the bound checkers on
+// Lane test on every memory of the small build: backgrounds and neighborhood patterns in the
+// physical array, compares, fail counts, hammer, abort and the broadcast timing, with the
+// bound checkers on
 
 package tb_lane_pkg;
   int passed = 0;
@@ -121,16 +122,50 @@ module tb_lane_sram #(
     endcase
   endfunction
 
-  task automatic check_array(int bg, int iter, bit inv);
+  // Neighborhood pattern of set A (0) or B (1): code (pc - 3r - set) mod 8, odd codes are base
+  // cells and take the base value, even codes name subgroups T, B, L, R, which take bits 3 to 0
+  // of the Gray code of step i mod 16
+  function automatic bit npsf_value(int set, int r, int pc, int i, bit base_value);
+    int code;
+    int step;
+    int gray;
+    code = (pc - 3 * r - set) % 8;
+    if (code < 0) code += 8;
+    if (code % 2 == 1) return base_value;
+    step = i % 16;
+    gray = step ^ (step >> 1);
+    return 1'((gray >> (3 - code / 2)) & 1);
+  endfunction
+
+  // Cell expected from a background write with polarity inv, or its whole complement
+  function automatic bit expected_cell(int bg, int r, int pc, int b, int i, bit inv, bit flipped);
+    bit value;
+    if (bg == 5 || bg == 6) value = npsf_value(bg - 5, r, pc, i, inv);
+    else value = pattern(bg, r, pc, b, i) ^ inv;
+    return value ^ flipped;
+  endfunction
+
+  task automatic check_array(int bg, int iter, bit inv, bit flipped = 0);
     int bad;
     bad = 0;
     for (int r = 0; r < ROWS; r++)
       for (int c = 0; c < CMUX; c++)
         for (int b = 0; b < DW; b++) begin
-          if (cells[r][phys_col(b, c)] != (pattern(bg, r, phys_col(b, c), b, iter) ^ inv)) bad++;
+          if (cells[r][phys_col(
+                  b, c
+              )] != expected_cell(
+                  bg, r, phys_col(b, c), b, iter, inv, flipped
+              ))
+            bad++;
         end
     check(bad == 0, $sformatf(
-          "lane %0d background %0d iteration %0d inv %0d: %0d cells wrong", LANE, bg, iter, inv, bad
+          "lane %0d background %0d iteration %0d inv %0d flipped %0d: %0d cells wrong",
+          LANE,
+          bg,
+          iter,
+          inv,
+          flipped,
+          bad
           ));
   endtask
 endmodule
@@ -317,17 +352,28 @@ module tb_lane;
     return mask;
   endfunction
 
-  task automatic check_lane(int lane, int bg, int iter, bit inv);
+  task automatic check_lane(int lane, int bg, int iter, bit inv, bit flipped = 0);
     case (lane)
-      0: g_lane[0].u_sram.check_array(bg, iter, inv);
-      1: g_lane[1].u_sram.check_array(bg, iter, inv);
-      2: g_lane[2].u_sram.check_array(bg, iter, inv);
-      3: g_lane[3].u_sram.check_array(bg, iter, inv);
-      4: g_lane[4].u_sram.check_array(bg, iter, inv);
-      5: g_lane[5].u_sram.check_array(bg, iter, inv);
-      6: g_lane[6].u_sram.check_array(bg, iter, inv);
-      default: g_lane[7].u_sram.check_array(bg, iter, inv);
+      0: g_lane[0].u_sram.check_array(bg, iter, inv, flipped);
+      1: g_lane[1].u_sram.check_array(bg, iter, inv, flipped);
+      2: g_lane[2].u_sram.check_array(bg, iter, inv, flipped);
+      3: g_lane[3].u_sram.check_array(bg, iter, inv, flipped);
+      4: g_lane[4].u_sram.check_array(bg, iter, inv, flipped);
+      5: g_lane[5].u_sram.check_array(bg, iter, inv, flipped);
+      6: g_lane[6].u_sram.check_array(bg, iter, inv, flipped);
+      default: g_lane[7].u_sram.check_array(bg, iter, inv, flipped);
     endcase
+  endtask
+
+  // Lanes larger than a word count sit out the long neighborhood sweeps
+  function automatic logic [NM-1:0] deeper_than(int words);
+    logic [NM-1:0] mask;
+    for (int lane = 0; lane < NM; lane++) mask[lane] = int'(HB_MEM_DEPTH[16*lane+:16]) > words;
+    return mask;
+  endfunction
+
+  task automatic check_active(logic [NM-1:0] skip, int bg, int iter, bit inv, bit flipped = 0);
+    for (int lane = 0; lane < NM; lane++) if (!skip[lane]) check_lane(lane, bg, iter, inv, flipped);
   endtask
 
   task automatic clear_results();
@@ -371,11 +417,13 @@ module tb_lane;
     logic [  23:0] r0;
     logic [  23:0] r1;
     logic [  23:0] rwc0;
+    logic [  23:0] npsf_base;
     logic [NM-1:0] skip_some;
-    w0   = {21'd0, op(HB_OPK_W, 0)};
-    r0   = {21'd0, op(HB_OPK_R, 0)};
-    r1   = {21'd0, op(HB_OPK_R, 1)};
+    w0 = {21'd0, op(HB_OPK_W, 0)};
+    r0 = {21'd0, op(HB_OPK_R, 0)};
+    r1 = {21'd0, op(HB_OPK_R, 1)};
     rwc0 = {21'd0, op(HB_OPK_RWC, 0)};
+    npsf_base = {12'd0, op(HB_OPK_W, 0), op(HB_OPK_R, 1), op(HB_OPK_W, 1), op(HB_OPK_R, 0)};
     repeat (4) @(negedge clk);
     rst_n = 1;
     sched_por_tm = 1;
@@ -384,19 +432,42 @@ module tb_lane;
     repeat (2) @(negedge clk);
 
     // Every background lands as its physical pattern and reads back clean
-    for (int bg = 0; bg <= 6; bg++) begin
+    for (int bg = 0; bg <= 4; bg++) begin
       for (int iter = 0; iter < ((bg == 4) ? HB_MAX_WBG : 1); iter++) begin
         logic [NM-1:0] skip;
         skip = (bg == 4) ? past_wbg(iter) : '0;
         element(w0, 0, 0, 0, 0, bg, 1, iter, skip);
-        // Codes 5 and 6 run as solid until the neighborhood patterns are built
-        if (bg != 4) check_arrays((bg >= 5) ? 0 : bg, 0, 0);
+        if (bg != 4) check_arrays(bg, 0, 0);
         element(r0, 0, 1, 1, 0, bg, 1, iter, skip);
         element(rwc0, 0, 0, 1, 0, bg, 1, iter, skip);
-        if (bg != 4) check_arrays((bg >= 5) ? 0 : bg, 0, 1);
+        if (bg != 4) check_arrays(bg, 0, 1);
         element(r1, 0, 1, 0, 0, bg, 1, iter, skip);
       end
     end
+
+    // Neighborhood patterns of both sets at every step and past step 15: the write lands as
+    // the physical pattern, the polarity moves only the base cells, and every read is clean.
+    // Steps 0, 5, 15 and 21 run on every memory, the others on memories up to 2,048 words.
+    for (int bg = 5; bg <= 6; bg++) begin
+      for (int iter = 0; iter < 22; iter++) begin
+        logic [NM-1:0] skip;
+        if (iter > 15 && iter != 21) continue;
+        skip = (iter == 0 || iter == 5 || iter == 15 || iter == 21) ? '0 : deeper_than(2048);
+        element(w0, 0, iter[0], iter[1], 0, bg, 1, iter, skip);
+        check_active(skip, bg, iter, 0);
+        element(npsf_base, 3, 0, 0, 0, bg, 1, iter, skip);
+        check_active(skip, bg, iter, 0);
+        element({21'd0, op(HB_OPK_W, 1)}, 0, 1, 0, 0, bg, 1, iter, skip);
+        check_active(skip, bg, iter, 1);
+        element(r1, 0, 0, 1, 0, bg, 1, iter, skip);
+      end
+    end
+
+    // A read-then-write-complement on a neighborhood pattern inverts the whole word
+    element(w0, 0, 0, 0, 0, 5, 1, 6, 0);
+    element(rwc0, 0, 1, 0, 0, 5, 1, 6, 0);
+    for (int lane = 0; lane < NM; lane++) check_lane(lane, 5, 6, 0, 1);
+    element(w0, 0, 0, 0, 0, 0, 1, 0, 0);
 
     // Word-oriented backgrounds within each memory's own bound
     for (int iter = 0; iter < HB_MAX_WBG; iter++) begin

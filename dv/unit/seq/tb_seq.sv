@@ -521,6 +521,32 @@ module tb_seq;
     want.push_back(single(6, "r1", 0, 0, 0, 1));
   endfunction
 
+  // Procedure II: w0 over everything, then PARAM[1] pattern steps of w0 and r0,w1,r1,w0 on
+  // the set A background, then the same on the set B background
+  function automatic elem_t npsf_item(int elem, logic [23:0] ops, int nops, int bg, int iter);
+    elem_t item;
+    item = single(elem, "w0", 0, iter, 0, 1);
+    item.ops = ops;
+    item.nops = nops;
+    item.bg = bg;
+    return item;
+  endfunction
+
+  function automatic void npsf_list(ref elem_t want[$]);
+    logic [23:0] base_ops;
+    int steps;
+    base_ops = {12'd0, 3'b000, 3'b011, 3'b001, 3'b010};
+    steps = (param[1][15:0] == 16'd0) ? 1 : int'(param[1][15:0]);
+    want.delete();
+    want.push_back(single(0, "w0", 0, 0, 0, 1));
+    for (int set = 0; set < 2; set++) begin
+      for (int step = 0; step < steps; step++) begin
+        want.push_back(npsf_item(1 + 2 * set, 24'd0, 0, 5 + set, step));
+        want.push_back(npsf_item(2 + 2 * set, base_ops, 3, 5 + set, step));
+      end
+    end
+  endfunction
+
   // One run: start, optional abort, wait for done, compare the stream
   task automatic run_check(input string name, input int alg, input int ustart,
                            input logic [NM-1:0] act, ref elem_t want[$], input int error_elem = -1,
@@ -750,9 +776,21 @@ module tb_seq;
     disturb_list(max_rows('1), want);
     run_check("disturb all lanes", HB_ALG_DISTURB, 0, '1, want);
 
-    // Unbuilt algorithms never broadcast
+    // Procedure II with the reset loop count of 16, a short count and a count of zero
+    npsf_list(want);
+    check(want.size() == 65, "Procedure II lists 65 elements at the reset count");
+    run_check("ALG 9 all lanes", HB_ALG_PROC2, 0, '1, want);
+    run_check("ALG 9 random lanes", HB_ALG_PROC2, 0, random_lanes(), want);
+    param_write(1, 32'd3);
+    npsf_list(want);
+    run_check("ALG 9 three steps", HB_ALG_PROC2, 0, random_lanes(), want);
+    param_write(1, 32'd0);
+    npsf_list(want);
+    run_check("ALG 9 count zero", HB_ALG_PROC2, 0, random_lanes(), want);
+    param_write(1, 32'd16);
+
+    // An unbuilt algorithm never broadcasts
     want.delete();
-    run_check("ALG 9 refused by the sequencer", HB_ALG_PROC2, 0, '1, want, 0);
     run_check("ALG 11 refused by the sequencer", HB_ALG_TMARCHCM, 0, '1, want, 0);
   endtask
 
