@@ -107,8 +107,8 @@ every lane idle.
 Lane pipeline
 -------------
 
-A lane issues at most one operation per cycle. The issue register drives the data generator,
-then ``stages`` registers toward the memory, the memory's read latency, ``stages`` return
+A lane issues at most one operation per cycle. The issue register and the data register
+beside it drive ``stages`` registers toward the memory, the memory's read latency, ``stages`` return
 registers and the compare stage. The expected data travels beside the operation in a shift
 register of matching length, so nothing in the lane ever stalls. A complement-write is issued
 L-1 slots after its read and meets the read data at the port, where the port drives the
@@ -283,6 +283,47 @@ of the count where a dimension is a power of two and "last minus count" otherwis
 give exactly the reverse of the up sequence, and the counters can be cleared between
 elements without a load cycle. The scramble to the pin address is plain wiring from the
 memory table.
+
+Data generation
+---------------
+
+``hb_dgen`` computes the word of an operation in the cycle in which ``hb_agen`` decides to
+issue it, and registers it beside the issue register. ``agen_load_s0`` is that decision, and
+``agen_row_s0``, ``agen_col_s0`` and ``agen_inv_s0`` are the physical row, column position and
+polarity that the issue register takes at the same edge. The port therefore gets the write
+and expected data straight from a flop for every background. This costs one flop per data
+bit, 1,107 in the large build and 188 in the small one.
+
+The issue cycle now carries both the address choice of ``hb_agen`` and the data of
+``hb_dgen``. To keep it short, the lane compares the target wordline of the wordline modes with
+its rows when it takes the element (``lane_bc_has_below_s0``, ``lane_bc_has_above_s0`` and
+``lane_bc_past_rows_s0``), so no 16-bit compare sits in front of the row that both units use.
+With that, synthesis of the small build at the slow corner gives a worst ``clk`` slack of
+2.41 ns, in the watchdog counter, and the data registers are not among the ten worst
+endpoints.
+
+No background needs more than the low three bits of the row and of the column position. The
+neighborhood backgrounds (``BG`` 5 and 6) use the code ``(pc - 3r - s) mod 8`` of
+``interface.rst``. We form it in two parts. Once per lane we compute ``(c - 3r - s) mod 8`` and
+the mirrored ``(-c - 3r - s) mod 8`` on three bits. Each bit then adds a constant, the low three
+bits of its physical column at column position 0, and takes the mirrored code when the layout
+rule counts its column down. Bit 0 of the sum marks a base cell, and bits 2:1 pick the
+subgroup's value out of the Gray code of the iteration's low four bits. That is a three-bit
+constant add and a 4:1 mux per bit, all ahead of the data register. For example, bit 3 of a
+memory with ``cmux`` 4 and layout 1 sits at physical column ``15 - c``, so its constant is 7
+and it uses the mirrored code.
+
+With ``BG`` 5 and 6 the operation's polarity is the base value. It inverts only the bits whose
+code is odd, and the neighbor bits keep their pattern value. That is what lets one element
+read, set, read and clear the base cells of every word without touching the pattern around
+them.
+
+Procedure II (ALG 9) is five ROM elements: a clearing write, then for each set a loop of a
+pattern write and the base element ``(r0,w1,r1,w0)``, with the iteration feeding the pattern
+step. Both loops take their count from ``PARAM[1]``, whose reset value is 16, because the
+element format has no constant loop count. Note that software can rewrite that entry before a
+run and so shorten the test. A 16-step run issues 161N operations and crosses 64 element
+boundaries, each costing the barrier latency.
 
 Fuse controller
 ---------------

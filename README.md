@@ -56,15 +56,16 @@ is `doc/design.rst`, and the verification environment is described in
 - Register map of the whole release, including the registers of units that are not built
   yet (see the known issues).
 - Program store of 64 parity-protected elements, a parameter table, and a built-in ROM with
-  MATS, MATS+, MATS++, March X, March C-, March C, March A, March B, Procedure I and the
-  wordline disturb test.
+  MATS, MATS+, MATS++, March X, March C-, March C, March A, March B, Procedure I, the
+  static neighborhood pattern test (Procedure II) and the wordline disturb test.
 - Elements with direction, row-fast and column-fast order, one-wordline and
   neighbor-wordline modes, up to eight operations including read-then-write-complement,
   hammer counts up to 65,535, retention pauses, and two levels of loops whose counts may
   follow each memory's own rows or word-oriented backgrounds.
 - Per-memory address scramble, layout rule, bitline twist, last-address adjust for depths
   that are not powers of two, solid, checkerboard, row and column stripe and word-oriented
-  backgrounds.
+  backgrounds, and the neighborhood patterns of sets A and B computed per bit from its
+  physical row and column.
 - Per-memory port with 0 to 2 pipeline stages each way, read latency 1 or 2, configurable
   strobe and mask polarities, a combinational functional pass-through, and the
   request/grant window that decides when BIST may touch a memory.
@@ -145,8 +146,9 @@ features are not built yet:
   start path for an in-field session yet. The preemption and restore targets are not
   measured. The rules for the intact flag and the signature self-check are in the
   specification, and the test plan lists their cases.
-- Static neighborhood pattern test: ALG 9 is refused, and a user element with BG 5 or 6 is
-  accepted but runs with the solid background.
+- Static neighborhood pattern test: the reference model and the top-level tests do not
+  cover ALG 9 and BG 5 and 6 yet, so only the lane and sequencer unit tests check them. Its
+  loop count is PARAM[1], which software can change before a run.
 - Neighborhood pattern faults are not injected at the top level, and retention faults only
   in user programs with pauses.
 - Coverage, the mutation table and `make pnr` are not set up, and formal proofs cover only
