@@ -94,8 +94,8 @@ is `doc/design.rst`, and the verification environment is described in
 | repair target on the analysis lanes and the allocator, 2,000 seeded maps per build with their retest passes | 99% of the maps that the exhaustive allocator repairs | 2,476 of 2,557 (96.8%): 1,182 of 1,263 (93.6%) on the large build and 1,294 of 1,294 on the small one, no false repair | `make test` (`bira_maps_*`) |
 | repair target end to end at the top level (fuses, chain, retest) | 99% of the maps that the exhaustive allocator repairs | 15 of 16 (large build, 32 maps) and 14 of 14 (small build, 32 maps, through the fuses and a second power-on), no false repair | `make test` (`repair_maps_*`) |
 | repair broadcast, start to done | at most 2 sum(LEN)+16 cycles | 1,814 cycles (large, sum(LEN) 904), 134 (small, sum(LEN) 64) | `make test` (`tb_rchain*`) |
-| worst setup slack at 80 MHz, slow corner, small build | 0 or more | +2.25 ns, 52,607 cells | `make synth` |
-| worst setup slack at 80 MHz, slow corner, large build | 0 or more | -2.36 ns, 280,275 cells (in `hb_bira_lane`, see the known issues) | `make synth` |
+| worst setup slack at 80 MHz, slow corner, small build | 0 or more | +2.41 ns, 53,419 cells (in the watchdog counter) | `make synth` |
+| worst setup slack at 80 MHz, slow corner, large build | 0 or more | -2.92 ns, 286,759 cells (in `hb_bira_lane`, see the known issues; this path moves between -2.1 and -2.9 ns with changes outside the unit) | `make synth` |
 
 The synthesis figures are the synthesis tool's own estimate with the technology LEF; no
 layout has been made yet. The TCK and PCLK domains have more than 5 ns of slack in both
