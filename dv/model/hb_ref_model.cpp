@@ -74,6 +74,27 @@ std::vector<uint64_t> disturb_program() {
   return program;
 }
 
+// Procedure II: clear, then per set a loop of one pattern write and the base cell element
+std::vector<uint64_t> npsf_program() {
+  std::vector<uint64_t> program;
+  program.push_back(march({W0}, UP));
+  for (int bg : {5, 6}) {
+    hb_element write = hb_element::decode(march({W0}, UP));
+    write.bg = bg;
+    int start = static_cast<int>(program.size());
+    program.push_back(write.encode());
+
+    hb_element base = hb_element::decode(march({R0, W1, R1, W0}, UP));
+    base.bg = bg;
+    base.loop = 1;
+    base.lvl = 0;
+    base.lstart = start;
+    base.lcount = 1;
+    program.push_back(base.encode());
+  }
+  return finish(program);
+}
+
 std::vector<std::vector<uint64_t>> make_rom() {
   std::vector<std::vector<uint64_t>> rom(32);
   rom[HB_ALG_MATS] = finish({march({W0}, UP), march({R0, W1}, UP), march({R1}, UP)});
@@ -98,6 +119,7 @@ std::vector<std::vector<uint64_t>> make_rom() {
                               march({R0, W1}, UP), march({R1, W0}, UP), march({R0}, UP),
                               march({R0, W1, W0}, UP), march({R0}, UP), march({W1}, UP),
                               march({R1, W0, W1}, UP), march({R1}, UP)});
+  rom[HB_ALG_PROC2] = npsf_program();
   rom[HB_ALG_DISTURB] = disturb_program();
   return rom;
 }
@@ -174,6 +196,29 @@ const char* hb_element_error_name(hb_element_error error) {
       return "program runs past the last element";
   }
   return "unknown";
+}
+
+// Neighborhood patterns
+
+int hb_npsf_code(int row, int col, int set) {
+  int x = (col - 3 * row - set) % 8;
+  return x < 0 ? x + 8 : x;
+}
+
+int hb_npsf_role_of(int row, int col, int set) {
+  int x = hb_npsf_code(row, col, set);
+  return (x & 1) ? HB_NPSF_BASE : x / 2;
+}
+
+int hb_npsf_pattern(uint32_t iteration) {
+  int step = static_cast<int>(iteration % 16);
+  return step ^ (step >> 1);
+}
+
+int hb_npsf_value(int row, int col, int set, uint32_t iteration, int base_value) {
+  int role = hb_npsf_role_of(row, col, set);
+  if (role == HB_NPSF_BASE) return base_value & 1;
+  return (hb_npsf_pattern(iteration) >> (3 - role)) & 1;
 }
 
 // Construction, program store and parameter table
@@ -368,6 +413,14 @@ hb_word hb_ref_model::data_word(int mem, int bg, int row, int position, uint32_t
     case 4:
       if (iteration > 0 && iteration <= 31)
         for (int b = 0; b < cfg.width; ++b) value.set_bit(b, (b >> (iteration - 1)) & 1);
+      break;
+    case 5:
+    case 6:
+      // inv sets the base cells and leaves the neighbor pattern alone
+      for (int b = 0; b < cfg.width; ++b)
+        value.set_bit(b, hb_npsf_value(row, hb_bitline(cfg, b, position), bg - 5, iteration,
+                                       inverted ? 1 : 0) != 0);
+      inverted = false;
       break;
     default:
       break;
@@ -568,11 +621,6 @@ hb_run_result hb_ref_model::run(const hb_run_cfg& run_cfg,
 
     for (size_t k = 0; k < steps.size(); ++k) {
       const hb_step& step = steps[k];
-      int bg = hb_element::decode(step.value).bg;
-      if (bg == 5 || bg == 6) {
-        result.unmodeled = true;
-        result.note = "neighborhood backgrounds are not specified yet";
-      }
       if (step.pause)
         for (int m : session) memories[m]->tick(step.pause);
 

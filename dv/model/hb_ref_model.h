@@ -236,4 +236,14 @@ class hb_ref_model {
 
 const char* hb_element_error_name(hb_element_error error);
 
+// Neighborhood pattern backgrounds (BG 5 set A, BG 6 set B) on physical cells. The code of
+// a cell is (pc - 3r - set) mod 8: odd codes are base cells and an even code x is neighbor
+// subgroup x / 2 (T, B, L, R). Patterns step in Gray code order with T in bit 3.
+enum hb_npsf_role { HB_NPSF_BASE = -1, HB_NPSF_T = 0, HB_NPSF_B = 1, HB_NPSF_L = 2, HB_NPSF_R = 3 };
+
+int hb_npsf_code(int row, int col, int set);
+int hb_npsf_role_of(int row, int col, int set);
+int hb_npsf_pattern(uint32_t iteration);
+int hb_npsf_value(int row, int col, int set, uint32_t iteration, int base_value);
+
 #endif

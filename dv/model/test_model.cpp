@@ -9,6 +9,7 @@
 #include "hb_cfg_large8.h"
 #include "hb_cfg_small.h"
 #include "hb_mem_model.h"
+#include "hb_npsf_observer.h"
 #include "hb_ref_model.h"
 #include "hb_repair_model.h"
 
@@ -144,11 +145,11 @@ static void test_builtins() {
   const std::map<int, int> ops_per_address = {
       {HB_ALG_MATS, 4},   {HB_ALG_MATSP, 5},  {HB_ALG_MATSPP, 6}, {HB_ALG_MARCHX, 6},
       {HB_ALG_MARCHCM, 10}, {HB_ALG_MARCHC, 11}, {HB_ALG_MARCHA, 15}, {HB_ALG_MARCHB, 17},
-      {HB_ALG_PROC1, 19}};
+      {HB_ALG_PROC1, 19}, {HB_ALG_PROC2, 161}};
   const std::map<int, int> element_count = {
       {HB_ALG_MATS, 3},   {HB_ALG_MATSP, 3},  {HB_ALG_MATSPP, 3}, {HB_ALG_MARCHX, 4},
       {HB_ALG_MARCHCM, 6}, {HB_ALG_MARCHC, 7}, {HB_ALG_MARCHA, 5}, {HB_ALG_MARCHB, 5},
-      {HB_ALG_PROC1, 11}, {HB_ALG_DISTURB, 7}};
+      {HB_ALG_PROC1, 11}, {HB_ALG_PROC2, 5}, {HB_ALG_DISTURB, 7}};
 
   for (int alg = 0; alg < 32; ++alg) {
     const std::vector<uint64_t>& program = hb_ref_model::builtin(alg);
@@ -170,8 +171,9 @@ static void test_builtins() {
       hb_element decoded = hb_element::decode(program[e]);
       ends += decoded.end;
       check(decoded.encode() == program[e], "element round trip");
-      check(decoded.bg == 0 && decoded.order == 0,
-            "built-in " + std::to_string(alg) + " solid and row-fast");
+      bool npsf_bg = alg == HB_ALG_PROC2 && (decoded.bg == 5 || decoded.bg == 6);
+      check((decoded.bg == 0 || npsf_bg) && decoded.order == 0,
+            "built-in " + std::to_string(alg) + " solid (or neighborhood for ALG 9) and row-fast");
     }
     check(parity && legal, "built-in " + std::to_string(alg) + " parity and legality");
     check(flips, "built-in " + std::to_string(alg) + " single bit flips break parity");
@@ -198,9 +200,9 @@ static void test_builtins() {
   check(third.dir == 1 && third.nops == 2 && third.op_kind[0] == 1 && third.op_inv[0] == 0 &&
             third.op_kind[1] == 0 && third.op_inv[1] == 1 && third.end == 0,
         "March C- element 3 fields");
-  check(!hb_ref_model::runnable(HB_ALG_PROC2) && !hb_ref_model::runnable(HB_ALG_TMARCHCM) &&
+  check(hb_ref_model::runnable(HB_ALG_PROC2) && !hb_ref_model::runnable(HB_ALG_TMARCHCM) &&
             hb_ref_model::runnable(HB_ALG_USER),
-        "ALG 9 and 11 refused, user programs accepted");
+        "ALG 9 runs, ALG 11 refused, user programs accepted");
 }
 
 // March C- op stream order and data
@@ -628,6 +630,465 @@ static void test_other_faults() {
   check(pair.stored({20, 1}) == 1, "rising aggressor inverts the victim");
   pair.write(pair.pin_address(21, 0), hb_word());
   check(pair.stored({20, 1}) == 1, "falling aggressor leaves it");
+}
+
+// Static neighborhood pattern test (Procedure II)
+
+namespace {
+
+// A memory of its own shape, outside every build. The scrambled variant reverses the row
+// bits and inverts the lowest one.
+hb_mem_cfg npsf_shape(int depth, int width, int cmux, int layout, int twist, bool scrambled) {
+  hb_mem_cfg cfg = {};
+  cfg.depth = depth;
+  cfg.width = width;
+  cfg.cmux = cmux;
+  cfg.rows = depth / cmux;
+  cfg.rlat = 1;
+  cfg.ce_pol = 1;
+  cfg.we_pol = 1;
+  cfg.mask_pol = 1;
+  cfg.layout = layout;
+  cfg.twist = twist;
+  cfg.weight = 1;
+  while ((1 << cfg.caw) < cmux) ++cfg.caw;
+  while ((1 << cfg.raw) < cfg.rows) ++cfg.raw;
+  cfg.aw = cfg.raw + cfg.caw;
+  while ((1 << cfg.bw) < width) ++cfg.bw;
+  cfg.wbg = cfg.bw + 1;
+  for (int k = 0; k < cfg.aw; ++k) cfg.perm[k] = k;
+  if (scrambled) {
+    for (int k = 0; k < cfg.raw; ++k) cfg.perm[cfg.caw + k] = cfg.caw + cfg.raw - 1 - k;
+    cfg.inv[cfg.caw] = 1;
+  }
+  return cfg;
+}
+
+hb_build_cfg npsf_build() {
+  hb_build_cfg build = hb_cfg_small::build;
+  build.nmem = 1;
+  build.ngrp = 1;
+  build.spare_rows = 0;
+  build.spare_cols = 0;
+  return build;
+}
+
+std::string shape_name(const hb_mem_cfg& cfg) {
+  char text[96];
+  std::snprintf(text, sizeof text, "%dx%d cmux %d layout %d twist %d%s", cfg.depth, cfg.width,
+                cfg.cmux, cfg.layout, cfg.twist, cfg.perm[cfg.caw] != cfg.caw ? " scrambled" : "");
+  return text;
+}
+
+struct stream_outcome {
+  uint64_t reads = 0;
+  uint64_t fails = 0;
+};
+
+// Applies a model stream to a memory model as the lane would, with the observer shown
+// every read before it happens
+stream_outcome apply_stream(const std::vector<hb_op>& ops, hb_mem_model& memory,
+                            hb_npsf_observer* observer) {
+  stream_outcome outcome;
+  hb_word ones = hb_word::ones(memory.cfg().width);
+  for (const hb_op& op : ops) {
+    if (op.kind == hb_op_kind::write) {
+      memory.write(op.addr, op.data);
+      continue;
+    }
+    if (observer) observer->read(op.addr);
+    hb_word actual = memory.read(op.addr) & ones;
+    ++outcome.reads;
+    if (actual != op.data) ++outcome.fails;
+    if (op.kind == hb_op_kind::rwc) memory.write(op.addr, ~actual & ones);
+  }
+  return outcome;
+}
+
+int role_letter(char letter) {
+  switch (letter) {
+    case 'T':
+      return HB_NPSF_T;
+    case 'B':
+      return HB_NPSF_B;
+    case 'L':
+      return HB_NPSF_L;
+    case 'R':
+      return HB_NPSF_R;
+    default:
+      return HB_NPSF_BASE;
+  }
+}
+
+}  // namespace
+
+static void test_npsf_roles() {
+  // Rows 0 to 7 of the cell assignment as the specification draws them, a dot for a base cell
+  const char* drawn[2][8] = {
+      {"T.B.L.R.", ".R.T.B.L", "B.L.R.T.", ".T.B.L.R", "L.R.T.B.", ".B.L.R.T", "R.T.B.L.",
+       ".L.R.T.B"},
+      {".T.B.L.R", "L.R.T.B.", ".B.L.R.T", "R.T.B.L.", ".L.R.T.B", "T.B.L.R.", ".R.T.B.L",
+       "B.L.R.T."}};
+  bool same = true;
+  bool periodic = true;
+  bool one_set = true;
+  for (int set = 0; set < 2; ++set)
+    for (int r = 0; r < 24; ++r)
+      for (int pc = 0; pc < 24; ++pc) {
+        int role = hb_npsf_role_of(r, pc, set);
+        same = same && role == role_letter(drawn[set][r % 8][pc % 8]);
+        periodic = periodic && role == hb_npsf_role_of(r + 8, pc, set) &&
+                   role == hb_npsf_role_of(r, pc + 8, set);
+        if (set == 0)
+          one_set = one_set && ((role == HB_NPSF_BASE) !=
+                                (hb_npsf_role_of(r, pc, 1) == HB_NPSF_BASE)) &&
+                    ((role == HB_NPSF_BASE) == (((r + pc) & 1) == 1));
+      }
+  check(same, "cell roles of sets A and B equal the drawn assignment");
+  check(periodic, "cell roles repeat every 8 rows and 8 columns");
+  check(one_set, "every cell is a base cell of exactly one set, set A where r + pc is odd");
+
+  // Each base cell sees one neighbor of every subgroup, at the codes the rule names
+  bool one_each = true;
+  bool codes = true;
+  for (int set = 0; set < 2; ++set)
+    for (int r = 1; r < 23; ++r)
+      for (int pc = 1; pc < 23; ++pc) {
+        if (hb_npsf_role_of(r, pc, set) != HB_NPSF_BASE) continue;
+        int x = hb_npsf_code(r, pc, set);
+        int roles[4] = {hb_npsf_role_of(r - 1, pc, set), hb_npsf_role_of(r + 1, pc, set),
+                        hb_npsf_role_of(r, pc - 1, set), hb_npsf_role_of(r, pc + 1, set)};
+        int seen = 0;
+        for (int role : roles)
+          if (role != HB_NPSF_BASE) seen |= 1 << role;
+        one_each = one_each && seen == 15;
+        codes = codes && hb_npsf_code(r - 1, pc, set) == (x + 3) % 8 &&
+                hb_npsf_code(r + 1, pc, set) == (x + 5) % 8 &&
+                hb_npsf_code(r, pc - 1, set) == (x + 7) % 8 &&
+                hb_npsf_code(r, pc + 1, set) == (x + 1) % 8;
+      }
+  check(one_each, "every base cell has exactly one neighbor of each subgroup");
+  check(codes, "neighbor codes are x+3, x-3, x-1 and x+1");
+
+  // Table 4 of the reference, columns T B L R
+  const char* table4[16] = {"0000", "0001", "0011", "0010", "0110", "0111", "0101", "0100",
+                            "1100", "1101", "1111", "1110", "1010", "1011", "1001", "1000"};
+  bool order = true;
+  bool distance = true;
+  int all = 0;
+  for (int p = 0; p < 16; ++p) {
+    int value = 0;
+    for (int k = 0; k < 4; ++k) value = value * 2 + (table4[p][k] - '0');
+    order = order && hb_npsf_pattern(p) == value && hb_npsf_pattern(p + 16) == value;
+    distance = distance && __builtin_popcount(hb_npsf_pattern(p) ^ hb_npsf_pattern(p + 1)) == 1;
+    all |= 1 << hb_npsf_pattern(p);
+  }
+  check(order, "pattern steps follow Table 4 and repeat after 16");
+  check(distance && all == 0xFFFF, "the 16 patterns differ by one subgroup from step to step");
+
+  // The specification's example: cmux 2, row 1, position 1, iteration 5
+  std::vector<hb_mem_cfg> one = {npsf_shape(256, 16, 2, 0, 0, false)};
+  hb_ref_model model(npsf_build(), one);
+  hb_word set_a = model.data_word(0, 5, 1, 1, 5, false);
+  hb_word base_zero = model.data_word(0, 6, 1, 1, 5, false);
+  hb_word base_one = model.data_word(0, 6, 1, 1, 5, true);
+  check(set_a.bit(0) && set_a.bit(3) && !base_zero.bit(0) && !base_zero.bit(3) &&
+            base_one.bit(0) && base_one.bit(3),
+        "example of the specification: bits 0 and 3 at row 1, position 1, iteration 5");
+  check(model.data_word(0, 5, 1, 1, 5, true) == set_a,
+        "inv leaves the neighbor cells of set A alone");
+}
+
+static void test_npsf_program() {
+  const std::vector<uint64_t>& rom = hb_ref_model::builtin(HB_ALG_PROC2);
+  check(rom.size() == 5, "Procedure II has five elements");
+  if (rom.size() != 5) return;
+  const int bgs[5] = {0, 5, 5, 6, 6};
+  bool fields = true;
+  for (int e = 0; e < 5; ++e) {
+    hb_element element = hb_element::decode(rom[e]);
+    bool base = e == 2 || e == 4;
+    fields = fields && element.bg == bgs[e] && element.dir == 0 && element.order == 0 &&
+             element.amode == 0 && element.isel == 0 && element.pause == 0 &&
+             element.hammer == 0 && element.loop == base && element.end == (e == 4);
+    if (base) {
+      const int kinds[4] = {1, 0, 1, 0};
+      const int invs[4] = {0, 1, 1, 0};
+      fields = fields && element.nops == 4 && element.lvl == 0 && element.lstart == e - 1 &&
+               element.lcount == 1;
+      for (int k = 0; k < 4; ++k)
+        fields = fields && element.op_kind[k] == kinds[k] && element.op_inv[k] == invs[k];
+    } else {
+      fields = fields && element.nops == 1 && element.op_kind[0] == 0 && element.op_inv[0] == 0;
+    }
+  }
+  check(fields, "Procedure II elements as listed, loops on PARAM[1]");
+
+  // 65 executed elements, iterations 0 to 15 in each loop
+  hb_ref_model small(hb_cfg_small::build, table(hb_cfg_small::mems));
+  std::vector<hb_step> steps;
+  int error_element = 0;
+  hb_element_error error =
+      small.schedule(HB_ALG_PROC2, 0, small.bounds(1), steps, error_element);
+  bool iterations = steps.size() == 65;
+  for (size_t k = 1; k < steps.size() && iterations; ++k) {
+    int element = k <= 32 ? 1 + static_cast<int>((k - 1) % 2) : 3 + static_cast<int>((k - 33) % 2);
+    uint32_t iteration = static_cast<uint32_t>(k <= 32 ? (k - 1) / 2 : (k - 33) / 2);
+    iterations = steps[k].element == element && steps[k].iteration == iteration;
+  }
+  check(error == hb_element_error::none && iterations, "Procedure II executes 65 elements");
+
+  // No RWC, so 161N issue slots at any L on every memory of the three builds (the 161N
+  // operation count is checked with the other built-ins)
+  bool no_rwc = true;
+  for (uint64_t value : rom) {
+    hb_element element = hb_element::decode(value);
+    for (int k = 0; k < element.nops; ++k) no_rwc = no_rwc && element.op_kind[k] != 2;
+  }
+  check(no_rwc, "Procedure II has no RWC");
+  for (const build_entry& entry : builds()) {
+    hb_ref_model model(entry.build, entry.mems);
+    bool slots = true;
+    for (int m = 0; m < model.memories(); ++m) {
+      uint64_t sum = 0;
+      for (uint64_t value : model.element_slots(m, HB_ALG_PROC2, 0, model.bounds(m))) sum += value;
+      slots = slots && sum == 161u * entry.mems[m].depth;
+    }
+    check(slots, std::string(entry.name) + " Procedure II takes 161N issue slots");
+  }
+
+  // Another loop count runs that many steps, and a count of 1 runs step 0 only
+  hb_ref_model short_run(hb_cfg_small::build, table(hb_cfg_small::mems));
+  short_run.param_write(1, 1);
+  check(short_run.op_stream(1, HB_ALG_PROC2).size() == 11u * 64, "PARAM[1] of 1 runs one step per set");
+  short_run.param_write(1, 20);
+  std::vector<hb_op> long_ops = short_run.op_stream(1, HB_ALG_PROC2);
+  bool wraps = long_ops.size() == 201u * 64;
+  for (const hb_op& op : long_ops)
+    if (op.element == 1 && op.iteration == 17) {
+      wraps = wraps && op.data == short_run.data_word(1, 5, op.row, op.position, 1, false);
+      break;
+    }
+  check(wraps, "PARAM[1] of 20 runs 20 steps and step 17 repeats step 1");
+}
+
+// Cell by cell, every pattern write leaves the pattern of its step, changes exactly the
+// subgroup that Table 4 changes and leaves the base cells at 0
+static void test_npsf_steps() {
+  struct pick {
+    const char* name;
+    hb_build_cfg build;
+    std::vector<hb_mem_cfg> mems;
+    int mem;
+  };
+  std::vector<pick> picks = {
+      {"large mem 0", hb_cfg_large::build, table(hb_cfg_large::mems), 0},
+      {"large mem 9", hb_cfg_large::build, table(hb_cfg_large::mems), 9},
+      {"small mem 7", hb_cfg_small::build, table(hb_cfg_small::mems), 7},
+      {"large mem 23", hb_cfg_large::build, table(hb_cfg_large::mems), 23},
+      {"256x16 cmux 2", npsf_build(), {npsf_shape(256, 16, 2, 1, 2, true)}, 0},
+  };
+  for (const pick& item : picks) {
+    hb_ref_model model(item.build, item.mems);
+    const hb_mem_cfg& cfg = item.mems[item.mem];
+    int cols = cfg.width * cfg.cmux;
+    hb_mem_model memory(cfg, item.build.spare_rows, item.build.spare_cols);
+    memory.randomize(17);
+    std::vector<hb_op> ops = model.op_stream(item.mem, HB_ALG_PROC2);
+
+    bool values = true;
+    bool one_subgroup = true;
+    bool restored = true;
+    bool final_t = true;
+    int patterns = 0;
+    std::vector<uint8_t> previous;
+    std::vector<uint8_t> after_write;
+    // Element 0 leaves every cell at 0, which is step 0 of set A
+    int last_set = 0;
+    uint32_t last_iteration = 0;
+    auto grid = [&] {
+      std::vector<uint8_t> cells(static_cast<size_t>(cfg.rows) * cols);
+      for (int r = 0; r < cfg.rows; ++r)
+        for (int c = 0; c < cols; ++c) cells[r * cols + c] = memory.stored({r, c});
+      return cells;
+    };
+    size_t k = 0;
+    while (k < ops.size()) {
+      int step = ops[k].step;
+      int element = ops[k].element;
+      uint32_t iteration = ops[k].iteration;
+      for (; k < ops.size() && ops[k].step == step; ++k) {
+        const hb_op& op = ops[k];
+        if (op.kind == hb_op_kind::write) {
+          memory.write(op.addr, op.data);
+        } else {
+          hb_word actual = memory.read(op.addr);
+          values = values && actual == op.data;
+        }
+      }
+      std::vector<uint8_t> cells = grid();
+      if (element == 1 || element == 3) {
+        int set = element == 1 ? 0 : 1;
+        for (int r = 0; r < cfg.rows; ++r)
+          for (int c = 0; c < cols; ++c)
+            values = values && cells[r * cols + c] == hb_npsf_value(r, c, set, iteration, 0);
+        if (!previous.empty()) {
+          int changed = hb_npsf_pattern(last_iteration) ^
+                        (last_set == set ? hb_npsf_pattern(iteration) : 0);
+          bool exact = __builtin_popcount(changed) == (element == 1 && iteration == 0 ? 0 : 1);
+          for (int r = 0; r < cfg.rows; ++r)
+            for (int c = 0; c < cols; ++c) {
+              bool flips = hb_npsf_value(r, c, last_set, last_iteration, 0) !=
+                           hb_npsf_value(r, c, set, iteration, 0);
+              exact = exact && (cells[r * cols + c] != previous[r * cols + c]) == flips;
+            }
+          one_subgroup = one_subgroup && exact;
+          if (element == 3 && iteration == 0) final_t = final_t && changed == 8;
+        }
+        last_set = set;
+        last_iteration = iteration;
+        after_write = cells;
+        patterns |= 1 << hb_npsf_pattern(iteration);
+      } else if (element == 2 || element == 4) {
+        restored = restored && cells == after_write;
+        previous = cells;
+      } else {
+        previous = cells;
+      }
+    }
+    check(values, std::string(item.name) + ": every cell holds its pattern value and every read passes");
+    check(one_subgroup, std::string(item.name) + ": each pattern write changes exactly one subgroup");
+    check(final_t, std::string(item.name) + ": step 0 of set B clears the T cells of set A");
+    check(restored && patterns == 0xFFFF,
+          std::string(item.name) + ": base cells end each step at 0, all 16 patterns applied");
+  }
+}
+
+// DR-3: the model's stream on 256 by 16 memories with column mux 2 and 1 gives every cell
+// with four neighbors all 32 combinations of its value and its neighbors' values
+static void test_npsf_coverage() {
+  std::vector<hb_mem_cfg> shapes = {
+      npsf_shape(256, 16, 2, 0, 0, false), npsf_shape(256, 16, 1, 0, 0, false),
+      npsf_shape(256, 16, 2, 1, 2, true), npsf_shape(256, 16, 1, 0, 1, true)};
+  for (const hb_mem_cfg& cfg : shapes) {
+    hb_ref_model model(npsf_build(), {cfg});
+    hb_mem_model memory(cfg, 0, 0);
+    memory.randomize(29);
+    hb_npsf_observer observer(memory);
+    std::vector<hb_op> ops = model.op_stream(0, HB_ALG_PROC2);
+    stream_outcome outcome = apply_stream(ops, memory, &observer);
+    int cells = observer.interior_cells();
+    int complete = observer.complete_cells();
+    std::printf("INFO  DR-3 %s: %d of %d cells with four neighbors saw all 32 combinations, "
+                "%llu reads, %llu fails\n",
+                shape_name(cfg).c_str(), complete, cells,
+                static_cast<unsigned long long>(outcome.reads),
+                static_cast<unsigned long long>(outcome.fails));
+    check(outcome.fails == 0 && outcome.reads == 64u * cfg.depth,
+          "fault-free " + shape_name(cfg) + " passes Procedure II with 64N reads");
+    check(cells == (cfg.rows - 2) * (cfg.width * cfg.cmux - 2) && complete == cells,
+          "DR-3: all 32 combinations at every cell with four neighbors, " + shape_name(cfg));
+  }
+
+  // The same on the memories of both builds up to 2,048 words, with their spares in place
+  for (const build_entry& entry : builds()) {
+    if (std::string(entry.name) == "large8") continue;
+    hb_ref_model model(entry.build, entry.mems);
+    int memories = 0;
+    int incomplete = 0;
+    for (int m = 0; m < model.memories(); ++m) {
+      const hb_mem_cfg& cfg = entry.mems[m];
+      if (cfg.depth > 2048) continue;
+      hb_mem_model memory(cfg, entry.build.spare_rows, entry.build.spare_cols);
+      memory.randomize(31 + m);
+      hb_npsf_observer observer(memory);
+      stream_outcome outcome = apply_stream(model.op_stream(m, HB_ALG_PROC2), memory, &observer);
+      ++memories;
+      if (outcome.fails || observer.complete_cells() != observer.interior_cells()) {
+        ++incomplete;
+        std::printf("INFO  %s: %d of %d cells complete, %llu fails\n", where(entry, m).c_str(),
+                    observer.complete_cells(), observer.interior_cells(),
+                    static_cast<unsigned long long>(outcome.fails));
+      }
+    }
+    check(memories > 0 && incomplete == 0,
+          std::string(entry.name) + ": all 32 combinations at every inner cell of every memory up to 2,048 words");
+  }
+}
+
+// Every static NPSF with four neighbors, and at the edges with two or three, is found
+static void test_npsf_detection() {
+  std::vector<hb_mem_cfg> shapes = {npsf_shape(256, 16, 2, 0, 0, false),
+                                    npsf_shape(256, 16, 1, 0, 0, false)};
+  for (const hb_mem_cfg& cfg : shapes) {
+    hb_ref_model model(npsf_build(), {cfg});
+    std::vector<hb_op> ops = model.op_stream(0, HB_ALG_PROC2);
+    int rows = cfg.rows;
+    int cols = cfg.width * cfg.cmux;
+    hb_mem_model memory(cfg, 0, 0);
+    auto found = [&](const hb_cell& victim, int pattern, int value, uint64_t seed) {
+      memory.clear_faults();
+      memory.randomize(seed);
+      hb_fault fault;
+      fault.kind = hb_fault_kind::npsf_static;
+      fault.victim = victim;
+      fault.pattern = pattern;
+      fault.value = value;
+      memory.inject(fault);
+      return apply_stream(ops, memory, nullptr).fails;
+    };
+
+    // All 32 pairs at the corners, the edges and both kinds of base cell
+    const hb_cell victims[10] = {{1, 1},        {rows - 2, cols - 2}, {1, cols - 2},
+                                 {rows - 2, 1}, {rows / 2, cols / 2}, {rows / 2, cols / 2 + 1},
+                                 {0, 0},        {rows - 1, cols - 1}, {0, cols / 2},
+                                 {rows / 2, cols - 1}};
+    int missed = 0;
+    int tried = 0;
+    for (const hb_cell& victim : victims)
+      for (int pair = 0; pair < 32; ++pair) {
+        ++tried;
+        if (!found(victim, pair & 15, pair >> 4, 100 + pair)) ++missed;
+      }
+    check(missed == 0, "Procedure II finds all 32 static NPSFs at corners, edges and both sets, " +
+                           shape_name(cfg) + " (" + std::to_string(tried) + " faults)");
+
+    // Every sixth inner cell, which meets every row and column class of the tiling, with
+    // the pair stepping through all 32
+    missed = 0;
+    tried = 0;
+    for (int r = 1; r + 1 < rows; ++r)
+      for (int c = 1; c + 1 < cols; ++c) {
+        if ((r * cols + c) % 6) continue;
+        int pair = (r * 7 + c * 3) % 32;
+        ++tried;
+        if (!found({r, c}, pair & 15, pair >> 4, static_cast<uint64_t>(r * cols + c))) ++missed;
+      }
+    check(missed == 0, "Procedure II finds a static NPSF at every sixth inner cell, " +
+                           shape_name(cfg) + " (" + std::to_string(tried) + " faults)");
+  }
+
+  // The stream applied here counts the fails exactly as the run does
+  hb_ref_model model(hb_cfg_large::build, table(hb_cfg_large::mems));
+  hb_mem_model memory(hb_cfg_large::mems[29], 2, 2);
+  bool same = true;
+  for (int pair = 0; pair < 32; pair += 5) {
+    hb_fault fault;
+    fault.kind = hb_fault_kind::npsf_static;
+    fault.victim = {10 + pair, 3 + pair};
+    fault.pattern = pair & 15;
+    fault.value = pair >> 4;
+    memory.clear_faults();
+    memory.randomize(pair);
+    memory.inject(fault);
+    hb_mem_model copy(memory);
+    uint64_t fails = apply_stream(model.op_stream(29, HB_ALG_PROC2), memory, nullptr).fails;
+    std::vector<hb_mem_model*> memories(model.memories(), nullptr);
+    memories[29] = &copy;
+    hb_run_result result = model.run(single(model, 29, HB_ALG_PROC2), memories);
+    same = same && fails > 0 && result.mems[29].count == fails && result.mems[29].fail;
+  }
+  check(same, "run() counts the same Procedure II fails as the plain stream on large mem 29");
 }
 
 // Repair register and spares
@@ -1244,6 +1705,11 @@ int main() {
   test_detection();
   test_algorithm_table();
   test_other_faults();
+  test_npsf_roles();
+  test_npsf_program();
+  test_npsf_steps();
+  test_npsf_coverage();
+  test_npsf_detection();
   test_repair();
   test_repair_table();
   test_allocation();
