@@ -382,7 +382,7 @@ slots and pauses. Fixed pipeline and barrier overheads are not counted.
    * - result
      - meaning
    * - ``refused``
-     - the ALG value has no program (9, 11 and undefined values), nothing ran
+     - the ALG value has no program (11 and undefined values), nothing ran
    * - ``done``, ``pass``, ``err``, ``elem``
      - STATUS.DONE, STATUS.PASS, the ERR bits PROG and BUDGET, and STATUS.ELEM after a program error
    * - ``mem_done``, ``mem_fail``, ``mem_skip``
@@ -394,7 +394,7 @@ slots and pauses. Fixed pipeline and barrier overheads are not counted.
    * - ``sessions``
      - the memories of each session in order
    * - ``unmodeled``
-     - the program used something the specification does not define yet (neighborhood backgrounds)
+     - the program's loops ran past the model's step limit, so the prediction is incomplete
 
 Repair
 ~~~~~~
@@ -461,6 +461,8 @@ and run with::
      - hand-computed cases
    * - disturb and retention faults escape March C- and are found by the disturb test and by a pause
      - large memory 9
+   * - neighborhood roles, pattern order, Procedure II elements and its stream, DR-3 coverage and static NPSF detection
+     - see Static neighborhood pattern test
    * - repair register layout and round trip, spare selection and priority
      - hand-computed cases
    * - REPAIR values, fuse record coding, load with good, bad and duplicate records, append order, cut appends, no free record
@@ -724,6 +726,116 @@ All 32 memories of that test are now repaired. The misses that remain need a cov
 avoids a faulty spare from the start, which takes a test of the spare rows and columns before
 they are given out. The small build has a single spare row, so a faulty one leaves the
 exhaustive allocator no other choice either, and the two agree on every small-build map.
+
+Static neighborhood pattern test
+--------------------------------
+
+Procedure II (ALG 9) writes a neighborhood pattern into every word, then reads, sets,
+reads and clears the base cells with the neighbors held, 16 steps for set A (BG 5) and 16
+for set B (BG 6). The model computes each bit's role from its physical row and column
+with ``hb_npsf_role_of`` and its value with ``hb_npsf_value``, as the specification's
+Neighborhood patterns section defines them, and ``data_word`` uses them for BG 5 and 6.
+The ROM copy of ALG 9 is the specification's five-element list.
+
+Pattern recording
+~~~~~~~~~~~~~~~~~
+
+``hb_npsf_observer`` sits beside one memory model. Before every read it takes, for each
+bit of the word, the stored value of the selected cell and of its four physical neighbors
+and marks that combination (value times 16 plus the pattern, bit 0 north, 1 east, 2 south
+and 3 west, as in ``hb_fault``). The stored values are the ones that a static NPSF of the
+memory model reacts to, so a read that sees a combination would find the fault of that
+pattern and the opposite value. A cell passes when it saw all 32 combinations. Only cells of
+the main array whose four neighbors are main cells are judged, because the cells of the
+first and last rows and columns have fewer neighbors, and in the model's grid the last main
+row and column can border a spare row or column that no test of the main array writes.
+
+DR-3 is checked in two places:
+
+.. list-table::
+   :header-rows: 1
+
+   * - where
+     - memories
+     - what runs
+   * - ``test_model``
+     - 256 words by 16 bits with column mux 2 and with column mux 1, each also with layout 1, twist 2 and a scrambled address (column mux 2) and with twist 1 and a scrambled address (column mux 1)
+     - the model's own ALG 9 stream through the memory model, no RTL
+   * - ``test_model``
+     - every memory of the large and small builds up to 2,048 words, with the build's spares
+     - the same
+   * - ``npsf_patterns``
+     - the memories nearest to 256 by 16: large memories 29 (160 by 24, column mux 2) and 17 (128 by 8, column mux 1), small memories 7 (96 by 12, column mux 2) and 5 (128 by 8, column mux 1)
+     - the block at the top level, with the observer on the pin model's reads in the window
+
+Neither build has a 256 by 16 memory, so the block itself is not run on that exact shape.
+No lane testbench with a memory table of its own was written for it.
+
+Self-test
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - scope
+   * - roles equal the specification's drawing of rows 0 to 7, repeat every 8 rows and columns, every cell is a base cell of exactly one set
+     - 24 by 24 cells
+   * - every base cell has exactly one neighbor of each subgroup, at codes x+3, x-3, x-1 and x+1
+     - 22 by 22 inner cells of both sets
+   * - the 16 steps follow Table 4 of the reference as transcribed by hand, repeat after 16, and differ by one subgroup from step to step
+     - all steps
+   * - the specification's example (column mux 2, row 1, position 1, iteration 5)
+     - bits 0 and 3
+   * - the five elements and their fields, 65 executed elements, 161N operations and slots, no RWC, PARAM[1] of 1 and 20
+     - every memory of the three builds
+   * - after each pattern write every cell holds its value, exactly the cells of one subgroup changed, base cells are back at 0 after each step, step 0 of set B clears the T cells of set A, and every read passes
+     - large memories 0, 9 and 23, small memory 7, and 256 by 16 with column mux 2, layout 1, twist 2 and a scrambled address
+   * - DR-3, all 32 combinations at every cell with four neighbors
+     - see the table above
+   * - every one of the 32 faults (pattern and forced value) at ten victims (corners of the inner cells, two cells of the middle row, one of each set, and cells of the first and last rows and columns) is found, and one fault at every sixth inner cell with the pattern and value stepping through all 32
+     - 256 by 16 with column mux 2 and 1, 1,863 faults in all
+   * - ``run()`` gives the same fail count as the plain stream
+     - seven faults on large memory 29
+
+The edge victims here are in a memory model with no spares, so their missing neighbors are
+outside the grid and the fault ignores them.
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+Every top-level test compares STATUS, ERR, MEM_DONE, MEM_FAIL, MEM_SKIP and every
+MEM_STAT with the model's prediction, and the number of test reads and writes at each
+memory's pins with the model's stream (64N reads and 97N writes).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - memories
+     - what it checks
+   * - ``npsf_clean``
+     - large: 0, 3, 5, 8, 9, 17, 19, 21, 23, 27, 29 and 31 (every memory of up to 256 words, in four sessions). Small: memory 0 alone, and memories 1 to 7 in one session
+     - no fault, PASS and the results of the model
+   * - ``npsf_faults``
+     - large: 0, 5, 8, 17 and 23 in six runs. Small: 1, 3, 5 and 7 in twelve runs
+     - one ``npsf_static`` fault per memory and run, on a corner of the inner cells, a cell of the first row or column, or a random inner cell, with the pattern and value stepping through the 32 pairs. Every fault must be found by the model and by the block, and MEM_FAIL and every MEM_STAT count must equal the model's
+   * - ``npsf_patterns``
+     - see the DR-3 table
+     - DR-3 at the pins, and the results of the model
+   * - ``npsf_cycles``
+     - the smallest memory with L = 2 and two stages: large memory 8 (128 words), small memory 6 (2,048 words)
+     - cycles from the first access cycle of the START write to ``irq`` against ``161N + 5(E - 1) + 64`` with E = 65, that is 161N + 384
+
+The fault victims avoid the last row and column, whose neighbors can be spare cells that
+Procedure II never writes, so a fault there may never see its pattern. Such a victim would
+give a count equal to the model's and no fail, which says nothing about the test.
+
+Not run: every memory of the large build, because Procedure II on the 8,192-word memory
+alone is about 1.3 million cycles, over 20 minutes at the large build's simulation speed.
+The tests run with::
+
+   make test TEST_ARGS="-k npsf"
 
 Planned tests of the in-field manager
 -------------------------------------
