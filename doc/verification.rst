@@ -765,7 +765,7 @@ DR-3 is checked in two places:
      - every memory of the large and small builds up to 2,048 words, with the build's spares
      - the same
    * - ``npsf_patterns``
-     - the memories nearest to 256 by 16: large memories 29 (160 by 24, column mux 2) and 17 (128 by 8, column mux 1), small memories 7 (96 by 12, column mux 2) and 5 (128 by 8, column mux 1)
+     - the memories whose physical arrays are nearest to those of 256 by 16 (rows plus columns apart): large memories 29 (160 by 24, column mux 2) and 17 (128 by 8, column mux 1), small memories 7 (96 by 12, column mux 2) and 5 (128 by 8, column mux 1)
      - the block at the top level, with the observer on the pin model's reads in the window
 
 Neither build has a 256 by 16 memory, so the block itself is not run on that exact shape.
@@ -815,10 +815,10 @@ memory's pins with the model's stream (64N reads and 97N writes).
      - memories
      - what it checks
    * - ``npsf_clean``
-     - large: 0, 3, 5, 8, 9, 17, 19, 21, 23, 27, 29 and 31 (every memory of up to 256 words, in four sessions). Small: memory 0 alone, and memories 1 to 7 in one session
+     - large: 0, 3, 5, 8 and 9 in two sessions, and 17, 19, 21, 23, 27, 29 and 31 in two more (every memory of up to 256 words). Small: memory 0 alone, and memories 1 to 7 in one session
      - no fault, PASS and the results of the model
    * - ``npsf_faults``
-     - large: 0, 5, 8, 17 and 23 in six runs. Small: 1, 3, 5 and 7 in twelve runs
+     - large: 0, 5, 8, 17 and 23 in four runs. Small: 1, 3, 5 and 7 in twelve runs
      - one ``npsf_static`` fault per memory and run, on a corner of the inner cells, a cell of the first row or column, or a random inner cell, with the pattern and value stepping through the 32 pairs. Every fault must be found by the model and by the block, and MEM_FAIL and every MEM_STAT count must equal the model's
    * - ``npsf_patterns``
      - see the DR-3 table

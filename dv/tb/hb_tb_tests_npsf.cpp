@@ -110,15 +110,17 @@ struct pin_observers {
   }
 };
 
-// Nearest memory of the build to a 256-word by 16-bit memory with the given column mux
+// Memory of the build whose physical array is nearest to that of a 256-word by 16-bit
+// memory with the given column mux (rows plus columns apart)
 int nearest(hb_tb_env& env, int cmux) {
+  int want_rows = 256 / cmux;
+  int want_cols = 16 * cmux;
   int best = -1;
-  long best_score = 0;
+  int best_score = 0;
   for (int i = 0; i < env.nmem; i++) {
     const hb_mem_cfg& cfg = env.mems[i];
     if (cfg.cmux != cmux) continue;
-    long score = std::labs(static_cast<long>(cfg.depth) - 256) * 16 +
-                 std::labs(static_cast<long>(cfg.width) - 16) * 256;
+    int score = std::abs(cfg.rows - want_rows) + std::abs(cfg.width * cfg.cmux - want_cols);
     if (best < 0 || score < best_score) {
       best = i;
       best_score = score;
@@ -129,8 +131,8 @@ int nearest(hb_tb_env& env, int cmux) {
 
 // Victims of the fault runs: the corners of the inner cells, cells of the first row and
 // column, then random inner cells. The pattern and the forced value step through all 32
-// pairs over the picks.
-hb_fault npsf_fault(const hb_mem_cfg& cfg, std::mt19937_64& rng, int pick) {
+// pairs over the picks, with an offset per memory.
+hb_fault npsf_fault(const hb_mem_cfg& cfg, std::mt19937_64& rng, int pick, int mem) {
   int rows = cfg.rows;
   int cols = cfg.width * cfg.cmux;
   hb_fault fault;
@@ -144,7 +146,7 @@ hb_fault npsf_fault(const hb_mem_cfg& cfg, std::mt19937_64& rng, int pick) {
     fault.victim.row = 1 + static_cast<int>(rng() % static_cast<uint64_t>(rows - 2));
     fault.victim.col = 1 + static_cast<int>(rng() % static_cast<uint64_t>(cols - 2));
   }
-  int pair = static_cast<int>((pick * 7 + (rng() & 1)) % 32);
+  int pair = static_cast<int>((pick * 7 + mem * 5 + (rng() & 1)) % 32);
   fault.pattern = pair & 15;
   fault.value = pair >> 4;
   char text[64];
@@ -201,7 +203,7 @@ HB_TB_TEST(npsf_faults) {
     std::vector<hb_fault> faults(env.nmem);
     for (int i = 0; i < env.nmem; i++) {
       if (!(mask >> i & 1)) continue;
-      faults[i] = npsf_fault(env.mems[i], rng, first + run);
+      faults[i] = npsf_fault(env.mems[i], rng, first + run, i);
       env.srams[i]->mem.inject(faults[i]);
     }
     char label[48];
