@@ -764,12 +764,20 @@ DR-3 is checked in two places:
    * - ``test_model``
      - every memory of the large and small builds up to 2,048 words, with the build's spares
      - the same
+   * - ``tb_lane_npsf``
+     - four 256 by 16 memories in a memory table of the test's own (``dv/tests/cases/npsf_lane/hb_cfg.vh``): column mux 2 and 1 plain, column mux 2 with layout 1, twist 2 and a scrambled address, column mux 1 with twist 1, a scrambled address and active-low pins, with read latencies 1 and 2
+     - the RTL lanes (``hb_lane``) driven with the 65 elements of Procedure II as the sequencer broadcasts them, and an SRAM model that records the combinations
    * - ``npsf_patterns``
      - the memories whose physical arrays are nearest to those of 256 by 16 (rows plus columns apart): large memories 29 (160 by 24, column mux 2) and 17 (128 by 8, column mux 1), small memories 7 (96 by 12, column mux 2) and 5 (128 by 8, column mux 1)
      - the block at the top level, with the observer on the pin model's reads in the window
 
-Neither build has a 256 by 16 memory, so the block itself is not run on that exact shape.
-No lane testbench with a memory table of its own was written for it.
+Neither build has a 256 by 16 memory, so the whole block is run on the nearest memories
+and the exact shape is run at the lane. ``tb_lane_npsf`` stands in for the sequencer, so
+the ROM and the loop are covered by the top-level tests only. After every element of the
+first pass it checks that every cell holds its pattern value, at the end that no lane
+failed, that every inner cell saw all 32 combinations and that each memory took 64N reads
+and 97N writes. A second pass places one static NPSF in each memory, each with the east and
+west neighbors at different values, and every lane must fail.
 
 Self-test
 ~~~~~~~~~
@@ -815,7 +823,7 @@ memory's pins with the model's stream (64N reads and 97N writes).
      - memories
      - what it checks
    * - ``npsf_clean``
-     - large: 0, 3, 5, 8 and 9 in two sessions, and 17, 19, 21, 23, 27, 29 and 31 in two more (every memory of up to 256 words). Small: memory 0 alone, and memories 1 to 7 in one session
+     - large: 0, 3, 5, 8 and 9 in two sessions, and 17, 19, 21, 23, 27, 29 and 31 in two more (every memory of up to 256 words). Small: memories 1 to 7 in one session, and memory 0 in ``npsf_cycles``
      - no fault, PASS and the results of the model
    * - ``npsf_faults``
      - large: 0, 5, 8, 17 and 23 in four runs. Small: 1, 3, 5 and 7 in twelve runs
@@ -824,8 +832,8 @@ memory's pins with the model's stream (64N reads and 97N writes).
      - see the DR-3 table
      - DR-3 at the pins, and the results of the model
    * - ``npsf_cycles``
-     - the smallest memory with L = 2 and two stages: large memory 8 (128 words), small memory 6 (2,048 words)
-     - cycles from the first access cycle of the START write to ``irq`` against ``161N + 5(E - 1) + 64`` with E = 65, that is 161N + 384
+     - the smallest memory with L = 2 and two stages: large memory 8 (128 words), small memory 6 (2,048 words), and small memory 0 (8,192 words, L = 2, two stages) with ``+mem=0``
+     - no fault and no functional traffic, cycles from the first access cycle of the START write to ``irq`` against ``161N + 5(E - 1) + 64`` with E = 65, that is 161N + 384, and the results of the model
 
 The fault victims avoid the last row and column, whose neighbors can be spare cells that
 Procedure II never writes, so a fault there may never see its pattern. Such a victim would

@@ -275,7 +275,7 @@ HB_TB_TEST(npsf_patterns) {
   env.before_clk.pop_back();
 }
 
-// Cycles of Procedure II on one memory, from the CMD.START write to irq
+// Cycles of Procedure II on one fault-free memory, from the CMD.START write to irq
 HB_TB_TEST(npsf_cycles) {
   env.watchdog_cycles = env.plusarg_int("watchdog", 40000000);
   if (!env.power_up(false)) return;
@@ -313,6 +313,8 @@ HB_TB_TEST(npsf_cycles) {
   });
 
   hb_run_cfg run_cfg = npsf_cfg(env, 1u << mem);
+  auto reads = test_reads(env);
+  auto writes = test_writes(env);
   arm_snapshots(env);
   env.apb->write(hb_reg::err, hb_reg::err_all);
   env.apb->write(hb_reg::run_cfg, HB_ALG_PROC2);
@@ -345,7 +347,10 @@ HB_TB_TEST(npsf_cycles) {
       env.check(cycles <= bound, "mem %d: Procedure II took %llu cycles, bound %s = %llu", mem,
                 static_cast<unsigned long long>(cycles), npsf_cycle_formula,
                 static_cast<unsigned long long>(bound));
-      compare_results(env, predict_run(env, run_cfg), false, "cycles");
+      hb_run_result expected = predict_run(env, run_cfg);
+      compare_results(env, expected, false, "cycles");
+      check_op_counts(env, 1u << mem, reads, writes, "cycles");
+      env.check(expected.pass, "the model fails a fault-free memory under Procedure II");
     }
   }
   armed = false;
