@@ -750,7 +750,7 @@ the main array whose four neighbors are main cells are judged, because the cells
 first and last rows and columns have fewer neighbors, and in the model's grid the last main
 row and column can border a spare row or column that no test of the main array writes.
 
-DR-3 is checked in two places:
+DR-3 is checked on the model, at the lane and at the top level:
 
 .. list-table::
    :header-rows: 1
@@ -841,9 +841,75 @@ give a count equal to the model's and no fail, which says nothing about the test
 
 Not run: every memory of the large build, because Procedure II on the 8,192-word memory
 alone is about 1.3 million cycles, over 20 minutes at the large build's simulation speed.
+User programs with BG 5 or 6 (other orders, directions, RWC and hammer) are not run at the
+top level, because ``user_programs`` draws backgrounds 0 to 4 only.
 The tests run with::
 
    make test TEST_ARGS="-k npsf"
+
+Results
+~~~~~~~
+
+On this branch the top-level lines and ``tb_lane_npsf`` fail, because the block here still
+refuses ALG 9 and runs BG 5 and 6 as the solid background, and they are listed in
+``dv/known_issues.txt``. They were run against the Procedure II RTL in a merge of this
+branch with it, one by one outside the runner, with these results (CPU time of one core):
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+     - cycles
+     - CPU time
+   * - ``tb_lane_npsf``
+     - pass, 3,780 of 3,780 and 3,556 of 3,556 inner cells complete on column mux 2 and 1, all four faults found
+     - two passes of 161N, N = 256
+     - 4 s
+   * - ``npsf_patterns_large``
+     - pass, memory 29 3,588 of 3,588 cells, memory 17 756 of 756
+     - 47,570
+     - 73 s
+   * - ``npsf_patterns_small``
+     - pass, memory 7 1,012 of 1,012 cells, memory 5 756 of 756
+     - 21,191
+     - 5 s
+   * - ``npsf_clean_large_0``, ``_1``
+     - pass
+     - 63,028 and 83,631
+     - 96 s and 124 s
+   * - ``npsf_clean_small``
+     - pass
+     - 330,315
+     - 63 s
+   * - ``npsf_faults_large_0``, ``_1``
+     - pass, 20 faults, all found, every count equal to the model's
+     - 116,328 each
+     - 203 s and 192 s
+   * - ``npsf_faults_small_0``, ``_1``
+     - pass, 48 faults, all found, every count equal to the model's
+     - 250,857 each
+     - 52 s each
+   * - ``npsf_cycles_large``
+     - pass, memory 8 (N = 128) took 20,897 cycles against 20,992
+     - 20,897
+     - 36 s
+   * - ``npsf_cycles_small``
+     - pass, memory 6 (N = 2,048) took 330,017 cycles against 330,112
+     - 330,017
+     - 70 s
+   * - ``npsf_cycles_mem0_small``
+     - pass, memory 0 (N = 8,192) took 1,319,202 cycles against 1,319,296
+     - 1,319,202
+     - 266 s
+
+The 68 faults covered 31 of the 32 pairs of pattern and forced value, and the model gave
+them 1 to 18 fails each. A run took 161N + 289 cycles at N = 128 and 2,048 and 161N + 290 at
+N = 8,192, so 94 to 95 cycles inside the bound. The top-level lines add up to about 21 CPU
+minutes, and the longest is ``npsf_cycles_mem0_small`` at four and a half minutes. The
+machine was heavily loaded during these runs, so the wall times were five to eight times
+the CPU times, and under such a load the large-build lines pass the runner's 15-minute
+limit.
 
 Planned tests of the in-field manager
 -------------------------------------
