@@ -908,8 +908,8 @@ them 1 to 18 fails each. A run took 161N + 289 cycles at N = 128 and 2,048 and 1
 N = 8,192, so 94 to 95 cycles inside the bound. The top-level lines add up to about 21 CPU
 minutes, and the longest is ``npsf_cycles_mem0_small`` at four and a half minutes. The
 machine was heavily loaded during these runs, so the wall times were five to eight times
-the CPU times, and under such a load the large-build lines run longer than the runner's 15-minute
-limit.
+the CPU times, and under such a load the large-build lines run longer than the runner's
+15-minute limit.
 
 Planned tests of the in-field manager
 -------------------------------------
