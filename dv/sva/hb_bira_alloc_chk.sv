@@ -63,52 +63,82 @@ module hb_bira_alloc_chk (
     end
   end
 
-  // Start only when idle, busy until done
-  a_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) sched_alloc_start_p |-> !alloc_busy);
+  // Previous cycle
+  logic taken_q;
+  logic running_q;
+  logic done_q;
 
-  a_busy_after_start :
-  assert property (@(posedge clk) disable iff (!rst_n) start_taken |=> alloc_busy);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q <= 1'b0;
+      running_q <= 1'b0;
+      done_q <= 1'b0;
+    end else begin
+      taken_q <= start_taken;
+      running_q <= alloc_busy && !alloc_done_p;
+      done_q <= alloc_done_p;
+    end
+  end
 
-  a_busy_until_done :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_busy && !alloc_done_p |=> alloc_busy);
+  // Rules
+  localparam int RULES = 12;
+  localparam int RULE_W = $clog2(RULES);
 
-  a_idle_after_done :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_done_p |=> !alloc_busy);
+  typedef enum logic [RULE_W-1:0] {
+    START_IDLE,
+    BUSY_AFTER_START,
+    BUSY_UNTIL_DONE,
+    IDLE_AFTER_DONE,
+    DONE_BUSY,
+    PICK_EXPECTED,
+    DONE_AFTER_ALL,
+    RESULTS_EXPECTED,
+    WR_BUSY,
+    WR_HANDLED,
+    WR_FREE_ENTRY,
+    WR_ONCE
+  } rule_e;
 
-  a_done_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_done_p |-> alloc_busy);
+  wire wr_in_table = alloc_wr_p && wr_entry < NM * S;
+  logic [RULES-1:0] broken;
 
-  // Each failing memory of the mask handled once, and done only after all of them
-  a_pick_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_pick |-> alloc_busy && 32'(alloc_pick_mem) < NM && (expect_q & pick_onehot) != '0 &&
-      (handled_q & pick_onehot) == '0);
+  always_comb begin
+    broken = '0;
 
-  a_done_after_all :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_done_p |-> (expect_q & ~handled_q) == '0);
+    // Start only when idle, busy until done
+    broken[START_IDLE] = sched_alloc_start_p && alloc_busy;
+    broken[BUSY_AFTER_START] = taken_q && !alloc_busy;
+    broken[BUSY_UNTIL_DONE] = running_q && !alloc_busy;
+    broken[IDLE_AFTER_DONE] = done_q && alloc_busy;
+    broken[DONE_BUSY] = alloc_done_p && !alloc_busy;
 
-  a_results_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_done_p |-> ((alloc_new | alloc_unrep) & ~expect_q) == '0 &&
-      (alloc_new & alloc_unrep) == '0);
+    // Each failing memory of the mask handled once, and done only after all of them
+    broken[PICK_EXPECTED] = alloc_pick && !(alloc_busy && 32'(alloc_pick_mem) < NM &&
+        (expect_q & pick_onehot) != '0 && (handled_q & pick_onehot) == '0);
+    broken[DONE_AFTER_ALL] = alloc_done_p && (expect_q & ~handled_q) != '0;
+    broken[RESULTS_EXPECTED] = alloc_done_p && !(((alloc_new | alloc_unrep) & ~expect_q) == '0 &&
+        (alloc_new & alloc_unrep) == '0);
 
-  // Writes go to entries that are free in the table, once each, within the pass
-  a_wr_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_wr_p |-> alloc_busy && !alloc_done_p);
+    // Writes go to entries that are free in the table, once each, within the pass
+    broken[WR_BUSY] = alloc_wr_p && !(alloc_busy && !alloc_done_p);
+    broken[WR_HANDLED] = alloc_wr_p && !(32'(alloc_wr_mem) < NM && 32'(alloc_wr_spare) < S &&
+        (handled_q & wr_onehot) != '0);
+    broken[WR_FREE_ENTRY] = wr_in_table && fuse_tab_valid[wr_entry];
+    broken[WR_ONCE] = wr_in_table && written_q[wr_entry];
+  end
 
-  a_wr_handled :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_wr_p |-> 32'(alloc_wr_mem) < NM && 32'(alloc_wr_spare) < S &&
-      (handled_q & wr_onehot) != '0);
+  function automatic string rule_names(logic [RULES-1:0] rules);
+    string names = "";
+    rule_e rule;
+    for (int index = 0; index < RULES; index++) begin
+      rule = rule_e'(index);
+      if (rules[index]) names = {names, " ", rule.name()};
+    end
+    return names;
+  endfunction
 
-  a_wr_free_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_wr_p && wr_entry < NM * S |-> !fuse_tab_valid[wr_entry]);
-
-  a_wr_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_wr_p && wr_entry < NM * S |-> !written_q[wr_entry]);
+  a_rules :
+  assert property (@(posedge clk) disable iff (!rst_n) broken == '0)
+  else $error("hb_bira_alloc_chk: broken:%s", rule_names($sampled(broken)));
 
 endmodule

@@ -64,77 +64,106 @@ module hb_fuse_chk (
     return !valid[int'(mem)*S+int'(spare)];
   endfunction
 
-  // The allocator writes only free entries of the build
-  a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_wr_p |-> alloc_free(
-      alloc_wr_mem, alloc_wr_spare, fuse_tab_valid
-  ));
+  // Previous cycle
+  logic [NE-1:0] valid_past;
+  logic [NE-1:0] fused_past;
+  logic [NE*TW-1:0] target_past;
+  logic busy_past;
+  logic win_rd_past;
+  logic pgm_q;
+  logic loaded_q;
 
-  // Nothing but reset removes or changes an entry
-  a_valid_stays :
-  assert property (@(posedge clk) disable iff (!rst_n) ($past(
-      fuse_tab_valid
-  ) & ~fuse_tab_valid) == '0);
+  always @(posedge clk) begin
+    valid_past  <= fuse_tab_valid;
+    fused_past  <= fuse_tab_fused;
+    target_past <= fuse_tab_target;
+    busy_past   <= fuse_ctl_busy;
+    win_rd_past <= acc_win_rd;
+  end
 
-  a_fused_stays :
-  assert property (@(posedge clk) disable iff (!rst_n) ($past(
-      fuse_tab_fused
-  ) & ~fuse_tab_fused) == '0);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pgm_q <= 1'b0;
+      loaded_q <= 1'b0;
+    end else begin
+      pgm_q <= fuse_pgm;
+      loaded_q <= fuse_loaded;
+    end
+  end
 
-  a_fused_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (fuse_tab_fused & ~fuse_tab_valid) == '0);
+  // Rules
+  localparam int RULES = 18;
+  localparam int RULE_W = $clog2(RULES);
 
-  a_target_stays :
-  assert property (@(posedge clk) disable iff (!rst_n) ((fuse_tab_target ^ $past(
-      fuse_tab_target
-  )) & target_mask(
-      $past(fuse_tab_valid)
-  )) == '0);
+  typedef enum logic [RULE_W-1:0] {
+    ALLOC_FREE,
+    VALID_STAYS,
+    FUSED_STAYS,
+    FUSED_VALID,
+    TARGET_STAYS,
+    PINS_EXCLUSIVE,
+    PGM_SINGLE,
+    PINS_BUSY,
+    LOAD_IDLE,
+    APPEND_IDLE,
+    STATUS_BUSY,
+    STATUS_LOADED,
+    STATUS_USED,
+    STATUS_BAD,
+    LOADED_STAYS,
+    DONE_LOADED,
+    ERR_FROM_WORK,
+    WIN_QUIET
+  } rule_e;
 
-  // Macro pins
-  a_pins_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) !(fuse_rd && fuse_pgm));
+  logic [RULES-1:0] broken;
 
-  a_pgm_single :
-  assert property (@(posedge clk) disable iff (!rst_n) fuse_pgm |=> !fuse_pgm);
+  always_comb begin
+    broken = '0;
 
-  a_pins_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) (fuse_rd || fuse_pgm) |-> fuse_ctl_busy);
+    // The allocator writes only free entries of the build
+    broken[ALLOC_FREE] = alloc_wr_p && !alloc_free(alloc_wr_mem, alloc_wr_spare, fuse_tab_valid);
 
-  // Requests arrive only while the controller is idle
-  a_load_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) sched_fuse_load_p |-> !fuse_ctl_busy);
+    // Nothing but reset removes or changes an entry
+    broken[VALID_STAYS] = (valid_past & ~fuse_tab_valid) != '0;
+    broken[FUSED_STAYS] = (fused_past & ~fuse_tab_fused) != '0;
+    broken[FUSED_VALID] = (fuse_tab_fused & ~fuse_tab_valid) != '0;
+    broken[TARGET_STAYS] = ((fuse_tab_target ^ target_past) & target_mask(valid_past)) != '0;
 
-  a_append_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      acc_cmd_fuse_append_p |-> !fuse_ctl_busy && fuse_loaded);
+    // Macro pins
+    broken[PINS_EXCLUSIVE] = fuse_rd && fuse_pgm;
+    broken[PGM_SINGLE] = pgm_q && fuse_pgm;
+    broken[PINS_BUSY] = (fuse_rd || fuse_pgm) && !fuse_ctl_busy;
 
-  // Status
-  a_status_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fuse_status[HB_FS_BUSY] == (fuse_ctl_busy || rchain_busy));
+    // Requests arrive only while the controller is idle
+    broken[LOAD_IDLE] = sched_fuse_load_p && fuse_ctl_busy;
+    broken[APPEND_IDLE] = acc_cmd_fuse_append_p && !(!fuse_ctl_busy && fuse_loaded);
 
-  a_status_loaded :
-  assert property (@(posedge clk) disable iff (!rst_n) fuse_status[HB_FS_LOADED] == fuse_loaded);
+    // Status
+    broken[STATUS_BUSY] = fuse_status[HB_FS_BUSY] != (fuse_ctl_busy || rchain_busy);
+    broken[STATUS_LOADED] = fuse_status[HB_FS_LOADED] != fuse_loaded;
+    broken[STATUS_USED] = int'(fuse_status[HB_FS_USED_LSB+:8]) > NREC;
+    broken[STATUS_BAD] = fuse_status[HB_FS_BAD_LSB+:8] > fuse_status[HB_FS_USED_LSB+:8];
+    broken[LOADED_STAYS] = loaded_q && !fuse_loaded;
+    broken[DONE_LOADED] = fuse_load_done_p && !fuse_loaded;
+    broken[ERR_FROM_WORK] = fuse_err_p && !busy_past;
 
-  a_status_used :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(fuse_status[HB_FS_USED_LSB+:8]) <= NREC);
+    // Window data only in the cycle after a read
+    broken[WIN_QUIET] = !win_rd_past && fuse_win_rdata != '0;
+  end
 
-  a_status_bad :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fuse_status[HB_FS_BAD_LSB+:8] <= fuse_status[HB_FS_USED_LSB+:8]);
+  function automatic string rule_names(logic [RULES-1:0] rules);
+    string names = "";
+    rule_e rule;
+    for (int index = 0; index < RULES; index++) begin
+      rule = rule_e'(index);
+      if (rules[index]) names = {names, " ", rule.name()};
+    end
+    return names;
+  endfunction
 
-  a_loaded_stays :
-  assert property (@(posedge clk) disable iff (!rst_n) fuse_loaded |=> fuse_loaded);
-
-  a_done_loaded :
-  assert property (@(posedge clk) disable iff (!rst_n) fuse_load_done_p |-> fuse_loaded);
-
-  a_err_from_work :
-  assert property (@(posedge clk) disable iff (!rst_n) fuse_err_p |-> $past(fuse_ctl_busy));
-
-  // Window data only in the cycle after a read
-  a_win_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(acc_win_rd) |-> fuse_win_rdata == '0);
+  a_rules :
+  assert property (@(posedge clk) disable iff (!rst_n) broken == '0)
+  else $error("hb_fuse_chk: broken:%s", rule_names($sampled(broken)));
 
 endmodule

@@ -82,23 +82,60 @@ module hb_lane_chk (
   input wire [HB_CTX_W-1:0] lane_ctx_s0;
   input wire [HB_CTX_W-1:0] lane_ctx_s1;
 
-  // Issue only inside a session and a run
-  a_issue_active :
-  assert property (@(posedge clk) disable iff (!rst_n) agen_valid_s1 |-> $past(sched_lane_act, 2));
+  // Two cycles back, and an idle lane a cycle back
+  logic [1:0] act_past;
+  logic [1:0] run_past;
+  logic fail_past;
+  logic [HB_MS_COUNT_W-1:0] fail_count_past;
+  logic idle_q;
 
-  a_issue_running :
-  assert property (@(posedge clk) disable iff (!rst_n) agen_valid_s1 |-> $past(seq_bc_run, 2));
+  always @(posedge clk) begin
+    act_past <= {act_past[0], sched_lane_act};
+    run_past <= {run_past[0], seq_bc_run};
+    fail_past <= lane_fail;
+    fail_count_past <= lane_fail_count;
+  end
 
-  // An idle lane has no compare left, so its results hold
-  a_idle_results :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_idle && !sched_clr_p |=> $stable(
-      lane_fail
-  ) && $stable(
-      lane_fail_count
-  ));
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) idle_q <= 1'b0;
+    else idle_q <= lane_idle && !sched_clr_p;
+  end
 
-  a_idle_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_idle |-> !agen_valid_s1);
+  // Issue only inside a session and a run, and an idle lane has no compare left, so its
+  // results hold
+  localparam int RULES = 4;
+  localparam int RULE_W = $clog2(RULES);
+
+  typedef enum logic [RULE_W-1:0] {
+    ISSUE_ACTIVE,
+    ISSUE_RUNNING,
+    IDLE_RESULTS,
+    IDLE_QUIET
+  } rule_e;
+
+  logic [RULES-1:0] broken;
+
+  always_comb begin
+    broken = '0;
+    broken[ISSUE_ACTIVE] = agen_valid_s1 && !act_past[1];
+    broken[ISSUE_RUNNING] = agen_valid_s1 && !run_past[1];
+    broken[IDLE_RESULTS] = idle_q && (lane_fail != fail_past || lane_fail_count != fail_count_past);
+    broken[IDLE_QUIET] = lane_idle && agen_valid_s1;
+  end
+
+  function automatic string rule_names(logic [RULES-1:0] rules);
+    string names = "";
+    rule_e rule;
+    for (int index = 0; index < RULES; index++) begin
+      rule = rule_e'(index);
+      if (rules[index]) names = {names, " ", rule.name()};
+    end
+    return names;
+  endfunction
+
+  a_rules :
+  assert property (@(posedge clk) disable iff (!rst_n) broken == '0)
+  else $error("hb_lane_chk %0d: broken:%s", LANE, rule_names($sampled(broken)));
 
   // Element fields as broadcast
   logic [HB_EL_OPS_W-1:0] el_ops;

@@ -33,48 +33,78 @@ module hb_log_chk (
   input wire log_wait_q;
   input wire log_err_q;
 
-  // No fail is dropped
-  a_slot_for_record :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_fail_s2 && !sched_clr_p |-> log_write)
-  else $error("hb_log_chk: a failing record found every slot valid");
+  // Previous cycle, and a freed slot two cycles back
+  logic clr_past;
+  logic write_past;
+  logic free_none_past;
+  logic full_past;
+  logic [HB_LOG_SEQ_W-1:0] next_past;
+  logic [1:0] freed_q;
 
-  a_one_session_lane :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(log_act_q));
+  always @(posedge clk) begin
+    clr_past <= sched_clr_p;
+    write_past <= log_write;
+    free_none_past <= free_req_q && free_hot == '0;
+    full_past <= &slot_valid_q;
+    next_past <= log_next_q;
+  end
 
-  a_one_record :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lane_take));
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) freed_q <= 2'b00;
+    else freed_q <= {freed_q[0], free_hot != '0};
+  end
 
-  // Bookkeeping
-  a_count_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(log_count_q) == $countones(
-      slot_valid_q
-  ));
+  // Rules
+  localparam int RULES = 9;
+  localparam int RULE_W = $clog2(RULES);
 
-  a_next_steps :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
-      sched_clr_p
-  ) |-> log_next_q == $past(
-      log_next_q
-  ) + HB_LOG_SEQ_W'($past(
-      log_write
-  )));
+  typedef enum logic [RULE_W-1:0] {
+    SLOT_FOR_RECORD,
+    ONE_SESSION_LANE,
+    ONE_RECORD,
+    COUNT_VALID,
+    NEXT_STEPS,
+    FREE_ONE,
+    ERR_FROM_FREE,
+    WAIT_FULL,
+    WAIT_FALLS
+  } rule_e;
 
-  a_free_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      free_hot
-  ) && (free_req_q || free_hot == '0));
+  logic [RULES-1:0] broken;
 
-  a_err_from_free :
-  assert property (@(posedge clk) disable iff (!rst_n) log_err_q |-> $past(
-      free_req_q && free_hot == '0
-  ));
+  always_comb begin
+    broken = '0;
 
-  a_wait_full :
-  assert property (@(posedge clk) disable iff (!rst_n) log_wait_q |-> $past(&slot_valid_q));
+    // No fail is dropped
+    broken[SLOT_FOR_RECORD] = rec_fail_s2 && !sched_clr_p && !log_write;
+    broken[ONE_SESSION_LANE] = !$onehot0(log_act_q);
+    broken[ONE_RECORD] = !$onehot0(lane_take);
 
-  // A held lane has no read in flight, so a freed slot stays free long enough for LOG_WAIT
-  // to fall
-  a_wait_falls :
-  assert property (@(posedge clk) disable iff (!rst_n) free_hot != '0 |-> ##2 !log_wait_q);
+    // Bookkeeping
+    broken[COUNT_VALID] = int'(log_count_q) != $countones(slot_valid_q);
+    broken[NEXT_STEPS] = !clr_past && log_next_q != next_past + HB_LOG_SEQ_W'(write_past);
+    broken[FREE_ONE] = !($onehot0(free_hot) && (free_req_q || free_hot == '0));
+    broken[ERR_FROM_FREE] = log_err_q && !free_none_past;
+    broken[WAIT_FULL] = log_wait_q && !full_past;
+
+    // A held lane has no read in flight, so a freed slot stays free long enough for LOG_WAIT
+    // to fall
+    broken[WAIT_FALLS] = freed_q[1] && log_wait_q;
+  end
+
+  function automatic string rule_names(logic [RULES-1:0] rules);
+    string names = "";
+    rule_e rule;
+    for (int index = 0; index < RULES; index++) begin
+      rule = rule_e'(index);
+      if (rules[index]) names = {names, " ", rule.name()};
+    end
+    return names;
+  endfunction
+
+  // SLOT_FOR_RECORD means a failing record found every slot valid
+  a_rules :
+  assert property (@(posedge clk) disable iff (!rst_n) broken == '0)
+  else $error("hb_log_chk: broken:%s", rule_names($sampled(broken)));
 
 endmodule

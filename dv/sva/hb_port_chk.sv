@@ -54,49 +54,83 @@ module hb_port_chk (
   input wire [DW-1:0] mem_bmask;
   input wire [DW-1:0] mem_rdata;
 
-  wire test_mode = sched_por_tm || lane_window;
+  wire  test_mode = sched_por_tm || lane_window;
 
-  // Functional mode, checked in reset too
-  a_functional_pins :
-  assert property (@(posedge clk) !test_mode |->
-      (mem_ce === fn_ce) && (mem_we === fn_we) && (mem_addr === fn_addr) &&
-      (mem_wdata === fn_wdata) && (mem_bmask === fn_bmask));
+  // Previous cycle
+  logic window_past;
+  logic grant_past;
+  logic held_q;
 
-  a_read_copy :
-  assert property (@(posedge clk) fn_rdata === mem_rdata);
+  always @(posedge clk) begin
+    window_past <= port_window_q;
+    grant_past  <= own_gnt && own_req;
+  end
 
-  a_reset_functional :
-  assert property (@(posedge clk) !rst_n |-> !lane_window);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) held_q <= 1'b0;
+    else held_q <= lane_window && own_req;
+  end
 
-  // Window protocol
-  a_window_needs_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
-      port_window_q
-  ) |-> $past(
-      own_gnt && own_req
-  ));
+  // Rules, the first three checked in reset too
+  localparam int RULES = 10;
+  localparam int RULE_W = $clog2(RULES);
 
-  a_window_needs_request :
-  assert property (@(posedge clk) lane_window |-> own_req);
+  typedef enum logic [RULE_W-1:0] {
+    FUNCTIONAL_PINS,
+    READ_COPY,
+    RESET_FUNCTIONAL,
+    WINDOW_NEEDS_REQUEST,
+    WINDOW_NEEDS_GRANT,
+    WINDOW_HOLDS,
+    PORT_ERROR,
+    CHIP_ENABLE,
+    FULL_MASK,
+    COMPLEMENT_WRITE
+  } rule_e;
 
-  a_window_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_window && own_req |=>
-      lane_window || !own_req);
+  localparam logic [RULES-1:0] IN_RESET = RULES'(4'b1111);
 
-  // Dropped operations and the error pulse
-  a_port_error :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_port_err_p == (pin_valid && !test_mode));
+  logic [RULES-1:0] broken;
 
-  // BIST drive in test mode
-  a_chip_enable :
-  assert property (@(posedge clk) disable iff (!rst_n) test_mode |->
-      (mem_ce == (pin_valid ? CE_ACTIVE : !CE_ACTIVE)));
+  always_comb begin
+    broken = '0;
 
-  a_full_mask :
-  assert property (@(posedge clk) disable iff (!rst_n) test_mode |-> (mem_bmask == {DW{MASK_ACTIVE}}));
+    // Functional mode
+    broken[FUNCTIONAL_PINS] = !test_mode && !((mem_ce === fn_ce) && (mem_we === fn_we) &&
+        (mem_addr === fn_addr) && (mem_wdata === fn_wdata) && (mem_bmask === fn_bmask));
+    broken[READ_COPY] = fn_rdata !== mem_rdata;
+    broken[RESET_FUNCTIONAL] = !rst_n && lane_window;
 
-  a_complement_write :
-  assert property (@(posedge clk) disable iff (!rst_n) test_mode && pin_valid && pin_cw |->
-      (mem_wdata == ~mem_rdata));
+    // Window protocol
+    broken[WINDOW_NEEDS_REQUEST] = lane_window && !own_req;
+    broken[WINDOW_NEEDS_GRANT] = port_window_q && !window_past && !grant_past;
+    broken[WINDOW_HOLDS] = held_q && !(lane_window || !own_req);
+
+    // Dropped operations and the error pulse
+    broken[PORT_ERROR] = lane_port_err_p != (pin_valid && !test_mode);
+
+    // BIST drive in test mode
+    broken[CHIP_ENABLE] = test_mode && mem_ce != (pin_valid ? CE_ACTIVE : !CE_ACTIVE);
+    broken[FULL_MASK] = test_mode && mem_bmask != {DW{MASK_ACTIVE}};
+    broken[COMPLEMENT_WRITE] = test_mode && pin_valid && pin_cw && mem_wdata != ~mem_rdata;
+  end
+
+  function automatic string rule_names(logic [RULES-1:0] rules);
+    string names = "";
+    rule_e rule;
+    for (int index = 0; index < RULES; index++) begin
+      rule = rule_e'(index);
+      if (rules[index]) names = {names, " ", rule.name()};
+    end
+    return names;
+  endfunction
+
+  a_rules_always :
+  assert property (@(posedge clk) (broken & IN_RESET) == '0)
+  else $error("hb_port_chk %m: broken:%s", rule_names($sampled(broken & IN_RESET)));
+
+  a_rules :
+  assert property (@(posedge clk) disable iff (!rst_n) (broken & ~IN_RESET) == '0)
+  else $error("hb_port_chk %m: broken:%s", rule_names($sampled(broken & ~IN_RESET)));
 
 endmodule

@@ -76,44 +76,75 @@ module hb_rchain_chk (
     end
   end
 
-  // Exactly one of the three controls, or none
-  a_controls_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {rep_shift, rep_update, rep_capture}
-  ));
+  // Previous cycle
+  // The table is compared against a plain copy, because the simulator samples a wide
+  // vector under $stable far more slowly than it compares two of them.
+  logic update_q;
+  logic busy_past;
+  logic [NE-1:0] valid_past;
+  logic [NE*TW-1:0] target_past;
 
-  a_controls_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (rep_shift || rep_update || rep_capture) |-> rchain_busy);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) update_q <= 1'b0;
+    else update_q <= rep_update;
+  end
 
-  a_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) sched_chain_start_p |-> !rchain_busy);
+  always @(posedge clk) begin
+    busy_past   <= rchain_busy;
+    valid_past  <= fuse_tab_valid;
+    target_past <= fuse_tab_target;
+  end
 
-  // One full shift, one update, one capture, one full shift
-  a_update_after_shift :
-  assert property (@(posedge clk) disable iff (!rst_n) rep_update |-> shifts == LEN && updates == 0);
+  // Rules
+  localparam int RULES = 9;
+  localparam int RULE_W = $clog2(RULES);
 
-  a_capture_after_update :
-  assert property (@(posedge clk) disable iff (!rst_n) rep_update |=> rep_capture);
+  typedef enum logic [RULE_W-1:0] {
+    CONTROLS_ONEHOT,
+    CONTROLS_BUSY,
+    START_IDLE,
+    UPDATE_AFTER_SHIFT,
+    CAPTURE_AFTER_UPDATE,
+    DONE_COUNTS,
+    DONE_IN_TIME,
+    ERR_ONCE,
+    TABLE_STABLE
+  } rule_e;
 
-  a_done_counts :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rchain_done_p |-> shifts == LEN && updates == 1 && captures == 1);
+  logic [RULES-1:0] broken;
 
-  a_done_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n) rchain_done_p |-> cycles <= 2 * LEN + 16);
+  always_comb begin
+    broken = '0;
 
-  a_err_once :
-  assert property (@(posedge clk) disable iff (!rst_n) rchain_err_p |-> !err_seen);
+    // Exactly one of the three controls, or none
+    broken[CONTROLS_ONEHOT] = !$onehot0({rep_shift, rep_update, rep_capture});
+    broken[CONTROLS_BUSY] = (rep_shift || rep_update || rep_capture) && !rchain_busy;
+    broken[START_IDLE] = sched_chain_start_p && rchain_busy;
 
-  // The table holds still while it is broadcast
-  a_table_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rchain_busy && $past(
-      rchain_busy
-  ) |-> $stable(
-      fuse_tab_valid
-  ) && $stable(
-      fuse_tab_target
-  ));
+    // One full shift, one update, one capture, one full shift
+    broken[UPDATE_AFTER_SHIFT] = rep_update && !(shifts == LEN && updates == 0);
+    broken[CAPTURE_AFTER_UPDATE] = update_q && !rep_capture;
+    broken[DONE_COUNTS] = rchain_done_p && !(shifts == LEN && updates == 1 && captures == 1);
+    broken[DONE_IN_TIME] = rchain_done_p && cycles > 2 * LEN + 16;
+    broken[ERR_ONCE] = rchain_err_p && err_seen;
+
+    // The table holds still while it is broadcast
+    broken[TABLE_STABLE] = rchain_busy && busy_past &&
+        (fuse_tab_valid != valid_past || fuse_tab_target != target_past);
+  end
+
+  function automatic string rule_names(logic [RULES-1:0] rules);
+    string names = "";
+    rule_e rule;
+    for (int index = 0; index < RULES; index++) begin
+      rule = rule_e'(index);
+      if (rules[index]) names = {names, " ", rule.name()};
+    end
+    return names;
+  endfunction
+
+  a_rules :
+  assert property (@(posedge clk) disable iff (!rst_n) broken == '0)
+  else $error("hb_rchain_chk: broken:%s", rule_names($sampled(broken)));
 
 endmodule

@@ -62,102 +62,130 @@ module hb_sched_chk (
 
   wire owner_runs = (sched_owner == HB_OWN_POR) || (sched_owner == HB_OWN_MFG);
 
-  // One client at a time
-  a_owner_through_none :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(
-      sched_owner
-  ) |-> ($past(
-      sched_owner
-  ) == HB_OWN_NONE) || (sched_owner == HB_OWN_NONE));
+  // Previous cycle
+  logic rst_past;
+  logic [1:0] owner_past;
+  logic [HB_NMEM-1:0] req_past;
+  logic [HB_NMEM-1:0] gnt_past;
+  logic [HB_NMEM-1:0] lane_act_past;
+  logic [HB_RUN_ALG_W-1:0] alg_past;
+  logic [HB_PROG_AW-1:0] ustart_past;
+  logic log_en_past;
+  logic bira_en_past;
+  logic ready_q;
+  logic start_q;
 
-  a_busy_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) sched_busy |-> owner_runs);
+  always @(posedge clk) begin
+    rst_past <= rst_n;
+    owner_past <= sched_owner;
+    req_past <= sched_req;
+    gnt_past <= own_gnt;
+    lane_act_past <= sched_lane_act;
+    alg_past <= sched_seq_alg;
+    ustart_past <= sched_seq_ustart;
+    log_en_past <= sched_log_en;
+    bira_en_past <= sched_bira_en;
+  end
 
-  a_start_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) sched_seq_start_p |-> owner_runs);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+      start_q <= 1'b0;
+    end else begin
+      ready_q <= sched_ready;
+      start_q <= sched_seq_start_p;
+    end
+  end
 
-  a_abort_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) sched_seq_abort |-> owner_runs);
+  // Rules
+  localparam int RULES = 21;
+  localparam int RULE_W = $clog2(RULES);
 
-  a_req_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) (|sched_req) |-> (sched_owner == HB_OWN_MFG));
+  typedef enum logic [RULE_W-1:0] {
+    OWNER_THROUGH_NONE,
+    BUSY_OWNER,
+    START_OWNER,
+    ABORT_OWNER,
+    REQ_OWNER,
+    POR_TM_OWNER,
+    POR_TM_UNTIL_READY,
+    READY_STAYS,
+    START_WINDOWS,
+    START_LANES,
+    START_SINGLE,
+    REQ_IN_SESSION,
+    LANES_IN_SESSION,
+    REQ_AFTER_GNT_LOW,
+    SESSION_STABLE,
+    ALLOC_START,
+    CHAIN_START,
+    LOAD_START,
+    SEQ_START_ALLOC_IDLE,
+    UNREP_REPAIRED,
+    DONE_IDLE
+  } rule_e;
 
-  a_por_tm_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) sched_por_tm |-> (sched_owner == HB_OWN_POR));
+  logic [RULES-1:0] broken;
 
-  // Power-on holds every lane in test mode until ready
-  a_por_tm_until_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) && !sched_ready |-> sched_por_tm);
+  always_comb begin
+    broken = '0;
 
-  a_ready_stays :
-  assert property (@(posedge clk) disable iff (!rst_n) sched_ready |=> sched_ready && !sched_por_tm);
+    // One client at a time
+    broken[OWNER_THROUGH_NONE] = sched_owner != owner_past && owner_past != HB_OWN_NONE &&
+        sched_owner != HB_OWN_NONE;
+    broken[BUSY_OWNER] = sched_busy && !owner_runs;
+    broken[START_OWNER] = sched_seq_start_p && !owner_runs;
+    broken[ABORT_OWNER] = sched_seq_abort && !owner_runs;
+    broken[REQ_OWNER] = (|sched_req) && sched_owner != HB_OWN_MFG;
+    broken[POR_TM_OWNER] = sched_por_tm && sched_owner != HB_OWN_POR;
 
-  // A session starts only on memories whose windows are set
-  a_start_windows :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sched_seq_start_p |-> sched_por_tm || ((sched_lane_act & ~lane_window) == '0));
+    // Power-on holds every lane in test mode until ready
+    broken[POR_TM_UNTIL_READY] = rst_past && !sched_ready && !sched_por_tm;
+    broken[READY_STAYS] = ready_q && !(sched_ready && !sched_por_tm);
 
-  a_start_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n) sched_seq_start_p |-> (sched_lane_act != '0));
+    // A session starts only on memories whose windows are set
+    broken[START_WINDOWS] = sched_seq_start_p && !sched_por_tm &&
+        (sched_lane_act & ~lane_window) != '0;
+    broken[START_LANES] = sched_seq_start_p && sched_lane_act == '0;
+    broken[START_SINGLE] = start_q && sched_seq_start_p;
 
-  a_start_single :
-  assert property (@(posedge clk) disable iff (!rst_n) sched_seq_start_p |=> !sched_seq_start_p);
+    // Requests stay inside the session and never rise over a grant. A retest runs on part of
+    // the session while every window of the session stays open.
+    broken[REQ_IN_SESSION] = (sched_req & ~sched_session) != '0;
+    broken[LANES_IN_SESSION] = sched_seq_start_p && !sched_por_tm &&
+        (sched_lane_act & ~sched_session) != '0;
+    broken[REQ_AFTER_GNT_LOW] = (sched_req & ~req_past & gnt_past) != '0;
 
-  // Requests stay inside the session and never rise over a grant. A retest runs on part of
-  // the session while every window of the session stays open.
-  a_req_in_session :
-  assert property (@(posedge clk) disable iff (!rst_n) (sched_req & ~sched_session) == '0);
+    // Session settings hold while the sequencer runs
+    broken[SESSION_STABLE] = seq_busy && (sched_lane_act != lane_act_past ||
+        sched_seq_alg != alg_past || sched_seq_ustart != ustart_past ||
+        sched_log_en != log_en_past || sched_bira_en != bira_en_past);
 
-  a_lanes_in_session :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sched_seq_start_p && !sched_por_tm |-> (sched_lane_act & ~sched_session) == '0);
+    // Fuse load, allocation and broadcast never overlap a pass or each other
+    broken[ALLOC_START] = sched_alloc_start_p && !(!seq_busy && !alloc_busy && !rchain_busy &&
+        owner_runs && sched_alloc_mask != '0);
+    broken[CHAIN_START] = sched_chain_start_p && (seq_busy || alloc_busy || rchain_busy);
+    broken[LOAD_START] = sched_fuse_load_p && !(!seq_busy && !rchain_busy &&
+        (sched_owner == HB_OWN_POR || sched_owner == HB_OWN_NONE));
+    broken[SEQ_START_ALLOC_IDLE] = sched_seq_start_p && alloc_busy;
 
-  a_req_after_gnt_low :
-  assert property (@(posedge clk) disable iff (!rst_n) (sched_req & ~$past(
-      sched_req
-  ) & $past(
-      own_gnt
-  )) == '0);
+    // A memory is never both repaired and unrepairable
+    broken[UNREP_REPAIRED] = (sched_mem_unrep & sched_mem_repaired) != '0;
+    broken[DONE_IDLE] = sched_done && sched_busy;
+  end
 
-  // Session settings hold while the sequencer runs
-  a_session_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_busy |-> $stable(
-      sched_lane_act
-  ) && $stable(
-      sched_seq_alg
-  ) && $stable(
-      sched_seq_ustart
-  ) && $stable(
-      sched_log_en
-  ) && $stable(
-      sched_bira_en
-  ));
+  function automatic string rule_names(logic [RULES-1:0] rules);
+    string names = "";
+    rule_e rule;
+    for (int index = 0; index < RULES; index++) begin
+      rule = rule_e'(index);
+      if (rules[index]) names = {names, " ", rule.name()};
+    end
+    return names;
+  endfunction
 
-  // Fuse load, allocation and broadcast never overlap a pass or each other
-  a_alloc_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sched_alloc_start_p |-> !seq_busy && !alloc_busy && !rchain_busy && owner_runs &&
-      (sched_alloc_mask != '0));
-
-  a_chain_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sched_chain_start_p |-> !seq_busy && !alloc_busy && !rchain_busy);
-
-  a_load_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sched_fuse_load_p |-> !seq_busy && !rchain_busy &&
-      ((sched_owner == HB_OWN_POR) || (sched_owner == HB_OWN_NONE)));
-
-  a_seq_start_alloc_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) sched_seq_start_p |-> !alloc_busy);
-
-  // A memory is never both repaired and unrepairable
-  a_unrep_repaired :
-  assert property (@(posedge clk) disable iff (!rst_n) (sched_mem_unrep & sched_mem_repaired) == '0);
-
-  a_done_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) sched_done |-> !sched_busy);
+  a_rules :
+  assert property (@(posedge clk) disable iff (!rst_n) broken == '0)
+  else $error("hb_sched_chk: broken:%s", rule_names($sampled(broken)));
 
 endmodule

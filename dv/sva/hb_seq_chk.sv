@@ -65,57 +65,81 @@ module hb_seq_chk (
     end
   end
 
-  // Barrier
-  a_barrier :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_bc_start && !chk_first |-> chk_matched)
-  else $error("seq_bc_start before every lane reported the previous tag");
+  // Previous cycle
+  logic tag_past;
+  logic start_q;
+  logic abort_q;
+  logic done_q;
 
-  a_tag_toggles :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_bc_start == (seq_bc_tag != $past(
-      seq_bc_tag
-  )))
-  else $error("seq_bc_tag must toggle with each start and only then");
+  always_ff @(posedge clk) tag_past <= seq_bc_tag;
 
-  // Broadcast only inside a run
-  a_start_in_run :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_bc_start |->
-      seq_busy && chk_pending && seq_bc_run)
-  else $error("seq_bc_start outside a run");
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q <= 1'b0;
+      abort_q <= 1'b0;
+      done_q  <= 1'b0;
+    end else begin
+      start_q <= seq_bc_start;
+      abort_q <= sched_seq_abort && seq_busy;
+      done_q  <= seq_done_p;
+    end
+  end
 
-  a_start_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_bc_start |=> !seq_bc_start)
-  else $error("seq_bc_start longer than one cycle");
+  // Rules
+  localparam int RULES = 11;
+  localparam int RULE_W = $clog2(RULES);
 
-  a_abort_stops :
-  assert property (@(posedge clk) disable iff (!rst_n) sched_seq_abort && seq_busy |=>
-      !seq_bc_start)
-  else $error("element broadcast after an abort request");
+  typedef enum logic [RULE_W-1:0] {
+    BARRIER,
+    TAG_TOGGLES,
+    START_IN_RUN,
+    START_PULSE,
+    ABORT_STOPS,
+    DONE_PENDING,
+    START_FREE,
+    DONE_PULSE,
+    ERR_WITH_DONE,
+    NO_START_AFTER_PARITY,
+    PARITY_REPORTED
+  } rule_e;
 
-  // One done per start
-  a_done_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_done_p |-> chk_pending)
-  else $error("seq_done_p without a run");
+  logic [RULES-1:0] broken;
 
-  a_start_free :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_accept |-> !chk_pending)
-  else $error("run accepted before the previous one finished");
+  always_comb begin
+    broken = '0;
 
-  a_done_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_done_p |=> !seq_done_p)
-  else $error("seq_done_p longer than one cycle");
+    // Barrier, and the tag toggles with each start and only then
+    broken[BARRIER] = seq_bc_start && !chk_first && !chk_matched;
+    broken[TAG_TOGGLES] = seq_bc_start != (seq_bc_tag != tag_past);
 
-  // Program errors
-  a_err_with_done :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_err_prog_p |-> seq_done_p)
-  else $error("seq_err_prog_p without seq_done_p");
+    // Broadcast only inside a run, one cycle long, and none after an abort request
+    broken[START_IN_RUN] = seq_bc_start && !(seq_busy && chk_pending && seq_bc_run);
+    broken[START_PULSE] = start_q && seq_bc_start;
+    broken[ABORT_STOPS] = abort_q && seq_bc_start;
 
-  a_no_start_after_parity :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_bc_start |-> !chk_bad_seen)
-  else $error("element broadcast after a parity error");
+    // One done per start
+    broken[DONE_PENDING] = seq_done_p && !chk_pending;
+    broken[START_FREE] = chk_accept && chk_pending;
+    broken[DONE_PULSE] = done_q && seq_done_p;
 
-  a_parity_reported :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_done_p && chk_bad_seen &&
-      !seq_aborted |-> seq_err_prog_p)
-  else $error("parity error not reported");
+    // Program errors come with done, and a parity error stops the broadcast and is reported
+    broken[ERR_WITH_DONE] = seq_err_prog_p && !seq_done_p;
+    broken[NO_START_AFTER_PARITY] = seq_bc_start && chk_bad_seen;
+    broken[PARITY_REPORTED] = seq_done_p && chk_bad_seen && !seq_aborted && !seq_err_prog_p;
+  end
+
+  function automatic string rule_names(logic [RULES-1:0] rules);
+    string names = "";
+    rule_e rule;
+    for (int index = 0; index < RULES; index++) begin
+      rule = rule_e'(index);
+      if (rules[index]) names = {names, " ", rule.name()};
+    end
+    return names;
+  endfunction
+
+  a_rules :
+  assert property (@(posedge clk) disable iff (!rst_n) broken == '0)
+  else $error("hb_seq_chk: broken:%s", rule_names($sampled(broken)));
 
 endmodule
