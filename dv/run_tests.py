@@ -82,6 +82,22 @@ def read_known(path):
     return known
 
 
+class Seconds(float):
+    """Wall-clock seconds of a run that also carry its CPU seconds, for shared machines."""
+
+    def __new__(cls, wall, cpu=None):
+        value = super().__new__(cls, wall)
+        value.cpu = cpu
+        return value
+
+
+def timing(seconds):
+    cpu = getattr(seconds, "cpu", None)
+    if cpu is None:
+        return f"{seconds:.1f} s"
+    return f"{seconds:.1f} s, {cpu:.1f} s cpu"
+
+
 def run_logged(command, log_path, cwd, timeout, env=None):
     """Runs a command into a log; returns (exit code or None on time-out, seconds)."""
     start = time.time()
@@ -93,15 +109,23 @@ def run_logged(command, log_path, cwd, timeout, env=None):
                                        stdin=subprocess.DEVNULL, env=env, start_new_session=True)
         except OSError as failure:
             log.write(f"cannot start: {failure}\n")
-            return 127, time.time() - start
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, 9)
-            process.wait()
-            log.write(f"\nkilled after {timeout} s\n")
-            return None, time.time() - start
-    return code, time.time() - start
+            return 127, Seconds(time.time() - start)
+
+        # wait4 gives the child's own CPU time, which a loaded machine leaves intact
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.time() - start > timeout:
+                os.killpg(process.pid, 9)
+                os.wait4(process.pid, 0)
+                process.returncode = -9
+                log.write(f"\nkilled after {timeout} s\n")
+                return None, Seconds(time.time() - start)
+            time.sleep(0.1)
+        code = os.waitstatus_to_exitcode(status)
+        process.returncode = code
+    return code, Seconds(time.time() - start, usage.ru_utime + usage.ru_stime)
 
 
 def tb_sources():
@@ -231,11 +255,25 @@ harness_builds = {}
 harness_lock = threading.Lock()
 
 
+def harness_key(test):
+    build = [arg[6:] for arg in test.args if arg.startswith("build=")][0]
+    return (test.target, test.args[0], build)
+
+
+def harness_waits(test):
+    """True while another worker builds this test's harness, so it would only block."""
+    with harness_lock:
+        if harness_key(test) not in harness_builds:
+            return False
+        lock, result = harness_builds[harness_key(test)]
+    return not result and lock.locked()
+
+
 def build_harness(test, verilate, out_root, jobs):
     """Verilates a unit wrapper with its C++ harness once for every test that shares them."""
     top = test.args[0]
     build = [arg[6:] for arg in test.args if arg.startswith("build=")][0]
-    key = (test.target, top, build)
+    key = harness_key(test)
     with harness_lock:
         if key not in harness_builds:
             harness_builds[key] = (threading.Lock(), [])
@@ -423,24 +461,36 @@ def main():
         print("0 passed, 0 failed")
         return 1
 
-    # Top-level binaries, one per build
+    # Top-level binaries, one per build. They build while the unit, model and harness tests
+    # run, and the top-level tests start as soon as their build is done.
     builds = sorted({test.target for test in tests if test.kind == "top"})
     binaries = {}
     for build in builds:
         if build not in BUILD_DEFINES:
             binaries[build] = (None, f"unknown build {build}")
     wanted = [build for build in builds if build in BUILD_DEFINES]
+    ready = threading.Condition()
+    pending = list(tests)
+
+    def build_one(build, jobs):
+        binary, log = None, os.path.join(out_root, build, "build.log")
+        try:
+            binary, log = build_top(build, tool, verilate, os.path.join(out_root, build), jobs)
+        except Exception as failure:  # a build that cannot run fails its tests
+            log = f"build raised {failure!r}"
+        if binary is None:
+            say(f"BUILD-FAIL {build}: see {log}: {first_error(log)}")
+        with ready:
+            binaries[build] = (binary, log)
+            ready.notify_all()
+
+    builders = []
     if wanted:
         share = max(1, options.jobs // len(wanted))
-        with concurrent.futures.ThreadPoolExecutor(len(wanted)) as pool:
-            futures = {build: pool.submit(build_top, build, tool, verilate,
-                                          os.path.join(out_root, build), share)
-                       for build in wanted}
-            for build, future in futures.items():
-                binary, log = future.result()
-                binaries[build] = (binary, log)
-                if binary is None:
-                    say(f"BUILD-FAIL {build}: see {log}: {first_error(log)}")
+        for build in wanted:
+            builder = threading.Thread(target=build_one, args=(build, share))
+            builder.start()
+            builders.append(builder)
 
     def one(test):
         run_dir = os.path.join(out_root, "run", test.name)
@@ -458,32 +508,70 @@ def main():
         return (test,) + run_unit(test, tool, sim_run, verilate, run_dir, options.timeout, 2,
                                   random_init)
 
+    def startable(test):
+        if test.kind == "top":
+            return test.target in binaries
+        if test.kind == "harness":
+            return not harness_waits(test)
+        return True
+
+    # Tests start in the order of the test list, longest first, skipping any that still
+    # waits for a build. A harness that another worker is building counts as waiting.
+    def next_test():
+        with ready:
+            while pending:
+                for index, test in enumerate(pending):
+                    if startable(test):
+                        return pending.pop(index)
+                ready.wait(timeout=5)
+        return None
+
     passed = failed = broken = 0
     known_failing = now_passing = 0
     logs = []
-    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        for test, outcome, detail, seconds, log in pool.map(one, tests):
-            logs.append((test, log))
-            in_known = test.name in known
-            if outcome == "pass":
-                if in_known:
-                    now_passing += 1
-                    say(f"NOW-PASSES {test.name} ({seconds:.1f} s), known issue: {known[test.name]}")
-                else:
-                    passed += 1
-                    say(f"PASS {test.name} ({seconds:.1f} s)")
-                continue
-            if outcome == "crash":
-                broken += 1
-            if in_known and outcome == "fail":
-                known_failing += 1
-                say(f"KNOWN-FAIL {test.name}: {known[test.name]}")
-                continue
-            if not in_known:
-                failed += 1
+
+    def report(test, outcome, detail, seconds, log):
+        nonlocal passed, failed, broken, known_failing, now_passing
+        logs.append((test, log))
+        in_known = test.name in known
+        if outcome == "pass":
+            if in_known:
+                now_passing += 1
+                say(f"NOW-PASSES {test.name} ({timing(seconds)}), known issue: {known[test.name]}")
             else:
-                known_failing += 1
-            say(f"FAIL {test.name} ({seconds:.1f} s): {detail} [{log}]")
+                passed += 1
+                say(f"PASS {test.name} ({timing(seconds)})")
+            return
+        if outcome == "crash":
+            broken += 1
+        if in_known and outcome == "fail":
+            known_failing += 1
+            say(f"KNOWN-FAIL {test.name} ({timing(seconds)}): {known[test.name]}")
+            return
+        if not in_known:
+            failed += 1
+        else:
+            known_failing += 1
+        say(f"FAIL {test.name} ({timing(seconds)}): {detail} [{log}]")
+
+    def worker():
+        while True:
+            test = next_test()
+            if test is None:
+                return
+            try:
+                result = one(test)
+            except Exception as failure:  # a test that cannot run is broken, never skipped
+                result = (test, "crash", f"runner raised {failure!r}", 0.0, "")
+            with ready:
+                report(*result)
+                ready.notify_all()
+
+    workers = [threading.Thread(target=worker) for _ in range(max(1, options.jobs))]
+    for thread in workers:
+        thread.start()
+    for thread in workers + builders:
+        thread.join()
 
     for line in repair_target_lines(logs):
         print(line)
