@@ -15,11 +15,13 @@ rtl/lane/hb_agen.v
 rtl/lane/hb_dgen.v
 rtl/lane/hb_port.v
 rtl/lane/hb_cmp_lane.v
+rtl/lane/hb_safe_lane.v
 rtl/bira/hb_bira_word.v
 rtl/repair/hb_fuse.v
 rtl/repair/hb_rchain.v
 rtl/bira/hb_bira_lane.v
 rtl/lane/hb_lane.v
 rtl/cmp/hb_log.v
+rtl/safe/hb_safe.v
 rtl/bira/hb_bira_alloc.v
 rtl/hb_top.v

@@ -152,6 +152,7 @@ module hb_top (
   wire [31:0] acc_safe_period;
   wire [HB_NMEM-1:0] acc_safe_mask;
   wire [15:0] acc_safe_gnt_to;
+  wire acc_cmd_pend;
   wire acc_win_rd;
   wire acc_win_wr;
   wire [HB_REG_AW-1:0] acc_win_addr;
@@ -188,6 +189,7 @@ module hb_top (
   wire sched_bira_clr_p;
   wire sched_repair_busy;
   wire [HB_ERR_W-1:0] sched_err_set;
+  wire sched_safe_grant_p;
 
   // Sequencer and its broadcast
   wire seq_busy;
@@ -238,6 +240,9 @@ module hb_top (
   wire [HB_NMEM*STORE_V*HB_TARGET_W-1:0] lane_bira_store_row;
   wire [HB_NMEM*STORE_V*7-1:0] lane_bira_store_bit;
   wire [HB_NMEM-1:0] lane_log_hold;
+  wire [HB_NMEM-1:0] lane_sig_valid;
+  wire [HB_DW_SUM-1:0] lane_sig_data;
+  wire [HB_NMEM-1:0] lane_restore_done_p;
 
   // Repair table, fuse controller, chain and allocator
   wire fuse_load_done_p;
@@ -272,26 +277,32 @@ module hb_top (
   wire [HB_LS_COUNT_W-1:0] log_credit_free;
   wire log_credit_ret_p;
 
-  // Units that land later drive their reset values
-  wire [HB_ERR_W-1:0] err_set;
+  // In-field manager
   wire [31:0] safe_status;
-  wire [HB_NMEM-1:0] safe_failed;
-  wire [HB_NMEM-1:0] safe_skipped;
+  wire [HB_NMEM-1:0] safe_failed_set;
+  wire [HB_NMEM-1:0] safe_skipped_set;
   wire safe_claim;
+  wire [HB_NMEM-1:0] safe_lane_act;
+  wire safe_seq_start_p;
+  wire safe_seq_abort;
+  wire safe_check_p;
+  wire safe_restore_p;
+  wire [HB_MISR_W-1:0] safe_check_mask;
   wire [HB_NMEM-1:0] safe_req;
+  wire safe_err_safe_p;
+  wire safe_err_gnt_p;
+
+  // Engine inputs of the sequencer. The in-field client starts and stops the sequencer
+  // itself while it holds the engine.
+  wire seq_start_p = sched_seq_start_p | safe_seq_start_p;
+  wire seq_abort = sched_seq_abort | safe_seq_abort;
+
+  wire [HB_ERR_W-1:0] err_set;
   wire [31:0] err_info;
   reg port_err_any_s1;
   reg [4:0] port_err_mem_s1;
   reg [4:0] repair_err_mem_q;
   integer port_index;
-
-  assign safe_status = 32'd0;
-  assign safe_failed = {HB_NMEM{1'b0}};
-  assign safe_skipped = {HB_NMEM{1'b0}};
-  assign safe_claim = 1'b0;
-  assign safe_req = {HB_NMEM{1'b0}};
-  assign alarm = 1'b0;
-  assign own_intact = {HB_NMEM{1'b0}};
 
   // Repair chain runs through the memories in index order
   genvar chain_index;
@@ -304,17 +315,8 @@ module hb_top (
 
   assign own_req = sched_req | safe_req;
 
-  // Outputs of the register file for units that land later
-  wire top_unused = ^{
-    fuse_ctl_busy,
-    fuse_tab_fused,
-    acc_safe_en,
-    acc_safe_ctrl,
-    acc_safe_period,
-    acc_safe_mask,
-    acc_safe_gnt_to,
-    lane_cmp_valid_s1
-  };
+  // Outputs that no unit reads
+  wire top_unused = ^{fuse_ctl_busy, fuse_tab_fused, acc_safe_en, lane_cmp_valid_s1};
 
   // Port errors
   always @(posedge clk or negedge rst_n) begin
@@ -342,7 +344,9 @@ module hb_top (
       ({{(HB_ERR_W - 1) {1'b0}}, seq_err_prog_p} << HB_ERR_PROG) |
       ({{(HB_ERR_W - 1) {1'b0}}, fuse_err_p} << HB_ERR_FUSE) |
       ({{(HB_ERR_W - 1) {1'b0}}, rchain_err_p} << HB_ERR_REPAIR) |
-      ({{(HB_ERR_W - 1) {1'b0}}, log_err_p} << HB_ERR_LOG);
+      ({{(HB_ERR_W - 1) {1'b0}}, log_err_p} << HB_ERR_LOG) |
+      ({{(HB_ERR_W - 1) {1'b0}}, safe_err_safe_p} << HB_ERR_SAFE) |
+      ({{(HB_ERR_W - 1) {1'b0}}, safe_err_gnt_p} << HB_ERR_GNT);
 
   // A load or broadcast of the scheduler's own counts as busy from its command to its end
   assign regs_fuse_status = fuse_status | ({31'd0, sched_repair_busy} << HB_FS_BUSY);
@@ -369,6 +373,8 @@ module hb_top (
       .pready(pready),
       .pslverr(pslverr),
       .irq(irq),
+      .alarm(alarm),
+      .acc_cmd_pend(acc_cmd_pend),
       .acc_cmd_start_p(acc_cmd_start_p),
       .acc_cmd_abort_p(acc_cmd_abort_p),
       .acc_cmd_fuse_append_p(acc_cmd_fuse_append_p),
@@ -416,8 +422,8 @@ module hb_top (
       .log_status(log_status),
       .fuse_status(regs_fuse_status),
       .safe_status(safe_status),
-      .safe_failed(safe_failed),
-      .safe_skipped(safe_skipped)
+      .safe_failed_set(safe_failed_set),
+      .safe_skipped_set(safe_skipped_set)
   );
 
   hb_sched u_sched (
@@ -438,6 +444,8 @@ module hb_top (
       .acc_budget(acc_budget),
       .acc_wdog(acc_wdog),
       .safe_claim(safe_claim),
+      .safe_lane_act(safe_lane_act),
+      .acc_cmd_pend(acc_cmd_pend),
       .seq_busy(seq_busy),
       .seq_done_p(seq_done_p),
       .seq_aborted(seq_aborted),
@@ -488,7 +496,40 @@ module hb_top (
       .sched_alloc_mask(sched_alloc_mask),
       .sched_bira_clr_p(sched_bira_clr_p),
       .sched_repair_busy(sched_repair_busy),
-      .sched_err_set(sched_err_set)
+      .sched_err_set(sched_err_set),
+      .sched_safe_grant_p(sched_safe_grant_p)
+  );
+
+  hb_safe u_safe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .acc_safe_ctrl(acc_safe_ctrl),
+      .acc_safe_period(acc_safe_period),
+      .acc_safe_mask(acc_safe_mask),
+      .acc_safe_gnt_to(acc_safe_gnt_to),
+      .sched_ready(ready),
+      .sched_safe_grant_p(sched_safe_grant_p),
+      .sched_req(sched_req),
+      .seq_done_p(seq_done_p),
+      .own_gnt(own_gnt),
+      .lane_window(lane_window),
+      .lane_sig_valid(lane_sig_valid),
+      .lane_sig_data(lane_sig_data),
+      .lane_restore_done_p(lane_restore_done_p),
+      .safe_claim(safe_claim),
+      .safe_lane_act(safe_lane_act),
+      .safe_seq_start_p(safe_seq_start_p),
+      .safe_seq_abort(safe_seq_abort),
+      .safe_check_p(safe_check_p),
+      .safe_restore_p(safe_restore_p),
+      .safe_check_mask(safe_check_mask),
+      .safe_req(safe_req),
+      .own_intact(own_intact),
+      .safe_err_safe_p(safe_err_safe_p),
+      .safe_err_gnt_p(safe_err_gnt_p),
+      .safe_failed_set(safe_failed_set),
+      .safe_skipped_set(safe_skipped_set),
+      .safe_status(safe_status)
   );
 
   hb_fuse u_fuse (
@@ -564,10 +605,10 @@ module hb_top (
   hb_seq u_seq (
       .clk(clk),
       .rst_n(rst_n),
-      .sched_seq_start_p(sched_seq_start_p),
+      .sched_seq_start_p(seq_start_p),
       .sched_seq_alg(sched_seq_alg),
       .sched_seq_ustart(sched_seq_ustart),
-      .sched_seq_abort(sched_seq_abort),
+      .sched_seq_abort(seq_abort),
       .sched_seq_transparent(sched_seq_transparent),
       .sched_log_en(sched_log_en),
       .sched_bira_en(sched_bira_en),
@@ -681,7 +722,13 @@ module hb_top (
           .lane_bira_store_row(
               lane_bira_store_row[STORE_V*HB_TARGET_W*lane_index+:STORE_V*HB_TARGET_W]),
           .lane_bira_store_bit(lane_bira_store_bit[STORE_V*7*lane_index+:STORE_V*7]),
-          .lane_log_hold(lane_log_hold[lane_index])
+          .lane_log_hold(lane_log_hold[lane_index]),
+          .safe_check_p(safe_check_p),
+          .safe_restore_p(safe_restore_p),
+          .safe_check_mask(safe_check_mask[DW-1:0]),
+          .lane_sig_valid(lane_sig_valid[lane_index]),
+          .lane_sig_data(lane_sig_data[DOFF+:DW]),
+          .lane_restore_done_p(lane_restore_done_p[lane_index])
       );
     end
   endgenerate

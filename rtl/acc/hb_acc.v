@@ -25,6 +25,8 @@ module hb_acc (
     pready,
     pslverr,
     irq,
+    alarm,
+    acc_cmd_pend,
     acc_cmd_start_p,
     acc_cmd_abort_p,
     acc_cmd_fuse_append_p,
@@ -72,8 +74,8 @@ module hb_acc (
     log_status,
     fuse_status,
     safe_status,
-    safe_failed,
-    safe_skipped
+    safe_failed_set,
+    safe_skipped_set
 );
   `include "hb_defs.vh"
   `include "hb_cfg.vh"
@@ -99,6 +101,8 @@ module hb_acc (
   output wire pready;
   output wire pslverr;
   output wire irq;
+  output wire alarm;
+  output wire acc_cmd_pend;
   output wire acc_cmd_start_p;
   output wire acc_cmd_abort_p;
   output wire acc_cmd_fuse_append_p;
@@ -146,8 +150,8 @@ module hb_acc (
   input wire [31:0] log_status;
   input wire [31:0] fuse_status;
   input wire [31:0] safe_status;
-  input wire [HB_NMEM-1:0] safe_failed;
-  input wire [HB_NMEM-1:0] safe_skipped;
+  input wire [HB_NMEM-1:0] safe_failed_set;
+  input wire [HB_NMEM-1:0] safe_skipped_set;
 
   localparam integer WORD_AW = HB_REG_AW - 2;
   localparam integer PAYLOAD_W = 1 + WORD_AW + 4 + 32;
@@ -388,6 +392,8 @@ module hb_acc (
       .regs_rdata(regs_rdata),
       .regs_err(regs_err),
       .irq(irq),
+      .alarm(alarm),
+      .acc_cmd_pend(acc_cmd_pend),
       .acc_cmd_start_p(acc_cmd_start_p),
       .acc_cmd_abort_p(acc_cmd_abort_p),
       .acc_cmd_fuse_append_p(acc_cmd_fuse_append_p),
@@ -435,8 +441,8 @@ module hb_acc (
       .log_status(log_status),
       .fuse_status(fuse_status),
       .safe_status(safe_status),
-      .safe_failed(safe_failed),
-      .safe_skipped(safe_skipped)
+      .safe_failed_set(safe_failed_set),
+      .safe_skipped_set(safe_skipped_set)
   );
 
   assign regs_response = {regs_err, regs_rdata};

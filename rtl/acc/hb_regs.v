@@ -17,6 +17,8 @@ module hb_regs (
     regs_rdata,
     regs_err,
     irq,
+    alarm,
+    acc_cmd_pend,
     acc_cmd_start_p,
     acc_cmd_abort_p,
     acc_cmd_fuse_append_p,
@@ -64,8 +66,8 @@ module hb_regs (
     log_status,
     fuse_status,
     safe_status,
-    safe_failed,
-    safe_skipped
+    safe_failed_set,
+    safe_skipped_set
 );
   `include "hb_defs.vh"
   `include "hb_cfg.vh"
@@ -83,6 +85,8 @@ module hb_regs (
   output wire [31:0] regs_rdata;
   output wire regs_err;
   output wire irq;
+  output wire alarm;
+  output wire acc_cmd_pend;
   output wire acc_cmd_start_p;
   output wire acc_cmd_abort_p;
   output wire acc_cmd_fuse_append_p;
@@ -130,8 +134,8 @@ module hb_regs (
   input wire [31:0] log_status;
   input wire [31:0] fuse_status;
   input wire [31:0] safe_status;
-  input wire [HB_NMEM-1:0] safe_failed;
-  input wire [HB_NMEM-1:0] safe_skipped;
+  input wire [HB_NMEM-1:0] safe_failed_set;
+  input wire [HB_NMEM-1:0] safe_skipped_set;
 
   // Local register selects
   localparam integer R_ID = 0;
@@ -268,8 +272,7 @@ module hb_regs (
   wire dec_local_ro = dec_sel[R_ID] | dec_sel[R_BUILD] | dec_sel[R_STATUS] |
       dec_sel[R_MEM_DONE] | dec_sel[R_MEM_FAIL] | dec_sel[R_MEM_SKIP] | dec_sel[R_MEM_UNREP] |
       dec_sel[R_MEM_REPAIRED] | dec_sel[R_ERR_INFO] | dec_sel[R_LOG_STATUS] |
-      dec_sel[R_FUSE_STATUS] | dec_sel[R_SAFE_STATUS] | dec_sel[R_SAFE_FAILED] |
-      dec_sel[R_SAFE_SKIPPED];
+      dec_sel[R_FUSE_STATUS] | dec_sel[R_SAFE_STATUS];
   wire dec_run_reg = dec_sel[R_RUN_CFG] | dec_sel[R_GROUP_EN] | dec_sel[R_MEM_EN] |
       dec_sel[R_BUDGET] | dec_sel[R_WDOG];
   wire dec_window = dec_in_repair | dec_in_prog | dec_in_param | dec_in_log;
@@ -343,12 +346,14 @@ module hb_regs (
   reg [15:0] budget_q;
   reg [31:0] wdog_q;
   reg [HB_ERR_W-1:0] err_q;
-  reg [1:0] irq_en_q;
+  reg [2:0] irq_en_q;
   reg [31:0] scratch_q;
   reg [31:0] safe_ctrl_q;
   reg [31:0] safe_period_q;
   reg [HB_NMEM-1:0] safe_mask_q;
   reg [15:0] safe_gnt_to_q;
+  reg [HB_NMEM-1:0] safe_failed_q;
+  reg [HB_NMEM-1:0] safe_skipped_q;
   reg irq_q;
 
   // The log shows LOG_WAIT above its LOG_STATUS fields
@@ -440,12 +445,14 @@ module hb_regs (
       budget_q <= BUDGET_RESET;
       wdog_q <= WDOG_RESET;
       err_q <= {HB_ERR_W{1'b0}};
-      irq_en_q <= 2'd0;
+      irq_en_q <= 3'd0;
       scratch_q <= 32'd0;
       safe_ctrl_q <= 32'd0;
       safe_period_q <= SAFE_PERIOD_RESET;
       safe_mask_q <= {HB_NMEM{1'b0}};
       safe_gnt_to_q <= SAFE_GNT_TO_RESET;
+      safe_failed_q <= {HB_NMEM{1'b0}};
+      safe_skipped_q <= {HB_NMEM{1'b0}};
       irq_q <= 1'b0;
     end else begin
       cmd_start_q <= s1_commit & s1_start_req;
@@ -465,7 +472,7 @@ module hb_regs (
       if (s1_commit & s1_sel_q[R_MEM_EN]) mem_en_q <= mem_en_next;
       if (s1_commit & s1_sel_q[R_BUDGET]) budget_q <= budget_next;
       if (s1_commit & s1_sel_q[R_WDOG]) wdog_q <= wdog_next;
-      if (s1_commit & s1_sel_q[R_IRQ_EN]) irq_en_q <= s1_strb_q[0] ? s1_wdata_q[1:0] : irq_en_q;
+      if (s1_commit & s1_sel_q[R_IRQ_EN]) irq_en_q <= s1_strb_q[0] ? s1_wdata_q[2:0] : irq_en_q;
       if (s1_commit & s1_sel_q[R_SCRATCH]) scratch_q <= scratch_next;
       if (s1_commit & s1_sel_q[R_SAFE_CTRL]) safe_ctrl_q <= safe_ctrl_next & SAFE_CTRL_MASK;
       if (s1_commit & s1_sel_q[R_SAFE_PERIOD]) safe_period_q <= safe_period_next;
@@ -476,7 +483,13 @@ module hb_regs (
       err_q <= (err_q & ~((s1_commit & s1_sel_q[R_ERR]) ? s1_set_bits[HB_ERR_W-1:0] :
           {HB_ERR_W{1'b0}})) | err_set;
 
-      irq_q <= (sched_done & irq_en_q[HB_IRQ_DONE]) | (log_wait & irq_en_q[HB_IRQ_LOG]);
+      safe_failed_q <= (safe_failed_q & ~((s1_commit & s1_sel_q[R_SAFE_FAILED]) ?
+          s1_set_bits[HB_NMEM-1:0] : {HB_NMEM{1'b0}})) | safe_failed_set;
+      safe_skipped_q <= (safe_skipped_q & ~((s1_commit & s1_sel_q[R_SAFE_SKIPPED]) ?
+          s1_set_bits[HB_NMEM-1:0] : {HB_NMEM{1'b0}})) | safe_skipped_set;
+
+      irq_q <= (sched_done & irq_en_q[HB_IRQ_DONE]) | (log_wait & irq_en_q[HB_IRQ_LOG]) |
+          ((err_q[HB_ERR_SAFE] | err_q[HB_ERR_GNT]) & irq_en_q[HB_IRQ_SAFE]);
     end
   end
 
@@ -542,7 +555,7 @@ module hb_regs (
   assign local_values[32*R_MEM_SKIP+:32] = widen_mem(mem_skip);
   assign local_values[32*R_MEM_UNREP+:32] = widen_mem(mem_unrep);
   assign local_values[32*R_MEM_REPAIRED+:32] = widen_mem(mem_repaired);
-  assign local_values[32*R_IRQ_EN+:32] = {30'd0, irq_en_q};
+  assign local_values[32*R_IRQ_EN+:32] = {29'd0, irq_en_q};
   assign local_values[32*R_ERR_INFO+:32] = err_info & ERR_INFO_MASK;
   assign local_values[32*R_SCRATCH+:32] = scratch_q;
   assign local_values[32*R_LOG_STATUS+:32] = log_status & LOG_STATUS_MASK;
@@ -553,8 +566,8 @@ module hb_regs (
   assign local_values[32*R_SAFE_MASK+:32] = safe_mask_value;
   assign local_values[32*R_SAFE_GNT_TO+:32] = {16'd0, safe_gnt_to_q};
   assign local_values[32*R_SAFE_STATUS+:32] = safe_status & SAFE_STATUS_MASK;
-  assign local_values[32*R_SAFE_FAILED+:32] = widen_mem(safe_failed);
-  assign local_values[32*R_SAFE_SKIPPED+:32] = widen_mem(safe_skipped);
+  assign local_values[32*R_SAFE_FAILED+:32] = widen_mem(safe_failed_q);
+  assign local_values[32*R_SAFE_SKIPPED+:32] = widen_mem(safe_skipped_q);
 
   // Local read mux, one-hot select from stage 1
   always @(*) begin
@@ -605,8 +618,14 @@ module hb_regs (
   assign regs_rdata = s2_rdata_q | (s2_window_q ? s2_window_rdata : 32'd0);
   assign regs_err = s2_err_q;
 
+  // A command write in stage 1 or its pulse holds off an in-field claim
+  assign acc_cmd_pend = (s1_valid_q & s1_write_q & s1_cmd_byte & (s1_wdata_q[HB_CMD_START] |
+      s1_wdata_q[HB_CMD_FUSE_APPEND] | s1_wdata_q[HB_CMD_REPAIR_APPLY])) | cmd_start_q |
+      cmd_fuse_append_q | cmd_repair_apply_q;
+
   // Configuration outputs
   assign irq = irq_q;
+  assign alarm = err_q[HB_ERR_SAFE];
   assign acc_cmd_start_p = cmd_start_q;
   assign acc_cmd_abort_p = cmd_abort_q;
   assign acc_cmd_fuse_append_p = cmd_fuse_append_q;

@@ -35,7 +35,12 @@ module hb_agen (
     agen_addr_s1,
     agen_busy,
     agen_tag,
-    agen_hold
+    agen_hold,
+    agen_begin_p,
+    agen_end_p,
+    agen_stop_p,
+    agen_row_pos,
+    agen_col_pos
 );
   parameter integer ROWS = 64;
   parameter integer CMUX = 1;
@@ -92,6 +97,11 @@ module hb_agen (
   output reg agen_busy;
   output reg agen_tag;
   output reg agen_hold;
+  output wire agen_begin_p;
+  output wire agen_end_p;
+  output wire agen_stop_p;
+  output wire [RAW-1:0] agen_row_pos;
+  output wire [COL_W-1:0] agen_col_pos;
 
   reg [RAW-1:0] agen_row_count;
   reg [COL_W-1:0] agen_col_count;
@@ -279,6 +289,13 @@ module hb_agen (
       if ((lane_bc_start_s0 && elem_skip) || elem_end || abort_stop) agen_tag <= lane_bc_tag_s0;
     end
   end
+
+  // Element events and the count position for the in-field restore
+  assign agen_begin_p = elem_begin;
+  assign agen_end_p   = elem_end;
+  assign agen_stop_p  = abort_stop;
+  assign agen_row_pos = agen_row_count;
+  assign agen_col_pos = agen_col_count;
 
   // Scramble to the pin address
   wire [RAW+COL_W-1:0] phys_ext = {agen_row_s1, agen_col_s1};

@@ -4,6 +4,7 @@ module hb_cmp_lane (
     clk,
     rst_n,
     sched_clr_p,
+    cmp_quiet,
     port_ret_valid,
     port_ret_rdata,
     port_ret_expect,
@@ -25,6 +26,7 @@ module hb_cmp_lane (
   input wire clk;
   input wire rst_n;
   input wire sched_clr_p;
+  input wire cmp_quiet;
   input wire port_ret_valid;
   input wire [DW-1:0] port_ret_rdata;
   input wire [DW-1:0] port_ret_expect;
@@ -58,7 +60,8 @@ module hb_cmp_lane (
   end
 
   assign cmp_bits_s1 = cmp_rdata_s1 ^ cmp_expect_s1;
-  assign cmp_fail_s1 = cmp_valid_s1 && (|cmp_bits_s1);
+  // In transparent mode a mismatch is no fail, so nothing is counted or logged
+  assign cmp_fail_s1 = cmp_valid_s1 && !cmp_quiet && (|cmp_bits_s1);
 
   // Results
   always @(posedge clk or negedge rst_n) begin

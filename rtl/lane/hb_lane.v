@@ -65,7 +65,13 @@ module hb_lane (
     lane_bira_store_valid,
     lane_bira_store_row,
     lane_bira_store_bit,
-    lane_log_hold
+    lane_log_hold,
+    safe_check_p,
+    safe_restore_p,
+    safe_check_mask,
+    lane_sig_valid,
+    lane_sig_data,
+    lane_restore_done_p
 );
   parameter integer LANE = 0;
   `include "hb_defs.vh"
@@ -139,6 +145,12 @@ module hb_lane (
   output wire [STORE_V*HB_TARGET_W-1:0] lane_bira_store_row;
   output wire [STORE_V*7-1:0] lane_bira_store_bit;
   output wire lane_log_hold;
+  input wire safe_check_p;
+  input wire safe_restore_p;
+  input wire [DW-1:0] safe_check_mask;
+  output wire lane_sig_valid;
+  output wire [DW-1:0] lane_sig_data;
+  output wire lane_restore_done_p;
 
   // This memory's row of the tables
   localparam integer ROWS = HB_MEM_ROWS[16*LANE+:16];
@@ -157,9 +169,6 @@ module hb_lane (
   localparam integer COL_W = (CAW > 0) ? CAW : 1;
   localparam integer COUNT_W = 16;
   localparam integer RTAG_W = HB_CTX_W + HB_EL_NOPS_W + AW;
-
-  // The mode flag is for the signature unit, which is not built yet
-  wire lane_bc_unused = ^{seq_bc_transparent};
 
   // Element context ring. A read carries only the two-bit context of its element. The
   // barrier and broadcast keep element starts at least three cycles apart, so a context is
@@ -255,6 +264,27 @@ module hb_lane (
     end
   end
 
+  // In-field controls. The transparent flag and the in-field commands change only while the
+  // lane is idle.
+  reg lane_transparent_s0;
+  reg lane_safe_check_s0;
+  reg lane_safe_restore_s0;
+  reg [2:0] lane_bc_elem_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_transparent_s0 <= 1'b0;
+      lane_safe_check_s0 <= 1'b0;
+      lane_safe_restore_s0 <= 1'b0;
+      lane_bc_elem_s0 <= 3'd0;
+    end else begin
+      lane_transparent_s0  <= seq_bc_transparent;
+      lane_safe_check_s0   <= safe_check_p;
+      lane_safe_restore_s0 <= safe_restore_p;
+      if (seq_bc_start) lane_bc_elem_s0 <= seq_bc_elem[2:0];
+    end
+  end
+
   // Issue
   wire agen_valid_s1;
   wire agen_rd_s1;
@@ -270,6 +300,11 @@ module hb_lane (
   wire agen_hold;
   wire lane_credit_clean;
   wire lane_credit_drop;
+  wire agen_begin_p;
+  wire agen_end_p;
+  wire agen_stop_p;
+  wire [RAW-1:0] agen_row_pos;
+  wire [COL_W-1:0] agen_col_pos;
 
   hb_agen #(
       .ROWS (ROWS),
@@ -311,7 +346,12 @@ module hb_lane (
       .agen_addr_s1(agen_addr_s1),
       .agen_busy(agen_busy),
       .agen_tag(agen_tag),
-      .agen_hold(agen_hold)
+      .agen_hold(agen_hold),
+      .agen_begin_p(agen_begin_p),
+      .agen_end_p(agen_end_p),
+      .agen_stop_p(agen_stop_p),
+      .agen_row_pos(agen_row_pos),
+      .agen_col_pos(agen_col_pos)
   );
 
   // Data
@@ -333,13 +373,70 @@ module hb_lane (
       .dgen_data_s1(dgen_data_s1)
   );
 
-  // Port
+  // In-field issue, merged with the address generator's, which is idle whenever it runs
   wire port_ret_valid;
   wire [DW-1:0] port_ret_rdata;
   wire [DW-1:0] port_ret_expect;
   wire [RTAG_W-1:0] port_ret_rtag;
   wire port_busy;
-  wire [RTAG_W-1:0] agen_rtag_s1 = {lane_ctx_s1, agen_op_s1, agen_addr_s1};
+  wire cmp_valid_s1;
+  wire [DW-1:0] cmp_bits_s1;
+  wire safe_valid_s1;
+  wire safe_rd_s1;
+  wire safe_cw_s1;
+  wire [AW-1:0] safe_addr_s1;
+  wire [DW-1:0] safe_expect;
+  wire safe_busy;
+
+  hb_safe_lane #(
+      .ROWS (ROWS),
+      .CMUX (CMUX),
+      .RAW  (RAW),
+      .CAW  (CAW),
+      .AW   (AW),
+      .DW   (DW),
+      .RLAT (RLAT),
+      .APERM(APERM),
+      .AINV (AINV)
+  ) u_safe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lane_act_s0(lane_act_s0),
+      .lane_transparent_s0(lane_transparent_s0),
+      .lane_bc_dir_s0(lane_bc_dir_s0),
+      .lane_bc_order_s0(lane_bc_order_s0),
+      .lane_bc_elem_s0(lane_bc_elem_s0),
+      .safe_check_s0(lane_safe_check_s0),
+      .safe_restore_s0(lane_safe_restore_s0),
+      .safe_check_mask(safe_check_mask),
+      .agen_begin_p(agen_begin_p),
+      .agen_end_p(agen_end_p),
+      .agen_stop_p(agen_stop_p),
+      .agen_row_pos(agen_row_pos),
+      .agen_col_pos(agen_col_pos),
+      .port_busy(port_busy),
+      .port_ret_valid(port_ret_valid),
+      .port_ret_rdata(port_ret_rdata),
+      .cmp_valid_s1(cmp_valid_s1),
+      .cmp_bits_s1(cmp_bits_s1),
+      .safe_valid_s1(safe_valid_s1),
+      .safe_rd_s1(safe_rd_s1),
+      .safe_cw_s1(safe_cw_s1),
+      .safe_addr_s1(safe_addr_s1),
+      .safe_expect(safe_expect),
+      .safe_busy(safe_busy),
+      .safe_restore_done_p(lane_restore_done_p),
+      .safe_sig_valid(lane_sig_valid),
+      .safe_sig_data(lane_sig_data)
+  );
+
+  // Port
+  wire port_valid_s1 = agen_valid_s1 || safe_valid_s1;
+  wire port_rd_s1 = agen_rd_s1 || safe_rd_s1;
+  wire port_cw_s1 = agen_cw_s1 || safe_cw_s1;
+  wire [AW-1:0] port_addr_s1 = safe_valid_s1 ? safe_addr_s1 : agen_addr_s1;
+  wire [HB_EL_NOPS_W-1:0] port_op_s1 = safe_valid_s1 ? {HB_EL_NOPS_W{1'b0}} : agen_op_s1;
+  wire [RTAG_W-1:0] agen_rtag_s1 = {lane_ctx_s1, port_op_s1, port_addr_s1};
 
   hb_port #(
       .AW      (AW),
@@ -353,11 +450,11 @@ module hb_lane (
   ) u_port (
       .clk(clk),
       .rst_n(rst_n),
-      .agen_valid_s1(agen_valid_s1),
-      .agen_rd_s1(agen_rd_s1),
+      .agen_valid_s1(port_valid_s1),
+      .agen_rd_s1(port_rd_s1),
       .agen_wr_s1(agen_wr_s1),
-      .agen_cw_s1(agen_cw_s1),
-      .agen_addr_s1(agen_addr_s1),
+      .agen_cw_s1(port_cw_s1),
+      .agen_addr_s1(port_addr_s1),
       .agen_rtag_s1(agen_rtag_s1),
       .dgen_data_s1(dgen_data_s1),
       .sched_por_tm(sched_por_tm),
@@ -384,9 +481,10 @@ module hb_lane (
       .port_busy(port_busy)
   );
 
-  // Compare
+  // Compare. In transparent mode the expected word comes from the in-field part.
   wire cmp_busy;
   wire [RTAG_W-1:0] cmp_rtag_s1;
+  wire [DW-1:0] cmp_expect = lane_transparent_s0 ? safe_expect : port_ret_expect;
 
   hb_cmp_lane #(
       .DW(DW),
@@ -395,20 +493,23 @@ module hb_lane (
       .clk(clk),
       .rst_n(rst_n),
       .sched_clr_p(sched_clr_p),
+      .cmp_quiet(lane_transparent_s0),
       .port_ret_valid(port_ret_valid),
       .port_ret_rdata(port_ret_rdata),
-      .port_ret_expect(port_ret_expect),
+      .port_ret_expect(cmp_expect),
       .port_ret_rtag(port_ret_rtag),
       .cmp_busy(cmp_busy),
-      .cmp_valid_s1(lane_cmp_valid_s1),
+      .cmp_valid_s1(cmp_valid_s1),
       .cmp_fail_s1(lane_cmp_fail_s1),
-      .cmp_bits_s1(lane_cmp_bits_s1),
+      .cmp_bits_s1(cmp_bits_s1),
       .cmp_rtag_s1(cmp_rtag_s1),
       .lane_fail(lane_fail),
       .lane_fail_count(lane_fail_count)
   );
 
   // Compare record
+  assign lane_cmp_valid_s1 = cmp_valid_s1;
+  assign lane_cmp_bits_s1  = cmp_bits_s1;
   wire [HB_CTX_W-1:0] cmp_ctx_s1 = cmp_rtag_s1[RTAG_W-1-:HB_CTX_W];
 
   assign lane_cmp_addr_s1 = cmp_rtag_s1[0+:AW];
@@ -481,6 +582,7 @@ module hb_lane (
 
   // Barrier answers, both taken from the registers of one edge
   assign lane_tag = agen_tag;
-  assign lane_idle = !(agen_busy || agen_valid_s1 || port_busy || cmp_busy);
+  assign lane_idle = !(agen_busy || agen_valid_s1 || port_busy || cmp_busy || safe_busy ||
+      safe_valid_s1);
 
 endmodule

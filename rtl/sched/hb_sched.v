@@ -23,6 +23,8 @@ module hb_sched (
     acc_budget,
     acc_wdog,
     safe_claim,
+    safe_lane_act,
+    acc_cmd_pend,
     seq_busy,
     seq_done_p,
     seq_aborted,
@@ -73,7 +75,8 @@ module hb_sched (
     sched_alloc_mask,
     sched_bira_clr_p,
     sched_repair_busy,
-    sched_err_set
+    sched_err_set,
+    sched_safe_grant_p
 );
   `include "hb_defs.vh"
   `include "hb_cfg.vh"
@@ -118,6 +121,8 @@ module hb_sched (
   input wire [15:0] acc_budget;
   input wire [31:0] acc_wdog;
   input wire safe_claim;
+  input wire [HB_NMEM-1:0] safe_lane_act;
+  input wire acc_cmd_pend;
   input wire seq_busy;
   input wire seq_done_p;
   input wire seq_aborted;
@@ -169,6 +174,7 @@ module hb_sched (
   output wire sched_bira_clr_p;
   output wire sched_repair_busy;
   output wire [HB_ERR_W-1:0] sched_err_set;
+  output wire sched_safe_grant_p;
 
   reg [3:0] state_q;
   reg [1:0] owner_q;
@@ -229,6 +235,7 @@ module hb_sched (
   wire claim_ok;
   wire run_mfg;
   wire run_por;
+  wire run_safe;
   wire run_active;
   wire cmd_abort;
   wire release_abort;
@@ -268,7 +275,11 @@ module hb_sched (
 
   // Engine arbiter
   assign start_ok = acc_cmd_start_p & ready_q & (owner_q == HB_OWN_NONE) & (state_q == ST_IDLE);
-  assign claim_ok = safe_claim & ready_q & (owner_q == HB_OWN_NONE) & (state_q == ST_IDLE);
+  // A command still on its way from the register file holds the claim off, so a run
+  // accepted in the same cycle as a claim always wins.
+  assign claim_ok = safe_claim & ready_q & (owner_q == HB_OWN_NONE) & (state_q == ST_IDLE) &
+      ~acc_cmd_start_p & ~acc_cmd_repair_apply_p & ~acc_cmd_pend;
+  assign run_safe = owner_q == HB_OWN_SAFE;
   assign run_mfg = owner_q == HB_OWN_MFG;
   assign run_por = owner_q == HB_OWN_POR;
   assign analyzing = (state_q == ST_SETTLE) | (state_q == ST_ALLOC) | (state_q == ST_TALLY) |
@@ -617,13 +628,15 @@ module hb_sched (
   end
 
   assign sched_seq_start_p = seq_start_q;
-  assign sched_seq_alg = run_alg_q;
+  // The in-field client runs transparent March C- on its one memory with the log and the
+  // analysis off
+  assign sched_seq_alg = run_safe ? HB_ALG_TMARCHCM : run_alg_q;
   assign sched_seq_ustart = run_ustart_q;
   assign sched_seq_abort = seq_abort_q;
-  assign sched_seq_transparent = 1'b0;
-  assign sched_log_en = run_log_q;
-  assign sched_bira_en = run_bira_q;
-  assign sched_lane_act = lane_act_q;
+  assign sched_seq_transparent = run_safe;
+  assign sched_log_en = run_log_q & ~run_safe;
+  assign sched_bira_en = run_bira_q & ~run_safe;
+  assign sched_lane_act = run_safe ? safe_lane_act : lane_act_q;
   assign sched_por_tm = por_tm_q;
   assign sched_req = req_q;
   assign sched_clr_p = clr_q;
@@ -647,5 +660,6 @@ module hb_sched (
   assign sched_bira_clr_p = seq_start_q;
   assign sched_repair_busy = (state_q == ST_LOAD) | (state_q == ST_CHAIN);
   assign sched_err_set = err_set_q;
+  assign sched_safe_grant_p = claim_ok;
 
 endmodule

@@ -24,6 +24,8 @@ HAMMER_LSB = 53
 PARITY_BIT = 63
 
 OP_CODES = {"w0": 0, "w1": 1, "r0": 2, "r1": 3}
+# Read-then-write-complement, used by the transparent test
+OP_CODES.update({"rwc0": 4, "rwc1": 5})
 DIR_CODES = {"U": 0, "D": 1, "A": 0}
 DIR_SYMBOLS = {"U": "up", "D": "down", "A": "any"}
 AMODE_CODES = {"ALL": 0, "WL": 1, "NBR": 2}
@@ -117,6 +119,20 @@ ALGORITHMS = [
             ("A", "WL", "w1"),
             ("A", "NBR", "r1", {"loop": 1, "lstart": 2, "lcount": LCOUNT_ROWS}),
             ("A", "ALL", "r1"),
+        ],
+    ),
+    # Transparent March C- for the in-field test. The reads of elements 2 and 4 expect the
+    # complement, and the in-field manager inverts their words before the signature.
+    (
+        11,
+        "transparent March C-",
+        [
+            ("U", "ALL", "r0"),
+            ("U", "ALL", "rwc0"),
+            ("U", "ALL", "rwc1"),
+            ("D", "ALL", "rwc0"),
+            ("D", "ALL", "rwc1"),
+            ("U", "ALL", "r0"),
         ],
     ),
 ]

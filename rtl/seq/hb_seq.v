@@ -717,9 +717,12 @@ module hb_seq (
     end else begin
       seq_bc_start_q <= seq_issue;
 
+      // The transparent flag follows the client while the sequencer is idle, because the
+      // in-field self-check and restore run with the sequencer stopped.
+      if (!seq_busy) seq_bc_transparent_q <= sched_seq_transparent;
+
       if (seq_start) begin
-        seq_bc_transparent_q <= sched_seq_transparent;
-        seq_bc_log_en_q <= sched_log_en;
+        seq_bc_log_en_q  <= sched_log_en;
         seq_bc_bira_en_q <= sched_bira_en;
       end
 

@@ -170,6 +170,23 @@ module hb_seq_rom (
         6'd6: rom_elem = 64'h8000000080000003;
         default: rom_elem = 64'h8000000000000000;
       endcase
+      // transparent March C-
+      5'd11:
+      case (rom_index)
+        // up ALL(r0)
+        6'd0: rom_elem = 64'h8000000000000002;
+        // up ALL(rwc0)
+        6'd1: rom_elem = 64'h8000000000000004;
+        // up ALL(rwc1)
+        6'd2: rom_elem = 64'h0000000000000005;
+        // down ALL(rwc0)
+        6'd3: rom_elem = 64'h0000000008000004;
+        // down ALL(rwc1)
+        6'd4: rom_elem = 64'h8000000008000005;
+        // up ALL(r0)
+        6'd5: rom_elem = 64'h0000000080000002;
+        default: rom_elem = 64'h8000000000000000;
+      endcase
       default: rom_elem = 64'h8000000000000000;
     endcase
   end

@@ -180,8 +180,10 @@ logic [NMEM*16-1:0] mem_fail_count = '0;
 logic [31:0] log_status = 32'd0;
 logic [31:0] fuse_status = 32'd0;
 logic [31:0] safe_status = 32'd0;
-logic [NMEM-1:0] safe_failed = '0;
-logic [NMEM-1:0] safe_skipped = '0;
+logic [NMEM-1:0] safe_failed_set = '0;
+logic [NMEM-1:0] safe_skipped_set = '0;
+wire alarm;
+wire acc_cmd_pend;
 
 hb_acc u_acc (
     .clk(clk),
@@ -205,6 +207,8 @@ hb_acc u_acc (
     .pready(pready),
     .pslverr(pslverr),
     .irq(irq),
+    .alarm(alarm),
+    .acc_cmd_pend(acc_cmd_pend),
     .acc_cmd_start_p(acc_cmd_start_p),
     .acc_cmd_abort_p(acc_cmd_abort_p),
     .acc_cmd_fuse_append_p(acc_cmd_fuse_append_p),
@@ -252,8 +256,8 @@ hb_acc u_acc (
     .log_status(log_status),
     .fuse_status(fuse_status),
     .safe_status(safe_status),
-    .safe_failed(safe_failed),
-    .safe_skipped(safe_skipped)
+    .safe_failed_set(safe_failed_set),
+    .safe_skipped_set(safe_skipped_set)
 );
 
 // The BIST clock can be held to keep an access in flight
@@ -388,6 +392,8 @@ logic [31:0] m_budget;
 logic [31:0] m_wdog;
 logic [31:0] m_err;
 logic [31:0] m_irq_en;
+logic [31:0] m_safe_failed;
+logic [31:0] m_safe_skipped;
 logic [31:0] m_scratch;
 logic [31:0] m_safe_ctrl;
 logic [31:0] m_safe_period;
@@ -404,6 +410,8 @@ task automatic model_reset();
   m_wdog = 32'h0001_0000;
   m_err = 32'd0;
   m_irq_en = 32'd0;
+  m_safe_failed = 32'd0;
+  m_safe_skipped = 32'd0;
   m_scratch = 32'd0;
   m_safe_ctrl = 32'd0;
   m_safe_period = 32'h0010_0000;
@@ -445,9 +453,8 @@ function automatic int reg_kind(logic [11:0] a, output logic [31:0] writable, ou
   case (a)
     A_ID, A_BUILD, A_STATUS, A_MEM_DONE, A_MEM_FAIL, A_MEM_SKIP, A_MEM_UNREP: return K_RO;
     A_MEM_REPAIRED, A_ERR_INFO, A_LOG_STATUS, A_FUSE_STATUS, A_SAFE_STATUS: return K_RO;
-    A_SAFE_FAILED, A_SAFE_SKIPPED: return K_RO;
     A_CMD: return K_W1P;
-    A_ERR: return K_W1C;
+    A_ERR, A_SAFE_FAILED, A_SAFE_SKIPPED: return K_W1C;
     A_LOG_FREE: return K_WO;
     A_RUN_CFG: begin
       writable = 32'h0007_3F1F;
@@ -469,7 +476,7 @@ function automatic int reg_kind(logic [11:0] a, output logic [31:0] writable, ou
       writable = 32'hFFFF_FFFF;
       guarded  = 1'b1;
     end
-    A_IRQ_EN: writable = 32'h0000_0003;
+    A_IRQ_EN: writable = 32'h0000_0007;
     A_SCRATCH: writable = 32'hFFFF_FFFF;
     A_SAFE_CTRL: writable = 32'h0000_7F03;
     A_SAFE_PERIOD: writable = 32'hFFFF_FFFF;
@@ -551,8 +558,8 @@ function automatic logic [31:0] model_read(logic [11:0] a);
     A_SAFE_MASK: return m_safe_mask;
     A_SAFE_GNT_TO: return m_safe_gnt_to;
     A_SAFE_STATUS: return safe_status & 32'h0001_0F1F;
-    A_SAFE_FAILED: return widen(safe_failed);
-    A_SAFE_SKIPPED: return widen(safe_skipped);
+    A_SAFE_FAILED: return m_safe_failed;
+    A_SAFE_SKIPPED: return m_safe_skipped;
     default: return 32'd0;
   endcase
 endfunction
@@ -603,7 +610,9 @@ function automatic bit model_access(bit write, logic [11:0] a, logic [31:0] data
   if (guarded && engine_held()) return 1'b1;
   if (kind == K_W1P) return command_refused(data, strb);
   if (kind == K_W1C) begin
-    m_err &= ~(data & mask & 32'h0000_07FF);
+    if (a == A_SAFE_FAILED) m_safe_failed &= ~(data & mask);
+    else if (a == A_SAFE_SKIPPED) m_safe_skipped &= ~(data & mask);
+    else m_err &= ~(data & mask & 32'h0000_07FF);
     return 1'b0;
   end
   if (kind == K_WO) return 1'b0;
@@ -660,8 +669,6 @@ task automatic randomize_inputs();
     mem_skip[i] = rnd() % 2 == 0;
     mem_unrep[i] = rnd() % 2 == 0;
     mem_repaired[i] = rnd() % 2 == 0;
-    safe_failed[i] = rnd() % 2 == 0;
-    safe_skipped[i] = rnd() % 2 == 0;
     mem_fail_count[16*i+:16] = 16'(rnd());
   end
   log_status  = rnd();

@@ -287,6 +287,54 @@ module tb_apb;
     log_status = 32'd0;
   endtask
 
+  // SAFE_FAILED and SAFE_SKIPPED: set by pulses, write-one-to-clear. irq and alarm follow
+  // ERR.SAFE and ERR.GNT.
+  task automatic test_safe_bits();
+    logic [NMEM-1:0] bits;
+    bits = NMEM'({$urandom, $urandom}) | NMEM'(1);
+    @(posedge clk);
+    #1ns;
+    safe_failed_set  = bits;
+    safe_skipped_set = ~bits;
+    @(posedge clk);
+    #1ns;
+    safe_failed_set  = '0;
+    safe_skipped_set = '0;
+    m_safe_failed    = widen(bits);
+    m_safe_skipped   = widen(~bits);
+    settle(2);
+    apb_read(A_SAFE_FAILED, "SAFE_FAILED after set pulses");
+    apb_read(A_SAFE_SKIPPED, "SAFE_SKIPPED after set pulses");
+    apb_checked(1'b1, A_SAFE_FAILED, 32'h0000_00FF, 4'b0001, "SAFE_FAILED clear byte 0");
+    apb_read(A_SAFE_FAILED, "SAFE_FAILED after byte 0 clear");
+    apb_write(A_SAFE_SKIPPED, 32'hFFFF_FFFF, "SAFE_SKIPPED clear all");
+    apb_read(A_SAFE_SKIPPED, "SAFE_SKIPPED clear");
+    apb_write(A_SAFE_FAILED, 32'hFFFF_FFFF, "SAFE_FAILED clear all");
+    apb_read(A_SAFE_FAILED, "SAFE_FAILED clear");
+
+    sched_done = 1'b0;
+    log_status = 32'd0;
+    apb_write(A_IRQ_EN, 32'h4, "IRQ_EN.SAFE on");
+    settle(3);
+    check(irq === 1'b0 && alarm === 1'b0, "irq and alarm low without ERR.SAFE");
+    pulse_err(11'h200);
+    settle(2);
+    check(irq === 1'b1 && alarm === 1'b1, "irq and alarm with ERR.SAFE");
+    apb_write(A_ERR, 32'h200, "ERR.SAFE clear");
+    m_err = 32'd0;
+    settle(2);
+    check(irq === 1'b0 && alarm === 1'b0, "alarm falls when software clears ERR.SAFE");
+    pulse_err(11'h008);
+    settle(2);
+    check(irq === 1'b1 && alarm === 1'b0, "irq with ERR.GNT, no alarm");
+    apb_write(A_IRQ_EN, 32'h3, "IRQ_EN.SAFE off");
+    settle(3);
+    check(irq === 1'b0, "irq low with IRQ_EN.SAFE off");
+    apb_write(A_ERR, 32'h008, "ERR.GNT clear");
+    m_err = 32'd0;
+    apb_write(A_IRQ_EN, 32'h0, "IRQ_EN off");
+  endtask
+
   // LOG_FREE goes out on the window bus
   task automatic test_log_free();
     int writes = unit_log_free_writes;
@@ -695,6 +743,7 @@ module tb_apb;
     test_err();
     test_pslverr();
     test_irq();
+    test_safe_bits();
     test_log_free();
     randomize_inputs();
     test_reset_values();

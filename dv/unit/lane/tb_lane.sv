@@ -244,7 +244,13 @@ module tb_lane;
         .lane_window(lane_window[lane]),
         .lane_port_err_p(lane_port_err_p[lane]),
         .lane_fail(lane_fail[lane]),
-        .lane_fail_count(lane_fail_count[HB_MS_COUNT_W*lane+:HB_MS_COUNT_W])
+        .lane_fail_count(lane_fail_count[HB_MS_COUNT_W*lane+:HB_MS_COUNT_W]),
+        .safe_check_p(1'b0),
+        .safe_restore_p(1'b0),
+        .safe_check_mask({DW{1'b0}}),
+        .lane_sig_valid(),
+        .lane_sig_data(),
+        .lane_restore_done_p()
     );
 
     tb_lane_sram #(

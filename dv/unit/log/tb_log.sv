@@ -293,7 +293,13 @@ module tb_log;
         .lane_cmp_op_s1(lane_cmp_op_s1[HB_EL_NOPS_W*lane+:HB_EL_NOPS_W]),
         .lane_cmp_elem_s1(lane_cmp_elem_s1[HB_PROG_AW*lane+:HB_PROG_AW]),
         .lane_cmp_iter_s1(lane_cmp_iter_s1[16*lane+:16]),
-        .lane_log_hold(lane_log_hold[lane])
+        .lane_log_hold(lane_log_hold[lane]),
+        .safe_check_p(1'b0),
+        .safe_restore_p(1'b0),
+        .safe_check_mask({DW{1'b0}}),
+        .lane_sig_valid(),
+        .lane_sig_data(),
+        .lane_restore_done_p()
     );
 
     tb_log_sram #(

@@ -34,6 +34,8 @@ module tb_sched;
   logic [15:0] acc_budget;
   logic [31:0] acc_wdog;
   logic safe_claim;
+  mask_t safe_lane_act;
+  logic sched_safe_grant_p;
   logic seq_busy;
   logic seq_done_p;
   logic seq_aborted;
@@ -103,6 +105,8 @@ module tb_sched;
       .acc_budget(acc_budget),
       .acc_wdog(acc_wdog),
       .safe_claim(safe_claim),
+      .safe_lane_act(safe_lane_act),
+      .acc_cmd_pend(1'b0),
       .seq_busy(seq_busy),
       .seq_done_p(seq_done_p),
       .seq_aborted(seq_aborted),
@@ -153,7 +157,8 @@ module tb_sched;
       .sched_alloc_mask(sched_alloc_mask),
       .sched_bira_clr_p(sched_bira_clr_p),
       .sched_repair_busy(sched_repair_busy),
-      .sched_err_set(sched_err_set)
+      .sched_err_set(sched_err_set),
+      .sched_safe_grant_p(sched_safe_grant_p)
   );
 
   // Results
@@ -1104,6 +1109,7 @@ module tb_sched;
     acc_budget = 16'hFFFF;
     acc_wdog = 32'h0001_0000;
     safe_claim = 1'b0;
+    safe_lane_act = '0;
     weight_sum = 0;
     weight_max = 0;
     for (int index = 0; index < NM; index++) begin

@@ -455,7 +455,8 @@ module tb_seq;
     $fatal(1, "reference interpreter did not terminate");
   endfunction
 
-  // Built-in element lists as given in the algorithm table: A either order, U up, D down
+  // Built-in element lists as given in the algorithm table: A either order, U up, D down,
+  // and c for a read-then-write-complement
   function automatic void table_list(string text, ref elem_t want[$]);
     int pos = 0;
     want.delete();
@@ -476,7 +477,7 @@ module tb_seq;
       while (text.getc(
           pos
       ) != ")") begin
-        item.ops[3*count+2] = 1'b0;
+        item.ops[3*count+2] = text.getc(pos) == "c";
         item.ops[3*count+1] = text.getc(pos) == "r";
         item.ops[3*count]   = text.getc(pos + 1) == "1";
         count++;
@@ -657,6 +658,10 @@ module tb_seq;
     return act;
   endfunction
 
+  function automatic logic [NM-1:0] random_lane();
+    return 1 << $urandom_range(NM - 1, 0);
+  endfunction
+
   // Window tests
   task automatic test_window();
     logic [31:0] data;
@@ -750,10 +755,14 @@ module tb_seq;
     disturb_list(max_rows('1), want);
     run_check("disturb all lanes", HB_ALG_DISTURB, 0, '1, want);
 
+    // Transparent March C-: the reads of elements 2 and 4 expect the complement
+    table_list("U(r0);U(c0);U(c1);D(c0);D(c1);U(r0)", want);
+    run_check("ALG 11 one lane", HB_ALG_TMARCHCM, 0, random_lane(), want);
+    run_check("ALG 11 all lanes", HB_ALG_TMARCHCM, 0, '1, want);
+
     // Unbuilt algorithms never broadcast
     want.delete();
     run_check("ALG 9 refused by the sequencer", HB_ALG_PROC2, 0, '1, want, 0);
-    run_check("ALG 11 refused by the sequencer", HB_ALG_TMARCHCM, 0, '1, want, 0);
   endtask
 
   // User programs: nested loops, ISEL and per-memory bounds

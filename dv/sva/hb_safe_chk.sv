@@ -1,0 +1,93 @@
+// In-field manager invariants: requests only over a low grant and only while the manager
+// holds the engine, engine commands only inside the claim, release within its bound
+module hb_safe_chk (
+    clk,
+    rst_n,
+    own_gnt,
+    safe_req,
+    safe_claim,
+    sched_safe_grant_p,
+    safe_seq_start_p,
+    safe_seq_abort,
+    safe_check_p,
+    safe_restore_p,
+    mem_q,
+    window_q,
+    gnt_q,
+    in_window
+);
+  `include "hb_defs.vh"
+  `include "hb_cfg.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [HB_NMEM-1:0] own_gnt;
+  input wire [HB_NMEM-1:0] safe_req;
+  input wire safe_claim;
+  input wire sched_safe_grant_p;
+  input wire safe_seq_start_p;
+  input wire safe_seq_abort;
+  input wire safe_check_p;
+  input wire safe_restore_p;
+  input wire [HB_NMEM-1:0] mem_q;
+  input wire window_q;
+  input wire gnt_q;
+  input wire in_window;
+
+  // The engine is held from the granted claim until the claim falls
+  reg held_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) held_q <= 1'b0;
+    else if (sched_safe_grant_p) held_q <= 1'b1;
+    else if (!safe_claim) held_q <= 1'b0;
+  end
+
+  // Release bound: 2N+64 cycles for the N words of the memory
+  integer depth;
+  integer mem_index;
+  always @(*) begin
+    depth = 0;
+    for (mem_index = 0; mem_index < HB_NMEM; mem_index = mem_index + 1) begin
+      if (mem_q[mem_index]) depth = {16'd0, HB_MEM_DEPTH[16*mem_index+:16]};
+    end
+  end
+
+  reg releasing_q;
+  integer release_cycles_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      releasing_q <= 1'b0;
+      release_cycles_q <= 0;
+    end else if (safe_req == {HB_NMEM{1'b0}}) begin
+      releasing_q <= 1'b0;
+      release_cycles_q <= 0;
+    end else if (releasing_q || (in_window && window_q && !gnt_q)) begin
+      releasing_q <= 1'b1;
+      release_cycles_q <= release_cycles_q + 1;
+    end
+  end
+
+  // One client: every engine command of the manager lies inside its granted claim
+  a_commands_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (safe_seq_start_p || safe_seq_abort || safe_check_p || safe_restore_p) |-> held_q);
+
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (safe_req != {HB_NMEM{1'b0}}) |-> held_q);
+
+  a_req_one_memory :
+  assert property (@(posedge clk) disable iff (!rst_n) (safe_req & ~mem_q) == {HB_NMEM{1'b0}});
+
+  // A window never opens on a stale grant: the request rises only over a low grant
+  a_req_after_gnt_low :
+  assert property (@(posedge clk) disable iff (!rst_n) (safe_req & ~$past(
+      safe_req
+  ) & $past(
+      own_gnt
+  )) == {HB_NMEM{1'b0}});
+
+  a_release_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) releasing_q |->
+      (release_cycles_q <= 2 * depth + 64));
+
+endmodule
