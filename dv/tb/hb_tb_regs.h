@@ -62,6 +62,7 @@ constexpr int st_elem_width = 6;
 
 constexpr uint32_t irq_done = 1u << 0;
 constexpr uint32_t irq_log = 1u << 1;
+constexpr uint32_t irq_safe = 1u << 2;
 
 constexpr uint32_t err_prog = 1u << 0;
 constexpr uint32_t err_wdog = 1u << 1;
@@ -181,7 +182,7 @@ inline info lookup(uint32_t addr, const hb_build_cfg& b) {
     case mem_skip: set(access::ro, 0, 0, "MEM_SKIP"); break;
     case mem_unrep: set(access::ro, 0, 0, "MEM_UNREP"); break;
     case mem_repaired: set(access::ro, 0, 0, "MEM_REPAIRED"); break;
-    case irq_en: set(access::rw, 0, irq_done | irq_log, "IRQ_EN"); break;
+    case irq_en: set(access::rw, 0, irq_done | irq_log | irq_safe, "IRQ_EN"); break;
     case err_info: set(access::ro, 0, 0, "ERR_INFO"); break;
     case scratch: set(access::rw, 0, 0xFFFFFFFFu, "SCRATCH"); break;
     case log_status: set(access::ro, 0, 0, "LOG_STATUS"); break;
@@ -192,8 +193,8 @@ inline info lookup(uint32_t addr, const hb_build_cfg& b) {
     case safe_mask: set(access::rw, 0, all_mems, "SAFE_MASK"); break;
     case safe_gnt_to: set(access::rw, 0x1000, 0xFFFF, "SAFE_GNT_TO"); break;
     case safe_status: set(access::ro, 0, 0, "SAFE_STATUS"); break;
-    case safe_failed: set(access::ro, 0, 0, "SAFE_FAILED"); break;
-    case safe_skipped: set(access::ro, 0, 0, "SAFE_SKIPPED"); break;
+    case safe_failed: set(access::w1c, 0, 0, "SAFE_FAILED"); break;
+    case safe_skipped: set(access::w1c, 0, 0, "SAFE_SKIPPED"); break;
     default: break;
   }
   return r;

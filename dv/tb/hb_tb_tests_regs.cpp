@@ -413,8 +413,8 @@ HB_TB_TEST(pslverr) {
                                        hb_reg::mem_done,    hb_reg::mem_fail,     hb_reg::mem_skip,
                                        hb_reg::mem_unrep,   hb_reg::mem_repaired, hb_reg::err_info,
                                        hb_reg::log_status,  hb_reg::fuse_status,  hb_reg::safe_status,
-                                       hb_reg::safe_failed, hb_reg::safe_skipped, hb_reg::mem_stat,
-                                       hb_reg::repair,      hb_reg::log,          hb_reg::param};
+                                       hb_reg::mem_stat,    hb_reg::repair,       hb_reg::log,
+                                       hb_reg::param};
     for (uint32_t addr : read_only) expect_refused(env, tap, addr, 0xA5A5A5A5, "read-only");
 
     // Undefined algorithms and the in-field one

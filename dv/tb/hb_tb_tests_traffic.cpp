@@ -121,7 +121,7 @@ class register_model {
       case 0x030: set(access_type::read_only, 0, 0, "MEM_SKIP"); break;
       case 0x034: set(access_type::read_only, 0, 0, "MEM_UNREP"); break;
       case 0x038: set(access_type::read_only, 0, 0, "MEM_REPAIRED"); break;
-      case 0x03C: set(access_type::read_write, 0x3, 0, "IRQ_EN"); break;
+      case 0x03C: set(access_type::read_write, 0x7, 0, "IRQ_EN"); break;
       case 0x040: set(access_type::read_only, 0, 0, "ERR_INFO"); break;
       case 0x044: set(access_type::read_write, 0xFFFFFFFFu, 0, "SCRATCH"); break;
       case 0x050: set(access_type::read_only, 0, 0, "LOG_STATUS"); break;
@@ -132,8 +132,8 @@ class register_model {
       case 0x078: set(access_type::read_write, memories, 0, "SAFE_MASK"); break;
       case 0x07C: set(access_type::read_write, 0xFFFF, 0x1000, "SAFE_GNT_TO"); break;
       case 0x080: set(access_type::read_only, 0, 0, "SAFE_STATUS"); break;
-      case 0x084: set(access_type::read_only, 0, 0, "SAFE_FAILED"); break;
-      case 0x088: set(access_type::read_only, 0, 0, "SAFE_SKIPPED"); break;
+      case 0x084: set(access_type::clear_on_one, 0, 0, "SAFE_FAILED"); break;
+      case 0x088: set(access_type::clear_on_one, 0, 0, "SAFE_SKIPPED"); break;
       default: break;
     }
     return word;
