@@ -210,7 +210,7 @@ module tb_safe;
 
   task automatic send_word(input int index, input word_t word);
     lane_sig_valid <= mask_t'(1) << index;
-    lane_sig_data <= '0;
+    lane_sig_data  <= '0;
     for (int bit_index = 0; bit_index < width_of(index); bit_index++) begin
       lane_sig_data[doff_of(index)+bit_index] <= word[bit_index];
     end
@@ -225,8 +225,8 @@ module tb_safe;
     first = mem_data[0];
     send_word(index, first);
     // The comparator sees the same word against first ^ 2^b, so it reports the check bit
-    send_word(index, safe_check_mask & width_mask(index) ^ (cmp_flip >= 0 ? word_t'(1) << cmp_flip :
-                                                             '0));
+    send_word(index, safe_check_mask & width_mask(index
+              ) ^ (cmp_flip >= 0 ? word_t'(1) << cmp_flip : '0));
   endtask
 
   task automatic run_march(input int index);
@@ -455,14 +455,15 @@ module tb_safe;
     check(err_safe_count - safe_base == expect_alarms, $sformatf(
           "%s: %0d alarms, expected %0d", name, err_safe_count - safe_base, expect_alarms));
     if (expect_alarms > 0) begin
-      check(status_code() == expect_code && status_amem() == index,
-            $sformatf("%s: CODE %0d AMEM %0d", name, status_code(), status_amem()));
+      check(status_code() == expect_code && status_amem() == index, $sformatf(
+            "%s: CODE %0d AMEM %0d", name, status_code(), status_amem()));
       check(failed_seen == (mask_t'(1) << index), {name, ": SAFE_FAILED of the memory"});
     end else begin
       check(failed_seen == '0, $sformatf("%s: no SAFE_FAILED (%b)", name, failed_seen));
     end
     check(own_intact[index] == (expect_alarms == 0), {name, ": own_intact"});
-    check(skipped_seen == '0 && err_gnt_count == gnt_base, $sformatf("%s: not skipped (%b, %0d)", name, skipped_seen, err_gnt_count - gnt_base));
+    check(skipped_seen == '0 && err_gnt_count == gnt_base, $sformatf(
+          "%s: not skipped (%b, %0d)", name, skipped_seen, err_gnt_count - gnt_base));
     if (fault_elem < 0) begin
       for (int address = 0; address < depth_of(index); address++) begin
         if (mem_data[address] != original[address]) begin
@@ -536,7 +537,7 @@ module tb_safe;
     // Period: with SAFE_PERIOD P the first test is due P cycles after EN is set
     period = 37;
     acc_safe_period <= period;
-    acc_safe_mask <= mask_t'(1) << small_mem;
+    acc_safe_mask   <= mask_t'(1) << small_mem;
     lane_mem = small_mem;
     fill_memory(small_mem);
     engine_other <= 1'b1;
@@ -546,8 +547,10 @@ module tb_safe;
     due_cycle = cycle + period;
     while (!safe_claim && cycle < due_cycle + 10) @(posedge clk);
     check(safe_claim && cycle == due_cycle + 1, $sformatf(
-          "claim raised %0d cycles after EN with SAFE_PERIOD %0d", cycle - 1 - due_cycle + period,
-          period));
+          "claim raised %0d cycles after EN with SAFE_PERIOD %0d",
+          cycle - 1 - due_cycle + period,
+          period
+          ));
 
     // The claim waits while another client holds the engine, and EN low drops it
     idle(3 * period);
@@ -565,7 +568,7 @@ module tb_safe;
     idle(300);
     check(claims == 0, "no test with SAFE_PERIOD zero");
     acc_safe_period <= 32'd20;
-    acc_safe_mask <= '0;
+    acc_safe_mask   <= '0;
     idle(100);
     check(claims == 0 && !safe_claim, "no test with SAFE_MASK zero");
     acc_safe_ctrl[HB_SAFE_CTRL_EN] <= 1'b0;
@@ -574,7 +577,7 @@ module tb_safe;
     // Next memory in turn, from the lowest index of the mask after reset
     gnt_delay = 1;
     mask = '0;
-    while ($countones(mask) < 3) mask[$urandom_range(NM - 1, 0)] = 1'b1;
+    while ($countones(mask) < 3) mask[$urandom_range(NM-1, 0)] = 1'b1;
     for (int index = 0; index < NM; index++) if (mask[index]) expected_order.push_back(index);
     for (int index = 0; index < NM; index++) if (mask[index]) expected_order.push_back(index);
     for (int turn = 0; turn < expected_order.size(); turn++) begin
@@ -591,12 +594,12 @@ module tb_safe;
       wait_free(20 * depth_of(index) + 2000, timed_out);
       check(!timed_out, $sformatf("turn %0d ends", turn));
     end
-    check(order == expected_order, $sformatf("memories in turn %p, expected %p", order,
-                                             expected_order));
+    check(order == expected_order, $sformatf(
+          "memories in turn %p, expected %p", order, expected_order));
     check(err_safe_count == 0 && err_gnt_count == 0, "clean turns raise nothing");
 
     // A period that ends while a test is under way is lost
-    claims = 0;
+    claims   = 0;
     lane_mem = large_mem;
     fill_memory(large_mem);
     acc_safe_mask <= mask_t'(1) << large_mem;
@@ -652,7 +655,7 @@ module tb_safe;
       name = $sformatf("fault before its read in element %0d", elem);
       fault_elem = elem;
       fault_addr = $urandom_range(depth_of(small_mem) - 1, 0);
-      fault_bit  = $urandom_range(width_of(small_mem) - 1, 0);
+      fault_bit = $urandom_range(width_of(small_mem) - 1, 0);
       run_test(small_mem, name);
       mismatches = expected_mismatches(5);
       check(mismatches == 6 - elem, $sformatf("%s: %0d mismatching elements", name, mismatches));
@@ -662,7 +665,7 @@ module tb_safe;
 
     // Grant timeout: the request falls between SAFE_GNT_TO and SAFE_GNT_TO + 4 cycles after
     // it rose, with own_intact high and the memory skipped
-    never_gnt = mask_t'(1) << small_mem;
+    never_gnt  = mask_t'(1) << small_mem;
     acc_safe_gnt_to <= 16'd57;
     lane_mem = small_mem;
     fill_memory(small_mem);
@@ -674,8 +677,8 @@ module tb_safe;
     wait_free(500, timed_out);
     check(!timed_out, "timeout: engine freed");
     idle(2);
-    check(req_fall_cycle - req_rise_cycle >= 57 && req_fall_cycle - req_rise_cycle <= 61,
-          $sformatf("timeout: request up for %0d cycles", req_fall_cycle - req_rise_cycle));
+    check(req_fall_cycle - req_rise_cycle >= 57 && req_fall_cycle - req_rise_cycle <= 61, $sformatf(
+          "timeout: request up for %0d cycles", req_fall_cycle - req_rise_cycle));
     idle(2);
     check(skipped_seen == (mask_t'(1) << small_mem) && err_gnt_count - gnt_base == 1,
           "timeout: SAFE_SKIPPED and ERR.GNT");
@@ -683,7 +686,7 @@ module tb_safe;
     never_gnt = '0;
 
     // A grant left high holds the request back, and the test runs once it falls
-    hold_gnt = mask_t'(1) << small_mem;
+    hold_gnt  = mask_t'(1) << small_mem;
     acc_safe_gnt_to <= 16'd1000;
     idle(3);
     fork

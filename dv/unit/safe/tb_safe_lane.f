@@ -1,0 +1,16 @@
++incdir+rtl/cfg/small
++incdir+rtl/include
+rtl/lane/hb_agen.v
+rtl/lane/hb_dgen.v
+rtl/lane/hb_port.v
+rtl/lane/hb_cmp_lane.v
+rtl/lane/hb_safe_lane.v
+rtl/bira/hb_bira_word.v
+rtl/bira/hb_bira_lane.v
+rtl/lane/hb_lane.v
+dv/sva/hb_port_chk.sv
+dv/sva/hb_lane_chk.sv
+dv/sva/hb_lane_bind.sv
+dv/sva/hb_lane_safe_chk.sv
+dv/sva/hb_lane_safe_bind.sv
+dv/unit/safe/tb_safe_lane.sv
