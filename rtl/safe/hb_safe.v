@@ -240,16 +240,27 @@ module hb_safe (
     end
   end
 
-  // Period counter
+  // Period counter. The last count of a period is registered from SAFE_PERIOD, so the
+  // compare runs beside the increment instead of after it.
   reg [31:0] period_count_q;
-  wire [31:0] period_next = period_count_q + 32'd1;
-  wire period_zero = (acc_safe_period == 32'd0);
-  wire period_end = cfg_en && sched_ready && !period_zero && (period_next >= acc_safe_period);
+  reg [31:0] period_last_q;
+  reg period_zero_q;
+  wire period_end = cfg_en && sched_ready && !period_zero_q && (period_count_q >= period_last_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      period_last_q <= 32'd0;
+      period_zero_q <= 1'b1;
+    end else begin
+      period_last_q <= acc_safe_period - 32'd1;
+      period_zero_q <= (acc_safe_period == 32'd0);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) period_count_q <= 32'd0;
-    else if (!cfg_en || period_zero || period_end) period_count_q <= 32'd0;
-    else if (sched_ready) period_count_q <= period_next;
+    else if (!cfg_en || period_zero_q || period_end) period_count_q <= 32'd0;
+    else if (sched_ready) period_count_q <= period_count_q + 32'd1;
   end
 
   // Test control
