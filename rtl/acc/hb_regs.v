@@ -210,7 +210,7 @@ module hb_regs (
   localparam [31:0] ERR_INFO_MASK = 32'h0000_1F1F;
   localparam [31:0] LOG_STATUS_MASK = 32'h0000_FF3F;
   localparam [31:0] FUSE_STATUS_MASK = 32'h00FF_FF03;
-  localparam [31:0] SAFE_STATUS_MASK = 32'h0001_0F1F;
+  localparam [31:0] SAFE_STATUS_MASK = 32'h1F01_0F1F;
 
   integer reg_index;
 

@@ -557,7 +557,7 @@ function automatic logic [31:0] model_read(logic [11:0] a);
     A_SAFE_PERIOD: return m_safe_period;
     A_SAFE_MASK: return m_safe_mask;
     A_SAFE_GNT_TO: return m_safe_gnt_to;
-    A_SAFE_STATUS: return safe_status & 32'h0001_0F1F;
+    A_SAFE_STATUS: return safe_status & 32'h1F01_0F1F;
     A_SAFE_FAILED: return m_safe_failed;
     A_SAFE_SKIPPED: return m_safe_skipped;
     default: return 32'd0;
