@@ -40,7 +40,7 @@ Units
      - diagnosis log: record select, slot store, free by SEQ, LOG_WAIT and the credit path to the lanes
    * - ``hb_safe``
      - 1
-     - not yet built; ``hb_top`` drives their outputs to the reset values of ``interface.rst``
+     - in-field manager: period, memory in turn, claim, window, signature register, alarms, SAFE status; its lane part ``hb_safe_lane`` sits in every lane
 
 The register file lives inside ``hb_acc`` and is clocked by ``clk``. It owns every
 configuration register and the sticky ``ERR`` bits, which the other units set with one-cycle
@@ -798,4 +798,84 @@ The lane checker adds three properties: a read issues only with a credit in an i
 copy of the count, a hold happens only at a read boundary with that copy at zero, and an
 element context in the lane's ring is rewritten only after the last read that carries it has
 been compared. ``hb_log_chk`` asserts that a failing record always finds a free slot.
+
+In-field manager
+----------------
+
+``hb_safe`` runs one test at a time. When the period counter makes a test due it raises
+``safe_claim``, and ``hb_sched`` grants it with ``sched_safe_grant_p`` in a cycle in which
+the engine is free and no command is on its way from the register file (``acc_cmd_pend``
+covers a CMD write in stage 1 and its pulse), so a run accepted in the same cycle always
+wins. The memory is picked in the grant cycle from the live SAFE_MASK, and the claim stays
+up until the request has fallen. While the scheduler's owner is 3 it drives the in-field
+session itself: ``sched_lane_act`` is the one memory, ``sched_seq_alg`` is 11,
+``sched_seq_transparent`` is high and the log and the analysis are off. ``hb_safe`` starts
+and stops the sequencer with ``safe_seq_start_p`` and ``safe_seq_abort``, which ``hb_top``
+ORs into the scheduler's own pulses.
+
+The test goes through these steps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - what happens
+   * - request
+     - ``own_req[m]`` is loaded with ``mem & ~own_gnt`` per bit, so it rises only over a low grant. The timeout counts from the grant of the claim while a stale grant keeps the request down, and from the rising request after that.
+   * - self-check
+     - ``safe_check_p`` makes the lane read physical (0, 0) twice. The lane keeps the first word and gives its comparator that word with the check bit flipped as the expected word of the second read.
+   * - march
+     - ``safe_seq_start_p`` runs ALG 11. Every word that the lane compares goes to the signature register.
+   * - end
+     - after ``seq_done_p`` and the last compare, the request and the claim fall together and ``own_intact[m]`` takes the result.
+
+Signature path
+~~~~~~~~~~~~~~
+
+In transparent mode the lane's comparator gets an expected word of zero, so ``cmp_bits_s1``
+is the word read, and for the second self-check read it is the comparator's report. The
+comparator's fail output is masked by ``cmp_quiet``, so no fail flag, count, log entry or
+analysis step follows. ``hb_safe_lane`` registers the word (zero when not valid), ``hb_safe``
+ORs the 32 lanes into ``sig_word_q``, and only the next cycle runs the MISR update, so the
+32-lane tree and the update are in different cycles. ``hb_safe`` counts the words itself:
+N words per element, with the inversion of elements 2 and 4 applied there through the
+memory's width mask, the inverse update from the prediction in elements 3 and 4, and a
+compare in the cycle after each element's last word. For the signature self-check the
+register holds d1 in ``predict_q`` while d1 XOR 2\ :sup:`b` is entered from zero, and the
+comparator's result is registered before the alarm, which is also where a testbench can
+force it.
+
+Release and restore
+~~~~~~~~~~~~~~~~~~~
+
+``hb_safe`` sees the grant of the memory through one register. When it is low inside the
+window, a running sequencer gets ``safe_seq_abort`` until it reports done, so the lane stops
+at its next operation boundary and every issued operation completes. Words still arrive in
+that time, and an element whose last word comes in is compared as usual, but the cut
+element never reaches its last word. Only after the sequencer's done does ``hb_safe`` send
+``safe_restore_p``, and the lane sends no word of the restore.
+
+``hb_safe_lane`` follows the address generator: an element end (``agen_end_p``) of element
+1 or 3 leaves every address complemented, one of the other elements leaves none, and an
+abort stop (``agen_stop_p``) records the element and the count position at which it stopped.
+On the restore command it sweeps the element's own count order, from zero up to the stop
+for elements 1 and 3, and from the stop to the end for elements 2 and 4, or all of it when
+the stop fell after element 1 or 3. It issues up to L reads and then their complement-writes
+through the port's complement-write primitive, reports ``lane_restore_done_p`` once the
+port is empty, and ``hb_safe`` then drops the request. Neither the restore nor the
+self-check go through ``hb_agen``, and ``hb_lane`` merges their issue register with the
+address generator's, which is idle whenever they run. The record is cleared whenever the
+transparent flag is low, so every test starts from an empty one.
+
+For example, on the small build's 8,192-word memory (L = 2, two stages) ``safe_targets_small``
+drops the grant at the boundary of elements 1 and 2. The lane stops one address into
+element 2 and restores the rest, and the request falls 16,407 cycles after the grant was
+sampled low, which is 2R plus 23 cycles for the abort, the drain, the sequencer's done and
+the last complement-write reaching the memory. The same test measures a whole window on
+that memory at 114,742 cycles, 14N plus 54. ``tb_safe_lane`` finds the restore itself, from
+the command to ``lane_restore_done_p``, at most 9 cycles over 2R on every memory of the
+small build.
+
+A BIST reset clears every register of ``hb_safe``, including ``own_intact``, and a
+manufacturing request of a memory clears its ``own_intact`` bit.
 

@@ -18,12 +18,12 @@ that covers the finding in this repository. A finding whose test has not landed 
      - The owner drops grant in element 2 of transparent March C- at address 3,000 of 8,192. Test mode followed the raw grant, so the in-flight writes and the restore were dropped and the owner got complemented data back. A BIST-domain reset inside a window gave no sign that data was lost.
      - high
      - A window flag, set on grant with the request high and cleared only when the request drops, drives the mux and the port check. An intact flag, low after reset, travels with the request.
-     - The window flag is built and checked by ``hb_port_chk`` in every simulation and by ``functional_traffic``. The preemption and restore tests need the in-field manager, which has not landed.
+     - The window flag is built and checked by ``hb_port_chk`` in every simulation and by ``functional_traffic``. ``tb_safe_lane`` cuts transparent March C- inside, right after the start of and after every element on every memory of the small build and checks each word after the restore, ``tb_safe`` checks ``own_intact`` after a mismatch before a release and after a BIST reset in a window, and ``hb_lane_safe_chk`` asserts that no in-field access is dropped at a port.
    * - DR-2
      - A manufacturing run accepted while the in-field manager waited for grant, or after ``ready`` while functional masters ran, let two programs drive the sequencer and wrote march data into live memory.
      - high
      - One engine arbiter with a stated winner on a tie. The in-field manager claims the engine before it requests a memory. A manufacturing run after ``ready`` takes every memory through request and grant.
-     - ``tb_sched`` (claims, refused starts and the tie) and ``functional_traffic`` (a run after ``ready`` with busy masters). The tie with a real in-field manager is not tested, because it has not landed.
+     - ``tb_sched`` (claims, refused starts and the tie) and ``functional_traffic`` (a run after ``ready`` with busy masters). ``hb_safe_chk`` asserts that every engine command of the in-field manager lies inside its granted claim. The claim is held off while a command is on its way from the register file, so an accepted START always wins.
    * - DR-3
      - A 256 by 16 memory with column mux 2: a bit's east and west neighbors lie in one neighbor word, so word-level writes never apply half of the 16 patterns.
      - high
@@ -53,7 +53,7 @@ that covers the finding in this repository. A finding whose test has not landed 
      - Grant drops just after element 1 of an 8,192-word memory: a restore by read-then-write-complement at L+1 slots took 24,602 cycles against 16,448.
      - high
      - The port's complement-write primitive lets the restore issue L reads and then their L complement-writes, two slots per address.
-     - The complement-write primitive is checked in ``tb_port``. The release-time measurement needs the in-field manager, which has not landed.
+     - The complement-write primitive is checked in ``tb_port``. ``tb_safe_lane`` measures the restore at most 9 cycles over 2R on every memory of the small build, and ``hb_safe_chk`` asserts the 2N+64 bound in every simulation.
    * - DR-9
      - A wordline fault with column mux 8 gives 8 fails in 8 cycles, each needing row, column and duplicate matches over 8 store entries, so a single-port store cannot keep up.
      - medium

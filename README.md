@@ -140,11 +140,11 @@ features are not built yet:
   `pslverr_large`) take six to ten minutes each against the runner's 15-minute limit.
 - `hb_rchain` reads the repair table while it shifts. The scheduler never writes the table
   during a broadcast, and a bound checker asserts that, but the chain does not hold a copy.
-- In-field manager: the SAFE registers store their values without effect, `alarm` and
-  `own_intact` stay low, transparent March C- (ALG 11) is refused, and the scheduler has no
-  start path for an in-field session yet. The preemption and restore targets are not
-  measured. The rules for the intact flag and the signature self-check are in the
-  specification, and the test plan lists their cases.
+- In-field manager: built (`hb_safe` with its lane part `hb_safe_lane`). On the small
+  build's 8,192-word memory at L = 2 with two stages the top-level target test measured a
+  window of 114,742 cycles (bound 16N+256 = 131,328) and a release at the element 1 to 2
+  boundary of 16,407 cycles (bound 2R+64 = 16,448). The large build's target tests and the
+  whole in-field test list were not run on this branch.
 - Static neighborhood pattern test: ALG 9 is refused, and a user element with BG 5 or 6 is
   accepted but runs with the solid background.
 - Neighborhood pattern faults are not injected at the top level, and retention faults only
