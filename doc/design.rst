@@ -865,7 +865,9 @@ through the port's complement-write primitive, reports ``lane_restore_done_p`` o
 port is empty, and ``hb_safe`` then drops the request. Neither the restore nor the
 self-check go through ``hb_agen``, and ``hb_lane`` merges their issue register with the
 address generator's, which is idle whenever they run. The record is cleared whenever the
-transparent flag is low, so every test starts from an empty one.
+transparent flag is low, so every test starts from an empty one. It counts addresses, not
+operations, which is exact because every element of ALG 11 has one operation and no hammer
+count.
 
 For example, on the small build's 8,192-word memory (L = 2, two stages) ``safe_targets_small``
 drops the grant at the boundary of elements 1 and 2. The lane stops one address into
