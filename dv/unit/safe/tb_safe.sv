@@ -315,6 +315,7 @@ module tb_safe;
   mask_t failed_seen;
   mask_t skipped_seen;
   int claim_cycle;
+  int skip_cycle;
   int req_rise_cycle;
   int req_fall_cycle;
   int cycle;
@@ -338,6 +339,7 @@ module tb_safe;
       if (safe_err_gnt_p) err_gnt_count <= err_gnt_count + 1;
       failed_seen  <= failed_seen | safe_failed_set;
       skipped_seen <= skipped_seen | safe_skipped_set;
+      if (safe_skipped_set != '0) skip_cycle <= cycle;
       if (sched_safe_grant_p) begin
         claim_cycle <= cycle;
         claims <= claims + 1;
@@ -712,6 +714,8 @@ module tb_safe;
     idle(2);
     check(!timed_out && skipped_seen == (mask_t'(1) << small_mem) && err_gnt_count - gnt_base == 1,
           "grant stuck high: skipped after SAFE_GNT_TO");
+    check(skip_cycle - claim_cycle >= 30 && skip_cycle - claim_cycle <= 34, $sformatf(
+          "grant stuck high: skipped %0d cycles after the claim", skip_cycle - claim_cycle));
     hold_gnt = '0;
     acc_safe_gnt_to <= 16'd1000;
     idle(4);
