@@ -140,11 +140,14 @@ features are not built yet:
   `pslverr_large`) take six to ten minutes each against the runner's 15-minute limit.
 - `hb_rchain` reads the repair table while it shifts. The scheduler never writes the table
   during a broadcast, and a bound checker asserts that, but the chain does not hold a copy.
-- In-field manager: built (`hb_safe` with its lane part `hb_safe_lane`). On the small
-  build's 8,192-word memory at L = 2 with two stages the top-level target test measured a
-  window of 114,742 cycles (bound 16N+256 = 131,328) and a release at the element 1 to 2
-  boundary of 16,407 cycles (bound 2R+64 = 16,448). The large build's target tests and the
-  whole in-field test list were not run on this branch.
+- In-field manager: built (`hb_safe` with its lane part `hb_safe_lane`). The top-level
+  target tests measured, on the 8,192-word memory at L = 2 with two stages of either build,
+  a window of 114,742 cycles (bound 16N+256 = 131,328) and a release at the element 1 to 2
+  boundary of 16,407 cycles (bound 2R+64 = 16,448), and at address 3,000 of element 2 of
+  10,405 cycles for 5,192 restored words (bound 10,448). On the large build's 1,024-word
+  memory at L = 1 the window took 10,292 cycles (bound 16,640). The period counter is the
+  worst setup path of `make synth-small` (1.69 ns of slack, against 2.25 ns at the worst
+  path before the in-field manager).
 - Static neighborhood pattern test: ALG 9 is refused, and a user element with BG 5 or 6 is
   accepted but runs with the solid background.
 - Neighborhood pattern faults are not injected at the top level, and retention faults only
