@@ -240,27 +240,44 @@ module hb_safe (
     end
   end
 
-  // Period counter. The last count of a period is registered from SAFE_PERIOD, so the
-  // compare runs beside the increment instead of after it.
-  reg [31:0] period_count_q;
-  reg [31:0] period_last_q;
+  // Period counter. It counts the cycles of a period from 1, SAFE_PERIOD is registered, and
+  // the counter ends a period on an equal count. A count already past a period that software
+  // has just shortened ends it one cycle later through over_q, so no magnitude compare and
+  // no 32-bit carry chain sits in front of the counter. The high half counts on the low
+  // half's carry.
+  reg [15:0] period_low_q;
+  reg [15:0] period_high_q;
+  reg [31:0] period_value_q;
   reg period_zero_q;
-  wire period_end = cfg_en && sched_ready && !period_zero_q && (period_count_q >= period_last_q);
+  reg period_over_q;
+  wire [31:0] period_count = {period_high_q, period_low_q};
+  wire period_end = cfg_en && sched_ready && !period_zero_q &&
+      ((period_count == period_value_q) || period_over_q);
+  wire period_clear = !cfg_en || period_zero_q || period_end;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      period_last_q <= 32'd0;
-      period_zero_q <= 1'b1;
+      period_value_q <= 32'd0;
+      period_zero_q  <= 1'b1;
+      period_over_q  <= 1'b0;
     end else begin
-      period_last_q <= acc_safe_period - 32'd1;
-      period_zero_q <= (acc_safe_period == 32'd0);
+      period_value_q <= acc_safe_period;
+      period_zero_q  <= (acc_safe_period == 32'd0);
+      period_over_q  <= !period_clear && (period_count > period_value_q);
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) period_count_q <= 32'd0;
-    else if (!cfg_en || period_zero_q || period_end) period_count_q <= 32'd0;
-    else if (sched_ready) period_count_q <= period_count_q + 32'd1;
+    if (!rst_n) begin
+      period_low_q  <= 16'd1;
+      period_high_q <= 16'd0;
+    end else if (period_clear) begin
+      period_low_q  <= 16'd1;
+      period_high_q <= 16'd0;
+    end else if (sched_ready) begin
+      period_low_q <= period_low_q + 16'd1;
+      if (period_low_q == 16'hFFFF) period_high_q <= period_high_q + 16'd1;
+    end
   end
 
   // Test control
