@@ -145,9 +145,10 @@ features are not built yet:
   a window of 114,742 cycles (bound 16N+256 = 131,328) and a release at the element 1 to 2
   boundary of 16,407 cycles (bound 2R+64 = 16,448), and at address 3,000 of element 2 of
   10,405 cycles for 5,192 restored words (bound 10,448). On the large build's 1,024-word
-  memory at L = 1 the window took 10,292 cycles (bound 16,640). The period counter is the
-  worst setup path of `make synth-small` (1.69 ns of slack, against 2.25 ns at the worst
-  path before the in-field manager).
+  memory at L = 1 the window took 10,292 cycles (bound 16,640). `make synth-small` gives
+  60,198 cells (52,607 before) with 2.25 ns of setup slack at the scheduler's watchdog
+  counter, and no in-field path among the ten worst. The large build was not synthesized
+  with it.
 - Static neighborhood pattern test: ALG 9 is refused, and a user element with BG 5 or 6 is
   accepted but runs with the solid background.
 - Neighborhood pattern faults are not injected at the top level, and retention faults only
