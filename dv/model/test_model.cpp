@@ -11,6 +11,7 @@
 #include "hb_mem_model.h"
 #include "hb_ref_model.h"
 #include "hb_repair_model.h"
+#include "hb_safe_model.h"
 
 namespace {
 
@@ -1234,6 +1235,319 @@ static void test_campaign() {
   check(injectable, "every campaign fault is inside the array");
 }
 
+// In-field test
+
+static hb_word random_word(uint64_t& state, int width) {
+  auto next = [&state] {
+    state = state * 6364136223846793005ull + 1442695040888963407ull;
+    return state ^ (state >> 29);
+  };
+  hb_word word;
+  word.lo = next();
+  word.hi = next();
+  return word & hb_word::ones(width);
+}
+
+static std::vector<hb_word> contents(hb_mem_model& memory) {
+  std::vector<hb_word> words;
+  for (int addr = 0; addr < memory.cfg().depth; ++addr) words.push_back(memory.read(addr));
+  return words;
+}
+
+static void test_safe_signature() {
+  uint64_t state = 0x5AFE;
+  bool undone = true;
+  bool redone = true;
+  for (int k = 0; k < 2000; ++k) {
+    hb_word start = random_word(state, 72);
+    hb_sig sig;
+    sig.lo = start.lo;
+    sig.hi = start.hi;
+    hb_word word = random_word(state, 1 + k % 72);
+    undone &= hb_sig_inverse(hb_sig_forward(sig, word), word) == sig;
+    redone &= hb_sig_forward(hb_sig_inverse(sig, word), word) == sig;
+  }
+  check(undone, "safe: the inverse update undoes the forward one");
+  check(redone, "safe: the forward update undoes the inverse one");
+
+  // Hand-worked steps: a word enters a zero register as it is, and bit 71 feeds back G
+  hb_word word;
+  word.lo = 0x0123456789ABCDEFull;
+  word.hi = 0xA5;
+  hb_sig entered = hb_sig_forward(hb_sig(), word);
+  check(entered.lo == word.lo && entered.hi == 0xA5, "safe: a word enters a zero signature as it is");
+  hb_sig top;
+  top.hi = 0x80;
+  hb_sig shifted = hb_sig_forward(top, hb_word());
+  check(shifted.lo == ((1ull << 0) | (1ull << 19) | (1ull << 25)) && shifted.hi == 0x04,
+        "safe: bit 71 shifts out and feeds back bits 0, 19, 25 and 66");
+  hb_sig low;
+  low.lo = 1ull << 63;
+  hb_sig carried = hb_sig_forward(low, hb_word());
+  check(carried.lo == 0 && carried.hi == 1, "safe: bit 63 shifts into bit 64");
+
+  // A down pass of the inverse update over the same words ends at zero
+  std::vector<hb_word> words;
+  hb_sig prediction;
+  for (int k = 0; k < 300; ++k) {
+    words.push_back(random_word(state, 40));
+    prediction = hb_sig_forward(prediction, words.back());
+  }
+  hb_sig back = prediction;
+  for (int k = 299; k >= 0; --k) back = hb_sig_inverse(back, words[k]);
+  check(back.zero() && !prediction.zero(), "safe: the inverse pass from P over the reversed words ends at zero");
+}
+
+static void test_safe_turn() {
+  check(hb_safe_next_memory(0x0, 0, true, 8) == -1, "safe: an empty mask gives no memory");
+  check(hb_safe_next_memory(0x9, 0, true, 8) == 0, "safe: the first test takes the lowest index");
+  check(hb_safe_next_memory(0x9, 0, false, 8) == 3, "safe: the next test takes the next index above LAST");
+  check(hb_safe_next_memory(0x9, 3, false, 8) == 0, "safe: the turn wraps to the lowest index");
+  check(hb_safe_next_memory(0x8, 3, false, 8) == 3, "safe: a single memory is taken every time");
+  check(hb_safe_next_memory(0x24, 2, false, 8) == 5, "safe: LAST inside the mask moves on");
+  check(hb_safe_next_memory(0x24, 3, false, 8) == 5, "safe: LAST outside the mask moves on");
+  check(hb_safe_next_memory(0x100, 0, true, 8) == -1, "safe: mask bits above the memories are ignored");
+  check(hb_safe_next_memory(0x80000001u, 0, false, 32) == 31, "safe: memory 31 of the large build");
+}
+
+static void test_safe_fault_free() {
+  for (const build_entry& entry : builds()) {
+    bool matched = true;
+    bool kept = true;
+    bool counted = true;
+    bool signatures = true;
+    for (size_t m = 0; m < entry.mems.size(); ++m) {
+      const hb_mem_cfg& cfg = entry.mems[m];
+      hb_mem_model memory(cfg, entry.build.spare_rows, entry.build.spare_cols);
+      memory.randomize(1000 + m);
+      std::vector<hb_word> before = contents(memory);
+      hb_safe_model model(cfg);
+      hb_safe_result result = model.run(memory, true, static_cast<int>(m * 5));
+      for (int element = 1; element < HB_SAFE_ELEMENTS; ++element)
+        matched &= result.compared[element] && result.matched[element];
+      matched &= result.intact && !result.alarm && result.selfcheck_pass;
+      signatures &= result.end[1] == result.prediction && result.end[2] == result.prediction &&
+                    result.end[3].zero() && result.end[4].zero() &&
+                    result.end[5] == result.prediction;
+      kept &= contents(memory) == before;
+      uint64_t n = static_cast<uint64_t>(cfg.depth);
+      counted &= result.reads == 2 + 6 * n && result.writes == 4 * n &&
+                 model.window_slots(true) == 2 + 2 * n + 4 * n * (cfg.rlat + 1) &&
+                 model.stream(true).size() == result.ops.size();
+    }
+    check(matched, std::string("safe: a fault-free memory matches in every element, ") + entry.name);
+    check(signatures, std::string("safe: elements 1, 2 and 5 end at P and 3 and 4 at zero, ") + entry.name);
+    check(kept, std::string("safe: a fault-free memory keeps its contents, ") + entry.name);
+    check(counted, std::string("safe: reads, writes and issue slots of the window, ") + entry.name);
+  }
+
+  // Every address once per element in row-fast order, elements 3 and 4 reversed
+  const hb_mem_cfg& cfg = hb_cfg_large::mems[7];
+  hb_safe_model model(cfg);
+  std::set<uint32_t> seen(model.order().begin(), model.order().end());
+  check(seen.size() == static_cast<size_t>(cfg.depth), "safe: the order visits every address once");
+  hb_mem_model probe(cfg, 2, 2);
+  int row = 0;
+  int position = 0;
+  probe.physical(model.order()[1], row, position);
+  check(row == 0 && position == 1, "safe: the order is row-fast");
+  check(model.address(3, 0) == model.order().back() && model.address(4, cfg.depth - 1) == model.order()[0],
+        "safe: elements 3 and 4 run down");
+  check(model.selfcheck_address() == probe.pin_address(0, 0), "safe: the self-check word is row 0, position 0");
+  check(model.selfcheck_bit(30) == 0 && model.selfcheck_bit(23) == 23, "safe: a self-check bit past the width is bit 0");
+
+  // Window target on the 8,192-word memories
+  for (const build_entry& entry : builds())
+    for (const hb_mem_cfg& each : entry.mems)
+      if (each.depth == 8192)
+        check(hb_safe_model(each).window_slots(true) <= 16ull * 8192 + 256,
+              std::string("safe: the issue slots fit the window target, ") + entry.name);
+}
+
+static void test_safe_faults() {
+  const hb_mem_cfg& cfg = hb_cfg_large::mems[14];
+  hb_safe_model model(cfg);
+  int n = cfg.depth;
+
+  // A stuck-at opposite to what the cell holds when it appears, which after element 0 is
+  // the owner's bit and after element 3 its complement
+  auto stuck_case = [&](int address, int bit, int appear_element, uint64_t seed) {
+    hb_mem_model memory(cfg, 2, 2);
+    memory.randomize(seed);
+    hb_cell cell = memory.cell_of(address, bit);
+    hb_safe_hooks hooks;
+    bool injected = false;
+    hooks.before = [&](const hb_safe_op& op, hb_mem_model& target) {
+      if (!injected && op.element == appear_element) {
+        hb_fault fault;
+        fault.kind = hb_fault_kind::stuck_at;
+        fault.victim = cell;
+        fault.value = !target.stored(cell);
+        target.inject(fault);
+        injected = true;
+      }
+    };
+    return model.run(memory, true, 3, hb_safe_stop(), hooks);
+  };
+  hb_safe_result exposed = stuck_case(77, 5, 1, 21);
+  check(exposed.compared[1] && !exposed.matched[1], "safe: a stuck-at that the owner's data exposes mismatches in element 1");
+  check(!exposed.intact && exposed.alarm && exposed.code == HB_SAFE_CODE_SIGNATURE,
+        "safe: the mismatch gives alarm code 1 and own_intact low");
+  hb_safe_result late = stuck_case(n - 1, cfg.width - 1, 4, 22);
+  check(late.matched[1] && late.matched[2] && late.matched[3] && !late.matched[4] && !late.intact,
+        "safe: a stuck-at appearing in element 4 mismatches from element 4 on");
+
+  // A stuck-at present at grant at the owner's value still fails the complemented pass
+  {
+    hb_mem_model memory(cfg, 2, 2);
+    memory.randomize(23);
+    hb_fault fault;
+    fault.kind = hb_fault_kind::stuck_at;
+    fault.victim = memory.cell_of(500, 9);
+    fault.value = memory.stored(fault.victim);
+    memory.inject(fault);
+    hb_safe_result result = model.run(memory, false, 0);
+    check(result.matched[1] && !result.matched[2] && !result.intact,
+          "safe: a stuck-at at the owner's value shows in element 2");
+  }
+
+  // Transition and coupling faults that appear inside the window
+  auto appear_case = [&](const hb_fault& fault, int element, uint64_t seed) {
+    hb_mem_model memory(cfg, 2, 2);
+    memory.randomize(seed);
+    hb_safe_hooks hooks;
+    bool injected = false;
+    hooks.before = [&](const hb_safe_op& op, hb_mem_model& target) {
+      if (!injected && op.element == element) {
+        target.inject(fault);
+        injected = true;
+      }
+    };
+    return model.run(memory, true, 0, hb_safe_stop(), hooks);
+  };
+  hb_mem_model layout(cfg, 2, 2);
+  hb_fault transition;
+  transition.kind = hb_fault_kind::transition;
+  transition.victim = layout.cell_of(40, 2);
+  transition.value = 1;
+  hb_safe_result rising = appear_case(transition, 1, 24);
+  check(rising.mismatches > 0 && !rising.intact, "safe: a transition fault appearing in element 1 mismatches");
+  hb_fault coupling;
+  coupling.kind = hb_fault_kind::coupling_inversion;
+  coupling.aggressor = layout.cell_of(41, 2);
+  coupling.victim = layout.cell_of(300, 7);
+  coupling.trigger = 1;
+  hb_safe_result coupled = appear_case(coupling, 1, 25);
+  check(coupled.mismatches > 0 && !coupled.intact, "safe: an inversion coupling fault appearing in element 1 mismatches");
+
+  // Comparator self-check: a second read that differs from the first
+  {
+    hb_mem_model memory(cfg, 2, 2);
+    memory.randomize(26);
+    std::vector<hb_word> before = contents(memory);
+    hb_safe_hooks hooks;
+    hooks.read = [](const hb_safe_op& op, hb_word& word) {
+      if (op.element == HB_SAFE_SELFCHECK && op.index == 1) word.set_bit(0, !word.bit(0));
+    };
+    hb_safe_result result = model.run(memory, true, 4, hb_safe_stop(), hooks);
+    check(!result.selfcheck_pass && result.selfcheck_code == HB_SAFE_CODE_COMPARATOR &&
+              result.code == HB_SAFE_CODE_COMPARATOR && result.alarm && !result.intact &&
+              result.mismatches == 0 && contents(memory) == before,
+          "safe: a changed second self-check read fails with code 2 and the march still runs");
+    hb_mem_model quiet(cfg, 2, 2);
+    quiet.randomize(26);
+    hb_safe_result off = model.run(quiet, false, 4, hb_safe_stop(), hooks);
+    check(off.intact && !off.selfcheck_ran && off.reads == 6ull * n, "safe: with the self-check off no word is read twice");
+  }
+
+  // A mismatch before an early release
+  {
+    hb_mem_model memory(cfg, 2, 2);
+    memory.randomize(27);
+    hb_fault fault;
+    fault.kind = hb_fault_kind::stuck_at;
+    fault.victim = memory.cell_of(12, 0);
+    fault.value = !memory.stored(fault.victim);
+    hb_safe_hooks hooks;
+    bool injected = false;
+    hooks.before = [&](const hb_safe_op& op, hb_mem_model& target) {
+      if (!injected && op.element == 1) {
+        target.inject(fault);
+        injected = true;
+      }
+    };
+    hb_safe_stop stop;
+    stop.element = 3;
+    stop.done = 100;
+    hb_safe_result result = model.run(memory, true, 0, stop, hooks);
+    check(result.released && !result.matched[1] && !result.compared[3] && !result.intact &&
+              result.code == HB_SAFE_CODE_SIGNATURE,
+          "safe: a mismatch before an early release leaves own_intact low");
+  }
+}
+
+static void test_safe_restore() {
+  uint64_t state = 0xE1E;
+  for (const build_entry& entry : builds()) {
+    bool sets = true;
+    bool restored = true;
+    bool quiet = true;
+    for (size_t m = 0; m < entry.mems.size(); ++m) {
+      const hb_mem_cfg& cfg = entry.mems[m];
+      if (cfg.depth > 2048) continue;
+      hb_safe_model model(cfg);
+      uint32_t n = model.words();
+      std::vector<hb_safe_stop> stops;
+      for (int element = HB_SAFE_SELFCHECK; element < HB_SAFE_ELEMENTS; ++element) {
+        uint32_t last = element == HB_SAFE_SELFCHECK ? 2 : n;
+        for (uint32_t done : {0u, 1u, last - 1, last, static_cast<uint32_t>(random_word(state, 32).lo % (last + 1))}) {
+          hb_safe_stop stop;
+          stop.element = element;
+          stop.done = done;
+          stops.push_back(stop);
+        }
+      }
+      for (const hb_safe_stop& stop : stops) {
+        hb_mem_model memory(cfg, entry.build.spare_rows, entry.build.spare_cols);
+        memory.randomize(state++);
+        std::vector<hb_word> before = contents(memory);
+
+        // The complemented words at the stop, found by replaying the stream alone
+        hb_mem_model replay = memory;
+        for (const hb_safe_op& op : model.stream(true, stop)) {
+          hb_word word = replay.read(op.addr);
+          if (op.write) replay.write(op.addr, ~word & hb_word::ones(cfg.width));
+        }
+        std::vector<uint32_t> changed;
+        for (uint32_t addr : model.order())
+          if (replay.read(addr) != before[addr]) changed.push_back(addr);
+
+        hb_safe_result result = model.run(memory, true, 0, stop);
+        sets &= result.restored == changed && result.restored == model.restore_set(stop);
+        restored &= contents(memory) == before;
+        quiet &= result.intact && !result.alarm && result.released;
+        for (int element = 0; element < HB_SAFE_ELEMENTS; ++element)
+          quiet &= result.compared[element] ==
+                   (element > 0 && (element < stop.element || (element == stop.element && stop.done == n)));
+      }
+    }
+    check(sets, std::string("safe: the restore takes exactly the complemented addresses, ") + entry.name);
+    check(restored, std::string("safe: the restore gives back the original contents, ") + entry.name);
+    check(quiet, std::string("safe: a released test compares only finished elements and stays intact, ") + entry.name);
+  }
+
+  const hb_mem_cfg& cfg = hb_cfg_small::mems[0];
+  hb_safe_model model(cfg);
+  hb_safe_stop boundary;
+  boundary.element = 1;
+  boundary.done = model.words();
+  hb_safe_stop early_two;
+  early_two.element = 2;
+  early_two.done = 1;
+  check(model.restore_set(boundary).size() == 8192 && model.restore_set(early_two).size() == 8191,
+        "safe: the worst release points restore every or all but one address of 8,192");
+}
+
 int main() {
   test_mapping();
   test_builtins();
@@ -1249,6 +1563,11 @@ int main() {
   test_allocation();
   test_fault_maps();
   test_campaign();
+  test_safe_signature();
+  test_safe_turn();
+  test_safe_fault_free();
+  test_safe_faults();
+  test_safe_restore();
   std::printf("test_model: %d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
