@@ -94,7 +94,8 @@ void hb_tb_master::sample() {
         }
       } else if (mode == state::granted) {
         granted_cycles_++;
-        if (release_after && granted_cycles_ >= release_after) {
+        if ((release_after && granted_cycles_ >= release_after) ||
+            (release_when && release_when())) {
           gnt_ = false;
           releases_asked++;
           mode = state::releasing;

@@ -4,6 +4,7 @@
 
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <unordered_map>
 
 #include "hb_mem_model.h"
@@ -30,6 +31,9 @@ class hb_tb_master {
   int grant_delay_max = 6;
   // Drops the grant this many cycles into a window to ask for early release, 0 never
   uint64_t release_after = 0;
+  // Drops the grant in the first cycle of a window in which this returns true, for a
+  // release at a chosen operation of the block
+  std::function<bool()> release_when;
   // Keeps the grant up this many cycles after own_req falls, as a slow owner may. The
   // owner already drives its own accesses while the old grant is still high.
   uint64_t stale_grant = 0;

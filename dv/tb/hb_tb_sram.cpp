@@ -136,6 +136,7 @@ void hb_tb_sram::perform(bool test_access) {
         test_writes++;
       else
         fn_writes++;
+      if (test_access && trace_ops) ops.push_back({env.clk_cycles + 1, true, addr, data, mask});
     } else {
       value = mem.read(addr) & hb_word::ones(cfg.width);
       read_now = true;
@@ -143,6 +144,7 @@ void hb_tb_sram::perform(bool test_access) {
         test_reads++;
         if (corrupt_read && test_reads >= corrupt_read && test_reads - corrupt_read < corrupt_count)
           value = value ^ corrupt_bits;
+        if (trace_ops) ops.push_back({env.clk_cycles + 1, false, addr, value, hb_word()});
       } else {
         fn_reads++;
       }

@@ -45,6 +45,17 @@ class hb_tb_sram {
   uint64_t mode_violations = 0;
   uint64_t range_errors = 0;
 
+  // Every test access while trace_ops is set, with the read data as the block receives it
+  struct traced_op {
+    uint64_t edge;
+    bool write;
+    uint32_t addr;
+    hb_word data;
+    hb_word mask;
+  };
+  bool trace_ops = false;
+  std::vector<traced_op> ops;
+
   // Corrupts the data of test read number corrupt_read (1 is the first) and of the
   // corrupt_count - 1 reads after it, 0 off
   uint64_t corrupt_read = 0;
