@@ -1222,7 +1222,11 @@ HB_TB_TEST(safe_resets) {
                 label);
       continue;
     }
+    env.run_cycles(20);
+    env.check(env.apb->read(hb_reg::safe_ctrl) == ctrl_value(plan),
+              "%s: SAFE_CTRL changed by a reset of another domain", label);
     env.apb->write(hb_reg::safe_ctrl, 0);
+    env.check(watch.open(mem), "%s: the window ended at the reset", label);
     if (!env.wait_for([&] { return watch.windows.size() > before; }, total * 2)) {
       env.error("%s: the window did not end", label);
       return;
@@ -1230,8 +1234,6 @@ HB_TB_TEST(safe_resets) {
     const window_record& record = watch.windows[before];
     check_window(env, record, plan, label);
     env.check(record.intact, "%s: own_intact low, the window must go on", label);
-    env.check(env.apb->read(hb_reg::safe_ctrl) == ctrl_value(plan) - ctrl_en,
-              "%s: SAFE_CTRL changed by a reset of another domain", label);
   }
 }
 
