@@ -1348,6 +1348,7 @@ HB_TB_TEST(safe_claim) {
   }
   int run_first = 0;
   int claim_first = 0;
+  std::string outcomes;
   for (int offset = -24; offset <= 12; offset++) {
     watch.run_allowed = true;
     env.apb->write(hb_reg::run_cfg, HB_ALG_MARCHCM);
@@ -1365,6 +1366,7 @@ HB_TB_TEST(safe_claim) {
     auto start = env.apb->issue(true, hb_reg::cmd, hb_reg::cmd_start);
     env.apb->wait(start);
     bool accepted = !start->slverr && !start->dropped;
+    outcomes += accepted ? 'R' : 'C';
     char label[96];
     std::snprintf(label, sizeof label, "START %d cycles from the expected claim, %s", offset,
                   accepted ? "accepted" : "refused");
@@ -1404,8 +1406,8 @@ HB_TB_TEST(safe_claim) {
     watch.forget_ops();
   }
   env.info("claim tie: START accepted first %d times, the in-field claim first %d times (claim "
-           "%llu cycles after SAFE_CTRL.EN)", run_first, claim_first,
-           static_cast<unsigned long long>(calibration));
+           "%llu cycles after SAFE_CTRL.EN), offsets -24 to 12: %s", run_first, claim_first,
+           static_cast<unsigned long long>(calibration), outcomes.c_str());
   env.check(run_first > 0 && claim_first > 0,
             "the sweep did not reach both outcomes (run first %d, claim first %d)", run_first,
             claim_first);
