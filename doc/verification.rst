@@ -725,21 +725,75 @@ avoids a faulty spare from the start, which takes a test of the spare rows and c
 they are given out. The small build has a single spare row, so a faulty one leaves the
 exhaustive allocator no other choice either, and the two agree on every small-build map.
 
-Planned tests of the in-field manager
--------------------------------------
+In-field tests
+--------------
 
-The in-field manager is not built, so these cases are written down for its tests. Each
-takes its expected values from the reference model and from the rules of the specification's
-"In-field test" section.
+The in-field tests take their expected values from ``dv/model/hb_safe_model``, a model of
+one in-field test written from the "In-field test" section of the specification. It works
+on a faulty memory model as the grant found it: it reads the self-check word twice, runs the
+six elements of transparent March C- in row-fast order with the 72-bit signature and both
+updates, compares after elements 1 to 5, and can stop at any point of an early release,
+after which it restores the complemented addresses. It returns the prediction P, the end
+signature of every element, the restore set, ``own_intact`` and the alarm code, and it picks
+the memory of the next test in turn. A hook lets a fault appear before any operation, and
+another changes a read word, so a case can be replayed exactly.
+
+``test_model`` checks the model on its own. The inverse update undoes the forward one for
+random words, and a worked example gives the feedback of bit 71 into bits 0, 19, 25 and 66.
+A fault-free memory of every build matches in every element, elements 1, 2 and 5 end at P
+and elements 3 and 4 at zero, and the contents come back unchanged. Stuck-at, transition
+and coupling faults that appear inside the window mismatch, a stuck-at that sits at the
+owner's value from the start shows in element 2, and a second self-check read that differs
+from the first fails with code 2. For every stop at the start, the end and a random point
+of the self-check and of every element, on every memory of up to 2,048 words, the restore
+set equals the words that differ from the owner's data at the stop, found by replaying the
+stream alone.
+
+The testbench records every test access of each memory (edge, address, data and mask). When
+a window ends, the test matches those accesses against the model's operation stream. A
+window without a release must follow the stream access for access, and each complement-write
+must carry the complement of the word read just before it. In a released window the longest
+matching prefix gives the stop, and the rest must read and write back exactly the model's
+restore set, each address once with the complement of its last read. The model then runs on
+the copy of the memory taken at the grant, with that stop and with the same faults injected
+before the same access, and the ``own_intact`` seen with the falling request must equal its
+result. The memory as it stands at the falling request is compared word by word with the
+copy taken at the grant, or with the model's copy when a fault was injected.
+
+Window times run from the edge that samples the fresh grant with the request high to the
+edge after which the request is low, and release times from the first edge that samples the
+grant low to the same end. The bounds are 16N+256 and 2R+64. At read latency 1 the restore
+of element 2 or 4 can look exactly like the element going on, so complement-writes of those
+elements after the grant fell are counted as restored addresses for the release bound.
 
 .. list-table::
    :header-rows: 1
 
-   * - case
-     - what the test must show
-   * - transition fault that appears while the owner's data is in the memory
-     - the signature mismatch, the alarm and SAFE_FAILED bit, and ``own_intact`` low with the falling request, also when the mismatch comes before a preemption
-   * - signature comparator forced to "match" in the testbench
-     - the self-check at the start of the window reports a mismatch on its compacted sequence with one bit inverted, and raises the alarm
-   * - owner whose grant falls many cycles after the request, followed at once by an in-field claim
-     - no test access before a new grant, as ``stale_grant`` shows for manufacturing runs
+   * - test
+     - what it checks
+   * - ``safe_periodic``
+     - SAFE_MASK with every memory (the large build's line leaves out the ten memories above 1,024 words to keep it under five minutes), the self-check on and a random BIT, and the functional masters running on every other memory: every memory once in turn and the first again, each window against the model, the contents word by word and ``own_intact`` high, the masters' own data checks, SAFE_STATUS.LAST after each window, STATUS.OWNER 3 with BUSY clear and ACTIVE during a window, no alarm, and no change to MEM_DONE, MEM_FAIL, MEM_SKIP, MEM_UNREP, MEM_REPAIRED, MEM_STAT, the repair table, LOG_STATUS and STATUS DONE, PASS and ABORTED
+   * - ``safe_targets``
+     - the window time on the 8,192-word memory at read latency 2 with two stages (memory 1 of the large build, memory 0 of the small) and on the deepest memory at read latency 1 with two stages (memory 20 of the large build, 1,024 words, and memory 3 of the small, 256 words, because neither build has an 8,192-word one), and the release time with the grant falling at the element 1 to 2 boundary and early in element 2, each printed as a TARGET line and failing above its bound. The large build runs the window and the release parts as two lines
+   * - ``safe_release``
+     - four memories of at most 512 words in turn, with the grant falling at the start and at the end of the self-check and of every element and at twelve random elements and addresses: the stop, the restore set, the contents word by word, ``own_intact`` from the model, the release bound for the restored addresses, neither SAFE_FAILED nor SAFE_SKIPPED, the next memory in turn, and at least six of the seven states reached by a stop
+   * - ``safe_fault``
+     - a stuck-at (elements 1 and 4), a transition fault (element 2) and inversion and idempotent coupling faults (elements 1 and 3) that appear while the owner's data is in the memory, each opposite to what the cell then holds, and a second self-check read that the SRAM model changes: the alarm code, ERR.SAFE and ``alarm``, SAFE_FAILED, SAFE_STATUS.CODE and AMEM, ``own_intact`` low, ``irq`` with and without IRQ_EN.SAFE, and ``alarm`` and ``irq`` low once ERR.SAFE is cleared. Two more cases release the grant after a mismatch (in element 3, and at the element 4 to 5 boundary), where ``own_intact`` must still be low
+   * - ``safe_stale_grant``
+     - an owner that keeps its grant up 5 to 84 cycles after the request falls, followed at once by a March C- run on that memory or by the next in-field test on it: the next request rises only after the old grant has fallen, no access reaches the memory before two cycles after the fresh grant, and the run's results equal the model's
+   * - ``safe_grant_timeout``
+     - an owner that never grants, at SAFE_GNT_TO of 100, 37 and 1,000: the request falls 0 to 4 cycles after the time-out with ``own_intact`` high and no access, SAFE_SKIPPED, ERR.GNT, ``irq`` with IRQ_EN.SAFE, the engine free again, the other memory of the mask next in turn, and no request of a memory outside SAFE_MASK
+   * - ``safe_resets``
+     - ``presetn`` and ``trst_n`` alone a third of the way into a window, after which the window goes on to a full match with ``own_intact`` high and SAFE_CTRL unchanged, and ``rst_n`` alone, which drops ``own_req`` and ``own_intact`` at once, resets SAFE_CTRL and SAFE_STATUS and starts no further test
+   * - ``safe_claim``
+     - START, FUSE_APPEND and REPAIR_APPLY refused in a window with OWNER 3 and BUSY clear, an in-field test that falls due during a logged run with a fail and waits for its end and then leaves the run's results and log alone, and CMD.START written at 37 offsets of one cycle around the calibrated claim: an accepted START keeps the in-field request back until the run is done and its results equal the model's, a refused one finds the claim made, and both outcomes must occur
+
+Every test watches the requests of all memories: a request outside SAFE_MASK (while no run
+may hold the engine), two in-field requests at once, or a request that rises after an edge
+that sampled the old grant high is an error.
+
+Two cases are not covered. A failed signature self-check (code 3) needs a signature
+comparator that finds two different words equal, which the pins cannot cause without a
+test switch in the RTL, so only the model checks that path. The tie between CMD.START and a
+claim is swept at one-cycle steps, but the testbench cannot see the cycle in which the
+register file accepted the START, so the exact cycle of the tie is not known.
