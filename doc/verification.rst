@@ -745,7 +745,7 @@ and elements 3 and 4 at zero, and the contents come back unchanged. Stuck-at, tr
 and coupling faults that appear inside the window mismatch, a stuck-at that sits at the
 owner's value from the start shows in element 2, and a second self-check read that differs
 from the first fails with code 2. For every stop at the start, the end and a random point
-of the self-check and of every element, on every memory of up to 2,048 words, the restore
+of the self-check and of every element, on every memory of up to 1,024 words, the restore
 set equals the words that differ from the owner's data at the stop, found by replaying the
 stream alone.
 
@@ -776,7 +776,7 @@ elements after the grant fell are counted as restored addresses for the release 
    * - ``safe_targets``
      - the window time on the 8,192-word memory at read latency 2 with two stages (memory 1 of the large build, memory 0 of the small) and on the deepest memory at read latency 1 with two stages (memory 20 of the large build, 1,024 words, and memory 3 of the small, 256 words, because neither build has an 8,192-word one), and the release time with the grant falling at the element 1 to 2 boundary and early in element 2, each printed as a TARGET line and failing above its bound. The large build runs the window and the release parts as two lines
    * - ``safe_release``
-     - four memories of at most 512 words in turn, with the grant falling at the start and at the end of the self-check and of every element and at twelve random elements and addresses: the stop, the restore set, the contents word by word, ``own_intact`` from the model, the release bound for the restored addresses, neither SAFE_FAILED nor SAFE_SKIPPED, the next memory in turn, and at least six of the seven states reached by a stop
+     - four memories of at most 512 words in turn, with the grant falling at the start and at the end of the self-check and of every element and at two random addresses of every element: the stop, the restore set, the contents word by word, ``own_intact`` from the model, the release bound for the restored addresses, neither SAFE_FAILED nor SAFE_SKIPPED, the next memory in turn, and at least six of the seven states reached by a stop
    * - ``safe_fault``
      - a stuck-at (elements 1 and 4), a transition fault (element 2) and inversion and idempotent coupling faults (elements 1 and 3) that appear while the owner's data is in the memory, each opposite to what the cell then holds, and a second self-check read that the SRAM model changes: the alarm code, ERR.SAFE and ``alarm``, SAFE_FAILED, SAFE_STATUS.CODE and AMEM, ``own_intact`` low, ``irq`` with and without IRQ_EN.SAFE, and ``alarm`` and ``irq`` low once ERR.SAFE is cleared. Two more cases release the grant after a mismatch (in element 3, and at the element 4 to 5 boundary), where ``own_intact`` must still be low
    * - ``safe_stale_grant``

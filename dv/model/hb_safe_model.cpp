@@ -223,5 +223,16 @@ hb_safe_result hb_safe_model::run(hb_mem_model& mem, bool selfcheck, int safe_ct
   }
 
   result.intact = result.selfcheck_pass && result.mismatches == 0;
+  result.failed = result.alarm;
+  result.err = result.alarm ? 1u << 9 : 0;
+  return result;
+}
+
+// The memory was never accessed, so its contents are intact
+hb_safe_result hb_safe_model::skip() {
+  hb_safe_result result;
+  result.intact = true;
+  result.skipped = true;
+  result.err = 1u << 3;
   return result;
 }

@@ -81,10 +81,14 @@ struct hb_safe_result {
   bool released = false;
   std::vector<uint32_t> restored;
 
-  // Outcome at the falling request
+  // Outcome at the falling request, and the ERR, SAFE_FAILED and SAFE_SKIPPED bits of
+  // the memory that it sets
   bool intact = false;
   bool alarm = false;
   int code = HB_SAFE_CODE_NONE;
+  bool skipped = false;
+  bool failed = false;
+  uint32_t err = 0;
 
   uint64_t reads = 0;
   uint64_t writes = 0;
@@ -117,6 +121,9 @@ class hb_safe_model {
 
   // Addresses whose contents are complemented at the stop, in up order
   std::vector<uint32_t> restore_set(const hb_safe_stop& stop) const;
+
+  // A test whose grant did not come within SAFE_GNT_TO
+  static hb_safe_result skip();
 
   // Runs the test on the memory, with the early release at the stop
   hb_safe_result run(hb_mem_model& mem, bool selfcheck, int safe_ctrl_bit,

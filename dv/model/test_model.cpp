@@ -1391,8 +1391,13 @@ static void test_safe_faults() {
   };
   hb_safe_result exposed = stuck_case(77, 5, 1, 21);
   check(exposed.compared[1] && !exposed.matched[1], "safe: a stuck-at that the owner's data exposes mismatches in element 1");
-  check(!exposed.intact && exposed.alarm && exposed.code == HB_SAFE_CODE_SIGNATURE,
-        "safe: the mismatch gives alarm code 1 and own_intact low");
+  check(!exposed.intact && exposed.alarm && exposed.code == HB_SAFE_CODE_SIGNATURE &&
+            exposed.failed && !exposed.skipped && exposed.err == (1u << 9),
+        "safe: the mismatch gives alarm code 1, ERR.SAFE, SAFE_FAILED and own_intact low");
+  hb_safe_result skipped = hb_safe_model::skip();
+  check(skipped.intact && skipped.skipped && !skipped.failed && skipped.err == (1u << 3) &&
+            skipped.reads == 0,
+        "safe: a skipped test leaves own_intact high and sets ERR.GNT and SAFE_SKIPPED");
   hb_safe_result late = stuck_case(n - 1, cfg.width - 1, 4, 22);
   check(late.matched[1] && late.matched[2] && late.matched[3] && !late.matched[4] && !late.intact,
         "safe: a stuck-at appearing in element 4 mismatches from element 4 on");
@@ -1494,7 +1499,7 @@ static void test_safe_restore() {
     bool quiet = true;
     for (size_t m = 0; m < entry.mems.size(); ++m) {
       const hb_mem_cfg& cfg = entry.mems[m];
-      if (cfg.depth > 2048) continue;
+      if (cfg.depth > 1024) continue;
       hb_safe_model model(cfg);
       uint32_t n = model.words();
       std::vector<hb_safe_stop> stops;

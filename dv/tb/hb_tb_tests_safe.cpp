@@ -419,14 +419,16 @@ struct safe_expect {
   int code = 0;
   int amem = 0;
 
-  void take(const window_check& check, int mem) {
-    if (check.expected.alarm) {
-      err |= err_safe;
-      failed |= 1u << mem;
-      code = check.expected.code;
+  void take(const hb_safe_result& result, int mem) {
+    err |= result.err;
+    if (result.failed) failed |= 1u << mem;
+    if (result.skipped) skipped |= 1u << mem;
+    if (result.alarm) {
+      code = result.code;
       amem = mem;
     }
   }
+  void take(const window_check& check, int mem) { take(check.expected, mem); }
 };
 
 void compare_safe(hb_tb_env& env, const safe_expect& expect, const char* label) {
@@ -782,8 +784,7 @@ HB_TB_TEST(safe_release) {
     aims.push_back({element, 0});
     aims.push_back({element, 1});
   }
-  for (int k = 0; k < randoms; k++)
-    aims.push_back({static_cast<int>(env.rng() % HB_SAFE_ELEMENTS), 2});
+  for (int k = 0; k < randoms; k++) aims.push_back({k % HB_SAFE_ELEMENTS, 2});
 
   int last = 0;
   bool first = true;
@@ -1123,8 +1124,7 @@ HB_TB_TEST(safe_grant_timeout) {
         env.check(!record.granted &&
                       env.srams[mem]->test_reads + env.srams[mem]->test_writes == reads,
                   "%s: the skipped memory was accessed", label);
-        expect.skipped |= 1u << mem;
-        expect.err |= err_gnt;
+        expect.take(hb_safe_model::skip(), mem);
         env.run_cycles(8);
         env.check(env.top->irq, "%s: irq low with ERR.GNT and IRQ_EN.SAFE", label);
         uint32_t status = env.apb->read(hb_reg::status);
