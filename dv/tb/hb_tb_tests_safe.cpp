@@ -444,8 +444,8 @@ void compare_safe(hb_tb_env& env, const safe_expect& expect, const char* label) 
   env.check(code_of(status) == expect.code, "%s: SAFE_STATUS.CODE %d, expected %d", label,
             code_of(status), expect.code);
   if (expect.code)
-    env.check(amem_of(status) == expect.amem, "%s: SAFE_STATUS.AMEM %d, expected %d", label,
-              amem_of(status), expect.amem);
+    env.check(amem_of(status) == expect.amem, "%s: SAFE_STATUS.AMEM %d, expected %d (SAFE_STATUS "
+              "0x%08x)", label, amem_of(status), expect.amem, status);
   env.check(!!env.top->alarm == !!(expect.err & err_safe), "%s: alarm %d with ERR.SAFE expected %d",
             label, env.top->alarm, !!(expect.err & err_safe));
 }
@@ -1137,6 +1137,67 @@ HB_TB_TEST(safe_grant_timeout) {
       }
       compare_safe(env, expect, label);
     }
+  }
+
+  // A grant left high after a window times out from the claim without a new request
+  {
+    const uint32_t timeout = 200;
+    env.masters[stubborn]->grant_delay_min = 0;
+    env.masters[stubborn]->grant_delay_max = 4;
+    env.masters[stubborn]->stale_grant = 6 * timeout;
+    setup_safe(env, watch, 1u << stubborn, 30, timeout);
+    window_plan plan;
+    plan.selfcheck = true;
+    const char* label = "grant left high";
+    int index = one_test(env, watch, stubborn, plan, label);
+    if (index >= 0) {
+      window_record record = watch.windows[index];
+      window_check check = check_window(env, record, plan, label);
+      expect.take(check, stubborn);
+      uint64_t requests = watch.requests(stubborn);
+      uint64_t accesses = env.srams[stubborn]->test_reads + env.srams[stubborn]->test_writes;
+      env.check(!env.apb->write(hb_reg::safe_ctrl, ctrl_value(plan)), "%s: SAFE_CTRL refused",
+                label);
+      uint64_t active_seen = 0;
+      uint64_t skip_seen = 0;
+      while (env.clk_cycles < record.fall + 5 * timeout && !skip_seen) {
+        uint32_t safe_status = env.apb->read(hb_reg::safe_status);
+        uint32_t skipped = env.apb->read(hb_reg::safe_skipped);
+        if ((safe_status & status_active) && !active_seen) active_seen = env.clk_cycles;
+        if ((skipped >> stubborn) & 1) skip_seen = env.clk_cycles;
+        env.check(get_bit(env.top->own_intact, stubborn) == record.intact,
+                  "%s: own_intact changed while the old grant was up", label);
+      }
+      env.apb->write(hb_reg::safe_ctrl, ctrl_value(plan) & ~ctrl_en);
+      std::printf("TARGET grant left high: SAFE_GNT_TO %u, claim seen %lld cycles and skip seen "
+                  "%lld cycles after the request fell\n", timeout,
+                  active_seen ? static_cast<long long>(active_seen - record.fall) : -1ll,
+                  skip_seen ? static_cast<long long>(skip_seen - record.fall) : -1ll);
+      if (env.check(skip_seen != 0, "%s: SAFE_SKIPPED never set while the grant stayed high",
+                    label)) {
+        env.check(skip_seen >= record.fall + timeout,
+                  "%s: skipped %llu cycles after the window, before SAFE_GNT_TO %u", label,
+                  static_cast<unsigned long long>(skip_seen - record.fall), timeout);
+        env.check(active_seen && skip_seen <= active_seen + timeout + 64,
+                  "%s: skipped %llu cycles after the claim was seen, SAFE_GNT_TO %u", label,
+                  static_cast<unsigned long long>(active_seen ? skip_seen - active_seen : 0),
+                  timeout);
+      }
+      env.check(watch.requests(stubborn) == requests,
+                "%s: own_req rose while the old grant was still high", label);
+      env.check(env.srams[stubborn]->test_reads + env.srams[stubborn]->test_writes == accesses,
+                "%s: the memory was accessed without a new window", label);
+      env.run_cycles(8);
+      env.check(get_bit(env.top->own_intact, stubborn) == record.intact,
+                "%s: own_intact %d after the skip, %d kept from the window expected", label,
+                get_bit(env.top->own_intact, stubborn), record.intact);
+      expect.take(hb_safe_model::skip(), stubborn);
+      compare_safe(env, expect, label);
+    }
+    env.masters[stubborn]->stale_grant = 0;
+    env.wait_for([&] { return env.masters[stubborn]->mode == hb_tb_master::state::own; },
+                 8 * timeout);
+    env.wait_for([&] { return !watch.any_open(); }, 20000);
   }
 
   // Clearing ERR.GNT and SAFE_SKIPPED
