@@ -774,7 +774,7 @@ elements after the grant fell are counted as restored addresses for the release 
    * - ``safe_periodic``
      - SAFE_MASK with every memory (the large build's line leaves out the ten memories above 1,024 words to keep it under five minutes), the self-check on and a random BIT, and the functional masters running on every other memory: every memory once in turn and the first again, each window against the model, the contents word by word and ``own_intact`` high, the masters' own data checks, SAFE_STATUS.LAST after each window, STATUS.OWNER 3 with BUSY clear and ACTIVE during a window, no alarm, and no change to MEM_DONE, MEM_FAIL, MEM_SKIP, MEM_UNREP, MEM_REPAIRED, MEM_STAT, the repair table, LOG_STATUS and STATUS DONE, PASS and ABORTED
    * - ``safe_targets``
-     - the window time on the 8,192-word memory at read latency 2 with two stages (memory 1 of the large build, memory 0 of the small) and on the deepest memory at read latency 1 with two stages (memory 20 of the large build, 1,024 words, and memory 3 of the small, 256 words, because neither build has an 8,192-word one), and the release time with the grant falling at the element 1 to 2 boundary and early in element 2, each printed as a TARGET line and failing above its bound. The large build runs the window and the release parts as two lines
+     - the window time on the 8,192-word memory at read latency 2 with two stages (memory 1 of the large build, memory 0 of the small) and on the deepest memory at read latency 1 with two stages (memory 20 of the large build, 1,024 words, and memory 3 of the small, 256 words, because neither build has an 8,192-word one), and the release time with the grant falling at the element 1 to 2 boundary, early in element 2 and, on the 8,192-word memory, at address 3,000 of element 2 (the DR-1 case), each printed as a TARGET line and failing above its bound. The large build runs the window and the release parts as two lines
    * - ``safe_release``
      - four memories of at most 512 words in turn, with the grant falling at the start and at the end of the self-check and of every element and at two random addresses of every element: the stop, the restore set, the contents word by word, ``own_intact`` from the model, the release bound for the restored addresses, neither SAFE_FAILED nor SAFE_SKIPPED, the next memory in turn, and at least six of the seven states reached by a stop
    * - ``safe_fault``

@@ -560,6 +560,10 @@ hb_safe_stop stop_of(int element, uint32_t done) {
   return stop;
 }
 
+uint64_t model_restores(const hb_mem_cfg& cfg, const hb_safe_stop& stop) {
+  return hb_safe_model(cfg).restore_set(stop).size();
+}
+
 // Operations of the window before the stop, so a release can be aimed at it
 int64_t ops_before(hb_tb_env& env, int mem, bool selfcheck, const hb_safe_stop& stop) {
   return static_cast<int64_t>(hb_safe_model(env.mems[mem]).stream(selfcheck, stop).size());
@@ -721,6 +725,7 @@ HB_TB_TEST(safe_targets) {
     };
     std::vector<point> points = {{"element 1 to 2 boundary", stop_of(1, cfg.depth)},
                                  {"early in element 2", stop_of(2, 2)}};
+    if (cfg.depth > 3000) points.push_back({"element 2 at address 3,000", stop_of(2, 3000)});
     if (!releases) points.clear();
     for (const point& at : points) {
       window_plan release = plan;
@@ -747,8 +752,11 @@ HB_TB_TEST(safe_targets) {
                 "%s: release of %llu cycles above the bound %llu", label,
                 static_cast<unsigned long long>(check.release_cycles),
                 static_cast<unsigned long long>(bound));
-      env.check(check.restored + 64 >= n, "%s: only %llu addresses restored, the release did not "
-                "land near the worst point", label, static_cast<unsigned long long>(check.restored));
+      uint64_t aimed = model_restores(cfg, at.stop);
+      env.check(check.restored + 64 >= aimed && check.restored <= aimed + 64,
+                "%s: %llu addresses restored, about %llu expected where the grant fell", label,
+                static_cast<unsigned long long>(check.restored),
+                static_cast<unsigned long long>(aimed));
       env.check(record.intact, "%s: own_intact low after a released fault-free window", label);
     }
   }
