@@ -18,7 +18,7 @@ that covers the finding in this repository. A finding whose test has not landed 
      - The owner drops grant in element 2 of transparent March C- at address 3,000 of 8,192. Test mode followed the raw grant, so the in-flight writes and the restore were dropped and the owner got complemented data back. A BIST-domain reset inside a window gave no sign that data was lost.
      - high
      - A window flag, set on grant with the request high and cleared only when the request drops, drives the mux and the port check. An intact flag, low after reset, travels with the request.
-     - The window flag is built and checked by ``hb_port_chk`` in every simulation and by ``functional_traffic``. ``safe_release`` (the grant falling at the start and end of every element and at random addresses, the restore set and the contents word by word), ``safe_fault`` (a mismatch before a release leaves ``own_intact`` low) and ``safe_resets`` (``rst_n`` inside a window drops ``own_req`` and ``own_intact``). These fail until the in-field manager lands and are listed in ``dv/known_issues.txt``.
+     - The window flag is built and checked by ``hb_port_chk`` in every simulation and by ``functional_traffic``. ``safe_targets`` (the grant falling at address 3,000 of element 2 on the 8,192-word memory), ``safe_release`` (the grant falling at the start and end of every element and at random addresses, the restore set and the contents word by word), ``safe_fault`` (a mismatch before a release leaves ``own_intact`` low) and ``safe_resets`` (``rst_n`` inside a window drops ``own_req`` and ``own_intact``). These fail until the in-field manager lands and are listed in ``dv/known_issues.txt``.
    * - DR-2
      - A manufacturing run accepted while the in-field manager waited for grant, or after ``ready`` while functional masters ran, let two programs drive the sequencer and wrote march data into live memory.
      - high
