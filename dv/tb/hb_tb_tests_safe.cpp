@@ -1150,6 +1150,10 @@ HB_TB_TEST(safe_grant_timeout) {
   // A grant left high after a window times out from the claim without a new request
   {
     const uint32_t timeout = 200;
+    env.apb->write(hb_reg::err, err_gnt);
+    env.apb->write(hb_reg::safe_skipped, expect.skipped);
+    expect.err &= ~err_gnt;
+    expect.skipped = 0;
     env.masters[stubborn]->grant_delay_min = 0;
     env.masters[stubborn]->grant_delay_max = 4;
     env.masters[stubborn]->stale_grant = 6 * timeout;
