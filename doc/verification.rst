@@ -782,7 +782,7 @@ elements after the grant fell are counted as restored addresses for the release 
    * - ``safe_stale_grant``
      - an owner that keeps its grant up 5 to 84 cycles after the request falls, followed at once by a March C- run on that memory or by the next in-field test on it: the next request rises only after the old grant has fallen, no access reaches the memory before two cycles after the fresh grant, and the run's results equal the model's
    * - ``safe_grant_timeout``
-     - an owner that never grants, at SAFE_GNT_TO of 100, 37 and 1,000: the request falls 0 to 4 cycles after the time-out with ``own_intact`` high and no access, SAFE_SKIPPED, ERR.GNT, ``irq`` with IRQ_EN.SAFE, the engine free again, the other memory of the mask next in turn, and no request of a memory outside SAFE_MASK
+     - an owner that never grants, at SAFE_GNT_TO of 100, 37 and 1,000: the request falls 0 to 4 cycles after the time-out with ``own_intact`` high and no access, SAFE_SKIPPED, ERR.GNT, ``irq`` with IRQ_EN.SAFE, the engine free again, the other memory of the mask next in turn, and no request of a memory outside SAFE_MASK. An owner that keeps its grant up 1,200 cycles after a window, with SAFE_GNT_TO 200, must be skipped no earlier than the time-out after the window and within the time-out of the claim, with no request, no access and ``own_intact`` kept
    * - ``safe_resets``
      - ``presetn`` and ``trst_n`` alone a third of the way into a window, after which the window goes on to a full match with ``own_intact`` high and SAFE_CTRL unchanged, and ``rst_n`` alone, which drops ``own_req`` and ``own_intact`` at once, resets SAFE_CTRL and SAFE_STATUS and starts no further test
    * - ``safe_claim``
