@@ -28,7 +28,6 @@ constexpr uint32_t ctrl_selfcheck = 1u << 1;
 constexpr int ctrl_bit_lsb = 8;
 constexpr uint32_t status_active = 1u << 16;
 constexpr int owner_infield = 3;
-constexpr int owner_run = 2;
 
 int owner_of(uint32_t status) { return (status >> hb_reg::st_owner_lsb) & 3; }
 int last_of(uint32_t safe_status) { return safe_status & 0x1F; }
@@ -78,7 +77,7 @@ struct window_plan {
 
 class safe_watch {
  public:
-  safe_watch(hb_tb_env& env, uint32_t mask) : env_(env), mask(mask), state_(env.nmem) {
+  safe_watch(hb_tb_env& env, uint32_t safe_mask) : mask(safe_mask), env_(env), state_(env.nmem) {
     for (auto& sram : env.srams) sram->trace_ops = true;
     env.before_clk.push_back([this] { edge(); });
   }
