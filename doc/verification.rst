@@ -786,7 +786,7 @@ elements after the grant fell are counted as restored addresses for the release 
    * - ``safe_resets``
      - ``presetn`` and ``trst_n`` alone a third of the way into a window, after which the window goes on to a full match with ``own_intact`` high and SAFE_CTRL unchanged, and ``rst_n`` alone, which drops ``own_req`` and ``own_intact`` at once, resets SAFE_CTRL and SAFE_STATUS and starts no further test
    * - ``safe_claim``
-     - START, FUSE_APPEND and REPAIR_APPLY refused in a window with OWNER 3 and BUSY clear, an in-field test that falls due during a logged run with a fail and waits for its end and then leaves the run's results and log alone, and CMD.START written at 37 offsets of one cycle around the calibrated claim: an accepted START keeps the in-field request back until the run is done and its results equal the model's, a refused one finds the claim made, and both outcomes must occur
+     - START, FUSE_APPEND and REPAIR_APPLY refused in a window with OWNER 3 and BUSY clear, an in-field test that falls due during a logged run with a fail, waits for its end, takes its memory from a SAFE_MASK written while it waited, and leaves the run's results and log alone, a waiting test dropped by clearing EN, no test with SAFE_PERIOD zero, and CMD.START written at 37 offsets of one cycle around the calibrated claim: an accepted START keeps the in-field request back until the run is done and its results equal the model's, a refused one finds the claim made, and both outcomes must occur
 
 Every test watches the requests of all memories: a request outside SAFE_MASK (while no run
 may hold the engine), two in-field requests at once, or a request that rises after an edge

@@ -1319,6 +1319,7 @@ HB_TB_TEST(safe_claim) {
   std::shuffle(pool.begin(), pool.end(), env.rng);
   int infield = pool[0];
   int tested = pool[1];
+  int other = pool[2];
   safe_watch watch(env, 1u << infield);
   hb_run_cfg run_cfg = march_cfg(env, 1u << env.mems[tested].group, 1u << tested);
   window_plan plan;
@@ -1377,23 +1378,64 @@ HB_TB_TEST(safe_claim) {
     }
     env.apb->write(hb_reg::safe_ctrl, ctrl_value(plan));
     uint64_t requests = watch.requests(infield);
+
+    // SAFE_MASK counts when the claim is granted, so a mask written while the due test
+    // waits decides its memory
+    env.run_cycles(100);
+    watch.mask = (1u << infield) | (1u << other);
+    env.apb->write(hb_reg::safe_mask, 1u << other);
     bool done = env.wait_for([&] { return env.top->irq != 0; }, run_cycle_bound(env, run_cfg));
     env.check(done, "the run did not end");
-    env.check(watch.requests(infield) == requests,
-              "the in-field manager requested mem %d while a run held the engine", infield);
+    env.check(watch.requests(infield) == requests && watch.requests(other) == 0,
+              "the in-field manager requested a memory while a run held the engine");
     compare_results(env, predict_run(env, run_cfg), false, "run with an in-field test due");
     watch.run_allowed = false;
     run_state after_run = read_run_state(env);
     size_t before = watch.windows.size();
     if (!env.wait_for([&] { return watch.windows.size() > before; },
-                      window_bound(env, infield) + 2000))
+                      window_bound(env, other) + 2000)) {
       env.error("the due in-field test did not run after the run");
-    else
+    } else {
       check_window(env, watch.windows[before], plan, "in-field test after a run");
+      env.check(watch.windows[before].mem == other,
+                "the due test took mem %d, mem %d of the SAFE_MASK written while it waited "
+                "expected", watch.windows[before].mem, other);
+    }
     env.apb->write(hb_reg::safe_ctrl, 0);
     env.wait_for([&] { return !watch.any_open(); }, window_bound(env, infield) + 2000);
     compare_run_state(env, after_run, "in-field tests after a logged run with a fail");
     clear_faults(env);
+    env.apb->write(hb_reg::irq_en, 0);
+    watch.forget_ops();
+  }
+
+  // Clearing EN drops a test that waits for the engine, and a period of zero never ends
+  {
+    watch.mask = 1u << infield;
+    setup_safe(env, watch, 1u << infield, 50, 0x1000);
+    watch.run_allowed = true;
+    run_cfg.log_en = false;
+    if (!start_run(env, run_cfg, false)) {
+      env.error("CMD.START refused on a free engine");
+      return;
+    }
+    env.apb->write(hb_reg::safe_ctrl, ctrl_value(plan));
+    env.run_cycles(200);
+    env.apb->write(hb_reg::safe_ctrl, ctrl_value(plan) & ~ctrl_en);
+    uint64_t requests = watch.requests(infield);
+    env.check(env.wait_for([&] { return env.top->irq != 0; }, run_cycle_bound(env, run_cfg)),
+              "the run did not end");
+    watch.run_allowed = false;
+    env.run_cycles(3000);
+    env.check(watch.requests(infield) == requests,
+              "an in-field test ran after SAFE_CTRL.EN was cleared while it waited for the engine");
+    env.apb->write(hb_reg::safe_period, 0);
+    env.apb->write(hb_reg::safe_ctrl, ctrl_value(plan));
+    env.run_cycles(3000);
+    uint32_t safe_status = env.apb->read(hb_reg::safe_status);
+    env.check(watch.requests(infield) == requests && !(safe_status & status_active),
+              "an in-field test ran with SAFE_PERIOD zero");
+    env.apb->write(hb_reg::safe_ctrl, 0);
     env.apb->write(hb_reg::irq_en, 0);
     watch.forget_ops();
   }
