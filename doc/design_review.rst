@@ -18,12 +18,12 @@ that covers the finding in this repository. A finding whose test has not landed 
      - The owner drops grant in element 2 of transparent March C- at address 3,000 of 8,192. Test mode followed the raw grant, so the in-flight writes and the restore were dropped and the owner got complemented data back. A BIST-domain reset inside a window gave no sign that data was lost.
      - high
      - A window flag, set on grant with the request high and cleared only when the request drops, drives the mux and the port check. An intact flag, low after reset, travels with the request.
-     - The window flag is built and checked by ``hb_port_chk`` in every simulation and by ``functional_traffic``. ``safe_targets`` (the grant falling at address 3,000 of element 2 on the 8,192-word memory), ``safe_release`` (the grant falling at the start and end of every element and at random addresses, the restore set and the contents word by word), ``safe_fault`` (a mismatch before a release leaves ``own_intact`` low) and ``safe_resets`` (``rst_n`` inside a window drops ``own_req`` and ``own_intact``). These fail until the in-field manager lands and are listed in ``dv/known_issues.txt``.
+     - The window flag is built and checked by ``hb_port_chk`` in every simulation and by ``functional_traffic``. The preemption and restore tests need the in-field manager, which has not landed.
    * - DR-2
      - A manufacturing run accepted while the in-field manager waited for grant, or after ``ready`` while functional masters ran, let two programs drive the sequencer and wrote march data into live memory.
      - high
      - One engine arbiter with a stated winner on a tie. The in-field manager claims the engine before it requests a memory. A manufacturing run after ``ready`` takes every memory through request and grant.
-     - ``tb_sched`` (claims, refused starts and the tie) and ``functional_traffic`` (a run after ``ready`` with busy masters). ``safe_claim`` (START refused in a window, an in-field test waiting for a run, START swept around the claim) and ``safe_stale_grant``, which fail until the in-field manager lands.
+     - ``tb_sched`` (claims, refused starts and the tie) and ``functional_traffic`` (a run after ``ready`` with busy masters). The tie with a real in-field manager is not tested, because it has not landed.
    * - DR-3
      - A 256 by 16 memory with column mux 2: a bit's east and west neighbors lie in one neighbor word, so word-level writes never apply half of the 16 patterns.
      - high
@@ -53,7 +53,7 @@ that covers the finding in this repository. A finding whose test has not landed 
      - Grant drops just after element 1 of an 8,192-word memory: a restore by read-then-write-complement at L+1 slots took 24,602 cycles against 16,448.
      - high
      - The port's complement-write primitive lets the restore issue L reads and then their L complement-writes, two slots per address.
-     - The complement-write primitive is checked in ``tb_port``. ``safe_targets`` measures the release with the grant falling at the element 1 to 2 boundary and early in element 2 of the 8,192-word memory against 2N+64. It fails until the in-field manager lands.
+     - The complement-write primitive is checked in ``tb_port``. The release-time measurement needs the in-field manager, which has not landed.
    * - DR-9
      - A wordline fault with column mux 8 gives 8 fails in 8 cycles, each needing row, column and duplicate matches over 8 store entries, so a single-port store cannot keep up.
      - medium
