@@ -788,6 +788,39 @@ elements after the grant fell are counted as restored addresses for the release 
    * - ``safe_claim``
      - START, FUSE_APPEND and REPAIR_APPLY refused in a window with OWNER 3 and BUSY clear, an in-field test that falls due during a logged run with a fail, waits for its end, takes its memory from a SAFE_MASK written while it waited, and leaves the run's results and log alone, a waiting test dropped by clearing EN, no test with SAFE_PERIOD zero, and CMD.START written at 37 offsets of one cycle around the calibrated claim: an accepted START keeps the in-field request back until the run is done and its results equal the model's, a refused one finds the claim made, and both outcomes must occur
 
+The figures below were measured with the in-field manager's branch merged into a copy of
+this one, where all 17 lines passed. On this branch alone the lines fail, because the
+manager is not in it, and they are listed in ``dv/known_issues.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory
+     - L
+     - window (bound 16N+256)
+     - release at the element 1 to 2 boundary (bound 2N+64)
+     - release early in element 2 (bound 2R+64)
+   * - 8,192 words, both builds
+     - 2
+     - 114,742 (131,328)
+     - 16,407 (16,448)
+     - 16,401 (16,444)
+   * - 1,024 words, large build
+     - 1
+     - 10,292 (16,640)
+     - 2,069 (2,112)
+     - 2,061 (2,108)
+   * - 256 words, small build
+     - 1
+     - 2,612 (4,352)
+     - 533 (576)
+     - 525 (572)
+
+The release at address 3,000 of element 2 on the 8,192-word memory restored 5,192 addresses
+in 10,405 cycles (bound 10,448). A grant time-out of T cycles dropped the request T+1 cycles
+after it rose, for T of 37, 100 and 1,000. The 17 lines took about 20 CPU-minutes together on
+a loaded machine, and the longest (``safe_targets_release_large``) about 4 minutes.
+
 Every test watches the requests of all memories: a request outside SAFE_MASK (while no run
 may hold the engine), two in-field requests at once, or a request that rises after an edge
 that sampled the old grant high is an error.
