@@ -185,6 +185,7 @@ void hb_mem_model::randomize(uint64_t seed) {
     cells_[i] = (bits >> (i & 63)) & 1;
     written_at_[i] = now_;
   }
+  std::fill(activations_.begin(), activations_.end(), 0);
   for (const hb_fault& fault : faults_)
     if (fault.kind == hb_fault_kind::stuck_at)
       cells_[index(fault.victim.row, fault.victim.col)] = fault.value & 1;
@@ -195,6 +196,7 @@ void hb_mem_model::fill(int value) {
     cells_[i] = value & 1;
     written_at_[i] = now_;
   }
+  std::fill(activations_.begin(), activations_.end(), 0);
   for (const hb_fault& fault : faults_)
     if (fault.kind == hb_fault_kind::stuck_at)
       cells_[index(fault.victim.row, fault.victim.col)] = fault.value & 1;
@@ -291,10 +293,10 @@ void hb_mem_model::force(int row, int col, int value) {
   cells_[i] = value & 1;
 }
 
+// Victim faults of one written cell. A transition of the cell is kept for the coupling
+// step, which runs once every cell of the write holds its new value.
 void hb_mem_model::store(int row, int col, int value) {
   int i = index(row, col);
-
-  // Victim faults of the written cell
   int old_value = cells_[i];
   int new_value = value & 1;
   for (size_t f = 0; f < faults_.size(); ++f) {
@@ -306,36 +308,56 @@ void hb_mem_model::store(int row, int col, int value) {
       new_value = old_value;
     if (fault.kind == hb_fault_kind::disturb) activations_[f] = 0;
   }
-  cells_[i] = new_value;
+  cells_[i] = static_cast<uint8_t>(new_value);
   written_at_[i] = now_;
+  touched_.push_back({row, col});
+  if (old_value != new_value) transitions_.push_back({row, col});
+}
 
-  // Coupling from this cell as aggressor
-  if (old_value != new_value) {
+// Couplings of the aggressor transitions of one write, then the pattern faults around
+// every written cell
+void hb_mem_model::settle() {
+  for (const slot& aggressor : transitions_) {
+    int value = cells_[index(aggressor.row, aggressor.position)];
     for (const hb_fault& fault : faults_) {
-      if (!same(fault.aggressor, row, col) || new_value != (fault.trigger & 1)) continue;
+      if (!same(fault.aggressor, aggressor.row, aggressor.position) ||
+          value != (fault.trigger & 1))
+        continue;
       if (fault.kind == hb_fault_kind::coupling_inversion)
-        force(fault.victim.row, fault.victim.col, !cells_[index(fault.victim.row, fault.victim.col)]);
+        force(fault.victim.row, fault.victim.col,
+              !cells_[index(fault.victim.row, fault.victim.col)]);
       if (fault.kind == hb_fault_kind::coupling_idempotent)
         force(fault.victim.row, fault.victim.col, fault.value);
     }
   }
+  for (const slot& cell : touched_) check_npsf(cell.row, cell.position);
+  transitions_.clear();
+  touched_.clear();
+}
 
-  check_npsf(row, col);
+bool hb_mem_model::in_main(int row, int col) const {
+  return row >= 0 && row < cfg_.rows && col >= 0 && col < main_cols_;
+}
+
+// Neighbors of a main cell are main cells, and those of a spare cell lie in the grid
+bool hb_mem_model::neighbor_of(const hb_cell& base, int row, int col) const {
+  if (row < 0 || row >= grid_rows_ || col < 0 || col >= grid_cols_) return false;
+  return !in_main(base.row, base.col) || in_main(row, col);
 }
 
 void hb_mem_model::check_npsf(int row, int col) {
+  static const int offsets[4][2] = {{-1, 0}, {0, 1}, {1, 0}, {0, -1}};
   for (const hb_fault& fault : faults_) {
     if (fault.kind != hb_fault_kind::npsf_static) continue;
     int dr = row - fault.victim.row;
     int dc = col - fault.victim.col;
     if ((dr < -1 || dr > 1 || dc < -1 || dc > 1) || (dr != 0 && dc != 0)) continue;
 
-    static const int offsets[4][2] = {{-1, 0}, {0, 1}, {1, 0}, {0, -1}};
     bool match = true;
     for (int n = 0; n < 4 && match; ++n) {
       int nr = fault.victim.row + offsets[n][0];
       int nc = fault.victim.col + offsets[n][1];
-      if (nr < 0 || nr >= grid_rows_ || nc < 0 || nc >= grid_cols_) continue;
+      if (!neighbor_of(fault.victim, nr, nc)) continue;
       match = cells_[index(nr, nc)] == ((fault.pattern >> n) & 1);
     }
     if (match) force(fault.victim.row, fault.victim.col, fault.value);
@@ -351,12 +373,16 @@ int hb_mem_model::sense(int row, int col) {
   return cells_[i];
 }
 
+// The victim flips once, on exactly the count-th activation since its last write
 void hb_mem_model::activate(int wordline) {
   if (!row_is_aggressor_[wordline]) return;
   for (size_t f = 0; f < faults_.size(); ++f) {
     const hb_fault& fault = faults_[f];
     if (fault.kind != hb_fault_kind::disturb || fault.aggressor.row != wordline) continue;
-    if (++activations_[f] == fault.count) force(fault.victim.row, fault.victim.col, fault.value);
+    if (activations_[f] >= fault.count) continue;
+    if (++activations_[f] == fault.count)
+      force(fault.victim.row, fault.victim.col,
+            !cells_[index(fault.victim.row, fault.victim.col)]);
   }
 }
 
@@ -385,6 +411,7 @@ void hb_mem_model::write(uint32_t addr, const hb_word& data, const hb_word& mask
         cells_[i] = static_cast<uint8_t>(value);
     }
   }
+  settle();
 }
 
 void hb_mem_model::write(uint32_t addr, const hb_word& data) {
@@ -498,9 +525,20 @@ void hb_mem_model::inject(const hb_fault& fault) {
                   fault.kind == hb_fault_kind::coupling_idempotent;
   if (coupling && !cell_ok(fault.aggressor))
     throw std::invalid_argument("hb_mem_model: aggressor outside the array");
+  if (coupling && same(fault.aggressor, fault.victim.row, fault.victim.col))
+    throw std::invalid_argument("hb_mem_model: a cell cannot couple to itself");
   if (fault.kind == hb_fault_kind::disturb &&
       (fault.aggressor.row < 0 || fault.aggressor.row >= grid_rows_))
     throw std::invalid_argument("hb_mem_model: aggressor wordline outside the array");
+  if (fault.kind == hb_fault_kind::disturb &&
+      (fault.aggressor.row - fault.victim.row != 1 && fault.victim.row - fault.aggressor.row != 1))
+    throw std::invalid_argument("hb_mem_model: disturb victim not next to its aggressor wordline");
+  if (fault.kind == hb_fault_kind::disturb && (fault.count < 1 || fault.count > 65535))
+    throw std::invalid_argument("hb_mem_model: disturb count outside 1 to 65535");
+  if (fault.kind == hb_fault_kind::retention && fault.count < 1)
+    throw std::invalid_argument("hb_mem_model: retention time of zero cycles");
+  if (fault.kind == hb_fault_kind::npsf_static && (fault.pattern < 0 || fault.pattern > 15))
+    throw std::invalid_argument("hb_mem_model: pattern outside 0 to 15");
 
   faults_.push_back(fault);
   activations_.push_back(0);
@@ -722,6 +760,226 @@ std::vector<hb_fault> hb_fault_campaign(const hb_mem_cfg& cfg, int spare_rows, i
       fault.value = (k + 1) & 1;
       fault.label = name_cell("spare_col sa", fault.victim);
       list.push_back(fault);
+    }
+  }
+  return list;
+}
+
+// Per-class campaign
+
+const char* hb_fault_class_name(hb_fault_class fault_class) {
+  switch (fault_class) {
+    case hb_fault_class::stuck_at:
+      return "stuck_at";
+    case hb_fault_class::transition:
+      return "transition";
+    case hb_fault_class::decoder:
+      return "decoder";
+    case hb_fault_class::coupling_inversion:
+      return "coupling_inversion";
+    case hb_fault_class::coupling_idempotent:
+      return "coupling_idempotent";
+    case hb_fault_class::coupling_inversion_word:
+      return "coupling_inversion_word";
+    case hb_fault_class::coupling_idempotent_word:
+      return "coupling_idempotent_word";
+    case hb_fault_class::npsf_static:
+      return "npsf_static";
+    case hb_fault_class::disturb:
+      return "disturb";
+    case hb_fault_class::retention:
+      return "retention";
+  }
+  return "unknown";
+}
+
+std::vector<hb_fault> hb_class_faults(const hb_mem_cfg& cfg, hb_fault_class fault_class,
+                                      const std::string& seed_name, int count,
+                                      const hb_class_limits& limits) {
+  uint64_t state = name_hash(seed_name + "." + hb_fault_class_name(fault_class)) ^
+                   (static_cast<uint64_t>(cfg.depth) << 32) ^
+                   (static_cast<uint64_t>(cfg.width) << 16) ^ static_cast<uint64_t>(cfg.aoff);
+  auto pick = [&state](int limit) {
+    return static_cast<int>(splitmix(state) % static_cast<uint64_t>(limit));
+  };
+  const int rows = cfg.rows;
+  const int main_cols = cfg.width * cfg.cmux;
+  char text[112];
+
+  // Victim cells, corners first
+  const hb_cell corners[6] = {{0, 0},
+                              {rows - 1, main_cols - 1},
+                              {0, main_cols - 1},
+                              {rows - 1, 0},
+                              {rows / 2, main_cols / 2},
+                              {rows > 1 ? 1 : 0, main_cols > 1 ? 1 : 0}};
+  int drawn = 0;
+  auto next_victim = [&]() {
+    hb_cell cell = drawn < 6 ? corners[drawn] : hb_cell{pick(rows), pick(main_cols)};
+    ++drawn;
+    return cell;
+  };
+
+  // Column position and bit of a main cell, from the layout rule
+  auto bit_of = [&cfg](const hb_cell& cell, int& bit, int& position) {
+    bit = cell.col / cfg.cmux;
+    for (position = 0; position < cfg.cmux; ++position)
+      if (hb_bitline(cfg, bit, position) == cell.col) return;
+    position = 0;
+  };
+
+  // Aggressor places of a coupling victim, in turn
+  auto aggressor_for = [&](const hb_cell& victim, int place, bool word, hb_cell& aggressor,
+                           const char*& where) {
+    int bit;
+    int position;
+    bit_of(victim, bit, position);
+    if (word) {
+      int other = (bit + 1 + pick(cfg.width - 1)) % cfg.width;
+      aggressor = {victim.row, hb_bitline(cfg, other, position)};
+      where = "word";
+      return true;
+    }
+    switch (place) {
+      case 0: {
+        if (cfg.cmux == 1) return false;
+        int other = (position + 1 + pick(cfg.cmux - 1)) % cfg.cmux;
+        aggressor = {victim.row, hb_bitline(cfg, pick(cfg.width), other)};
+        where = "row";
+        return true;
+      }
+      case 1:
+        if (rows == 1) return false;
+        aggressor = {victim.row > 0 && (victim.row == rows - 1 || pick(2)) ? victim.row - 1
+                                                                           : victim.row + 1,
+                     victim.col};
+        where = "next";
+        return true;
+      default: {
+        if (rows < 4) return false;
+        int row = victim.row;
+        while (row >= victim.row - 1 && row <= victim.row + 1) row = pick(rows);
+        aggressor = {row, pick(main_cols)};
+        where = "far";
+        return true;
+      }
+    }
+  };
+
+  std::vector<hb_fault> list;
+  int variant = 0;
+  hb_cell victim = next_victim();
+  int guard = 0;
+  while (static_cast<int>(list.size()) < count && guard++ < 64 * count + 64) {
+    hb_fault fault;
+    fault.victim = victim;
+    bool made = true;
+    int variants = 2;
+    switch (fault_class) {
+      case hb_fault_class::stuck_at:
+      case hb_fault_class::transition:
+        fault.kind = fault_class == hb_fault_class::stuck_at ? hb_fault_kind::stuck_at
+                                                             : hb_fault_kind::transition;
+        fault.value = variant;
+        std::snprintf(text, sizeof text, "%s%d r%d c%d",
+                      fault_class == hb_fault_class::stuck_at ? "sa" : "tf_to", variant,
+                      victim.row, victim.col);
+        break;
+      case hb_fault_class::decoder: {
+        // Word slot pairs from the victim's slot, and whole wordlines every third pair
+        variants = 6;
+        static const hb_fault_kind kinds[3] = {hb_fault_kind::decoder_no_access,
+                                               hb_fault_kind::decoder_many_to_one,
+                                               hb_fault_kind::decoder_one_to_many};
+        fault.kind = kinds[variant % 3];
+        int bit;
+        int position;
+        bit_of(victim, bit, position);
+        bool wordline = variant >= 3;
+        hb_cell other = {pick(rows), wordline ? -1 : pick(cfg.cmux)};
+        fault.victim = {victim.row, wordline ? -1 : position};
+        if (other.row == victim.row && (wordline || other.col == position)) {
+          if (rows == 1 && (wordline || cfg.cmux == 1)) {
+            made = false;
+            break;
+          }
+          if (rows > 1)
+            other.row = (victim.row + 1) % rows;
+          else
+            other.col = (position + 1) % cfg.cmux;
+        }
+        fault.aggressor = other;
+        std::snprintf(text, sizeof text, "%s r%d p%d to r%d p%d", hb_fault_kind_name(fault.kind),
+                      fault.victim.row, fault.victim.col, other.row, other.col);
+        break;
+      }
+      case hb_fault_class::coupling_inversion:
+      case hb_fault_class::coupling_inversion_word:
+      case hb_fault_class::coupling_idempotent:
+      case hb_fault_class::coupling_idempotent_word: {
+        bool word = fault_class == hb_fault_class::coupling_inversion_word ||
+                    fault_class == hb_fault_class::coupling_idempotent_word;
+        bool inversion = fault_class == hb_fault_class::coupling_inversion ||
+                         fault_class == hb_fault_class::coupling_inversion_word;
+        int places = word ? 1 : 3;
+        int values = inversion ? 1 : 2;
+        variants = places * 2 * values;
+        fault.kind = inversion ? hb_fault_kind::coupling_inversion
+                               : hb_fault_kind::coupling_idempotent;
+        fault.trigger = variant % 2;
+        fault.value = inversion ? 0 : (variant / 2) % 2;
+        const char* where = "";
+        made = aggressor_for(victim, variant / (2 * values), word, fault.aggressor, where);
+        if (!made) break;
+        if (inversion)
+          std::snprintf(text, sizeof text, "cfin_%s %s r%d c%d by r%d c%d", where,
+                        fault.trigger ? "up" : "down", victim.row, victim.col,
+                        fault.aggressor.row, fault.aggressor.col);
+        else
+          std::snprintf(text, sizeof text, "cfid_%s %s_%d r%d c%d by r%d c%d", where,
+                        fault.trigger ? "up" : "down", fault.value, victim.row, victim.col,
+                        fault.aggressor.row, fault.aggressor.col);
+        break;
+      }
+      case hb_fault_class::npsf_static:
+        fault.kind = hb_fault_kind::npsf_static;
+        fault.pattern = pick(16);
+        fault.value = variant;
+        std::snprintf(text, sizeof text, "npsf p%x v%d r%d c%d", fault.pattern, fault.value,
+                      victim.row, victim.col);
+        break;
+      case hb_fault_class::disturb: {
+        if (rows == 1) {
+          made = false;
+          break;
+        }
+        fault.kind = hb_fault_kind::disturb;
+        bool below = victim.row == 0 || (victim.row < rows - 1 && variant == 0);
+        fault.aggressor = {below ? victim.row + 1 : victim.row - 1, 0};
+        uint64_t limit = std::max<uint64_t>(1, std::min<uint64_t>(limits.disturb_limit, 65535));
+        uint64_t choices[3] = {1, limit, 1 + splitmix(state) % limit};
+        fault.count = choices[(drawn + variant) % 3];
+        std::snprintf(text, sizeof text, "disturb k%llu r%d c%d by r%d",
+                      static_cast<unsigned long long>(fault.count), victim.row, victim.col,
+                      fault.aggressor.row);
+        break;
+      }
+      case hb_fault_class::retention:
+        fault.kind = hb_fault_kind::retention;
+        fault.value = variant;
+        fault.count = std::max<uint64_t>(1, limits.retention_time);
+        std::snprintf(text, sizeof text, "retention t%llu v%d r%d c%d",
+                      static_cast<unsigned long long>(fault.count), fault.value, victim.row,
+                      victim.col);
+        break;
+    }
+    if (made) {
+      fault.label = text;
+      list.push_back(fault);
+    }
+    if (++variant >= variants) {
+      variant = 0;
+      victim = next_victim();
     }
   }
   return list;

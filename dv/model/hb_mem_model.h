@@ -158,8 +158,11 @@ class hb_mem_model {
   void decode(int wordline, int position, std::vector<slot>& slots) const;
   void activate(int wordline);
   void store(int row, int col, int value);
+  void settle();
   void force(int row, int col, int value);
   int sense(int row, int col);
+  bool in_main(int row, int col) const;
+  bool neighbor_of(const hb_cell& base, int row, int col) const;
   void check_npsf(int row, int col);
   void mark(int row, int col);
 
@@ -179,6 +182,8 @@ class hb_mem_model {
   std::vector<int> bit_spare_;
   std::vector<int> bitlines_;
   std::vector<slot> slots_;
+  std::vector<slot> touched_;
+  std::vector<slot> transitions_;
   std::vector<hb_fault> faults_;
   std::vector<uint64_t> activations_;
   uint64_t now_ = 0;
@@ -200,5 +205,39 @@ std::vector<hb_fault> hb_fault_campaign(const hb_mem_cfg& cfg, int spare_rows,
                                         bool include_spares = false);
 
 const char* hb_fault_kind_name(hb_fault_kind kind);
+
+// Fault classes of the per-algorithm campaigns. Coupling classes without a suffix place the
+// aggressor in another word (same wordline, next wordline or far away), and the _word
+// classes in another bit of the victim's own word.
+enum class hb_fault_class {
+  stuck_at,
+  transition,
+  decoder,
+  coupling_inversion,
+  coupling_idempotent,
+  coupling_inversion_word,
+  coupling_idempotent_word,
+  npsf_static,
+  disturb,
+  retention,
+};
+
+constexpr int HB_FAULT_CLASSES = 10;
+
+const char* hb_fault_class_name(hb_fault_class fault_class);
+
+// Limits of the drawn faults: disturb counts run from 1 to disturb_limit, and retention
+// times are retention_time cycles.
+struct hb_class_limits {
+  uint64_t disturb_limit = 8;
+  uint64_t retention_time = 1000;
+};
+
+// Deterministic list of count faults of one class in the main array of one memory, named
+// by the seed. Victims start on the corner cells and then are drawn at random, and each
+// victim takes every variant of its class in turn (values, triggers, aggressor places).
+std::vector<hb_fault> hb_class_faults(const hb_mem_cfg& cfg, hb_fault_class fault_class,
+                                      const std::string& seed_name, int count,
+                                      const hb_class_limits& limits);
 
 #endif

@@ -626,7 +626,8 @@ hb_run_result hb_ref_model::run(const hb_run_cfg& run_cfg,
         stats.slots += slots;
         longest = std::max(longest, slots);
       }
-      for (size_t n = 0; n < session.size(); ++n) memories[session[n]]->tick(longest - used[n]);
+      for (size_t n = 0; n < session.size(); ++n)
+        memories[session[n]]->tick(longest - used[n] + run_cfg.element_gap);
       result.elem = step.element;
     }
 

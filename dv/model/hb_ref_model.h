@@ -128,6 +128,10 @@ struct hb_run_cfg {
   uint32_t mem_en = 0xFFFFFFFFu;
   uint32_t budget = 0xFFFF;
   size_t max_fails = 4096;
+
+  // Idle cycles added after every element on every memory of the session, to bound the
+  // barrier and pipeline cycles that the model leaves out
+  uint64_t element_gap = 0;
 };
 
 struct hb_fail {

@@ -2,6 +2,7 @@
 #include <cstdio>
 #include <map>
 #include <set>
+#include <stdexcept>
 #include <string>
 #include <vector>
 
@@ -630,6 +631,394 @@ static void test_other_faults() {
   check(pair.stored({20, 1}) == 1, "falling aggressor leaves it");
 }
 
+
+// Exact fault definitions on physical cells and stored values
+
+static hb_fault coupling_fault(hb_fault_kind kind, hb_cell victim, hb_cell aggressor,
+                               int trigger, int value) {
+  hb_fault fault;
+  fault.kind = kind;
+  fault.victim = victim;
+  fault.aggressor = aggressor;
+  fault.trigger = trigger;
+  fault.value = value;
+  return fault;
+}
+
+static bool rejects(const hb_mem_cfg& cfg, const hb_fault& fault) {
+  hb_mem_model memory(cfg, 2, 2);
+  try {
+    memory.inject(fault);
+  } catch (const std::invalid_argument&) {
+    return true;
+  }
+  return false;
+}
+
+static void test_fault_definitions() {
+  // Large mem 3: 64 rows, 32 bits, column mux 4, twist 2, scrambled
+  const hb_mem_cfg& cfg = hb_cfg_large::mems[3];
+  hb_word ones = hb_word::ones(cfg.width);
+  auto pin_value = [&](hb_mem_model& memory, const hb_cell& cell) {
+    return memory.stored(cell) ^ memory.twist(cell.row, cell.col);
+  };
+  auto word_of = [&](const hb_cell& cell, int& bit, int& position) {
+    bit = cell.col / cfg.cmux;
+    for (position = 0; position < cfg.cmux; ++position)
+      if (hb_bitline(cfg, bit, position) == cell.col) return;
+  };
+
+  // Coupling, every kind, trigger and forced value, with the aggressor in four places
+  const hb_cell victim = {10, hb_bitline(cfg, 5, 2)};
+  const hb_cell places[4] = {{10, hb_bitline(cfg, 9, 2)},
+                             {10, hb_bitline(cfg, 20, 0)},
+                             {11, victim.col},
+                             {50, hb_bitline(cfg, 30, 3)}};
+  const char* place_names[4] = {"same word", "same row", "next row", "far away"};
+  for (int place = 0; place < 4; ++place) {
+    for (int kind = 0; kind < 2; ++kind) {
+      for (int trigger = 0; trigger < 2; ++trigger) {
+        for (int value = 0; value < (kind ? 2 : 1); ++value) {
+          for (int start = 0; start < 2; ++start) {
+            hb_fault_kind fault_kind =
+                kind ? hb_fault_kind::coupling_idempotent : hb_fault_kind::coupling_inversion;
+            hb_mem_model memory(cfg, 2, 2);
+            memory.fill(0);
+            memory.inject(coupling_fault(fault_kind, victim, places[place], trigger, value));
+            int vbit;
+            int vposition;
+            word_of(victim, vbit, vposition);
+            int abit;
+            int aposition;
+            word_of(places[place], abit, aposition);
+            uint32_t vpin = memory.pin_address(victim.row, vposition);
+            uint32_t apin = memory.pin_address(places[place].row, aposition);
+
+            // Aggressor to the state before its trigger, victim to its start value
+            int before = trigger ? 0 : 1;
+            hb_word amask;
+            amask.set_bit(abit, true);
+            hb_word vmask;
+            vmask.set_bit(vbit, true);
+            int atwist = memory.twist(places[place].row, places[place].col);
+            int vtwist = memory.twist(victim.row, victim.col);
+            memory.write(apin, (before ^ atwist) ? ones : hb_word(), amask);
+            memory.write(vpin, (start ^ vtwist) ? ones : hb_word(), vmask);
+            bool held = memory.stored(places[place]) == before && memory.stored(victim) == start;
+
+            // The other transition leaves the victim alone, the trigger acts
+            memory.write(apin, (before ^ atwist) ? ones : hb_word(), amask);
+            bool quiet = memory.stored(victim) == start;
+            memory.write(apin, (trigger ^ atwist) ? ones : hb_word(), amask);
+            int expected = kind ? value : !start;
+            std::string name = std::string(hb_fault_kind_name(fault_kind)) + " " +
+                               place_names[place] + (trigger ? " rising" : " falling") +
+                               " value " + std::to_string(value) + " start " +
+                               std::to_string(start);
+            check(held && quiet && memory.stored(victim) == expected, name);
+            memory.write(apin, (trigger ^ atwist) ? ones : hb_word(), amask);
+            check(memory.stored(victim) == expected, name + ", no transition no effect");
+          }
+        }
+      }
+    }
+  }
+
+  // One write that moves aggressor and victim together: the coupling acts last, whichever
+  // bit comes first in the word
+  for (int low = 0; low < 2; ++low) {
+    hb_mem_model memory(cfg, 2, 2);
+    memory.fill(0);
+    hb_cell aggressor = {20, hb_bitline(cfg, low ? 2 : 28, 1)};
+    hb_cell target = {20, hb_bitline(cfg, 14, 1)};
+    memory.inject(coupling_fault(hb_fault_kind::coupling_idempotent, target, aggressor,
+                                 !memory.twist(aggressor.row, aggressor.col), 0));
+    uint32_t pin = memory.pin_address(20, 1);
+    memory.write(pin, ones);
+    check(memory.stored(aggressor) == 1 && memory.stored(target) == 0,
+          std::string("same-word write: coupling wins with the aggressor ") +
+              (low ? "below" : "above") + " the victim");
+  }
+  check(rejects(cfg, coupling_fault(hb_fault_kind::coupling_inversion, victim, victim, 1, 0)),
+        "a cell cannot couple to itself");
+
+  // Pattern fault: forced while the four neighbors hold the pattern, then free again
+  {
+    hb_mem_model memory(cfg, 2, 2);
+    memory.fill(0);
+    hb_cell base = {30, hb_bitline(cfg, 12, 1)};
+    hb_fault npsf;
+    npsf.kind = hb_fault_kind::npsf_static;
+    npsf.victim = base;
+    npsf.pattern = 0xA;
+    npsf.value = 1;
+    memory.inject(npsf);
+    const int offsets[4][2] = {{-1, 0}, {0, 1}, {1, 0}, {0, -1}};
+    bool match_only = true;
+    for (int pattern = 0; pattern < 16; ++pattern) {
+      memory.fill(0);
+      for (int n = 0; n < 4; ++n)
+        memory.poke({base.row + offsets[n][0], base.col + offsets[n][1]}, (pattern >> n) & 1);
+      int bit;
+      int position;
+      word_of(base, bit, position);
+      hb_word mask;
+      mask.set_bit(bit, true);
+      memory.write(memory.pin_address(base.row, position),
+                   memory.twist(base.row, base.col) ? ones : hb_word(), mask);
+      match_only = match_only && memory.stored(base) == (pattern == 0xA ? 1 : 0);
+    }
+    check(match_only, "pattern fault forces the base cell in its own pattern and no other");
+    memory.write(memory.pin_address(base.row - 1, 0), ones);
+    memory.write(memory.pin_address(base.row - 1, 0), hb_word());
+    int bit;
+    int position;
+    word_of(base, bit, position);
+    hb_word mask;
+    mask.set_bit(bit, true);
+    memory.write(memory.pin_address(base.row, position),
+                 memory.twist(base.row, base.col) ? ones : hb_word(), mask);
+    check(memory.stored(base) == 0, "pattern gone, the base cell takes a write");
+
+    // On the last main row the spare row below is no neighbor
+    hb_mem_model edge(cfg, 2, 2);
+    edge.fill(0);
+    hb_fault last = npsf;
+    last.victim = {cfg.rows - 1, 7};
+    last.pattern = 0x0;
+    edge.inject(last);
+    edge.poke({cfg.rows, 7}, 1);
+    int edge_bit;
+    int edge_position;
+    word_of(last.victim, edge_bit, edge_position);
+    hb_word edge_mask;
+    edge_mask.set_bit(edge_bit, true);
+    edge.write(edge.pin_address(cfg.rows - 1, edge_position),
+               edge.twist(cfg.rows - 1, 7) ? ones : hb_word(), edge_mask);
+    check(edge.stored(last.victim) == 1, "missing south neighbor is ignored on the last row");
+  }
+  check(rejects(cfg, [] {
+          hb_fault fault;
+          fault.kind = hb_fault_kind::npsf_static;
+          fault.pattern = 16;
+          return fault;
+        }()),
+        "pattern above 15 is rejected");
+
+  // Disturb: flips on exactly the K-th activation since the victim's last write
+  const uint64_t counts[4] = {1, 2, 37, 65535};
+  for (uint64_t count : counts) {
+    hb_mem_model memory(cfg, 2, 2);
+    memory.fill(0);
+    hb_fault disturb;
+    disturb.kind = hb_fault_kind::disturb;
+    disturb.victim = {41, 17};
+    disturb.aggressor = {40, 0};
+    disturb.count = count;
+    memory.inject(disturb);
+    uint32_t aggressor_pin = memory.pin_address(40, 3);
+    for (uint64_t k = 1; k < count; ++k) {
+      if (k & 1)
+        memory.read(aggressor_pin);
+      else
+        memory.write(aggressor_pin, ones);
+    }
+    int before = memory.stored(disturb.victim);
+    memory.read(aggressor_pin);
+    int flipped = memory.stored(disturb.victim);
+    for (int k = 0; k < 5; ++k) memory.read(aggressor_pin);
+    check(before == 0 && flipped == 1 && memory.stored(disturb.victim) == 1,
+          "disturb flips on activation " + std::to_string(count) + " and only once");
+  }
+  {
+    hb_mem_model memory(cfg, 2, 2);
+    memory.fill(0);
+    hb_fault disturb;
+    disturb.kind = hb_fault_kind::disturb;
+    disturb.victim = {41, 17};
+    disturb.aggressor = {42, 0};
+    disturb.count = 3;
+    memory.inject(disturb);
+    uint32_t aggressor_pin = memory.pin_address(42, 0);
+    int bit;
+    int position;
+    word_of(disturb.victim, bit, position);
+    memory.read(aggressor_pin);
+    memory.read(aggressor_pin);
+    memory.write(memory.pin_address(41, position), ones);
+    memory.read(aggressor_pin);
+    memory.read(aggressor_pin);
+    int held = memory.stored(disturb.victim);
+    memory.read(aggressor_pin);
+    check(held == (1 ^ memory.twist(41, 17)) && memory.stored(disturb.victim) == !held,
+          "a write to the victim restarts the activation count");
+    memory.read(memory.pin_address(40, 0));
+    check(memory.stored(disturb.victim) == !held, "the other neighbor wordline does not count");
+  }
+  hb_fault far_disturb;
+  far_disturb.kind = hb_fault_kind::disturb;
+  far_disturb.victim = {41, 17};
+  far_disturb.aggressor = {43, 0};
+  far_disturb.count = 5;
+  check(rejects(cfg, far_disturb), "disturb victim two wordlines away is rejected");
+  far_disturb.aggressor = {42, 0};
+  far_disturb.count = 0;
+  check(rejects(cfg, far_disturb), "disturb count 0 is rejected");
+  far_disturb.count = 65536;
+  check(rejects(cfg, far_disturb), "disturb count 65,536 is rejected");
+
+  // Retention: decays after exactly T cycles without a write, reads do not refresh
+  for (int value = 0; value < 2; ++value) {
+    hb_mem_model memory(cfg, 2, 2);
+    hb_cell cell = {7, hb_bitline(cfg, 3, 0)};
+    hb_fault retention;
+    retention.kind = hb_fault_kind::retention;
+    retention.victim = cell;
+    retention.value = value;
+    retention.count = 100;
+    memory.inject(retention);
+    uint32_t pin = memory.pin_address(7, 0);
+    int held = !value;
+    memory.write(pin, (held ^ memory.twist(cell.row, cell.col)) ? ones : hb_word());
+    memory.tick(50);
+    bool early = pin_value(memory, cell) == held && memory.read(pin).bit(3) == held;
+    memory.tick(49);
+    early = early && memory.read(pin).bit(3) == held;
+    memory.tick(1);
+    bool late = memory.stored(cell) == value || memory.read(pin).bit(3) != held;
+    check(early && late && memory.stored(cell) == value,
+          "retention to " + std::to_string(value) + " after exactly 100 cycles");
+    memory.write(pin, (held ^ memory.twist(cell.row, cell.col)) ? ones : hb_word());
+    memory.tick(99);
+    check(memory.read(pin).bit(3) == held, "a write restarts the retention time");
+  }
+}
+
+// Every algorithm finds every fault of the classes the documents assign it, on every
+// memory of up to 1,024 words of both builds
+
+static void test_class_claims() {
+  enum { saf = 1, tf = 2, adf = 4, cfin = 8, cfid = 16, npsf = 128, dist = 256, ret = 512 };
+  struct row {
+    int alg;
+    int claimed;
+    int program;
+  };
+  const row rows[] = {
+      {HB_ALG_MATS, saf, 0},
+      {HB_ALG_MATSP, saf | adf, 0},
+      {HB_ALG_MATSPP, saf | tf | adf, 0},
+      {HB_ALG_MARCHX, saf | tf | adf | cfin, 0},
+      {HB_ALG_MARCHCM, saf | tf | adf | cfin | cfid, 0},
+      {HB_ALG_MARCHC, saf | tf | adf, 0},
+      {HB_ALG_MARCHA, saf | adf | cfin | cfid, 0},
+      {HB_ALG_MARCHB, saf | tf | adf | cfin | cfid, 0},
+      {HB_ALG_PROC1, saf | tf | adf | cfin | cfid, 0},
+      {HB_ALG_DISTURB, dist, 0},
+      {HB_ALG_USER, saf | tf | adf | cfin | cfid, 1},
+      {HB_ALG_USER, saf | ret, 2},
+      {HB_ALG_USER, saf | ret, 3},
+  };
+  const uint32_t hammer = 8;
+  for (const build_entry& entry : builds()) {
+    if (std::string(entry.name) == "large8") continue;
+    for (const row& r : rows) {
+      int tried = 0;
+      int missed = 0;
+      for (int m = 0; m < static_cast<int>(entry.mems.size()); ++m) {
+        const hb_mem_cfg& cfg = entry.mems[m];
+        if (cfg.depth > 1024) continue;
+        hb_ref_model model(entry.build, entry.mems);
+        model.param_write(2, hammer);
+        uint64_t retention = 8ull * 1024;
+        model.param_write(3, static_cast<uint32_t>(retention));
+        if (r.program == 1) {
+          const int ops[6][2] = {{0, -1}, {2, 1}, {3, 0}, {2, 1}, {3, 0}, {2, -1}};
+          const int dirs[6] = {0, 0, 0, 1, 1, 0};
+          for (int k = 0; k < 6; ++k) {
+            hb_element e;
+            e.nops = ops[k][1] < 0 ? 1 : 2;
+            e.op_kind[0] = ops[k][0] >> 1;
+            e.op_inv[0] = ops[k][0] & 1;
+            if (ops[k][1] >= 0) {
+              e.op_kind[1] = ops[k][1] >> 1;
+              e.op_inv[1] = ops[k][1] & 1;
+            }
+            e.dir = dirs[k];
+            e.order = 1;
+            e.end = k == 5;
+            model.prog_write(k, e.encode());
+          }
+        } else if (r.program >= 2) {
+          int order = r.program == 3;
+          model.prog_write(0, with(element({0}), order ? [](hb_element& e) { e.order = 1; }
+                                                       : [](hb_element&) {}));
+          model.prog_write(1, with(element({2, 1}), order ? [](hb_element& e) {
+            e.order = 1;
+            e.pause = 3;
+          } : [](hb_element& e) { e.pause = 3; }));
+          model.prog_write(2, with(element({3}), order ? [](hb_element& e) {
+            e.order = 1;
+            e.pause = 3;
+            e.end = 1;
+          } : [](hb_element& e) {
+            e.pause = 3;
+            e.end = 1;
+          }));
+        }
+        hb_class_limits limits;
+        limits.disturb_limit = hammer;
+        limits.retention_time = retention;
+        hb_mem_model memory(cfg, entry.build.spare_rows, entry.build.spare_cols);
+        for (int c = 0; c < HB_FAULT_CLASSES; ++c) {
+          if (!(r.claimed >> c & 1)) continue;
+          std::vector<hb_fault> faults =
+              hb_class_faults(cfg, static_cast<hb_fault_class>(c), "lantern", 8, limits);
+          for (size_t f = 0; f < faults.size(); ++f) {
+            ++tried;
+            if (!detects(model, m, r.alg, memory, faults[f], 77 + f)) {
+              ++missed;
+              std::printf("  ALG %d program %d misses %s on %s\n", r.alg, r.program,
+                          faults[f].label.c_str(), where(entry, m).c_str());
+            }
+          }
+        }
+      }
+      check(tried > 0 && missed == 0,
+            std::string(entry.name) + ": ALG " + std::to_string(r.alg) + " program " +
+                std::to_string(r.program) + " finds every fault of its classes (" +
+                std::to_string(tried) + " tried)");
+    }
+  }
+
+  // Class lists are deterministic, inside the main array and of the named kinds
+  const hb_mem_cfg& cfg = hb_cfg_large::mems[13];
+  hb_class_limits limits;
+  bool stable = true;
+  bool inside = true;
+  for (int c = 0; c < HB_FAULT_CLASSES; ++c) {
+    std::vector<hb_fault> one = hb_class_faults(cfg, static_cast<hb_fault_class>(c), "a", 24, limits);
+    std::vector<hb_fault> two = hb_class_faults(cfg, static_cast<hb_fault_class>(c), "a", 24, limits);
+    stable = stable && one.size() == 24 && two.size() == 24;
+    for (size_t k = 0; k < one.size() && k < two.size(); ++k) {
+      stable = stable && one[k].label == two[k].label;
+      bool decoder = one[k].kind == hb_fault_kind::decoder_no_access ||
+                     one[k].kind == hb_fault_kind::decoder_many_to_one ||
+                     one[k].kind == hb_fault_kind::decoder_one_to_many;
+      if (!decoder) inside = inside && one[k].victim.row < cfg.rows &&
+                             one[k].victim.col < cfg.width * cfg.cmux;
+      hb_mem_model memory(cfg, 2, 2);
+      try {
+        memory.inject(one[k]);
+      } catch (const std::exception&) {
+        inside = false;
+      }
+    }
+  }
+  check(stable, "class lists are deterministic and full");
+  check(inside, "class faults lie in the main array and inject");
+}
+
 // Repair register and spares
 
 static void test_repair() {
@@ -1244,6 +1633,8 @@ int main() {
   test_detection();
   test_algorithm_table();
   test_other_faults();
+  test_fault_definitions();
+  test_class_claims();
   test_repair();
   test_repair_table();
   test_allocation();
