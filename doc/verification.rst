@@ -58,6 +58,10 @@ counts.
      - random user programs with every legal field (orders, directions, address modes, backgrounds 0 to 4, W, R and RWC, hammer, pauses, loops at both levels with parameter and per-memory counts), and illegal programs with their ERR.PROG, STATUS.ELEM and untouched memories
    * - ``fault_campaign``
      - every stuck-at, transition and decoder fault of the model's campaign on every memory, counts against the model; split into shards
+   * - ``alg_campaign``
+     - one algorithm or user program against every fault class, each claimed class on every campaign memory, with the FAIL bit and count of every injection against the model (see Fault campaigns)
+   * - ``dr4_disturb``
+     - DR-4: the disturb test in one session on the memories with the fewest and the most rows, with disturb faults on their last rows, counts and accesses against the model
    * - ``last_read_fail``
      - a fault seen only by the last read of the last element
    * - ``abort_restart``
@@ -303,6 +307,10 @@ Fault models
 ~~~~~~~~~~~~
 
 A fault is one ``hb_fault`` descriptor passed to ``inject``. Any number can be injected.
+Cells are physical cells of the grid and values are stored values, so a fault on a twisted
+cell sees the complement of the pin bit. A write is a write operation at the pins, and an
+activation of a wordline is any read or write that selects it, once per access and selected
+wordline (a read-then-write-complement activates it twice).
 
 .. list-table::
    :header-rows: 1
@@ -310,19 +318,19 @@ A fault is one ``hb_fault`` descriptor passed to ``inject``. Any number can be i
    * - kind
      - behavior
    * - ``stuck_at``
-     - the victim always holds ``value``
+     - the victim always holds ``value``, and neither writes nor other faults change it
    * - ``transition``
-     - a write cannot take the victim to ``value`` from the other state (``value`` 1 is a rising transition fault)
+     - a write cannot take the victim from the other value to ``value`` (``value`` 1 is a rising transition fault), and the write the other way works
    * - ``coupling_inversion``
-     - a write transition of the aggressor to ``trigger`` inverts the victim
+     - a write that changes the aggressor's stored value to ``trigger`` (1 rising, 0 falling) inverts the victim. A write that leaves the aggressor as it was, or moves it the other way, does nothing
    * - ``coupling_idempotent``
-     - a write transition of the aggressor to ``trigger`` forces the victim to ``value``
+     - the same trigger sets the victim to ``value``, which does nothing when the victim already holds it
    * - ``npsf_static``
-     - while the four neighbors hold ``pattern`` (bit 0 north, 1 east, 2 south, 3 west), the victim is forced to ``value``
+     - after every write that touches the base cell or one of its four neighbors, the base cell is set to ``value`` when the neighbors hold ``pattern`` (bit 0 north at row-1, bit 1 east at col+1, bit 2 south at row+1, bit 3 west at col-1). While the pattern holds, the base cell keeps ``value`` whatever is written to it
    * - ``disturb``
-     - after ``count`` activations of wordline ``aggressor.row`` since the victim was last written, the victim takes ``value``
+     - the victim flips on exactly the ``count``-th activation of wordline ``aggressor.row`` since the victim's last write, and only once until it is written again. The aggressor wordline must be next to the victim's row, and ``count`` is 1 to 65,535
    * - ``retention``
-     - a victim not written for ``count`` cycles reads ``value``
+     - a victim that has not been written for ``count`` cycles of ``clk`` (at least 1) holds ``value`` from then on. Reads do not restart the time, a write does
    * - ``decoder_no_access``
      - the faulty word slot selects no cell
    * - ``decoder_many_to_one``
@@ -330,13 +338,27 @@ A fault is one ``hb_fault`` descriptor passed to ``inject``. Any number can be i
    * - ``decoder_one_to_many``
      - the faulty slot selects its own cells and the other slot's cells
 
+A coupling aggressor may sit in the victim's own word, elsewhere on its wordline, on the next
+wordline or far away. When both are in one word, one write moves both. Every written cell
+takes its new value first and only then do the aggressor transitions of that write act on
+their victims, so the coupling wins over the victim's own write whatever the bit order. For
+example, with an idempotent fault ``<rising; 0>`` from bit 9 onto bit 5 of one word, writing
+all ones leaves bit 5 at 0. Faults that act on a cell (coupling, pattern, disturb and
+retention) set its stored value directly, past a transition fault, and only a stuck-at cell
+ignores them.
+
+The neighbors of a main cell are main cells. A base cell on the edge of the main array
+ignores the pattern bit of a neighbor that does not exist, so the spare row below the last
+main row is never its south neighbor. The neighbors of a spare cell are the grid cells
+around it.
+
 The decoder faults follow the three types of "Fault Detection of Semiconductor Random Access
 Memories Using Built-In Testing Techniques", section II. They act on word slots, a wordline
 and a column position, or on every position of a wordline when the column is -1. Since
 they act after spare selection, a faulty main wordline is cured by a spare row, and a
 faulty spare wordline shows up through the repair. A write to several slots writes them
 all. A read of several cells gives the OR of their pin values, and a read of no cell gives
-0. Activations count once per selected wordline and access, reads and writes alike.
+0.
 
 The campaign helper ``hb_fault_campaign(cfg, spare_rows, spare_cols, seed_name)`` returns a
 fixed list for one memory and one seed name. It places every class on the first and last
@@ -344,6 +366,33 @@ pin address, the first and last bit, both ends of the row and column counters an
 random cells, and the decoder faults on the first and last word and on the first, last
 and one random wordline. With ``include_spares`` it adds faults on spare cells and spare
 wordlines. Each entry has a label that names it in test output.
+
+``hb_class_faults(cfg, class, seed_name, count, limits)`` gives the per-algorithm campaigns
+a fixed list of ``count`` faults of one class in the main array. Victims start on the four
+corners, the middle and cell (1, 1), then are drawn at random, and each victim takes every
+variant of its class in turn.
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - variants per victim
+   * - ``stuck_at``, ``transition``
+     - value 0 and 1
+   * - ``decoder``
+     - the three decoder kinds on the victim's word slot and on its whole wordline, paired with a random slot or wordline
+   * - ``coupling_inversion``
+     - both triggers, with the aggressor on another word of the victim's wordline (when ``cmux`` is above 1), at the same column on the next wordline, and on a random cell at least two wordlines away
+   * - ``coupling_idempotent``
+     - the same places, both triggers and both forced values
+   * - ``coupling_inversion_word``, ``coupling_idempotent_word``
+     - the same triggers and values with the aggressor on another bit of the victim's word
+   * - ``npsf_static``
+     - a random pattern, forced value 0 and 1
+   * - ``disturb``
+     - the wordline below and above as aggressor, and a count of 1, ``limits.disturb_limit`` or one drawn between them
+   * - ``retention``
+     - value 0 and 1, after ``limits.retention_time`` cycles
 
 Programs and operation streams
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -461,6 +510,18 @@ and run with::
      - hand-computed cases
    * - disturb and retention faults escape March C- and are found by the disturb test and by a pause
      - large memory 9
+   * - coupling of both kinds, both triggers and both forced values with the aggressor in the same word, the same row, the next row and far away, and a same-word write where the coupling wins whichever bit comes first
+     - large memory 3 (twisted and scrambled)
+   * - a pattern fault forces its base cell in its own pattern of the 16 and in no other, lets go when the pattern breaks, and ignores the spare row below the last main row
+     - large memory 3
+   * - a disturb victim flips on exactly activation K (1, 2, 37 and 65,535), once, restarts its count at a write, ignores the other neighbor wordline, and the injection rejects K of 0 and 65,536 and a victim two wordlines away
+     - large memory 3
+   * - a retention victim holds its value for T-1 cycles, decays to 0 or 1 at T whether read or not, and a write restarts the time
+     - large memory 3
+   * - every algorithm row of the fault campaigns finds every fault of its claimed classes (eight per class and memory)
+     - every memory of up to 1,024 words of the large and small builds
+   * - class lists are deterministic, full and inside the main array
+     - large memory 13
    * - repair register layout and round trip, spare selection and priority
      - hand-computed cases
    * - REPAIR values, fuse record coding, load with good, bad and duplicate records, append order, cut appends, no free record
@@ -473,6 +534,134 @@ and run with::
      - about 400 maps on the memories up to 1,024 words of both builds
    * - fault maps are deterministic, lie inside the array, use every kind of part, and a third are unrepairable
      - eight maps per memory of both builds
+
+Fault campaigns
+---------------
+
+The test ``alg_campaign`` runs one algorithm (``+row``) against every fault class of
+``hb_class_faults``. Every memory of a run holds exactly one fault, and the run tests
+exactly those memories. A claimed class gets a run of its own in which every cover memory
+(``+cover``) holds a fault of that class. The unclaimed classes, each on ``+spread``
+memories, fill the other campaign memories of those runs and then runs of their own. After
+each run we read MEM_FAIL and each memory's MEM_STAT. A fault counts as detected when its
+memory's MEM_FAIL bit is set. On every injection the FAIL bit and the count must equal the
+model's prediction (the model's ``run`` on the window snapshots, with the test's own program
+store and parameters), whether the class is claimed or not. A claimed fault that the block
+or the model misses fails the test. The test also fails when ERR is not zero, the run
+aborts, MEM_DONE differs from the tested memories, STATUS.PASS disagrees with MEM_FAIL, or a
+run does not finish within 5/4 of the model's cycles plus 64 per element and 4,000.
+
+The claimed classes are those that the reference documents assign each algorithm:
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - ALG
+     - claimed classes
+     - source
+   * - ``mats``
+     - 0
+     - stuck-at
+     - "Memory BIST Circuit Generator System Design Based on Fault Model", Table 1
+   * - ``mats_plus``
+     - 1
+     - stuck-at, decoder
+     - same, Table 1
+   * - ``mats_plus_plus``
+     - 2
+     - stuck-at, transition, decoder
+     - same, Table 1
+   * - ``march_x``
+     - 3
+     - stuck-at, transition, decoder, inversion coupling
+     - same, Table 1
+   * - ``march_c_minus``
+     - 4
+     - stuck-at, transition, decoder, inversion and idempotent coupling
+     - same, Table 1
+   * - ``march_c``
+     - 5
+     - stuck-at, transition, decoder
+     - "Test Technology of Next-Generation Semiconductor Memories", Table 1
+   * - ``march_a``
+     - 6
+     - stuck-at, decoder, inversion and idempotent coupling
+     - same, Table 1
+   * - ``march_b``
+     - 7
+     - stuck-at, transition, decoder, inversion and idempotent coupling
+     - same, Table 1
+   * - ``procedure_1``
+     - 8
+     - stuck-at, transition, decoder, inversion and idempotent coupling
+     - "Fault Detection of Semiconductor Random Access Memories Using Built-In Testing Techniques", section III.1
+   * - ``procedure_2``
+     - 9
+     - static neighborhood pattern
+     - same, section III.2
+   * - ``disturb``
+     - 10
+     - disturb, with a count of at most the hammer count
+     - "Test Technology of Next-Generation Semiconductor Memories", section V.2
+   * - ``march_c_minus_column``
+     - 31
+     - as March C-
+     - March C- with every element column-fast, which section V.1 of the same paper treats as March C- at the functional level
+   * - ``pause``, ``pause_column``
+     - 31
+     - stuck-at, retention
+     - ⇑(w0); pause; ⇑(r0,w1); pause; ⇑(r1), row-fast and column-fast
+
+The table of the first paper gives March C "some CF", so its coupling classes run unclaimed.
+March A and March B are given "linked CF", which we read as covering the unlinked inversion
+and idempotent faults. None of the tables assigns retention faults, so only the two pause
+programs claim them, with a pause at least as long as the retention time. The documents
+count one cell per address, so a coupling claim covers an aggressor in another word. No
+algorithm claims the two ``_word`` classes, and they show what a solid background does with
+an aggressor in the victim's own word.
+
+The large build runs on memories 17, 18, 19, 21, 23, 27, 29 and 31 (``+mems=0xa8ae0000``),
+two sessions whose deepest memories have 512 and 256 words, and the claimed classes go to
+memories 18, 21, 27, 29 and 31. The small build runs on every memory of up to 1,000 words
+(1, 2, 3, 4, 5 and 7), with the claimed classes on memories 1, 2, 3 and 7. The test checks
+that the cover memories meet column mux 1, 2, 4, 8 and 16, twist 0 to 2, both layouts,
+latency 1 and 2, 0 to 2 stages, depths that are and are not powers of two, and scrambled and
+plain address maps. The small build waives column mux 16 (``+waive=cmux16``), because its
+only such memory has 8,192 words and would make every run eight times longer. The large
+build's memory 31 meets it. Each claimed class runs one round (``+rounds``), so it gets 5
+injections per line on the large build and 4 on the small, one per configuration of the
+cover. Each unclaimed class gets one injection per line on the large build and two on the
+small (``+spread``).
+
+The disturb test runs with a hammer count of 8 (``+hammer``, written to ``PARAM[2]``), and
+the disturb faults have counts from 1 to 8. The retention time and the pause (``PARAM[3]``)
+are four times the deepest memory, 2,048 cycles on the large build and 4,000 on the small.
+Built-ins with long elements and the disturb test leave longer gaps than that between a
+write and a read of a cell, so some unclaimed retention faults fail there.
+
+The block spends a few cycles per element on the barrier and the pipelines that the model
+does not count, so a retention fault whose gap between a write and a read is close to its
+time may go either way. We predict every run twice, once as is and once with 64 idle cycles
+after every element (``hb_run_cfg::element_gap``). When the two predictions differ, the
+injection is timing dependent, and the block's count must lie between them and its FAIL bit
+must equal one of them. Each line prints, per class::
+
+   campaign march_b ALG 7 class coupling_idempotent claimed ... injections ran, ... detected,
+   0 claimed missed, 0 disagreements, 0 timing dependent
+
+The test ``dr4_disturb`` runs the disturb test in one session on the group's memory with the
+fewest rows and the one with the most (up to ``+max_depth`` words). On the large build that
+is group 3 with memory 31 (16 rows) and memory 30 (512 rows, the most rows of any memory
+that fits the test's time), and on the small build memory 7 (48 rows) and memory 6 (256
+rows). Each memory gets three disturb faults on its last two rows, with counts of 1, the
+hammer count (16) and the hammer count plus 2. Both memories must fail with the model's
+count, and each must see exactly the reads and writes of the model's operation stream, so
+the rows bound neither skips rows of the large memory nor adds any to the small one. The
+lines run with::
+
+   make test TEST_ARGS="-k 'campaign_*'"
+   make test TEST_ARGS="-k dr4_disturb"
 
 Repair target
 -------------
