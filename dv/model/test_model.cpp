@@ -997,8 +997,10 @@ static void test_class_claims() {
   bool stable = true;
   bool inside = true;
   for (int c = 0; c < HB_FAULT_CLASSES; ++c) {
-    std::vector<hb_fault> one = hb_class_faults(cfg, static_cast<hb_fault_class>(c), "a", 24, limits);
-    std::vector<hb_fault> two = hb_class_faults(cfg, static_cast<hb_fault_class>(c), "a", 24, limits);
+    std::vector<hb_fault> one =
+        hb_class_faults(cfg, static_cast<hb_fault_class>(c), "a", 24, limits);
+    std::vector<hb_fault> two =
+        hb_class_faults(cfg, static_cast<hb_fault_class>(c), "a", 24, limits);
     stable = stable && one.size() == 24 && two.size() == 24;
     for (size_t k = 0; k < one.size() && k < two.size(); ++k) {
       stable = stable && one[k].label == two[k].label;

@@ -1,7 +1,6 @@
 // Fault campaigns per algorithm and the disturb test across memory sizes
 #include <algorithm>
 #include <cstdio>
-#include <cstring>
 #include <string>
 #include <vector>
 
@@ -129,7 +128,8 @@ struct tally {
 // The model holds the same program store and parameters as the block
 class campaign {
  public:
-  campaign(hb_tb_env& environment) : env(environment), model(env.build, env.mems, env.nmem) {}
+  explicit campaign(hb_tb_env& environment)
+      : env(environment), model(env.build, env.mems, env.nmem) {}
 
   bool write_param(int entry, uint32_t value) {
     bool refused = env.apb->write(hb_reg::param + 4 * entry, value);
@@ -520,9 +520,12 @@ HB_TB_TEST(dr4_disturb) {
               count);
     uint64_t model_reads = 0;
     uint64_t model_writes = 0;
-    for (const hb_op& op : run.model.op_stream(i, HB_ALG_DISTURB, 0, run.model.bounds(fast.sessions[fast.mems[i].session]))) {
-      if (op.kind == hb_op_kind::write) model_writes++;
-      else model_reads++;
+    hb_bounds session = run.model.bounds(fast.sessions[fast.mems[i].session]);
+    for (const hb_op& op : run.model.op_stream(i, HB_ALG_DISTURB, 0, session)) {
+      if (op.kind == hb_op_kind::write)
+        model_writes++;
+      else
+        model_reads++;
       if (op.kind == hb_op_kind::rwc) model_writes++;
     }
     uint64_t seen_reads = env.srams[i]->test_reads - reads[i];
