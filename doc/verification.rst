@@ -611,9 +611,10 @@ The claimed classes are those that the reference documents assign each algorithm
    * - ``pause``, ``pause_column``
      - 31
      - stuck-at, retention
-     - ⇑(w0); pause; ⇑(r0,w1); pause; ⇑(r1), row-fast and column-fast
+     - ⇑(w0); pause; ⇑(r0,w1); pause; ⇑(r1), row-fast and column-fast (the column-fast one on the small build only, to save time)
 
-The table of the first paper gives March C "some CF", so its coupling classes run unclaimed.
+The next-generation memories paper gives March C "some CF", so its coupling classes run
+unclaimed.
 March A and March B are given "linked CF", which we read as covering the unlinked inversion
 and idempotent faults. None of the tables assigns retention faults, so only the two pause
 programs claim them, with a pause at least as long as the retention time. The documents
@@ -629,10 +630,10 @@ that the cover memories meet column mux 1, 2, 4, 8 and 16, twist 0 to 2, both la
 latency 1 and 2, 0 to 2 stages, depths that are and are not powers of two, and scrambled and
 plain address maps. The small build waives column mux 16 (``+waive=cmux16``), because its
 only such memory has 8,192 words and would make every run eight times longer. The large
-build's memory 31 meets it. Each claimed class runs one round (``+rounds``), so it gets 5
-injections per line on the large build and 4 on the small, one per configuration of the
-cover. Each unclaimed class gets one injection per line on the large build and two on the
-small (``+spread``).
+build's memory 31 meets it. A claimed class gets 5 injections per line on the large build,
+one per cover memory, and 8 on the small build, which runs two rounds (``+rounds=2``). An
+unclaimed class gets 3 injections per line on the large build and 6 on the small
+(``+spread=3``).
 
 The disturb test runs with a hammer count of 8 (``+hammer``, written to ``PARAM[2]``), and
 the disturb faults have counts from 1 to 8. The retention time and the pause (``PARAM[3]``)
@@ -650,6 +651,352 @@ must equal one of them. Each line prints, per class::
    campaign march_b ALG 7 class coupling_idempotent claimed ... injections ran, ... detected,
    0 claimed missed, 0 disagreements, 0 timing dependent
 
+Results
+~~~~~~~
+
+Each cell gives the faults detected (MEM_FAIL set) of those injected, claimed classes in
+bold, and "t" counts the timing-dependent retention faults among them. Every injection of
+both builds agreed with the model in FAIL bit and count, and no claimed fault was missed.
+ALG 9 has no program yet, so the block refuses it and its two lines fail (they are listed in
+``dv/known_issues.txt``).
+
+.. list-table:: Large build
+   :header-rows: 1
+
+   * - row
+     - SAF
+     - TF
+     - ADF
+     - CFin
+     - CFid
+     - CFin word
+     - CFid word
+     - NPSF
+     - disturb
+     - retention
+   * - ``mats``
+     - **5/5**
+     - 0/3
+     - 3/3
+     - 3/3
+     - 1/3
+     - 3/3
+     - 2/3
+     - 2/3
+     - 2/3
+     - 0/3
+   * - ``mats_plus``
+     - **5/5**
+     - 0/3
+     - **5/5**
+     - 3/3
+     - 2/3
+     - 3/3
+     - 0/3
+     - 2/3
+     - 1/3
+     - 0/3
+   * - ``mats_plus_plus``
+     - **5/5**
+     - **5/5**
+     - **5/5**
+     - 3/3
+     - 2/3
+     - 3/3
+     - 2/3
+     - 2/3
+     - 1/3
+     - 0/3
+   * - ``march_x``
+     - **5/5**
+     - **5/5**
+     - **5/5**
+     - **5/5**
+     - 2/3
+     - 3/3
+     - 1/3
+     - 2/3
+     - 1/3
+     - 0/3
+   * - ``march_c_minus``
+     - **5/5**
+     - **5/5**
+     - **5/5**
+     - **5/5**
+     - **5/5**
+     - 3/3
+     - 1/3
+     - 2/3
+     - 1/3
+     - 0/3
+   * - ``march_c``
+     - **5/5**
+     - **5/5**
+     - **5/5**
+     - 3/3
+     - 3/3
+     - 3/3
+     - 2/3
+     - 2/3
+     - 1/3
+     - 1/3
+   * - ``march_a``
+     - **5/5**
+     - 3/3
+     - **5/5**
+     - **5/5**
+     - **5/5**
+     - 3/3
+     - 1/3
+     - 2/3
+     - 2/3
+     - 2/3 (2 t)
+   * - ``march_b``
+     - **5/5**
+     - **5/5**
+     - **5/5**
+     - **5/5**
+     - **5/5**
+     - 3/3
+     - 1/3
+     - 2/3
+     - 2/3
+     - 3/3 (1 t)
+   * - ``procedure_1``
+     - **5/5**
+     - **5/5**
+     - **5/5**
+     - **5/5**
+     - **5/5**
+     - 3/3
+     - 1/3
+     - 2/3
+     - 2/3
+     - 0/3
+   * - ``procedure_2``
+     - refused
+     - refused
+     - refused
+     - refused
+     - refused
+     - refused
+     - refused
+     - refused
+     - refused
+     - refused
+   * - ``disturb``
+     - 3/3
+     - 3/3
+     - 1/3
+     - 1/3
+     - 2/3
+     - 3/3
+     - 1/3
+     - 2/3
+     - **5/5**
+     - 1/3 (1 t)
+   * - ``march_c_minus_column``
+     - **5/5**
+     - **5/5**
+     - **5/5**
+     - **5/5**
+     - **5/5**
+     - 3/3
+     - 1/3
+     - 2/3
+     - 1/3
+     - 0/3
+   * - ``pause``
+     - **5/5**
+     - 0/3
+     - 3/3
+     - 2/3
+     - 1/3
+     - 2/3
+     - 2/3
+     - 1/3
+     - 2/3
+     - **5/5**
+
+.. list-table:: Small build
+   :header-rows: 1
+
+   * - row
+     - SAF
+     - TF
+     - ADF
+     - CFin
+     - CFid
+     - CFin word
+     - CFid word
+     - NPSF
+     - disturb
+     - retention
+   * - ``mats``
+     - **8/8**
+     - 5/6
+     - 6/6
+     - 5/6
+     - 3/6
+     - 6/6
+     - 2/6
+     - 3/6
+     - 4/6
+     - 0/6
+   * - ``mats_plus``
+     - **8/8**
+     - 3/6
+     - **8/8**
+     - 5/6
+     - 4/6
+     - 4/6
+     - 2/6
+     - 1/6
+     - 5/6
+     - 0/6
+   * - ``mats_plus_plus``
+     - **8/8**
+     - **8/8**
+     - **8/8**
+     - 4/6
+     - 3/6
+     - 6/6
+     - 3/6
+     - 2/6
+     - 5/6
+     - 0/6
+   * - ``march_x``
+     - **8/8**
+     - **8/8**
+     - **8/8**
+     - **8/8**
+     - 4/6
+     - 6/6
+     - 3/6
+     - 1/6
+     - 5/6
+     - 0/6
+   * - ``march_c_minus``
+     - **8/8**
+     - **8/8**
+     - **8/8**
+     - **8/8**
+     - **8/8**
+     - 6/6
+     - 2/6
+     - 2/6
+     - 5/6
+     - 1/6 (1 t)
+   * - ``march_c``
+     - **8/8**
+     - **8/8**
+     - **8/8**
+     - 6/6
+     - 6/6
+     - 6/6
+     - 3/6
+     - 3/6
+     - 5/6
+     - 1/6
+   * - ``march_a``
+     - **8/8**
+     - 6/6
+     - **8/8**
+     - **8/8**
+     - **8/8**
+     - 6/6
+     - 3/6
+     - 4/6
+     - 5/6
+     - 2/6 (3 t)
+   * - ``march_b``
+     - **8/8**
+     - **8/8**
+     - **8/8**
+     - **8/8**
+     - **8/8**
+     - 6/6
+     - 2/6
+     - 2/6
+     - 5/6
+     - 3/6 (1 t)
+   * - ``procedure_1``
+     - **8/8**
+     - **8/8**
+     - **8/8**
+     - **8/8**
+     - **8/8**
+     - 6/6
+     - 2/6
+     - 2/6
+     - 5/6
+     - 0/6
+   * - ``procedure_2``
+     - refused
+     - refused
+     - refused
+     - refused
+     - refused
+     - refused
+     - refused
+     - refused
+     - refused
+     - refused
+   * - ``disturb``
+     - 6/6
+     - 6/6
+     - 3/6
+     - 6/6
+     - 5/6
+     - 6/6
+     - 3/6
+     - 2/6
+     - **8/8**
+     - 3/6
+   * - ``march_c_minus_column``
+     - **8/8**
+     - **8/8**
+     - **8/8**
+     - **8/8**
+     - **8/8**
+     - 6/6
+     - 2/6
+     - 2/6
+     - 5/6
+     - 1/6 (1 t)
+   * - ``pause``
+     - **8/8**
+     - 5/6
+     - 6/6
+     - 5/6
+     - 3/6
+     - 5/6
+     - 3/6
+     - 3/6
+     - 4/6
+     - **8/8**
+   * - ``pause_column``
+     - **8/8**
+     - 5/6
+     - 6/6
+     - 5/6
+     - 3/6
+     - 5/6
+     - 3/6
+     - 3/6
+     - 4/6
+     - **8/8**
+
+The large build ran 440 injections with 340 detected and 4 timing dependent, and the small
+build 864 with 665 detected and 6 timing dependent. Inside a word, the marches that read
+every cell after each of its writes (March X and the longer ones) find every inversion
+coupling but only some idempotent ones, because a forced value that equals the value just
+written to the victim leaves no trace (for example ``<rising; 1>`` on an untwisted victim
+when the whole word goes from 0 to 1). The disturb test finds 4 of the 9 decoder faults it
+was given. Without a pause, a retention fault is found only where the gap between a write
+and a read of its cell exceeds the retention time, mostly in March A, March B and the
+disturb test.
+
 The test ``dr4_disturb`` runs the disturb test in one session on the group's memory with the
 fewest rows and the one with the most (up to ``+max_depth`` words). On the large build that
 is group 3 with memory 31 (16 rows) and memory 30 (512 rows, the most rows of any memory
@@ -657,8 +1004,43 @@ that fits the test's time), and on the small build memory 7 (48 rows) and memory
 rows). Each memory gets three disturb faults on its last two rows, with counts of 1, the
 hammer count (16) and the hammer count plus 2. Both memories must fail with the model's
 count, and each must see exactly the reads and writes of the model's operation stream, so
-the rows bound neither skips rows of the large memory nor adds any to the small one. The
-lines run with::
+the rows bound neither skips rows of the large memory nor adds any to the small one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - memory
+     - rows
+     - reads
+     - writes
+     - MEM_STAT.COUNT (block and model)
+   * - large
+     - 30
+     - 512
+     - 20,476
+     - 3,072
+     - 6
+   * - large
+     - 31
+     - 16
+     - 5,088
+     - 768
+     - 9
+   * - small
+     - 6
+     - 256
+     - 40,944
+     - 6,144
+     - 7
+   * - small
+     - 7
+     - 48
+     - 1,916
+     - 288
+     - 5
+
+The lines run with::
 
    make test TEST_ARGS="-k 'campaign_*'"
    make test TEST_ARGS="-k dr4_disturb"
