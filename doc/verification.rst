@@ -1040,7 +1040,11 @@ the rows bound neither skips rows of the large memory nor adds any to the small 
      - 288
      - 5
 
-The lines run with::
+The campaign lines simulate about 533,000 cycles on the large build and 1.7 million on the
+small. Measured on this machine under load, the large build ran about 710 cycles and the
+small about 6,100 per CPU-second, so the lines take about 13 and 5 CPU-minutes, and the two
+DR-4 lines about one more. The longest line, ``campaign_procedure_1_large``, takes about 105
+CPU-seconds. The lines run with::
 
    make test TEST_ARGS="-k 'campaign_*'"
    make test TEST_ARGS="-k dr4_disturb"
