@@ -68,8 +68,8 @@ struct hb_fault {
   hb_cell aggressor;
 
   // stuck_at: the stuck value. transition: the value the cell cannot reach by a write
-  // (1 is a rising transition fault). coupling_idempotent, npsf_static, disturb,
-  // retention: the value forced into the victim.
+  // (1 is a rising transition fault). coupling_idempotent, npsf_static, retention: the
+  // value forced into the victim. A disturb victim flips and ignores it.
   int value = 0;
 
   // Coupling faults: aggressor transition that triggers, 1 rising and 0 falling
@@ -79,8 +79,9 @@ struct hb_fault {
   // bit 1 east (col+1), bit 2 south (row+1), bit 3 west (col-1)
   int pattern = 0;
 
-  // disturb: activations of the aggressor wordline (aggressor.row) since the victim's
-  // last write. retention: cycles without a write before the victim decays.
+  // disturb: activations of the aggressor wordline (aggressor.row, next to the victim's
+  // row) since the victim's last write, 1 to 65,535. retention: cycles without a write
+  // before the victim decays, at least 1.
   uint64_t count = 0;
 
   std::string label;
