@@ -18,22 +18,22 @@ that covers the finding in this repository. A finding whose test has not landed 
      - The owner drops grant in element 2 of transparent March C- at address 3,000 of 8,192. Test mode followed the raw grant, so the in-flight writes and the restore were dropped and the owner got complemented data back. A BIST-domain reset inside a window gave no sign that data was lost.
      - high
      - A window flag, set on grant with the request high and cleared only when the request drops, drives the mux and the port check. An intact flag, low after reset, travels with the request.
-     - The window flag is built and checked by ``hb_port_chk`` in every simulation and by ``functional_traffic``. ``tb_safe_lane`` cuts transparent March C- inside, right after the start of and after every element on every memory of the small build and checks each word after the restore, ``tb_safe`` checks ``own_intact`` after a mismatch before a release and after a BIST reset in a window, and ``hb_lane_safe_chk`` asserts that no in-field access is dropped at a port.
+     - The window flag is built and checked by ``hb_port_chk`` in every simulation and by ``functional_traffic``. ``tb_safe_lane`` cuts transparent March C- inside, right after the start of and after every element on every memory of the small build and checks each word after the restore, ``tb_safe`` checks ``own_intact`` after a mismatch before a release and after a BIST reset in a window, and ``hb_lane_safe_chk`` asserts that no in-field access is dropped at a port. At the top level ``safe_targets`` releases at address 3,000 of element 2 of the 8,192-word memory and checks every word, ``safe_release`` releases at random points and at both ends of every element, ``safe_fault`` raises a mismatch before a release and checks that ``own_intact`` stays low, and ``safe_resets`` resets each domain alone inside a window.
    * - DR-2
      - A manufacturing run accepted while the in-field manager waited for grant, or after ``ready`` while functional masters ran, let two programs drive the sequencer and wrote march data into live memory.
      - high
      - One engine arbiter with a stated winner on a tie. The in-field manager claims the engine before it requests a memory. A manufacturing run after ``ready`` takes every memory through request and grant.
-     - ``tb_sched`` (claims, refused starts and the tie) and ``functional_traffic`` (a run after ``ready`` with busy masters). ``hb_safe_chk`` asserts that every engine command of the in-field manager lies inside its granted claim. The claim is held off while a command is on its way from the register file, so an accepted START always wins.
+     - ``tb_sched`` (claims, refused starts and the tie) and ``functional_traffic`` (a run after ``ready`` with busy masters). ``hb_safe_chk`` asserts that every engine command of the in-field manager lies inside its granted claim. The claim is held off while a command is on its way from the register file, so an accepted START always wins. At the top level ``safe_claim`` sweeps a START at offsets around the in-field claim and checks refused starts while the in-field client holds the engine, and ``safe_stale_grant`` starts a run at once after a window whose grant falls late.
    * - DR-3
      - A 256 by 16 memory with column mux 2: a bit's east and west neighbors lie in one neighbor word, so word-level writes never apply half of the 16 patterns.
      - high
      - The neighborhood test works on physical cells, with each bit's set, role and value from its physical row and column.
-     - Not landed: the neighborhood test is not built.
+     - ``test_model`` runs the model's Procedure II on 256 by 16 memories with column mux 2 and 1 (plain, with layout, twist and scramble) and checks all 32 combinations at every cell with four neighbors. ``tb_lane_npsf`` does the same on the RTL lanes with a memory table of four 256 by 16 memories, and ``npsf_patterns`` on memories of both builds at the pins. ``npsf_faults`` injects static NPSF faults on column mux 1 to 16 at the top level.
    * - DR-4
      - One session with 16-row and 2,048-row memories: a single disturb loop count skipped rows of the large memory or hung the barrier on the small one.
      - medium
      - Loop counts may name a per-memory bound. The sequencer runs to the session maximum, and a lane past its bound reports at once.
-     - ``tb_seq`` (the disturb test on lane subsets with different row bounds). No top-level disturb test has landed.
+     - ``tb_seq`` (the disturb test on lane subsets with different row bounds) and ``dr4_disturb`` at the top level, with the disturb test in one session on the group's memories with the fewest and the most rows (16 and 512 rows on the large build, 48 and 256 on the small one; no memory has 2,048 rows) and disturb faults in the last rows of each.
    * - DR-5
      - An 8-entry log with every read failing: with the free count two cycles late, ten reads issued for eight slots and two entries were lost.
      - high
@@ -53,7 +53,7 @@ that covers the finding in this repository. A finding whose test has not landed 
      - Grant drops just after element 1 of an 8,192-word memory: a restore by read-then-write-complement at L+1 slots took 24,602 cycles against 16,448.
      - high
      - The port's complement-write primitive lets the restore issue L reads and then their L complement-writes, two slots per address.
-     - The complement-write primitive is checked in ``tb_port``. ``tb_safe_lane`` measures the restore at most 9 cycles over 2R on every memory of the small build, and ``hb_safe_chk`` asserts the 2N+64 bound in every simulation.
+     - The complement-write primitive is checked in ``tb_port``. ``tb_safe_lane`` measures the restore at most 9 cycles over 2R on every memory of the small build, and ``hb_safe_chk`` asserts the 2N+64 bound in every simulation. ``safe_targets`` measures the release at the element 1 to 2 boundary of the 8,192-word memory at L = 2 (16,407 cycles against 16,448).
    * - DR-9
      - A wordline fault with column mux 8 gives 8 fails in 8 cycles, each needing row, column and duplicate matches over 8 store entries, so a single-port store cannot keep up.
      - medium
@@ -99,12 +99,12 @@ held for the plan as written. They are numbered on from the first review.
      - A cell of the owner's data develops a transition fault before a transparent test. The signatures fail and the cell ends up wrong, but the request still falls with the intact flag high, and the owner goes on with corrupted data.
      - high
      - The intact flag rises only when every signature compared in the window matched and any restore completed, and stays low after a mismatch found before a preemption.
-     - Not landed: the in-field manager is not built. The rule is in the specification, and the test plan has a transparent test with a fault injected into the owner's data.
+     - ``safe_fault`` (stuck-at, transition and coupling faults that appear in the owner's data inside the window, with and without a release after the mismatch), ``tb_safe``.
    * - DR-15
      - The in-field self-check only exercises the lane's word comparator, which the transparent test does not use. A signature comparator stuck at "match" is never found, and no alarm is raised for any memory.
      - medium
      - The self-check also compacts a short read sequence twice with one bit inverted the second time and requires the signature comparator to report a mismatch.
-     - Not landed: the in-field manager is not built. The rule is in the specification, and the test plan has a forced "match" on the signature comparator.
+     - ``tb_safe`` forces the signature comparator's result to "match" during the self-check and expects alarm code 3. The pins cannot cause this case, so at the top level only the reference model covers it.
    * - DR-16
      - A fuse append accepted during a run with analysis burns a soft entry that the run later writes back as soft, so a second append burns the same spare twice and every later power-on reports a fuse error.
      - high
