@@ -1091,6 +1091,7 @@ static void test_npsf_detection() {
     same = same && fails > 0 && result.mems[29].count == fails && result.mems[29].fail;
   }
   check(same, "run() counts the same Procedure II fails as the plain stream on large mem 29");
+}
 
 // Exact fault definitions on physical cells and stored values
 
