@@ -76,21 +76,35 @@ module hb_bira_lane_chk (
       cell_left
   )));
 
-  // A taken spare keeps its target for the whole pass
-  for (genvar spare = 0; spare < S; spare++) begin : g_spare
-    a_kept :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        bira_new_valid[spare] && !sched_bira_clr_p |=> bira_new_valid[spare] && $stable(
-        bira_new_target[spare*TW+:TW]
-    ));
+  // A taken spare keeps its target for the whole pass, and only a free spare is taken
+  // The spares are checked as one vector against last cycle's copy, which keeps the number
+  // of concurrent assertions per lane small.
+  logic [S-1:0] past_valid;
+  logic [S*TW-1:0] past_target;
+  logic [S-1:0] past_tab_valid;
+  logic past_live;
+  logic [S-1:0] spare_moved;
 
-    a_old_untouched :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(
-        bira_new_valid[spare]
-    ) |-> !$past(
-        tab_valid[spare]
-    ));
+  always_ff @(posedge clk) begin
+    past_valid <= bira_new_valid;
+    past_target <= bira_new_target;
+    past_tab_valid <= tab_valid;
+    past_live <= rst_n && !sched_bira_clr_p;
   end
+
+  always_comb begin
+    for (int spare = 0; spare < S; spare++) begin
+      spare_moved[spare] = past_valid[spare] && (!bira_new_valid[spare] ||
+          bira_new_target[spare*TW+:TW] != past_target[spare*TW+:TW]);
+    end
+  end
+
+  a_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) past_live |-> spare_moved == '0);
+
+  a_old_untouched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (bira_new_valid & ~past_valid & past_tab_valid) == '0);
 
   // No target is given to two spares of one kind
   always @(posedge clk) begin
