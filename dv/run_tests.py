@@ -19,8 +19,23 @@ TB_DIR = os.path.join(ROOT, "dv", "tb")
 MODEL_DIR = os.path.join(ROOT, "dv", "model")
 SVA_DIR = os.path.join(ROOT, "dv", "sva")
 CASES_DIR = os.path.join(ROOT, "dv", "tests", "cases")
+COVERAGE_DIR = os.path.join(ROOT, "dv", "coverage")
 BUILD_DEFINES = {"large": "HB_BUILD_LARGE", "small": "HB_BUILD_SMALL"}
 print_lock = threading.Lock()
+
+# Coverage runs add counters to every build and keep one data file per test
+coverage = {"sources": [], "on": False}
+
+
+def coverage_args(run_dir):
+    if not coverage["on"]:
+        return []
+    return ["+verilator+coverage+file+" + os.path.join(run_dir, "coverage.dat")]
+
+
+def coverage_missing(outcome, run_dir):
+    return (coverage["on"] and outcome[0] == "pass"
+            and not os.path.exists(os.path.join(run_dir, "coverage.dat")))
 
 
 def say(text):
@@ -132,7 +147,7 @@ def build_top(build, tool, verilate, out_dir, jobs):
         "--x-initial", "unique", "--top-module", "hb_top",
         "-Wno-fatal", "-Mdir", obj, "-o", "hb_tb",
         "-CFLAGS", cflags, "-f", filelist,
-    ] + sva_sources() + tb_sources()
+    ] + sva_sources() + tb_sources() + coverage["sources"]
     if shutil.which(command[0]) is None:
         with open(log, "w") as handle:
             handle.write(f"{command[0]} is not installed\n")
@@ -162,7 +177,7 @@ def run_top(test, binary, run_dir, timeout):
     if not any(arg.startswith("+seed=") for arg in args):
         args.append("+seed=" + test.name)
     args += ["+verilator+rand+reset+2", f"+verilator+seed+{seed_number(test.seed_text()) or 1}",
-             "+cases=" + CASES_DIR]
+             "+cases=" + CASES_DIR] + coverage_args(run_dir)
     code, seconds = run_logged([binary] + args, log, run_dir, timeout)
     if code is None:
         return "crash", f"time-out after {timeout} s", seconds, log
@@ -202,7 +217,7 @@ def run_unit(test, tool, sim_run, verilate, run_dir, timeout, jobs, random_init)
         if code != 0:
             return "crash", "build failed, see " + build_log, 0.0, build_log
         command = [os.path.join(obj, top), "+verilator+rand+reset+2",
-                   "+verilator+seed+" + seed] + extra
+                   "+verilator+seed+" + seed] + extra + coverage_args(run_dir)
         code, seconds = run_logged(command, log, ROOT, timeout)
     else:
         command = shlex.split(sim_run) + ["-f", filelist, "--top", top, "--seed", seed]
@@ -390,10 +405,15 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
     parser.add_argument("--list", action="store_true", help="list the selected tests and stop")
+    parser.add_argument("--coverage", metavar="NAMES",
+                        help="run the tests named in the file NAMES with Verilator's line, branch "
+                        "and cover property counters, one coverage.dat per test")
     parser.add_argument("--testlist", default=os.path.join(ROOT, "dv", "testlist.txt"))
     parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_issues.txt"))
     options = parser.parse_args()
 
+    if options.coverage:
+        options.verilator = True
     tool = "verilator" if options.verilator else "sim"
     verilate = "verilator" if options.verilator else (
         os.environ.get("SIM_VERILATE") or tool_default("SIM_VERILATE"))
@@ -403,6 +423,12 @@ def main():
         print("0 passed, 1 failed")
         return 1
     out_root = os.path.join(ROOT, "build", "tb", tool)
+    if options.coverage:
+        verilate += " --coverage-line --coverage-user"
+        out_root = os.path.join(ROOT, "build", "tb", "coverage")
+        coverage["on"] = True
+        coverage["sources"] = [os.path.join(COVERAGE_DIR, "hb_cov_dump.sv"),
+                               os.path.join(COVERAGE_DIR, "hb_cov_dump.cpp")]
     random_init = os.environ.get("SIM_RUN_RANDOM_INIT") or tool_default("SIM_RUN_RANDOM_INIT")
     if not random_init:
         print("the simulator's random initial state option is neither in SIM_RUN_RANDOM_INIT nor in tools/tools.mk")
@@ -411,6 +437,24 @@ def main():
 
     tests = read_testlist(options.testlist)
     known = read_known(options.known)
+    if options.coverage:
+        try:
+            with open(options.coverage) as handle:
+                names = [line.split("#", 1)[0].strip() for line in handle]
+        except OSError as failure:
+            print(f"cannot read the coverage test names: {failure}")
+            print("0 passed, 1 failed")
+            return 1
+        names = [name for name in names if name]
+        by_name = {test.name: test for test in tests}
+        wrong = [name for name in names if name not in by_name
+                 or by_name[name].kind not in ("top", "unit")]
+        if wrong or not names:
+            print("coverage names that are not top or unit tests of the list: "
+                  + (" ".join(wrong) or "none given"))
+            print("0 passed, 1 failed")
+            return 1
+        tests = [by_name[name] for name in names]
     if options.pattern:
         tests = [test for test in tests if options.pattern in test.name
                  or fnmatch.fnmatch(test.name, options.pattern)]
@@ -450,13 +494,18 @@ def main():
             binary, log = binaries[test.target]
             if binary is None:
                 return test, "crash", f"build {test.target} failed", 0.0, log
-            return (test,) + run_top(test, binary, run_dir, options.timeout)
+            outcome = run_top(test, binary, run_dir, options.timeout)
+            if coverage_missing(outcome, run_dir):
+                return test, "crash", "no coverage data", outcome[2], outcome[3]
+            return (test,) + outcome
         if test.kind == "cpp":
             return (test,) + run_cpp(test, run_dir, options.timeout)
         if test.kind == "harness":
             return (test,) + run_harness(test, verilate, out_root, run_dir, options.timeout, 2)
-        return (test,) + run_unit(test, tool, sim_run, verilate, run_dir, options.timeout, 2,
-                                  random_init)
+        outcome = run_unit(test, tool, sim_run, verilate, run_dir, options.timeout, 2, random_init)
+        if coverage_missing(outcome, run_dir):
+            return test, "crash", "no coverage data", outcome[2], outcome[3]
+        return (test,) + outcome
 
     passed = failed = broken = 0
     known_failing = now_passing = 0
