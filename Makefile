@@ -38,7 +38,8 @@ VERILATOR_FLAGS := $(VERILATOR_BASE) --top-module $(TOP)
 SLANG_FLAGS := --top $(TOP) $(addprefix --top ,$(UNIT_TOPS)) -Wextra -Wunused -Werror --error-limit 0 -q -f rtl/lint/hb_slang.f \
   --map-keyword-version '1364-2005+$(CURDIR)/rtl/.../*.v,$(CURDIR)/rtl/.../*.vh'
 
-.PHONY: ci lint test elab synth formal format format-check check-tools versions clean \
+.PHONY: ci lint test elab synth formal coverage mutants format format-check check-tools versions \
+  clean \
   $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(SYNTH_BUILDS))
 
 # Continuous integration
@@ -115,6 +116,25 @@ formal:
 	  done; \
 	done; \
 	exit $$status
+
+# Line, branch and cover property coverage of a chosen test set, by Verilator
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+COVERAGE_TESTS := dv/coverage/tests.txt
+COVERAGE_JOBS ?= 8
+
+coverage:
+	@rm -rf $(BUILD_DIR)/tb/coverage/run $(COVERAGE_DIR)
+	@mkdir -p $(COVERAGE_DIR)
+	python3 dv/run_tests.py --coverage $(COVERAGE_TESTS) -j $(COVERAGE_JOBS) $(TEST_ARGS)
+	python3 dv/coverage/report.py --runs $(BUILD_DIR)/tb/coverage/run --out $(COVERAGE_DIR) \
+	  --exclusions dv/coverage/exclusions.txt --target 90
+
+# Deliberate one-line faults of dv/mutants.txt, each on a copy of the tree
+MUTANT_JOBS ?= 8
+
+mutants:
+	SIM_VERILATE="$(SIM_VERILATE)" SIM_RUN="$(SIM_RUN)" SIM_RUN_RANDOM_INIT="$(SIM_RUN_RANDOM_INIT)" \
+	  python3 dv/mutants.py -j $(MUTANT_JOBS) $(MUTANT_ARGS)
 
 # Formatting
 format:
