@@ -264,6 +264,241 @@ is free.
      - USED at most the record count, BAD at most USED
      - small
 
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL with Verilator, because the
+simulator counts neither. The runner builds the tests named in ``dv/coverage/tests.txt``
+with Verilator's line and cover property counters (``run_tests.py --coverage``), runs them
+on eight workers and keeps one ``coverage.dat`` per test. ``dv/coverage/report.py`` then
+merges the files with ``verilator_coverage``, writes annotated sources to
+``build/coverage/annotated`` and prints the figures of every RTL file and of the whole RTL.
+The target fails below 90% of the lines or of the branches, when a cover property of the
+bound checkers is never reached, when a test fails or writes no data, and when an
+exclusion no longer matches the source.
+
+Verilator places a point on every statement block and case item and one on each arm of an
+``if`` and of a ``?:``. We count a source line as covered when a point that spans it was hit
+in some instance by some test, and a branch as covered when its arm was taken. Case items
+count as branches too. Only files under ``rtl/`` are counted, so the bound checkers and the
+unit testbenches are left out. The top-level testbench frees its model before it returns,
+so coverage builds bind a small module into ``hb_top`` (``dv/coverage/hb_cov_dump.sv``)
+whose ``final`` block writes the counters. The unit testbenches write them at ``$finish``.
+
+Exclusions are kept in ``dv/coverage/exclusions.txt``, one per line with its reason. A line
+names a file and either ``*`` for the whole file or the exact text of one source line, and
+``to "text"`` extends it to the first later line with that text. The text must be found on
+exactly one line of the file, so an edit that changes an excluded line fails the target
+until the exclusion is updated. The only exclusions are the constant functions of
+``hb_bira_alloc`` and ``hb_sched_pack``, which size parameters at elaboration, so no
+simulation runs their lines.
+
+The test set holds every top-level test of the small build and eight unit tests. The
+small-build tests share one build and take seconds each under Verilator. The unit tests are
+those that reach what the small build cannot: ``tb_bira_lane``, ``tb_bira_alloc`` and
+``tb_bira_alloc_small`` for the spare columns and the allocator, ``tb_fuse``, ``tb_rchain``,
+``tb_sched`` and ``tb_seq`` for the large configuration of their units, and ``tb_tap`` for
+refused register accesses. The large build's top-level tests are left out, because its
+coverage build of 32 lanes did not finish within the runner's one-hour build limit on the
+shared machine, while the unit tests cover its spare columns and group packing.
+
+The figures below come from the runs of this session, on a machine that other work kept
+at a load of 35 to 70 on its eight cores. ``make coverage`` ran every test of the set, but
+the build of ``tb_bira_lane`` passed the runner's 30-minute limit for a unit build there,
+so the target failed. The figures are those of the other 53 tests, which leave the spare
+columns of the lane analysis (``hb_bira_lane``, ``hb_bira_word``) mostly uncovered. An
+earlier run with ``tb_bira_lane`` brought those two files to 100% of the lines. The small
+top-level build took 12.5 minutes and the unit builds up to 30 minutes each under that
+load, while the longest test ran for 87 seconds (``log_fill_small``). On an idle machine the builds are expected to be several times
+shorter, but that has not been measured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - lines
+     - branches
+   * - ``rtl/acc/hb_tap.v``
+     - 100 of 101 (99.0%)
+     - 77 of 82 (93.9%)
+   * - ``rtl/acc/hb_xing_rx.v``
+     - 27 of 27 (100.0%)
+     - 23 of 24 (95.8%)
+   * - ``rtl/bira/hb_bira_lane.v``
+     - 159 of 260 (61.2%)
+     - 23 of 78 (29.5%)
+   * - ``rtl/bira/hb_bira_word.v``
+     - 20 of 37 (54.1%)
+     - 0 of 10 (0.0%)
+   * - ``rtl/hb_top.v``
+     - 10 of 12 (83.3%)
+     - 5 of 8 (62.5%)
+   * - ``rtl/lane/hb_cmp_lane.v``
+     - 22 of 22 (100.0%)
+     - 7 of 8 (87.5%)
+   * - ``rtl/repair/hb_fuse.v``
+     - 227 of 229 (99.1%)
+     - 61 of 62 (98.4%)
+   * - ``rtl/repair/hb_rchain.v``
+     - 113 of 115 (98.3%)
+     - 28 of 29 (96.6%)
+   * - ``rtl/sched/hb_sched.v``
+     - 226 of 227 (99.6%)
+     - 87 of 88 (98.9%)
+   * - all RTL
+     - 2,019 of 2,145 (94.1%)
+     - 814 of 892 (91.3%)
+
+Files not listed are at 100% of both. The bound checkers hold three cover properties
+(``c_held_then_served`` and ``c_error_response`` in ``hb_apb_chk``, ``c_request_withdrawn``
+in ``hb_xing_chk``), and all three are reached. What stays uncovered is the ``default`` arm
+of the state machines of ``hb_fuse``, ``hb_rchain`` and ``hb_sched``, which no state
+encoding of theirs reaches, the ERR_INFO capture of a port error in ``hb_top``, which only a
+test access in functional mode would raise, and a few arms of ``if`` and ``?:``: Exit2-IR
+and some TMS choices of the TAP's next-state table, the saturation of the fail count in
+``hb_cmp_lane`` and one return to idle in ``hb_xing_rx``. They stay in the count and are
+not excluded.
+
+Mutation table
+--------------
+
+``make mutants`` checks that the tests catch real faults. ``dv/mutants.txt`` holds 30
+one-line faults of the RTL, drawn once with ``shuf`` from the assignment and condition lines
+of the units that no other work was changing at the time (the command and its seed are in
+the file's header). Fifteen are in control logic (state, handshakes, flags, timers) and
+fifteen in address, data or compare logic. Each row gives the file, the exact old text,
+which must occur once in the file, the new text and the test that must catch the fault.
+These are deliberate bugs. ``dv/mutants.py`` copies ``rtl``, ``dv`` and ``tools`` to
+``build/mutants/<row>/``, applies the row there and runs the row's test in the copy with
+the simulator. The checked-in RTL is never changed.
+
+Every test of the table first runs on a clean copy, and a row whose test fails there is an
+error. A row is killed when its test fails in the copy. For a unit test that means the
+testbench reached its summary line and reported a failure or a failed assertion, and for a
+top-level test a FAIL verdict, which includes the cycle watchdog. A build error, a time-out
+of the runner, a crash without a verdict and an old text that is missing or found twice are
+errors, never kills. A surviving row may name a job after ``equivalent:`` that proves the
+faulty copy equal to the clean one, and at most two rows may carry ``waived:`` with a
+reason. The target fails on any other survivor and on any error.
+
+Two kinds of proof are used, both on the small build. ``dv/equiv/hb_acc.eqy`` is an eqy job
+on the access unit. eqy pairs the registers of both designs by name and starts each pair
+equal but free, so a fault in a reset value can never look equivalent to it. For such a
+fault in the repair chain, ``dv/equiv/rchain_miter.sby`` places the clean and the faulty
+``hb_rchain`` side by side with shared inputs, asserts reset in the first step and proves
+with ``abc pdr`` that every output stays equal.
+
+A run of ``make mutants`` on eight workers took 16 minutes while the machine was shared with
+other work. The unit tests take about half a minute in all, and the eqy job on the access
+unit takes most of the rest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kind
+     - rows
+     - killed
+     - proved equivalent
+     - waived
+     - survived
+   * - control
+     - 15
+     - 9
+     - 2
+     - 0
+     - 4
+   * - address, data, compare
+     - 15
+     - 12
+     - 0
+     - 2
+     - 1
+   * - all
+     - 30
+     - 21
+     - 2
+     - 2
+     - 5
+
+The equivalent and waived rows are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - fault
+     - why it is not seen
+   * - m04
+     - ``rchain_check_s2`` resets to 1
+     - the flop is only read together with ``rep_shift_s2``, which resets to 0 in the same
+       cycle, and it is loaded from ``rchain_check_s1`` one cycle later (proved by
+       ``rchain_miter.sby``)
+   * - m24
+     - the crossing's request rises on ``tx_start`` instead of ``tx_load``
+     - both starts in ``hb_acc`` (APB and TAP) are already gated with ``tx_idle`` and
+       ``tx_link`` (proved by ``hb_acc.eqy``)
+   * - m12
+     - ``fuse_readback_q`` resets to 1
+     - waived: it is read only in ST_APP_CHK, and the one way into that state is ST_APP_CAP,
+       which loads it
+   * - m62
+     - ``fuse_word1_q`` resets to 1
+     - waived: it is read only in ST_LOAD_CHECK, and the one way into that state is
+       ST_LOAD_CAP1, which loads it
+
+The two waived rows are reset values of capture registers. We tried the miter proof of
+``rchain_miter.sby`` on ``hb_fuse`` for both, and ``abc pdr`` reached no result in 25
+minutes, so they stay waived with the reason above.
+
+Five rows survive, and ``make mutants`` fails until each gets a test:
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - fault
+     - why the test misses it
+     - test that would catch it
+   * - m08
+     - an Update-DR with GO loads the access payload while an access is outstanding
+     - in ``tb_tap`` an access that waits to be issued is always issued or refused before
+       the next Update-DR, because that takes at least four TCK cycles
+     - ``tb_tap`` with the BIST clock paused right after an access completes, so that the
+       next GO waits for the acknowledge to fall, then a third GO (refused), and the check
+       after the clock resumes that the waiting access reaches the registers with its own
+       address and data
+   * - m09
+     - ``tap_ir_q`` resets to BYPASS
+     - the TAP's reset is released by ``hb_rst_sync`` on a rising TCK edge, and the next
+       falling edge still finds Test-Logic-Reset and loads IDCODE, so the fault cannot be
+       seen at the ports of ``hb_acc``. No proof backs this yet, and eqy cannot take a
+       fault in a reset value
+     - none at the block's ports. A proof needs a miter of the TAP with a model of the
+       crossing, because with free crossing inputs its payload register, which has no
+       reset, differs even between two clean copies
+   * - m19
+     - the busy wait before a fuse pulse counts by two, so it times out after 128 cycles
+     - every busy time-out in ``tb_fuse`` and ``fuse_append`` happens while a pulse is
+       being programmed, none while the macro is still busy before the next pulse
+     - an append that meets a macro held busy past a time-out, with ERR.FUSE expected no
+       earlier than 256 cycles after the append starts waiting
+   * - m26
+     - the LOG_FREE request flop resets to 1
+     - ``hb_log`` then raises ``log_err_p`` once after ``rst_n``. At the top level
+       ``hb_regs`` is still in reset behind its synchronizer and drops the pulse, and
+       ``tb_log`` does not look at ``log_err_p`` right after reset
+     - a rule in ``hb_log_chk`` that ``log_err_p`` follows a LOG_FREE write, or a
+       ``tb_log`` check that no error pulse comes after a reset
+   * - m32
+     - the read-back compare of an append ignores bit 0
+     - the read-back mismatch cases of ``tb_fuse`` and ``fuse_append`` spoil bit 31
+     - an append whose wrong pulse is the bit-0 pulse of a payload with another set bit,
+       so that only bit 0 differs after the word is programmed
+
+Three of the survivors (m08, m19 and m32) are gaps in the tests, and m26 and m09 show
+faults that the block hides behind its reset synchronizers. m26 can still be caught at the
+port of ``hb_log``, while m09 cannot be caught at any port of the block.
+
 Reference model
 ---------------
 
