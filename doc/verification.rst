@@ -309,8 +309,8 @@ so the target failed. The figures are those of the other 53 tests, which leave t
 columns of the lane analysis (``hb_bira_lane``, ``hb_bira_word``) mostly uncovered. An
 earlier run with ``tb_bira_lane`` brought those two files to 100% of the lines. The small
 top-level build took 12.5 minutes and the unit builds up to 30 minutes each under that
-load, while the longest test ran for 87 seconds (``log_fill_small``). On an idle machine the builds are expected to be several times
-shorter, but that has not been measured.
+load, while the longest test ran for 87 seconds (``log_fill_small``). The build times on
+an idle machine were not measured.
 
 .. list-table::
    :header-rows: 1
