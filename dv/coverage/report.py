@@ -143,8 +143,7 @@ def main():
                 continue
             excluded = skip.get(name, set())
             lines = span(fields)
-            if excluded is None or (lines and lines <= excluded) or int(fields.get("l", 0)) in (
-                    excluded or set()):
+            if excluded is None or (lines and lines <= excluded) or int(fields.get("l", 0)) in excluded:
                 dropped += 1
                 continue
             for line in lines:
