@@ -305,12 +305,11 @@ shared machine, while the unit tests cover its spare columns and group packing.
 The figures below come from the runs of this session, on a machine that other work kept
 at a load of 35 to 70 on its eight cores. ``make coverage`` ran every test of the set, but
 the build of ``tb_bira_lane`` passed the runner's 30-minute limit for a unit build there,
-so the target failed. The figures are those of the other 53 tests, which leave the spare
-columns of the lane analysis (``hb_bira_lane``, ``hb_bira_word``) mostly uncovered. An
-earlier run with ``tb_bira_lane`` brought those two files to 100% of the lines. The small
-top-level build took 12.5 minutes and the unit builds up to 30 minutes each under that
-load, while the longest test ran for 87 seconds (``log_fill_small``). The build times on
-an idle machine were not measured.
+so the target failed. That test was then built and run on its own with the same option
+(18 minutes, as the load fell), and the report was run on the data of all 54 tests, which
+gave the figures below. The small top-level build took 12.5 minutes and the unit builds up
+to 30 minutes each under that load, while the longest test ran for 87 seconds
+(``log_fill_small``). The build times on an idle machine were not measured.
 
 .. list-table::
    :header-rows: 1
@@ -325,11 +324,8 @@ an idle machine were not measured.
      - 27 of 27 (100.0%)
      - 23 of 24 (95.8%)
    * - ``rtl/bira/hb_bira_lane.v``
-     - 159 of 260 (61.2%)
-     - 23 of 78 (29.5%)
-   * - ``rtl/bira/hb_bira_word.v``
-     - 20 of 37 (54.1%)
-     - 0 of 10 (0.0%)
+     - 269 of 269 (100.0%)
+     - 77 of 78 (98.7%)
    * - ``rtl/hb_top.v``
      - 10 of 12 (83.3%)
      - 5 of 8 (62.5%)
@@ -346,8 +342,8 @@ an idle machine were not measured.
      - 226 of 227 (99.6%)
      - 87 of 88 (98.9%)
    * - all RTL
-     - 2,019 of 2,145 (94.1%)
-     - 814 of 892 (91.3%)
+     - 2,158 of 2,166 (99.6%)
+     - 884 of 898 (98.4%)
 
 Files not listed are at 100% of both. The bound checkers hold three cover properties
 (``c_held_then_served`` and ``c_error_response`` in ``hb_apb_chk``, ``c_request_withdrawn``
@@ -356,8 +352,8 @@ of the state machines of ``hb_fuse``, ``hb_rchain`` and ``hb_sched``, which no s
 encoding of theirs reaches, the ERR_INFO capture of a port error in ``hb_top``, which only a
 test access in functional mode would raise, and a few arms of ``if`` and ``?:``: Exit2-IR
 and some TMS choices of the TAP's next-state table, the saturation of the fail count in
-``hb_cmp_lane`` and one return to idle in ``hb_xing_rx``. They stay in the count and are
-not excluded.
+``hb_cmp_lane`` and of a count sum in ``hb_bira_lane``, and one return to idle in
+``hb_xing_rx``. They stay in the count and are not excluded.
 
 Mutation table
 --------------
