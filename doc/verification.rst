@@ -309,7 +309,10 @@ so the target failed. That test was then built and run on its own with the same 
 (18 minutes, as the load fell), and the report was run on the data of all 54 tests, which
 gave the figures below. The small top-level build took 12.5 minutes and the unit builds up
 to 30 minutes each under that load, while the longest test ran for 87 seconds
-(``log_fill_small``). The build times on an idle machine were not measured.
+(``log_fill_small``). A second run from an empty build folder, with the load at 5 to 20,
+spent 11.6 minutes on the small top-level build alone, so the coverage counters make that
+build the largest part of the target's time. The build times on an idle machine were not
+measured.
 
 .. list-table::
    :header-rows: 1
