@@ -309,10 +309,11 @@ so the target failed. That test was then built and run on its own with the same 
 (18 minutes, as the load fell), and the report was run on the data of all 54 tests, which
 gave the figures below. The small top-level build took 12.5 minutes and the unit builds up
 to 30 minutes each under that load, while the longest test ran for 87 seconds
-(``log_fill_small``). A second run from an empty build folder, with the load at 5 to 20,
-spent 11.6 minutes on the small top-level build alone, so the coverage counters make that
-build the largest part of the target's time. The build times on an idle machine were not
-measured.
+(``log_fill_small``). A second ``make coverage`` from an empty build folder, with the
+load at 5 to 30, passed with all 54 tests and the same figures in 27.4 minutes, of which
+11.6 were the small top-level build and most of the rest the builds of ``tb_bira_lane`` and
+``tb_tap``. The builds, not the tests, keep the target well above ten minutes. The time on
+an idle machine was not measured.
 
 .. list-table::
    :header-rows: 1
