@@ -45,7 +45,7 @@ SLANG_FLAGS := --top $(TOP) $(addprefix --top ,$(UNIT_TOPS)) -Wextra -Wunused -W
 # Continuous integration
 ci:
 	@status=0; \
-	for step in lint test elab; do \
+	for step in lint test elab coverage; do \
 	  $(MAKE) --no-print-directory $$step || { echo "ci: $$step failed"; status=1; }; \
 	done; \
 	exit $$status
@@ -120,7 +120,7 @@ formal:
 # Line, branch and cover property coverage of a chosen test set, by Verilator
 COVERAGE_DIR := $(BUILD_DIR)/coverage
 COVERAGE_TESTS := dv/coverage/tests.txt
-COVERAGE_JOBS ?= 8
+COVERAGE_JOBS ?= $(shell nproc)
 
 coverage:
 	@rm -rf $(BUILD_DIR)/tb/coverage/run $(COVERAGE_DIR)
