@@ -26,11 +26,13 @@ AMBA APB4 slave, and both land on one register file in the 80 MHz BIST clock dom
     | repair   | | loops,   | | log      | | table    |---> hb_rchain ---> rep_*
     | passes   | | barrier  | +---^------+ +--^-------+     (through every memory)
     +----+-----+ +----+-----+     |           |
-         |            |           |      hb_bira_alloc (shared spare search)
+         |  ^         |           |      hb_bira_alloc (shared spare search)
+         |  +-- hb_safe (in-field manager, signature) <-- read words, own_gnt
          | own_req    | broadcast | fails     ^
   +------v------------v-----------+-----------+--------------------------+
   | lane i: hb_agen -> hb_dgen -> hb_port -> hb_cmp_lane -> hb_bira_lane |<--> SRAM i
-  |         (one lane per memory, i = 0 .. N-1)                          |<--> master i
+  |         hb_safe_lane (self-check reads, restore, words to hb_safe)   |<--> master i
+  |         (one lane per memory, i = 0 .. N-1)                          |
   +----------------------------------------------------------------------+
 ```
 
@@ -53,19 +55,18 @@ is `doc/design.rst`, and the verification environment is described in
 - TAP with IDCODE, BYPASS and a 44-bit register-access data register that is polled for
   completion, and an APB4 slave with byte strobes and error responses. Both reach every
   register through four-phase crossings that survive a reset of any one clock domain.
-- Register map of the whole release, including the registers of units that are not built
-  yet (see the known issues).
 - Program store of 64 parity-protected elements, a parameter table, and a built-in ROM with
   MATS, MATS+, MATS++, March X, March C-, March C, March A, March B, Procedure I, the
-  static neighborhood pattern test (Procedure II) and the wordline disturb test.
+  static neighborhood pattern test (Procedure II), the wordline disturb test and
+  transparent March C- for the in-field manager.
 - Elements with direction, row-fast and column-fast order, one-wordline and
   neighbor-wordline modes, up to eight operations including read-then-write-complement,
   hammer counts up to 65,535, retention pauses, and two levels of loops whose counts may
   follow each memory's own rows or word-oriented backgrounds.
 - Per-memory address scramble, layout rule, bitline twist, last-address adjust for depths
   that are not powers of two, solid, checkerboard, row and column stripe and word-oriented
-  backgrounds, and the neighborhood patterns of sets A and B computed per bit from its
-  physical row and column.
+  backgrounds, and the neighborhood patterns of base-cell sets A and B computed per bit from
+  its physical row and column, so every column mux gets the same cell patterns.
 - Per-memory port with 0 to 2 pipeline stages each way, read latency 1 or 2, configurable
   strobe and mask polarities, a combinational functional pass-through, and the
   request/grant window that decides when BIST may touch a memory.
@@ -79,9 +80,16 @@ is `doc/design.rst`, and the verification environment is described in
   macro, fuse append, and a repair chain broadcast with readback. A run with BIRA_EN and
   REPAIR_EN retests the memories that got new spares until a pass gives none or R+C+1
   passes have run, and the power-on sequence does the same with `por_repair_en`.
-- Scheduler with an engine arbiter, group-by-group sessions under a programmable power
-  budget, the power-on self-test with its straps, fuse load and broadcast, the repair
-  passes, abort, early-release detection and a progress watchdog.
+- In-field manager (`hb_safe`): after `ready` it tests one enabled memory per period in turn
+  through request and grant, with a grant time-out that skips the memory, a comparator and
+  signature self-check, transparent March C- checked by a 72-bit signature (forward update
+  on up elements, inverse update on down elements), early release with restore of every
+  complemented word at two slots per word, `own_intact`, and the sticky `alarm` with a code
+  and the memory in SAFE_STATUS.
+- Scheduler with an engine arbiter for power-on, manufacturing runs and the in-field
+  manager, group-by-group sessions under a programmable power budget, the power-on
+  self-test with its straps, fuse load and broadcast, the repair passes, abort,
+  early-release detection and a progress watchdog.
 
 ## Measured results
 
@@ -90,12 +98,21 @@ is `doc/design.rst`, and the verification environment is described in
 | March C- cycles, L = 2, two stages, from the START write's first access cycle to `irq` | 10N+64 | 10N+56 (N = 128 large build), 10N+55 (N = 200), 10N+55 (N = 8,192) | `make test` (`cycle_target_large`) |
 | the same on the small build | 10N+64 | 10N+54 (N = 2,048), 10N+56 (N = 8,192) | `make test` (`cycle_target_small`) |
 | the same with RUN_CFG.LOG_EN and no fail, from the first request to `irq` | 10N+64 | 1,337, 2,057 and 81,976 cycles (N = 128, 200 and 8,192, large build), 20,536 and 81,974 (N = 2,048 and 8,192, small build), equal to the runs without LOG_EN | `make test` (`log_cycles_*`) |
-| fault campaign, stuck-at, transition and decoder faults on every memory | every injection detected, counts equal to the model | 2,142 of 2,142 (large), 520 of 520 (small) | `make test` (`fault_campaign_*`) |
+| transparent March C-, window set to request falling, 8,192 words, L = 2, two stages | 16N+256 = 131,328 | 114,742 cycles (both builds) | `make test` (`safe_targets_*`) |
+| the same at L = 1 (no 8,192-word memory has L = 1, so the large build's 1,024-word and the small build's 256-word memories) | 16N+256 | 10,292 cycles (N = 1,024, bound 16,640), 2,612 (N = 256, bound 4,352) | `make test` (`safe_targets_*`) |
+| early release, grant falling to request falling, 8,192 words, L = 2, at the element 1 to 2 boundary (every word restored) | 2N+64 = 16,448 | 16,407 cycles | `make test` (`safe_targets_*`) |
+| the same at address 3,000 of element 2 (5,192 words restored) | 2R+64 = 10,448 | 10,405 cycles | `make test` (`safe_targets_*`) |
+| Procedure II cycles on one memory, START write to `irq` | 161N+384 | 161N+289 (N = 128 and 2,048), 161N+290 (N = 8,192) | `make test` (`npsf_cycles_*`) |
+| fault campaign, stuck-at, transition and decoder faults on every memory with March C- | every injection detected, counts equal to the model | 2,142 of 2,142 (large), 520 of 520 (small) | `make test` (`fault_campaign_*`) |
+| fault campaigns per algorithm (ALG 0 to 10, March C- column-fast, pause programs) against ten fault classes | every injection of a claimed class detected, every injection equal to the model in FAIL and count | no claimed fault missed and no disagreement on either build (classes and counts in `doc/verification.rst`) | `make test` (`campaign_*`) |
+| static NPSF faults under Procedure II | every injection detected, counts equal to the model | 68 of 68, 31 of the 32 pattern and value pairs | `make test` (`npsf_faults_*`) |
 | repair target on the analysis lanes and the allocator, 2,000 seeded maps per build with their retest passes | 99% of the maps that the exhaustive allocator repairs | 2,476 of 2,557 (96.8%): 1,182 of 1,263 (93.6%) on the large build and 1,294 of 1,294 on the small one, no false repair | `make test` (`bira_maps_*`) |
 | repair target end to end at the top level (fuses, chain, retest) | 99% of the maps that the exhaustive allocator repairs | 15 of 16 (large build, 32 maps) and 14 of 14 (small build, 32 maps, through the fuses and a second power-on), no false repair | `make test` (`repair_maps_*`) |
 | repair broadcast, start to done | at most 2 sum(LEN)+16 cycles | 1,814 cycles (large, sum(LEN) 904), 134 (small, sum(LEN) 64) | `make test` (`tb_rchain*`) |
-| worst setup slack at 80 MHz, slow corner, small build | 0 or more | +2.41 ns, 53,419 cells (in the watchdog counter) | `make synth` |
-| worst setup slack at 80 MHz, slow corner, large build | 0 or more | -2.92 ns, 286,759 cells (in `hb_bira_lane`, see the known issues; this path moves between -2.1 and -2.9 ns with changes outside the unit) | `make synth` |
+| line and branch coverage of the RTL (small build top level and eight unit tests) | 90% | 99.6% of lines (2,158 of 2,166), 98.4% of branches (884 of 898) | `make coverage` |
+| mutation table, 30 one-line faults | every fault killed or proved equivalent, at most two waived | 21 killed, 2 proved equivalent, 2 waived, 5 survived | `make mutants` |
+| worst setup slack at 80 MHz, slow corner, small build | 0 or more | +2.25 ns, 61,191 cells (in the watchdog counter) | `make synth` |
+| worst setup slack at 80 MHz, slow corner, large build | 0 or more | -2.59 ns, 312,758 cells (in `hb_bira_lane`, see the known issues) | `make synth` |
 
 The synthesis figures are the synthesis tool's own estimate with the technology LEF; no
 layout has been made yet. The TCK and PCLK domains have more than 5 ns of slack in both
@@ -104,10 +121,12 @@ builds.
 ## Running the checks
 
 ```
-make ci        # lint, test and elab, as CI runs them
+make ci        # lint, test, elab and coverage, as CI runs them
 make lint      # Verilator -Wall and slang on every build
 make test      # unit and top-level tests (python3 dv/run_tests.py)
 make elab      # synthesis-tool elaboration: no latch, loop, undriven or multiply driven net
+make coverage  # line and branch coverage under Verilator against 90%
+make mutants   # the deliberate test bugs of dv/mutants.txt, each on a copy of the tree (not in CI)
 make synth     # synthesis of the small and large builds at 80 MHz, slow corner (not in CI)
 make formal    # proofs of unit properties on the small and large builds (not in CI)
 ```
@@ -128,31 +147,49 @@ features are not built yet:
   designs were measured: the first covering ordering (92.0% on the same maps) and the
   ordering with the fewest spares, mixed kinds first (93.6%). Closing the gap needs the
   spare rows and columns tested before they are given out.
-- The large build misses 80 MHz by 2.36 ns (`make synth`). The worst paths are the
-  single-cycle update step of `hb_bira_lane` (the new-column and new-row registers and the
-  fail store), which met the clock when each lane was synthesized alone but not in the
-  whole design. The small build meets timing.
-- The 32 lane analysis units take about 138,000 of the large build's 280,000 cells, most of
-  it the fail store's pairwise compares and counts.
-- The bound checkers slow the simulator about twentyfold on the large build, because it
-  evaluates about a thousand concurrent assertions in the 32 lanes every cycle. `.ci/run`
-  (lint, test and elab) took 1,809 s on eight cores, and the longest large-build tests (the
-  `fault_campaign_large` shards, `por_repair_large`, `builtins_large`, `log_fill_large` and
-  `pslverr_large`) take six to ten minutes each against the runner's 15-minute limit.
+- The large build misses 80 MHz (-2.59 ns now, best -2.36 ns, `make synth`). The worst
+  paths run through the single-cycle update step of `hb_bira_lane` (the new-column and
+  new-row registers and the fail store), which meets the clock when one lane is synthesized
+  alone. Two designs were measured: the single-cycle step, and a step with an early compare
+  stage, forwarding and registered store equalities (-2.39 to -3.03 ns over six variants,
+  17,000 to 53,000 more cells), so the miss is listed with its best figure. The next design
+  to try runs the re-check after a spare is granted as a step of its own, behind a queue of
+  about four fails, which changes which spare number takes which target in rare cases. The
+  small build meets timing.
+- The 32 lane analysis units take about 138,000 of the large build's cells, most of it the
+  fail store's pairwise compares and counts.
+- Every BIST-domain unit except the register file takes `rst_n` directly, so their reset is
+  released asynchronously, while the specification says that each reset is released
+  synchronously inside the block. A shared synchronizer was tried, but with the
+  testbench's random start state the synchronized reset may start low and give the units no
+  edge, so several tests saw unreset state at the first clock. The fix needs both.
 - `hb_rchain` reads the repair table while it shifts. The scheduler never writes the table
   during a broadcast, and a bound checker asserts that, but the chain does not hold a copy.
-- In-field manager: the SAFE registers store their values without effect, `alarm` and
-  `own_intact` stay low, transparent March C- (ALG 11) is refused, and the scheduler has no
-  start path for an in-field session yet. The preemption and restore targets are not
-  measured. The rules for the intact flag and the signature self-check are in the
-  specification, and the test plan lists their cases.
-- Static neighborhood pattern test: the reference model and the top-level tests do not
-  cover ALG 9 and BG 5 and 6 yet, so only the lane and sequencer unit tests check them. Its
-  loop count is PARAM[1], which software can change before a run.
-- Neighborhood pattern faults are not injected at the top level, and retention faults only
-  in user programs with pauses.
-- Coverage, the mutation table and `make pnr` are not set up, and formal proofs cover only
-  the fuse controller and the repair chain (`make formal`, not in CI). The fuse USED and
-  BAD count properties are proved on the small build only.
+- In-field manager: the failed signature self-check (alarm code 3) cannot be caused from the
+  pins, so only the unit test (with the comparator result forced) and the model cover it.
+  `safe_periodic_large` tests the 22 memories of at most 1,024 words. The release at the
+  element 1 to 2 boundary is 41 cycles inside its bound. `hb_safe` finds element ends by
+  counting the words of each element, so a lost word gives alarm code 1, and its restore
+  assumes one operation per address (true of ALG 11). STATUS.ELEM shows the in-field
+  element during and after an in-field test. `tb_safe` does not finish under Verilator.
+- Static neighborhood pattern test: its loop count is PARAM[1] (reset value 16), which
+  software can change before a run. User programs with BG 5 or 6 are not run at the top
+  level, and the large build's 8,192-word memory does not run ALG 9 in any test.
+- Fault campaigns per algorithm use the large build's memories of up to 512 words and the
+  small build's of up to 1,000 words, with 5 (large) and 8 (small) injections per claimed
+  class and line. Disturb faults at the top level use K up to 18 (65,535 only in the model
+  self-test), and the small build's column-mux-16 memory (8,192 words) is left to the large
+  build's lines. Retention faults whose time falls between the predictions with and without
+  a 64-cycle element gap are only checked to lie in that bracket.
+- The mutation table has 5 survivors (a TAP GO while busy overwriting the pending access,
+  the IR reset value, the fuse busy-wait time-out, the log free-request reset value and a
+  read-back that ignores bit 0), each with the test that would kill it in
+  `doc/verification.rst`, so `make mutants` fails and is not in CI. One equivalence is
+  proved by a SymbiYosys miter rather than eqy or mcy.
+- Formal proofs cover only the fuse controller and the repair chain (`make formal`, not in
+  CI), and the fuse USED and BAD count properties are proved on the small build only.
+- Coverage runs the small build's top-level tests and eight unit tests. The large build's
+  coverage build did not finish within the runner's one-hour build limit.
+- `make pnr` is not set up.
 - REFUSED of the register-access DR is checked only in the TAP unit test, because at
   20 MHz a full scan cannot overlap an access at the top level.
