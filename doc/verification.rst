@@ -894,8 +894,8 @@ Results
 Each cell gives the faults detected (MEM_FAIL set) of those injected, claimed classes in
 bold, and "t" counts the timing-dependent retention faults among them. Every injection of
 both builds agreed with the model in FAIL bit and count, and no claimed fault was missed.
-ALG 9 has no program yet, so the block refuses it and its two lines fail (they are listed in
-``dv/known_issues.txt``).
+The ``procedure_2`` rows (ALG 9) were measured in the same lines once Procedure II had
+landed, again with no claimed fault missed and no disagreement.
 
 .. list-table:: Large build
    :header-rows: 1
@@ -1011,16 +1011,16 @@ ALG 9 has no program yet, so the block refuses it and its two lines fail (they a
      - 2/3
      - 0/3
    * - ``procedure_2``
-     - refused
-     - refused
-     - refused
-     - refused
-     - refused
-     - refused
-     - refused
-     - refused
-     - refused
-     - refused
+     - 3/3
+     - 3/3
+     - 3/3
+     - 3/3
+     - 3/3
+     - 3/3
+     - 2/3
+     - **5/5**
+     - 3/3
+     - 0/3
    * - ``disturb``
      - 3/3
      - 3/3
@@ -1169,16 +1169,16 @@ ALG 9 has no program yet, so the block refuses it and its two lines fail (they a
      - 5/6
      - 0/6
    * - ``procedure_2``
-     - refused
-     - refused
-     - refused
-     - refused
-     - refused
-     - refused
-     - refused
-     - refused
-     - refused
-     - refused
+     - 6/6
+     - 6/6
+     - 6/6
+     - 6/6
+     - 3/6
+     - 6/6
+     - 5/6
+     - **8/8**
+     - 4/6
+     - 0/6
    * - ``disturb``
      - 6/6
      - 6/6
@@ -1225,7 +1225,8 @@ ALG 9 has no program yet, so the block refuses it and its two lines fail (they a
      - **8/8**
 
 The large build ran 440 injections with 340 detected and 4 timing dependent, and the small
-build 864 with 665 detected and 6 timing dependent. Inside a word, the marches that read
+build 864 with 665 detected and 6 timing dependent, before the ``procedure_2`` rows, which add
+32 injections with 28 detected (large) and 62 with 50 detected (small). Inside a word, the marches that read
 every cell after each of its writes (March X and the longer ones) find every inversion
 coupling but only some idempotent ones, because a forced value that equals the value just
 written to the victim leaves no trace (for example ``<rising; 1>`` on an untwisted victim
