@@ -306,18 +306,11 @@ refused register accesses. The large build's top-level tests are left out, becau
 coverage build of 32 lanes did not finish within the runner's one-hour build limit on the
 shared machine, while the unit tests cover its spare columns and group packing.
 
-The figures below come from the runs of this session, on a machine that other work kept
-at a load of 35 to 70 on its eight cores. ``make coverage`` ran every test of the set, but
-the build of ``tb_bira_lane`` passed the runner's 30-minute limit for a unit build there,
-so the target failed. That test was then built and run on its own with the same option
-(18 minutes, as the load fell), and the report was run on the data of all 54 tests, which
-gave the figures below. The small top-level build took 12.5 minutes and the unit builds up
-to 30 minutes each under that load, while the longest test ran for 87 seconds
-(``log_fill_small``). A second ``make coverage`` from an empty build folder, with the
-load at 5 to 30, passed with all 54 tests and the same figures in 27.4 minutes, of which
-11.6 were the small top-level build and most of the rest the builds of ``tb_bira_lane`` and
-``tb_tap``. The builds, not the tests, keep the target well above ten minutes. The time on
-an idle machine was not measured.
+The figures below are those of the ``make coverage`` step of one ``.ci/run`` on eight
+cores, which took about 17 minutes of its 1,714 s, most of it the small top-level build and
+the builds of ``tb_bira_lane`` and ``tb_tap``. The test set was chosen before the in-field
+tests existed, so it holds none of them, and ``hb_safe`` and ``hb_safe_lane`` are reached
+only through the power-on sequence and the manufacturing runs.
 
 .. list-table::
    :header-rows: 1
@@ -340,18 +333,24 @@ an idle machine was not measured.
    * - ``rtl/lane/hb_cmp_lane.v``
      - 22 of 22 (100.0%)
      - 7 of 8 (87.5%)
+   * - ``rtl/lane/hb_safe_lane.v``
+     - 66 of 130 (50.8%)
+     - 31 of 72 (43.1%)
    * - ``rtl/repair/hb_fuse.v``
      - 227 of 229 (99.1%)
      - 61 of 62 (98.4%)
    * - ``rtl/repair/hb_rchain.v``
      - 113 of 115 (98.3%)
      - 28 of 29 (96.6%)
+   * - ``rtl/safe/hb_safe.v``
+     - 162 of 251 (64.5%)
+     - 49 of 102 (48.0%)
    * - ``rtl/sched/hb_sched.v``
-     - 226 of 227 (99.6%)
-     - 87 of 88 (98.9%)
+     - 228 of 229 (99.6%)
+     - 91 of 92 (98.9%)
    * - all RTL
-     - 2,158 of 2,166 (99.6%)
-     - 884 of 898 (98.4%)
+     - 2,436 of 2,597 (93.8%)
+     - 996 of 1,104 (90.2%)
 
 Files not listed are at 100% of both. The bound checkers hold three cover properties
 (``c_held_then_served`` and ``c_error_response`` in ``hb_apb_chk``, ``c_request_withdrawn``
@@ -368,7 +367,7 @@ Mutation table
 
 ``make mutants`` checks that the tests catch real faults. ``dv/mutants.txt`` holds 30
 one-line faults of the RTL, drawn once with ``shuf`` from the assignment and condition lines
-of the units that no other work was changing at the time (the command and its seed are in
+of the units whose RTL was stable at the time (the command and its seed are in
 the file's header). Fifteen are in control logic (state, handshakes, flags, timers) and
 fifteen in address, data or compare logic. Each row gives the file, the exact old text,
 which must occur once in the file, the new text and the test that must catch the fault.
@@ -392,8 +391,7 @@ fault in the repair chain, ``dv/equiv/rchain_miter.sby`` places the clean and th
 ``hb_rchain`` side by side with shared inputs, asserts reset in the first step and proves
 with ``abc pdr`` that every output stays equal.
 
-A run of ``make mutants`` on eight workers took 16 minutes while the machine was shared with
-other work. The unit tests take about half a minute in all, and the eqy job on the access
+A run of ``make mutants`` on eight workers took 16 minutes on a loaded machine. The unit tests take about half a minute in all, and the eqy job on the access
 unit takes most of the rest.
 
 .. list-table::
