@@ -131,6 +131,8 @@ make synth     # synthesis of the small and large builds at 80 MHz, slow corner 
 make formal    # proofs of unit properties on the small and large builds (not in CI)
 ```
 
+`.ci/run` (lint, test, elab and coverage from a clean clone) took 1,714 s on eight cores,
+of which the tests took about 12 minutes and coverage about 17.
 `make test TEST_ARGS="-k marchc"` runs a subset, and `TEST_ARGS=--verilator` runs the same
 tests under Verilator. The tools, their versions and the step each one runs are listed in
 `tools/README.rst`.
