@@ -132,7 +132,7 @@ make formal    # proofs of unit properties on the small and large builds (not in
 ```
 
 `.ci/run` (lint, test, elab and coverage from a clean clone) took 1,714 s on eight cores,
-of which the tests took about 12 minutes and coverage about 17.
+of which lint, test and elab took about 12 minutes and coverage about 17.
 `make test TEST_ARGS="-k marchc"` runs a subset, and `TEST_ARGS=--verilator` runs the same
 tests under Verilator. The tools, their versions and the step each one runs are listed in
 `tools/README.rst`.
