@@ -619,9 +619,8 @@ module hb_regs (
   assign regs_err = s2_err_q;
 
   // A command write in stage 1 or its pulse holds off an in-field claim
-  assign acc_cmd_pend = (s1_valid_q & s1_write_q & s1_cmd_byte & (s1_wdata_q[HB_CMD_START] |
-      s1_wdata_q[HB_CMD_FUSE_APPEND] | s1_wdata_q[HB_CMD_REPAIR_APPLY])) | cmd_start_q |
-      cmd_fuse_append_q | cmd_repair_apply_q;
+  assign acc_cmd_pend = (s1_valid_q & s1_write_q & (s1_start_req | s1_append_req | s1_apply_req)) |
+      cmd_start_q | cmd_fuse_append_q | cmd_repair_apply_q;
 
   // Configuration outputs
   assign irq = irq_q;

@@ -186,15 +186,16 @@ module hb_safe (
   end
 
   // Grant and window of the claimed memory
-  reg gnt_q;
-  reg window_q;
+  wire gnt_now = |(own_gnt & mem_q);
+  reg  gnt_q;
+  reg  window_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gnt_q <= 1'b0;
       window_q <= 1'b0;
     end else begin
-      gnt_q <= |(own_gnt & mem_q);
+      gnt_q <= gnt_now;
       window_q <= |(lane_window & mem_q);
     end
   end
@@ -301,10 +302,10 @@ module hb_safe (
 
   wire granted = (state_q == ST_CLAIM) && sched_safe_grant_p;
   wire timed_out = (timeout_q >= {1'b0, gnt_to_q});
-  wire in_window = (state_q == ST_CHECK) || (state_q == ST_MARCH) ||
-      ((state_q == ST_REQ) && req_up_q && window_q);
-  wire release_now = release_q || (in_window && window_q && !gnt_q);
   wire window_open = (state_q == ST_REQ) && req_up_q && window_q;
+  wire in_window = (state_q == ST_CHECK) || (state_q == ST_MARCH) || window_open;
+  wire release_seen = in_window && window_q && !gnt_q;
+  wire release_now = release_q || release_seen;
 
   // Signature unit
   reg [MW-1:0] sig_q;
@@ -352,7 +353,6 @@ module hb_safe (
   // End of a test: normal, skipped after the grant timeout, or released
   wire normal_end = (state_q == ST_MARCH) && !release_q && seq_ended_q && !compare_q &&
       (march_done_q || (drain_q == DRAIN_LAST));
-  wire gnt_now = |(own_gnt & mem_q);
   wire skip_end = (state_q == ST_REQ) && !window_q && timed_out && (req_up_q || gnt_now);
   wire restore_end = (state_q == ST_RESTORE) && restore_done_q;
   wire finish = normal_end || skip_end || restore_end;
@@ -390,7 +390,7 @@ module hb_safe (
       skipped_set_q <= {NM{1'b0}};
 
       if (alarm_now) alarm_seen_q <= 1'b1;
-      if (in_window && window_q && !gnt_q) release_q <= 1'b1;
+      if (release_seen) release_q <= 1'b1;
       if (seq_done_p) seq_run_q <= 1'b0;
       if (seq_done_p && seq_run_q) seq_ended_q <= 1'b1;
       if (seq_ended_q && (drain_q != DRAIN_LAST)) drain_q <= drain_q + 3'd1;
