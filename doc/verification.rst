@@ -19,6 +19,16 @@ clocks drift against each other during a test, and each domain's reset is driven
 own. Every test starts from a random initial state and runs with every bound checker of
 ``dv/sva/`` and a cycle watchdog.
 
+The resets fall just after time zero. The BIST domain's synchronized reset can start low,
+and then its flops keep their random start values until the first rising edge of ``clk``,
+which resets them. The testbench therefore samples nothing at that first edge, and the
+rules of ``hb_port_chk`` that hold in reset start only after the reset has reached the
+port, at a fall of its reset or at its first ``clk`` edge. Every bound checker takes the
+reset of the unit it is bound into, so it sees the synchronized reset as the logic does.
+``hb_rst_chk``, bound into ``hb_top``, checks the reset itself: it falls in the same time
+step as ``rst_n``, rises only in that of a rising ``clk`` edge and exactly on the second
+edge after ``rst_n`` rises, and every unit's reset port carries it.
+
 Behind every memory port sits a pin model with the memory's polarities, read latency,
 holding read data, address range check and serial repair port, built on the faulty memory
 model below. A fuse macro model stands behind the fuse pins. Each memory has a functional
@@ -70,6 +80,8 @@ counts.
      - memories of read latency 1 and 2 in one session
    * - ``domain_reset_run``
      - a reset of each clock domain alone during a run
+   * - ``domain_reset_phase``
+     - ``rst_n`` released from the random start state and then asserted and released 1 ps, 50 ps and half a cycle before and after a rising ``clk`` edge: the outputs in reset at once with no clock edge, ``ready`` within 16 cycles and on the same edge after every release, every register at its reset value (APB, and the TAP after the first release), no fuse read or test access with ``por_en`` low, and ``por_en`` falling just before and just after its sampling edge
    * - ``functional_traffic``
      - functional traffic on memories outside the session and after the run, with no test access in functional mode
    * - ``por_off``, ``por_on``, ``por_fault``

@@ -297,6 +297,16 @@ module hb_top (
   wire seq_start_p = sched_seq_start_p | safe_seq_start_p;
   wire seq_abort = sched_seq_abort | safe_seq_abort;
 
+  // BIST-domain reset, released on a clk edge. Only the crossing senders in hb_acc see the
+  // pin itself, so they can refuse accesses as soon as it falls.
+  wire bist_rst_n;
+
+  hb_rst_sync u_rst_sync (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(bist_rst_n)
+  );
+
   wire [HB_ERR_W-1:0] err_set;
   wire [31:0] err_info;
   reg port_err_any_s1;
@@ -319,8 +329,8 @@ module hb_top (
   wire top_unused = ^{fuse_ctl_busy, fuse_tab_fused, acc_safe_en, lane_cmp_valid_s1};
 
   // Port errors
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge bist_rst_n) begin
+    if (!bist_rst_n) begin
       port_err_any_s1 <= 1'b0;
       port_err_mem_s1 <= 5'd0;
     end else begin
@@ -334,8 +344,8 @@ module hb_top (
   end
 
   // Repair readback errors
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) repair_err_mem_q <= 5'd0;
+  always @(posedge clk or negedge bist_rst_n) begin
+    if (!bist_rst_n) repair_err_mem_q <= 5'd0;
     else if (rchain_err_p) repair_err_mem_q <= rchain_err_mem;
   end
 
@@ -354,6 +364,7 @@ module hb_top (
   hb_acc u_acc (
       .clk(clk),
       .rst_n(rst_n),
+      .acc_rst_n(bist_rst_n),
       .tck(tck),
       .trst_n(trst_n),
       .tms(tms),
@@ -428,7 +439,7 @@ module hb_top (
 
   hb_sched u_sched (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(bist_rst_n),
       .por_en(por_en),
       .por_repair_en(por_repair_en),
       .acc_cmd_start_p(acc_cmd_start_p),
@@ -502,7 +513,7 @@ module hb_top (
 
   hb_safe u_safe (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(bist_rst_n),
       .acc_safe_ctrl(acc_safe_ctrl),
       .acc_safe_period(acc_safe_period),
       .acc_safe_mask(acc_safe_mask),
@@ -534,7 +545,7 @@ module hb_top (
 
   hb_fuse u_fuse (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(bist_rst_n),
       .sched_fuse_load_p(sched_fuse_load_p),
       .fuse_load_done_p(fuse_load_done_p),
       .acc_cmd_fuse_append_p(acc_cmd_fuse_append_p),
@@ -563,7 +574,7 @@ module hb_top (
 
   hb_rchain u_rchain (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(bist_rst_n),
       .sched_chain_start_p(sched_chain_start_p),
       .fuse_tab_valid(fuse_tab_valid),
       .fuse_tab_target(fuse_tab_target),
@@ -580,7 +591,7 @@ module hb_top (
 
   hb_bira_alloc u_alloc (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(bist_rst_n),
       .sched_alloc_start_p(sched_alloc_start_p),
       .sched_alloc_mask(sched_alloc_mask),
       .lane_bira_fail(lane_bira_fail),
@@ -604,7 +615,7 @@ module hb_top (
 
   hb_seq u_seq (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(bist_rst_n),
       .sched_seq_start_p(seq_start_p),
       .sched_seq_alg(sched_seq_alg),
       .sched_seq_ustart(sched_seq_ustart),
@@ -659,7 +670,7 @@ module hb_top (
           .LANE(lane_index)
       ) u_lane (
           .clk(clk),
-          .rst_n(rst_n),
+          .rst_n(bist_rst_n),
           .seq_bc_start(seq_bc_start),
           .seq_bc_tag(seq_bc_tag),
           .seq_bc_run(seq_bc_run),
@@ -735,7 +746,7 @@ module hb_top (
 
   hb_log u_log (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(bist_rst_n),
       .sched_clr_p(sched_clr_p),
       .sched_log_en(sched_log_en),
       .sched_lane_act(sched_lane_act),

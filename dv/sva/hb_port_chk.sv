@@ -71,6 +71,17 @@ module hb_port_chk (
     else held_q <= lane_window && own_req;
   end
 
+  // The rules in reset hold once the reset has reached the lane's flops, at a fall of
+  // rst_n or at the first clk edge when rst_n starts low. Before that they hold whatever
+  // the simulator started them with, so this flag alone starts from a known value.
+  logic reset_seen_q;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
   // Rules, the first three checked in reset too
   localparam int RULES = 10;
   localparam int RULE_W = $clog2(RULES);
@@ -126,7 +137,7 @@ module hb_port_chk (
   endfunction
 
   a_rules_always :
-  assert property (@(posedge clk) (broken & IN_RESET) == '0)
+  assert property (@(posedge clk) reset_seen_q |-> (broken & IN_RESET) == '0)
   else $error("hb_port_chk %m: broken:%s", rule_names($sampled(broken & IN_RESET)));
 
   a_rules :

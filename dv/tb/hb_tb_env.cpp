@@ -186,24 +186,27 @@ void hb_tb_env::step() {
 // The falling edges of clk and pclk are folded into the eval after the rising edge,
 // because nothing in those domains uses the falling edge
 void hb_tb_env::clk_edge() {
-  ready_seen = top->ready;
-  for (auto& hook : before_clk) hook();
-  for (auto& sram : srams) sram->sample();
-  for (auto& master : masters) master->sample();
-  fuse->sample();
+  if (bist_reset_applied) {
+    ready_seen = top->ready;
+    for (auto& hook : before_clk) hook();
+    for (auto& sram : srams) sram->sample();
+    for (auto& master : masters) master->sample();
+    fuse->sample();
 
-  // fn_rdata is a combinational copy of mem_rdata
-  for (int lsb = 0; lsb < build.dw_sum; lsb += 32) {
-    int width = build.dw_sum - lsb < 32 ? build.dw_sum - lsb : 32;
-    if (get_bits(top->fn_rdata, lsb, width) != get_bits(top->mem_rdata, lsb, width)) {
-      error("fn_rdata differs from mem_rdata at bits %d and up", lsb);
-      break;
+    // fn_rdata is a combinational copy of mem_rdata
+    for (int lsb = 0; lsb < build.dw_sum; lsb += 32) {
+      int width = build.dw_sum - lsb < 32 ? build.dw_sum - lsb : 32;
+      if (get_bits(top->fn_rdata, lsb, width) != get_bits(top->mem_rdata, lsb, width)) {
+        error("fn_rdata differs from mem_rdata at bits %d and up", lsb);
+        break;
+      }
     }
   }
 
   top->clk = 1;
   top->eval();
   clk_cycles++;
+  if (!top->rst_n) bist_reset_applied = true;
 
   for (auto& sram : srams) sram->drive();
   for (auto& master : masters) master->drive();
@@ -299,6 +302,7 @@ void hb_tb_env::set_rst_n(bool level) {
     for (auto& sram : srams)
       if (sram->snapshot_armed()) sram->take_snapshot();
   }
+  context->time(now_ps);
   top->rst_n = level;
   top->eval();
 }
@@ -313,6 +317,7 @@ bool hb_tb_env::settling_after_rst_n(uint64_t time_ps, uint64_t period_ps) const
 // still in reset
 void hb_tb_env::set_presetn(bool level) {
   bool release = level && !top->presetn;
+  context->time(now_ps);
   top->presetn = level;
   if (!level) apb->reset();
   if (release) apb->hold(4);
@@ -321,6 +326,7 @@ void hb_tb_env::set_presetn(bool level) {
 
 void hb_tb_env::set_trst_n(bool level) {
   bool release = level && !top->trst_n;
+  context->time(now_ps);
   top->trst_n = level;
   if (!level) tap->reset();
   if (release) tap->queue_reset();
@@ -389,6 +395,8 @@ bool hb_tb_env::power_up(bool por, bool por_repair) {
           static_cast<unsigned long long>(limit), por ? 1 : 0);
     return false;
   }
+  info("ready rose %llu clk edges after the release of rst_n (por_en %d)",
+       static_cast<unsigned long long>(ready_rise_cycle - rst_release_cycle), por ? 1 : 0);
   if (!por)
     check(ready_rise_cycle - rst_release_cycle <= 16,
           "with por_en low, ready rose %llu cycles after rst_n was released, limit 16",

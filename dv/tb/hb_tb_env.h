@@ -101,6 +101,11 @@ class hb_tb_env {
   // Cycle watchdog of the whole test
   uint64_t watchdog_cycles = 2000000;
 
+  // The BIST domain's reset reaches its flops at a fall of the synchronized reset, or at the
+  // first clk edge with rst_n low when that reset starts low. Until then the design holds its
+  // start state, so nothing is sampled.
+  bool bist_reset_applied = false;
+
   // BIST domain state seen at the last clk edge
   bool ready_seen = false;
   bool por_en = false;

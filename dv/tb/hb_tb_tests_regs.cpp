@@ -801,6 +801,150 @@ HB_TB_TEST(dr6_resets) {
             "release of rst_n, 0x%08x expected", scratch, tap_value);
 }
 
+// rst_n asserted and released next to a rising clk edge
+
+namespace {
+
+// Bus pins of every memory, compared word by word
+template <typename T>
+bool pins_equal(const T& mem_bus, const T& fn_bus, int width) {
+  for (int lsb = 0; lsb < width; lsb += 32) {
+    int bits = width - lsb < 32 ? width - lsb : 32;
+    if (get_bits(mem_bus, lsb, bits) != get_bits(fn_bus, lsb, bits)) return false;
+  }
+  return true;
+}
+
+// Outputs that the reset sets at once, with no clk edge after the assertion
+void check_held_in_reset(hb_tb_env& env, const char* when) {
+  const Vhb_top& top = *env.top;
+  int n = env.nmem;
+  env.check(!top.ready && !top.ready_pass && !top.irq && !top.alarm,
+            "%s: ready %d, ready_pass %d, irq %d, alarm %d with rst_n low", when, top.ready,
+            top.ready_pass, top.irq, top.alarm);
+  env.check(get_bits(top.own_req, 0, n) == 0 && get_bits(top.own_intact, 0, n) == 0,
+            "%s: own_req or own_intact high with rst_n low", when);
+  env.check(!top.rep_shift && !top.rep_update && !top.rep_capture && !top.fuse_rd && !top.fuse_pgm,
+            "%s: repair chain or fuse pins active with rst_n low", when);
+  bool copy = get_bits(top.mem_ce, 0, n) == get_bits(top.fn_ce, 0, n) &&
+              get_bits(top.mem_we, 0, n) == get_bits(top.fn_we, 0, n) &&
+              pins_equal(top.mem_addr, top.fn_addr, env.build.aw_sum) &&
+              pins_equal(top.mem_wdata, top.fn_wdata, env.build.dw_sum) &&
+              pins_equal(top.mem_bmask, top.fn_bmask, env.build.dw_sum);
+  env.check(copy, "%s: memory pins are not the functional pins with rst_n low", when);
+}
+
+// Moves to the given distance from the next rising clk edge, after it for a positive one
+void to_phase(hb_tb_env& env, int64_t phase_ps) {
+  uint64_t edge = env.clk.next;
+  if (phase_ps < 0) {
+    env.run_until_time(edge - static_cast<uint64_t>(-phase_ps));
+  } else {
+    env.run_until_time(edge);
+    env.run_until_time(edge + static_cast<uint64_t>(phase_ps));
+  }
+}
+
+}  // namespace
+
+HB_TB_TEST(domain_reset_phase) {
+  env.watchdog_cycles = 4000000;
+  const int64_t half = static_cast<int64_t>(env.clk.period / 2);
+  const int64_t phases[] = {-1, 1, -50, 50, -half + 1, half - 1};
+  const int trials = sizeof phases / sizeof phases[0];
+  int64_t ready_edges = -1;
+
+  // The first release leaves the start state, with every reset low since time zero and
+  // the other two domains already up
+  env.run_cycles(4 + env.rng() % 4);
+  env.set_trst_n(true);
+  env.set_presetn(true);
+  env.run_cycles(2 + env.rng() % 3);
+
+  for (int trial = 0; trial < trials; trial++) {
+    int64_t release_phase = phases[trial];
+    int64_t assert_phase = phases[(trial + 3) % trials];
+    char when[64];
+    std::snprintf(when, sizeof when, "release %+lld ps", static_cast<long long>(release_phase));
+
+    if (trial > 0) {
+      // Leave state behind that the reset must clear, then assert next to an edge
+      env.apb->write(hb_reg::scratch, static_cast<uint32_t>(env.rng()) | 1);
+      env.apb->write(hb_reg::budget, 0x1234);
+      env.apb->write(hb_reg::irq_en, 0x3);
+      to_phase(env, assert_phase);
+      env.set_rst_n(false);
+      check_held_in_reset(env, "at the assertion");
+      env.run_cycles(1 + env.rng() % 3);
+      check_held_in_reset(env, "in reset");
+    }
+
+    // Release, and count the clk edges to ready from the first edge after it
+    uint64_t reads_before = env.fuse->reads;
+    to_phase(env, release_phase);
+    env.set_rst_n(true);
+    if (!env.wait_ready(40)) {
+      env.error("%s: ready did not rise within 40 cycles", when);
+      return;
+    }
+    int64_t edges = static_cast<int64_t>(env.ready_rise_cycle - env.rst_release_cycle);
+    env.check(edges <= 16, "%s: ready rose %lld cycles after rst_n, at most 16 specified", when,
+              static_cast<long long>(edges));
+    if (ready_edges < 0) ready_edges = edges;
+    env.check(edges == ready_edges,
+              "%s: ready rose at clk edge %lld after the release, %lld after the others", when,
+              static_cast<long long>(edges), static_cast<long long>(ready_edges));
+    env.check(env.top->ready_pass, "%s: ready_pass low after a power-up with por_en low", when);
+    env.check(env.fuse->reads == reads_before, "%s: fuses read with por_en low", when);
+    for (int i = 0; i < env.nmem; i++)
+      env.check(env.srams[i]->test_reads + env.srams[i]->test_writes == 0,
+                "%s: mem %d got test accesses with por_en low", when, i);
+
+    // Every register at its reset value, on both ports for the first release
+    sweep_reset_values(env, false);
+    if (trial == 0) sweep_reset_values(env, true);
+  }
+  env.info("rst_n released at %d phases next to a rising clk edge, ready %lld edges after each",
+           trials, static_cast<long long>(ready_edges));
+
+  // por_en is sampled at the third rising clk edge after rst_n rises. It is high in reset
+  // and falls just before that edge in one case and just after it in the other, and the
+  // power-on sequence must follow the value at the edge.
+  for (int after = 0; after < 2; after++) {
+    bool por_at_edge = after == 1;
+    env.set_rst_n(false);
+    env.top->por_en = 1;
+    env.por_en = true;
+    env.run_cycles(3);
+    to_phase(env, -half + 1);
+    env.set_rst_n(true);
+    env.run_cycles(2);
+    to_phase(env, after ? 1 : -1);
+    env.top->por_en = 0;
+    uint64_t reads_before = env.fuse->reads;
+    bool risen = env.wait_for([&] { return env.top->ready != 0; }, 40);
+    if (por_at_edge) {
+      env.check(!risen && env.fuse->reads > reads_before,
+                "por_en fell just after the sampling edge: ready %d and %llu fuse reads within "
+                "40 cycles, a power-on self-test expected",
+                risen, static_cast<unsigned long long>(env.fuse->reads - reads_before));
+    } else {
+      env.check(risen && env.fuse->reads == reads_before,
+                "por_en fell just before the sampling edge: ready %d and %llu fuse reads, no "
+                "power-on self-test expected",
+                risen, static_cast<unsigned long long>(env.fuse->reads - reads_before));
+    }
+  }
+
+  // Leave with por_en low and the block ready
+  env.set_rst_n(false);
+  env.top->por_en = 0;
+  env.por_en = false;
+  env.run_cycles(2);
+  env.set_rst_n(true);
+  if (!env.wait_ready(40)) env.error("ready did not return after the last release");
+}
+
 // DR-11: REGACC with no idle cycles and with the minimum count
 
 HB_TB_TEST(dr11_idle) {

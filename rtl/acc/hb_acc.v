@@ -6,6 +6,7 @@
 module hb_acc (
     clk,
     rst_n,
+    acc_rst_n,
     tck,
     trst_n,
     tms,
@@ -82,6 +83,7 @@ module hb_acc (
 
   input wire clk;
   input wire rst_n;
+  input wire acc_rst_n;
   input wire tck;
   input wire trst_n;
   input wire tms;
@@ -162,16 +164,10 @@ module hb_acc (
   localparam integer SRC_APB = 0;
   localparam integer SRC_TAP = 1;
 
-  // Domain resets
-  wire acc_rst_n;
+  // Domain resets. The BIST domain's comes from the top level's synchronizer, so the
+  // register file leaves reset on the same edge as the units it controls.
   wire tap_rst_n;
   wire apb_rst_n;
-
-  hb_rst_sync u_acc_rst_sync (
-      .clk(clk),
-      .rst_in_n(rst_n),
-      .rst_out_n(acc_rst_n)
-  );
 
   hb_rst_sync u_tap_rst_sync (
       .clk(tck),

@@ -185,9 +185,19 @@ logic [NMEM-1:0] safe_skipped_set = '0;
 wire alarm;
 wire acc_cmd_pend;
 
+// BIST-domain reset, synchronized as the top level does it
+wire acc_rst_n;
+
+hb_rst_sync u_rst_sync (
+    .clk(clk),
+    .rst_in_n(rst_n),
+    .rst_out_n(acc_rst_n)
+);
+
 hb_acc u_acc (
     .clk(clk),
     .rst_n(rst_n),
+    .acc_rst_n(acc_rst_n),
     .tck(tck),
     .trst_n(trst_n),
     .tms(tms),
