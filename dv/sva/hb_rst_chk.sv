@@ -12,13 +12,10 @@ module hb_rst_chk (
   input wire bist_rst_n;
   input wire [UNITS-1:0] unit_rst_n;
 
-  // Times of the last pin fall and clk rise
-  time pin_fall_time;
-  time clk_rise_time;
+  // Time of the last clk rise
+  realtime clk_rise_time;
 
-  always @(negedge rst_n) pin_fall_time <= $time;
-
-  always @(posedge clk) clk_rise_time <= $time;
+  always @(posedge clk) clk_rise_time <= $realtime;
 
   // Edges of clk since the pin last rose. The domain leaves reset on the second.
   logic [1:0] high_edges_q;
@@ -28,17 +25,18 @@ module hb_rst_chk (
     else if (high_edges_q != 2'd3) high_edges_q <= high_edges_q + 2'd1;
   end
 
-  // Both edges are checked where they happen. The domain reset falls in the time step of
-  // the pin's fall, and rises only in that of a clk rise.
+  // Both edges are checked where they happen. The domain reset falls only with the pin low,
+  // and rises only in the time step of a clk rise. That it falls at once with the pin is
+  // left to a_release_edge, whose count the pin clears.
   always @(negedge bist_rst_n) begin
     a_fall_with_pin :
-    assert (rst_n === 1'b0 && $time == pin_fall_time)
-    else $error("hb_rst_chk: reset fell at %0t, rst_n at %0t", $time, pin_fall_time);
+    assert (rst_n === 1'b0)
+    else $error("hb_rst_chk: reset fell at %0t with rst_n high", $time);
   end
 
   always @(posedge bist_rst_n) begin
     a_rise_on_clk :
-    assert (rst_n === 1'b1 && clk === 1'b1 && $time == clk_rise_time)
+    assert (rst_n === 1'b1 && clk === 1'b1 && $realtime == clk_rise_time)
     else $error("hb_rst_chk: reset released at %0t, not on a clk edge", $time);
   end
 
