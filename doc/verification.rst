@@ -81,7 +81,7 @@ counts.
    * - ``domain_reset_run``
      - a reset of each clock domain alone during a run
    * - ``domain_reset_phase``
-     - ``rst_n`` released from the random start state and then asserted and released 1 ps, 50 ps and half a cycle before and after a rising ``clk`` edge: the outputs in reset at once with no clock edge, ``ready`` within 16 cycles and on the same edge after every release, every register at its reset value (APB, and the TAP after the first release), no fuse read or test access with ``por_en`` low, and ``por_en`` falling just before and just after its sampling edge
+     - ``rst_n`` released from the random start state and then asserted and released 1 ps, 50 ps and just under half a cycle before and after a rising ``clk`` edge: the outputs in reset at once with no clock edge, ``ready`` within 16 cycles and on the same edge after every release, every register at its reset value (APB, and the TAP after the first release), no fuse read or test access with ``por_en`` low, and ``por_en`` falling just before and just after its sampling edge
    * - ``functional_traffic``
      - functional traffic on memories outside the session and after the run, with no test access in functional mode
    * - ``por_off``, ``por_on``, ``por_fault``

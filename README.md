@@ -95,14 +95,14 @@ is `doc/design.rst`, and the verification environment is described in
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| March C- cycles, L = 2, two stages, from the START write's first access cycle to `irq` | 10N+64 | 10N+56 (N = 128 large build), 10N+55 (N = 200), 10N+55 (N = 8,192) | `make test` (`cycle_target_large`) |
-| the same on the small build | 10N+64 | 10N+54 (N = 2,048), 10N+56 (N = 8,192) | `make test` (`cycle_target_small`) |
-| the same with RUN_CFG.LOG_EN and no fail, from the first request to `irq` | 10N+64 | 1,337, 2,057 and 81,976 cycles (N = 128, 200 and 8,192, large build), 20,536 and 81,974 (N = 2,048 and 8,192, small build), equal to the runs without LOG_EN | `make test` (`log_cycles_*`) |
+| March C- cycles, L = 2, two stages, from the START write's first access cycle to `irq` | 10N+64 | 10N+57 (N = 128 large build), 10N+55 (N = 200), 10N+55 (N = 8,192) | `make test` (`cycle_target_large`) |
+| the same on the small build | 10N+64 | 10N+55 (N = 2,048), 10N+56 (N = 8,192) | `make test` (`cycle_target_small`) |
+| the same with RUN_CFG.LOG_EN and no fail | 10N+64 | 1,334, 2,057 and 81,976 cycles (N = 128, 200 and 8,192, large build), 20,535 and 81,974 (N = 2,048 and 8,192, small build), and from the first request to `irq` equal to the runs without LOG_EN | `make test` (`log_cycles_*`) |
 | transparent March C-, window set to request falling, 8,192 words, L = 2, two stages | 16N+256 = 131,328 | 114,742 cycles (both builds) | `make test` (`safe_targets_*`) |
 | the same at L = 1 (no 8,192-word memory has L = 1, so the large build's 1,024-word and the small build's 256-word memories) | 16N+256 | 10,292 cycles (N = 1,024, bound 16,640), 2,612 (N = 256, bound 4,352) | `make test` (`safe_targets_*`) |
 | early release, grant falling to request falling, 8,192 words, L = 2, at the element 1 to 2 boundary (every word restored) | 2N+64 = 16,448 | 16,407 cycles | `make test` (`safe_targets_*`) |
 | the same at address 3,000 of element 2 (5,192 words restored) | 2R+64 = 10,448 | 10,405 cycles | `make test` (`safe_targets_*`) |
-| Procedure II cycles on one memory, START write to `irq` | 161N+384 | 161N+289 (N = 128 and 2,048), 161N+290 (N = 8,192) | `make test` (`npsf_cycles_*`) |
+| Procedure II cycles on one memory, START write to `irq` | 161N+384 | 161N+292 (N = 128), 161N+291 (N = 2,048), 161N+292 (N = 8,192) | `make test` (`npsf_cycles_*`) |
 | fault campaign, stuck-at, transition and decoder faults on every memory with March C- | every injection detected, counts equal to the model | 2,142 of 2,142 (large), 520 of 520 (small) | `make test` (`fault_campaign_*`) |
 | fault campaigns per algorithm (ALG 0 to 10, March C- column-fast, pause programs) against ten fault classes | every injection of a claimed class detected, every injection equal to the model in FAIL and count | no claimed fault missed and no disagreement on either build (classes and counts in `doc/verification.rst`) | `make test` (`campaign_*`) |
 | static NPSF faults under Procedure II | every injection detected, counts equal to the model | 68 of 68, 31 of the 32 pattern and value pairs | `make test` (`npsf_faults_*`) |
@@ -113,6 +113,10 @@ is `doc/design.rst`, and the verification environment is described in
 | mutation table, 30 one-line faults | every fault killed or proved equivalent, at most two waived | 21 killed, 2 proved equivalent, 2 waived, 5 survived | `make mutants` |
 | worst setup slack at 80 MHz, slow corner, small build | 0 or more | +2.25 ns, 61,191 cells (in the watchdog counter) | `make synth` |
 | worst setup slack at 80 MHz, slow corner, large build | 0 or more | -2.59 ns, 312,758 cells (in `hb_bira_lane`, see the known issues) | `make synth` |
+
+Counts that start at a register write move by a few cycles with the phase of `pclk`
+against `clk`, because the write crosses into the BIST domain. Five seeds of
+`npsf_cycles_small` gave 161N+290 to 161N+292 (N = 2,048).
 
 The synthesis figures are the synthesis tool's own estimate with the technology LEF; no
 layout has been made yet. The TCK and PCLK domains have more than 5 ns of slack in both
@@ -160,11 +164,6 @@ features are not built yet:
   small build meets timing.
 - The 32 lane analysis units take about 138,000 of the large build's cells, most of it the
   fail store's pairwise compares and counts.
-- Every BIST-domain unit except the register file takes `rst_n` directly, so their reset is
-  released asynchronously, while the specification says that each reset is released
-  synchronously inside the block. A shared synchronizer was tried, but with the
-  testbench's random start state the synchronized reset may start low and give the units no
-  edge, so several tests saw unreset state at the first clock. The fix needs both.
 - `hb_rchain` reads the repair table while it shifts. The scheduler never writes the table
   during a broadcast, and a bound checker asserts that, but the chain does not hold a copy.
 - In-field manager: the failed signature self-check (alarm code 3) cannot be caused from the
