@@ -124,8 +124,8 @@ while the lanes are idle.
 Resets
 ------
 
-Every clock domain has one reset synchronizer (``hb_rst_sync``), and every flop of the domain
-takes its reset from it. The BIST domain's sits in ``hb_top`` (``u_rst_sync``), and its
+Every clock domain has one reset synchronizer (``hb_rst_sync``), and the domain's flops take
+their reset from it. The BIST domain's sits in ``hb_top`` (``u_rst_sync``), and its
 output ``bist_rst_n`` goes to the register file, the scheduler, the sequencer, the lanes, the
 allocator, the fuse controller, the repair chain, the log and the in-field manager, so the
 whole domain leaves reset on one ``clk`` edge. ``hb_acc`` takes it on ``acc_rst_n`` for the
@@ -133,11 +133,11 @@ register file and the two crossing receivers. The TAP and APB synchronizers sit 
 ``hb_acc`` and run on ``tck`` and ``pclk``.
 
 ``bist_rst_n`` falls with ``rst_n`` and rises on the second rising edge of ``clk`` after
-``rst_n`` rises. The scheduler spends its first cycle out of reset in ``ST_STRAP``, so the
-straps are sampled at the third edge, and with ``por_en`` low ``ready`` rises on the fifth
-edge after the release. The only logic that sees the ``rst_n`` pin itself is the crossing
-senders, each through a synchronizer of its own clock, so that a front end starts refusing
-accesses as soon as the pin falls (see Clock crossings).
+``rst_n`` rises, or on the third when the first flop resolves late. The scheduler spends
+its first cycle out of reset in ``ST_STRAP``, so the straps are sampled at the third edge,
+and with ``por_en`` low ``ready`` rises on the fifth edge after the release. The only logic that sees the ``rst_n`` pin itself is the crossing
+senders, each through a second synchronizer on its own clock, so that a front end starts
+refusing accesses as soon as the pin falls (see Clock crossings).
 
 Note that in simulation a flop with an asynchronous reset takes its reset value only at an
 edge of the reset. When the simulator starts the synchronizer's output low, the fall of
