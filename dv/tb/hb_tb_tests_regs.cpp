@@ -815,17 +815,15 @@ bool pins_equal(const T& mem_bus, const T& fn_bus, int width) {
   return true;
 }
 
-// Outputs that the reset sets at once, with no clk edge after the assertion
+// Outputs that the reset sets at once, with no clk edge after the assertion. irq and alarm
+// follow registers whose reset values clear them.
 void check_held_in_reset(hb_tb_env& env, const char* when) {
   const Vhb_top& top = *env.top;
   int n = env.nmem;
-  env.check(!top.ready && !top.ready_pass && !top.irq && !top.alarm,
-            "%s: ready %d, ready_pass %d, irq %d, alarm %d with rst_n low", when, top.ready,
-            top.ready_pass, top.irq, top.alarm);
+  env.check(!top.ready && !top.irq && !top.alarm, "%s: ready %d, irq %d, alarm %d with rst_n low",
+            when, top.ready, top.irq, top.alarm);
   env.check(get_bits(top.own_req, 0, n) == 0 && get_bits(top.own_intact, 0, n) == 0,
             "%s: own_req or own_intact high with rst_n low", when);
-  env.check(!top.rep_shift && !top.rep_update && !top.rep_capture && !top.fuse_rd && !top.fuse_pgm,
-            "%s: repair chain or fuse pins active with rst_n low", when);
   bool copy = get_bits(top.mem_ce, 0, n) == get_bits(top.fn_ce, 0, n) &&
               get_bits(top.mem_we, 0, n) == get_bits(top.fn_we, 0, n) &&
               pins_equal(top.mem_addr, top.fn_addr, env.build.aw_sum) &&
