@@ -13,5 +13,8 @@ bind hb_log hb_log_chk u_hb_log_chk (
     .free_req_q(free_req_q),
     .free_hot(free_hot),
     .log_wait_q(log_wait_q),
-    .log_err_q(log_err_q)
+    .log_err_q(log_err_q),
+    .acc_win_wr(acc_win_wr),
+    .acc_win_addr(acc_win_addr),
+    .acc_win_strb(acc_win_strb)
 );

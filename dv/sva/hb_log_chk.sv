@@ -13,7 +13,10 @@ module hb_log_chk (
     free_req_q,
     free_hot,
     log_wait_q,
-    log_err_q
+    log_err_q,
+    acc_win_wr,
+    acc_win_addr,
+    acc_win_strb
 );
   `include "hb_defs.vh"
   `include "hb_cfg.vh"
@@ -32,6 +35,9 @@ module hb_log_chk (
   input wire [HB_LOG_DEPTH-1:0] free_hot;
   input wire log_wait_q;
   input wire log_err_q;
+  input wire acc_win_wr;
+  input wire [HB_REG_AW-1:0] acc_win_addr;
+  input wire [3:0] acc_win_strb;
 
   // Previous cycle, and a freed slot two cycles back
   logic clr_past;
@@ -54,8 +60,21 @@ module hb_log_chk (
     else freed_q <= {freed_q[0], free_hot != '0};
   end
 
+  // LOG_FREE writes on the window bus, one and two cycles back. A write during reset does
+  // not count, so an error pulse right after rst_n has no write to follow.
+  logic [1:0] free_write_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) free_write_q <= 2'b00;
+    else
+      free_write_q <= {
+        free_write_q[0],
+        acc_win_wr && acc_win_addr[HB_REG_AW-1:2] == HB_REG_LOG_FREE[HB_REG_AW-1:2] && acc_win_strb[0]
+      };
+  end
+
   // Rules
-  localparam int RULES = 9;
+  localparam int RULES = 10;
   localparam int RULE_W = $clog2(RULES);
 
   typedef enum logic [RULE_W-1:0] {
@@ -66,6 +85,7 @@ module hb_log_chk (
     NEXT_STEPS,
     FREE_ONE,
     ERR_FROM_FREE,
+    ERR_FROM_WRITE,
     WAIT_FULL,
     WAIT_FALLS
   } rule_e;
@@ -85,6 +105,7 @@ module hb_log_chk (
     broken[NEXT_STEPS] = !clr_past && log_next_q != next_past + HB_LOG_SEQ_W'(write_past);
     broken[FREE_ONE] = !($onehot0(free_hot) && (free_req_q || free_hot == '0));
     broken[ERR_FROM_FREE] = log_err_q && !free_none_past;
+    broken[ERR_FROM_WRITE] = log_err_q && !free_write_q[1];
     broken[WAIT_FULL] = log_wait_q && !full_past;
 
     // A held lane has no read in flight, so a freed slot stays free long enough for LOG_WAIT

@@ -715,6 +715,8 @@ module tb_log;
         check(word == 0, $sformatf("slot %0d word %0d reads %08h after reset", slot, w, word));
       end
     end
+    check(err_pulses == 0, $sformatf(
+          "%0d ERR.LOG pulses after reset, with no LOG_FREE write", err_pulses));
 
     // Logging without fails costs no cycle, at the longest read loop too
     march_cm();
