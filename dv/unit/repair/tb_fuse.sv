@@ -120,6 +120,7 @@ module tb_fuse;
   int weak_pulse = -1;
   int long_pulse = -1;
   int long_length = 0;
+  int release_cycle = -1;
 
   assign fuse_rdata = macro_rdata;
   assign fuse_busy  = macro_busy;
@@ -146,6 +147,10 @@ module tb_fuse;
             $urandom_range(busy_max, busy_min);
         pulse_count <= pulse_count + 1;
       end
+    end
+    if (macro_busy && macro_stuck && cycle == release_cycle) begin
+      macro_stuck <= 1'b0;
+      macro_left  <= 1;
     end
   end
 
@@ -454,12 +459,16 @@ module tb_fuse;
     int long_length;
     int weak_at;
     bit blocked;
+    int release_after;
   } fault_t;
 
-  localparam fault_t NO_FAULT = '{-1, -1, 0, -1, 1'b0};
+  // A busy left over from an earlier append that drops release_after cycles after the
+  // command. The model takes it as no fault, so it is only used below the time-out.
+  localparam fault_t NO_FAULT = '{-1, -1, 0, -1, 1'b0, -1};
 
   // Leaves the macro busy after an append whose pulse got stuck
   bit keep_stuck = 1'b0;
+  int command_cycle = 0;
 
   function automatic void expect_append(input fault_t fault);
     logic [31:0] predicted[FW];
@@ -568,6 +577,8 @@ module tb_fuse;
     acc_cmd_fuse_append_p <= 1'b1;
     @(posedge clk);
     acc_cmd_fuse_append_p <= 1'b0;
+    command_cycle = cycle;
+    if (fault.release_after >= 0) release_cycle = cycle + fault.release_after;
     wait_idle(name);
 
     check(ops_match(where), {name, ": pin operations ", where});
@@ -581,6 +592,13 @@ module tb_fuse;
             $sformatf("%s: time-out %0d cycles after the pulse", name, gap));
     end
 
+    // A bit held by a busy macro is due no earlier than the command
+    if (fault.blocked && err_cycles.size() == 1) begin
+      int gap = err_cycles[0] - command_cycle;
+      check(gap >= HB_FUSE_PGM_TIMEOUT, $sformatf(
+            "%s: time-out %0d cycles after the command", name, gap));
+    end
+
     // Every record started counts as used, and only completed ones are fused
     foreach (expect_done[index]) model_fused[expect_done[index]] = 1'b1;
     model_used += expect_started;
@@ -588,6 +606,7 @@ module tb_fuse;
     stuck_pulse = -1;
     long_pulse  = -1;
     weak_pulse = -1;
+    release_cycle = -1;
     if (!keep_stuck) macro_stuck = 1'b0;
   endtask
 
@@ -613,6 +632,12 @@ module tb_fuse;
   function automatic fault_t weak_fault(input int at);
     fault_t fault = NO_FAULT;
     fault.weak_at = at;
+    return fault;
+  endfunction
+
+  function automatic fault_t released_fault(input int after);
+    fault_t fault = NO_FAULT;
+    fault.release_after = after;
     return fault;
   endfunction
 
@@ -889,6 +914,40 @@ module tb_fuse;
     append("append once the macro is free", NO_FAULT);
     do_reset();
     load("load after the busy macro");
+
+    // The first pulse of an append waits for a left-over busy that falls between half the
+    // time-out and the time-out. Memory 1 sets payload bit 0, so that bit is due a few
+    // cycles after the command.
+    do_reset();
+    wait_macro();
+    array_blank();
+    load("before the late busy");
+    alloc(S, target_limit(1, 0) - 1);
+    keep_stuck = 1'b1;
+    append("busy stuck on the first bit of memory 1", stuck_fault(0));
+    keep_stuck = 1'b0;
+    append("first pulse held by a busy that falls late",
+           released_fault(HB_FUSE_PGM_TIMEOUT - HB_FUSE_PGM_TIMEOUT / 8));
+    check(err_cycles.size() == 0 && pgm_cycles.size() == PULSES_PER_RECORD &&
+              pgm_cycles[0] - command_cycle > HB_FUSE_PGM_TIMEOUT / 2, $sformatf(
+          "late busy: first pulse %0d cycles after the command, append complete",
+          (pgm_cycles.size() > 0) ? pgm_cycles[0] - command_cycle : -1));
+
+    // Read-backs that differ in bit 0 alone, in word 2k and in word 2k+1
+    do_reset();
+    wait_macro();
+    array_blank();
+    load("before the bit-0 mismatches");
+    alloc(S, target_limit(1, 0) - 1);
+    append("weak bit 0 of the payload word", weak_fault(0));
+    check(err_cycles.size() == 1 && !fuse_tab_fused[S], "weak bit 0 of word 2k: ERR.FUSE");
+    do_reset();
+    array_blank();
+    load("before the complement mismatch");
+    alloc(0, target_limit(0, 0) - 1);
+    append("weak bit 0 of the complement word",
+           weak_fault($countones(payload_of(0, 0, target_limit(0, 0) - 1))));
+    check(err_cycles.size() == 1 && !fuse_tab_fused[0], "weak bit 0 of word 2k+1: ERR.FUSE");
 
     // Read-back mismatches in each word and in the commit field
     do_reset();
