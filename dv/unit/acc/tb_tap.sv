@@ -173,6 +173,57 @@ module tb_tap;
     check(!captured[34], "the next access clears REFUSED");
   endtask
 
+  // An access that waits for the acknowledge of the one before it keeps its own address and
+  // data through a refused update. TCK stands still while the BIST clock serves the first
+  // access, and the BIST clock stops before its acknowledge can fall.
+  task automatic test_waiting_access();
+    logic [31:0] first_value;
+    logic [31:0] second_value;
+    logic [31:0] third_value;
+    int polls;
+    first_value = rnd();
+    second_value = ~first_value;
+    third_value = ~m_budget;
+
+    clk_run = 1'b0;
+    regacc_scan(1'b1, 1'b1, A_SCRATCH, first_value, 2, captured);
+    clk_run = 1'b1;
+    repeat (40) @(posedge clk);
+    #3ns;
+    clk_run = 1'b0;
+    polls   = 0;
+    do begin
+      regacc_scan(1'b0, 1'b0, 12'd0, 32'd0, 2, captured);
+      polls++;
+    end while (!captured[32] && polls < 4);
+    check(captured[32] && !captured[35], $sformatf(
+          "first access done with the BIST clock stopped, status %b", captured[36:32]));
+    m_scratch = first_value;
+
+    // The second GO waits for the acknowledge, the third one is refused
+    regacc_scan(1'b1, 1'b1, A_SCRATCH, second_value, 2, captured);
+    check(captured[32] && !captured[33], "DONE before the waiting access");
+    regacc_scan(1'b1, 1'b1, A_BUDGET, third_value, 2, captured);
+    check(!captured[32] && captured[33], $sformatf(
+          "BUSY while the access waits for the acknowledge, status %b", captured[36:32]));
+    regacc_scan(1'b0, 1'b0, 12'd0, 32'd0, 2, captured);
+    check(captured[33] && captured[34], $sformatf(
+          "REFUSED after a GO behind the waiting access, status %b", captured[36:32]));
+
+    clk_run = 1'b1;
+    tap_idle(8);
+    polls = 0;
+    do begin
+      regacc_scan(1'b0, 1'b0, 12'd0, 32'd0, 2, captured);
+      polls++;
+    end while (!captured[32] && polls < 8);
+    check(captured[32] && !captured[35] && captured[34], $sformatf(
+          "waiting access completes and REFUSED stays, status %b", captured[36:32]));
+    m_scratch = second_value;
+    tap_checked(1'b0, A_SCRATCH, 32'd0, RA_MIN_IDLE, "waiting access wrote its own data");
+    tap_checked(1'b0, A_BUDGET, 32'd0, RA_MIN_IDLE, "refused access wrote nothing");
+  endtask
+
   // NOT_READY while the BIST domain is in reset
   task automatic test_not_ready();
     logic [31:0] rdata;
@@ -507,6 +558,7 @@ module tb_tap;
     test_regacc();
     test_min_idle();
     test_refused();
+    test_waiting_access();
     test_not_ready();
     test_tlr_discard();
     test_domain_resets();
