@@ -16,5 +16,5 @@ bind hb_log hb_log_chk u_hb_log_chk (
     .log_err_q(log_err_q),
     .acc_win_wr(acc_win_wr),
     .acc_win_addr(acc_win_addr),
-    .acc_win_strb(acc_win_strb)
+    .acc_win_strb0(acc_win_strb[0])
 );

@@ -16,7 +16,7 @@ module hb_log_chk (
     log_err_q,
     acc_win_wr,
     acc_win_addr,
-    acc_win_strb
+    acc_win_strb0
 );
   `include "hb_defs.vh"
   `include "hb_cfg.vh"
@@ -37,7 +37,7 @@ module hb_log_chk (
   input wire log_err_q;
   input wire acc_win_wr;
   input wire [HB_REG_AW-1:0] acc_win_addr;
-  input wire [3:0] acc_win_strb;
+  input wire acc_win_strb0;
 
   // Previous cycle, and a freed slot two cycles back
   logic clr_past;
@@ -68,8 +68,7 @@ module hb_log_chk (
     if (!rst_n) free_write_q <= 2'b00;
     else
       free_write_q <= {
-        free_write_q[0],
-        acc_win_wr && acc_win_addr[HB_REG_AW-1:2] == HB_REG_LOG_FREE[HB_REG_AW-1:2] && acc_win_strb[0]
+        free_write_q[0], acc_win_wr && acc_win_addr == HB_REG_LOG_FREE && acc_win_strb0
       };
   end
 
