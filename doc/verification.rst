@@ -166,7 +166,7 @@ slots over the window bus, checks every word of an entry against that list, and 
    * - credits across sessions
      - a second session on another lane starting with a partly full log
    * - ERR.LOG and byte strobes
-     - a free naming no valid entry, a free without byte 0, a good free
+     - no error pulse after reset, a free naming no valid entry, a free without byte 0, a good free
    * - emptying at START
      - ``sched_clr_p`` with entries valid, then a run whose SEQs start at 0
    * - abort while waiting
@@ -191,7 +191,7 @@ bit that a memory captures.
    * - test
      - what it checks
    * - ``tb_fuse``, ``tb_fuse_small``
-     - blank fuses, good records, every kind of bad record the build can hold, duplicates, a full array, a second load request, allocator writes, appends with the exact pulse and read order, busy at 255 and 256 cycles and stuck, an append that meets a macro still busy from a time-out, a weak bit in each word and in the commit field, a stray record behind the blank one, no free record, a reset during each of the 22 pulses of a record followed by a new load, twelve random rounds of loads, allocations and appends with faults, each checked by a reload, REPAIR window reads and FUSE_STATUS
+     - blank fuses, good records, every kind of bad record the build can hold, duplicates, a full array, a second load request, allocator writes, appends with the exact pulse and read order, busy at 255 and 256 cycles and stuck, an append that meets a macro still busy from a time-out (its time-out counted from the command), a left-over busy that holds the first pulse of an append for 224 cycles, a weak bit in each word and in the commit field, a weak bit 0 in each word, a stray record behind the blank one, no free record, a reset during each of the 22 pulses of a record followed by a new load, twelve random rounds of loads, allocations and appends with faults, each checked by a reload, REPAIR window reads and FUSE_STATUS
    * - ``tb_rchain``, ``tb_rchain_small``
      - the bit stream of both shifts against the specified order, one update then one capture, every repair register after the update, a clean readback, a flipped or stuck bit in one memory and faults in two memories against the memory of the first mismatching bit, a reset inside a broadcast, back-to-back broadcasts and the cycle bound
 
@@ -384,15 +384,26 @@ errors, never kills. A surviving row may name a job after ``equivalent:`` that p
 faulty copy equal to the clean one, and at most two rows may carry ``waived:`` with a
 reason. The target fails on any other survivor and on any error.
 
-Two kinds of proof are used, both on the small build. ``dv/equiv/hb_acc.eqy`` is an eqy job
-on the access unit. eqy pairs the registers of both designs by name and starts each pair
+Two kinds of proof are used. ``dv/equiv/hb_acc.eqy`` is an eqy job on the access unit of
+the small build. eqy pairs the registers of both designs by name and starts each pair
 equal but free, so a fault in a reset value can never look equivalent to it. For such a
 fault in the repair chain, ``dv/equiv/rchain_miter.sby`` places the clean and the faulty
 ``hb_rchain`` side by side with shared inputs, asserts reset in the first step and proves
-with ``abc pdr`` that every output stays equal.
+with ``abc pdr`` that every output stays equal. ``dv/equiv/tap_miter.sby`` does the same
+for the TAP, with each copy behind its own reset synchronizer and crossing sender as in
+``hb_acc``. The TAP works on both edges of TCK, so that job runs with ``multiclock on``,
+and TCK, ``trst_n``, the far reset and every crossing input are free inputs. The sender's
+payload flops have no reset and differ between two clean copies until they are first
+loaded, and the receiver reads them only while a request is up, so the miter compares the
+payload from the first request on. TDO, its enable, the request and the echo are compared
+in every step. eqy cannot take this fault, which is in a reset value, and mcy would need
+this same miter as its test script, so the job is written for SymbiYosys directly. Placed
+against a copy whose Test-Logic-Reset loads BYPASS instead of IDCODE, a fault that a DR
+scan shows, the same job finds a difference after 13 steps.
 
 A run of ``make mutants`` on eight workers took 16 minutes on a loaded machine. The unit tests take about half a minute in all, and the eqy job on the access
-unit takes most of the rest.
+unit takes most of the rest. The TAP miter took 7.5 minutes on its own, on a loaded
+machine.
 
 .. list-table::
    :header-rows: 1
@@ -405,22 +416,29 @@ unit takes most of the rest.
      - survived
    * - control
      - 15
-     - 9
-     - 2
+     - 12
+     - 3
      - 0
-     - 4
+     - 0
    * - address, data, compare
      - 15
-     - 12
+     - 13
      - 0
      - 2
-     - 1
+     - 0
    * - all
      - 30
-     - 21
+     - 25
+     - 3
      - 2
-     - 2
-     - 5
+     - 0
+
+The counts come from runs with ``MUTANT_ARGS`` after the latest tests were added. Every
+row of ``tb_fuse``, ``tb_tap`` and ``tb_log`` was run again, and the six rows of other tests
+(m04, m10, m24, m41, m50 and m52) keep the result of the last full run. m09 was run through
+a copy of the table whose row names ``dv/equiv/tap_miter.sby`` after ``equivalent:``. The
+row in ``dv/mutants.txt`` does not name it yet, and until it does, ``make mutants`` counts
+m09 as a survivor.
 
 The equivalent and waived rows are these:
 
@@ -439,6 +457,12 @@ The equivalent and waived rows are these:
      - the crossing's request rises on ``tx_start`` instead of ``tx_load``
      - both starts in ``hb_acc`` (APB and TAP) are already gated with ``tx_idle`` and
        ``tx_link`` (proved by ``hb_acc.eqy``)
+   * - m09
+     - ``tap_ir_q`` resets to BYPASS
+     - the TAP's reset comes only from ``hb_rst_sync`` and is released just after a rising
+       TCK edge, at which the controller still sees reset. The next falling edge finds
+       Test-Logic-Reset and loads IDCODE, and the IR is read only outside that state
+       (proved by ``tap_miter.sby``)
    * - m12
      - ``fuse_readback_q`` resets to 1
      - waived: it is read only in ST_APP_CHK, and the one way into that state is ST_APP_CAP,
@@ -452,54 +476,50 @@ The two waived rows are reset values of capture registers. We tried the miter pr
 ``rchain_miter.sby`` on ``hb_fuse`` for both, and ``abc pdr`` reached no result in 25
 minutes, so they stay waived with the reason above.
 
-Five rows survive, and ``make mutants`` fails until each gets a test:
+Four rows survived the first tests and are now caught by tests written for them:
 
 .. list-table::
    :header-rows: 1
 
    * - row
      - fault
-     - why the test misses it
-     - test that would catch it
+     - why the first tests missed it
+     - test that catches it
    * - m08
      - an Update-DR with GO loads the access payload while an access is outstanding
-     - in ``tb_tap`` an access that waits to be issued is always issued or refused before
+     - in ``tb_tap`` an access that waited to be issued was always issued or refused before
        the next Update-DR, because that takes at least four TCK cycles
-     - ``tb_tap`` with the BIST clock paused right after an access completes, so that the
-       next GO waits for the acknowledge to fall, then a third GO (refused), and the check
-       after the clock resumes that the waiting access reaches the registers with its own
-       address and data
-   * - m09
-     - ``tap_ir_q`` resets to BYPASS
-     - the TAP's reset is released by ``hb_rst_sync`` on a rising TCK edge, and the next
-       falling edge still finds Test-Logic-Reset and loads IDCODE, so the fault cannot be
-       seen at the ports of ``hb_acc``. No proof backs this yet, and eqy cannot take a
-       fault in a reset value
-     - none at the block's ports. A proof needs a miter of the TAP with a model of the
-       crossing, because with free crossing inputs its payload register, which has no
-       reset, differs even between two clean copies
+     - ``tb_tap``: TCK stands still while the BIST clock serves an access, and the BIST
+       clock stops before the acknowledge falls. The next GO then waits for the
+       acknowledge, a third GO with another address and data is refused, and once the
+       clock runs again the waiting write must land in SCRATCH while BUDGET keeps its value
    * - m19
      - the busy wait before a fuse pulse counts by two, so it times out after 128 cycles
-     - every busy time-out in ``tb_fuse`` and ``fuse_append`` happens while a pulse is
-       being programmed, none while the macro is still busy before the next pulse
-     - an append that meets a macro held busy past a time-out, with ERR.FUSE expected no
-       earlier than 256 cycles after the append starts waiting
+     - every busy time-out in ``tb_fuse`` and ``fuse_append`` happened while a pulse was
+       being programmed, and the time-out of a bit held by a busy macro was not timed
+     - ``tb_fuse``: a busy left over from a time-out holds the first pulse of the next
+       append and falls 224 cycles after the command, so the append must wait and
+       complete. The time-out of a bit that never gets its pulse must also come at least
+       256 cycles after the command
    * - m26
      - the LOG_FREE request flop resets to 1
      - ``hb_log`` then raises ``log_err_p`` once after ``rst_n``. At the top level
        ``hb_regs`` is still in reset behind its synchronizer and drops the pulse, and
-       ``tb_log`` does not look at ``log_err_p`` right after reset
-     - a rule in ``hb_log_chk`` that ``log_err_p`` follows a LOG_FREE write, or a
-       ``tb_log`` check that no error pulse comes after a reset
+       ``tb_log`` did not look at ``log_err_p`` right after reset
+     - rule ``ERR_FROM_WRITE`` of ``hb_log_chk``: ``log_err_p`` must follow a LOG_FREE
+       write with byte 0 on the window bus two cycles earlier, and a write during reset
+       does not count. ``tb_log`` also expects no error pulse between reset and the first
+       free
    * - m32
      - the read-back compare of an append ignores bit 0
-     - the read-back mismatch cases of ``tb_fuse`` and ``fuse_append`` spoil bit 31
-     - an append whose wrong pulse is the bit-0 pulse of a payload with another set bit,
-       so that only bit 0 differs after the word is programmed
+     - the read-back mismatch cases of ``tb_fuse`` and ``fuse_append`` never spoiled bit 0
+       alone
+     - ``tb_fuse``: the bit-0 pulse of word 2k fails to blow for memory 1 (payload bit 0
+       and the target set), and the bit-0 pulse of word 2k+1 for memory 0, so only bit 0
+       differs after the word is programmed, and each append must stop with ERR.FUSE
 
-Three of the survivors (m08, m19 and m32) are gaps in the tests, and m26 and m09 show
-faults that the block hides behind its reset synchronizers. m26 can still be caught at the
-port of ``hb_log``, while m09 cannot be caught at any port of the block.
+m26 and m09 are faults that the block hides behind its reset synchronizers. m26 can still
+be caught at the port of ``hb_log``, while m09 cannot be caught at any port of the block.
 
 Reference model
 ---------------
