@@ -130,7 +130,7 @@ coverage:
 	  --exclusions dv/coverage/exclusions.txt --target 90
 
 # Deliberate one-line faults of dv/mutants.txt, each on a copy of the tree
-MUTANT_JOBS ?= 8
+MUTANT_JOBS ?= $(shell nproc)
 
 mutants:
 	SIM_VERILATE="$(SIM_VERILATE)" SIM_RUN="$(SIM_RUN)" SIM_RUN_RANDOM_INIT="$(SIM_RUN_RANDOM_INIT)" \

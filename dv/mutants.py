@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import fnmatch
 import importlib.util
 import os
 import re
@@ -10,11 +11,30 @@ import shutil
 import subprocess
 import sys
 import threading
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 COPIED = ("rtl", "dv", "tools")
 KINDS = ("control", "data")
 WAIVER_LIMIT = 2
+
+# Shares of the table by unit: control rows, data rows and the unit's files
+SHARES = (
+    ("acc", 3, 3, ("rtl/acc/*.v",)),
+    ("seq", 1, 1, ("rtl/seq/hb_seq.v",)),
+    ("agen", 0, 1, ("rtl/lane/hb_agen.v",)),
+    ("dgen", 0, 0, ("rtl/lane/hb_dgen.v",)),
+    ("port", 0, 1, ("rtl/lane/hb_port.v",)),
+    ("cmp", 1, 0, ("rtl/cmp/hb_log.v", "rtl/lane/hb_cmp_lane.v")),
+    ("bira", 2, 3, ("rtl/bira/*.v",)),
+    ("fuse", 1, 1, ("rtl/repair/hb_fuse.v",)),
+    ("rchain", 1, 0, ("rtl/repair/hb_rchain.v",)),
+    ("sched", 2, 1, ("rtl/sched/*.v",)),
+    ("safe", 2, 1, ("rtl/safe/hb_safe.v", "rtl/lane/hb_safe_lane.v")),
+    ("lane", 1, 1, ("rtl/lane/hb_lane.v",)),
+    ("top", 1, 2, ("rtl/hb_top.v",)),
+    ("lib", 0, 0, ("rtl/lib/*.v",)),
+)
 print_lock = threading.Lock()
 
 
@@ -52,6 +72,11 @@ def read_table(path):
     for mutant in mutants:
         if mutant.old is None or mutant.new is None or mutant.old == mutant.new:
             raise ValueError(f"line {mutant.line_number}: {mutant.name} needs a different old and new")
+        if mutant.waiver is not None and not mutant.waiver.strip():
+            raise ValueError(f"line {mutant.line_number}: {mutant.name} is waived without a reason")
+        if mutant.waiver is not None and mutant.equivalent is not None:
+            raise ValueError(f"line {mutant.line_number}: {mutant.name} is both waived and "
+                             "claimed equivalent")
     names = [mutant.name for mutant in mutants]
     if len(set(names)) != len(names):
         raise ValueError("row names repeat")
@@ -95,18 +120,21 @@ def load_runner(copy_root, tag):
 
 
 def prove_equivalent(mutant, clean_root, copy_root, timeout):
-    """Runs the row's eqy or SymbiYosys job on the clean copy against the faulty one."""
+    """Runs the row's eqy or SymbiYosys job on the clean copy against the faulty one.
+
+    Returns (verdict, detail), the verdict being equivalent, survived or error.
+    """
     job = mutant.equivalent
     tool = {".eqy": "eqy", ".sby": "sby"}.get(os.path.splitext(job)[1])
     if tool is None:
-        return False, f"{job} is neither an eqy nor a SymbiYosys job"
+        return "error", f"{job} is neither an eqy nor a SymbiYosys job"
     if shutil.which(tool) is None:
-        return False, f"{tool} is not installed"
+        return "error", f"{tool} is not installed"
     try:
         with open(os.path.join(ROOT, job)) as handle:
             text = handle.read()
     except OSError as failure:
-        return False, f"cannot read {job}: {failure}"
+        return "error", f"cannot read {job}: {failure}"
     config = os.path.join(copy_root, "equivalence" + os.path.splitext(job)[1])
     with open(config, "w") as handle:
         handle.write(text.replace("{gold}", clean_root).replace("{gate}", copy_root))
@@ -120,31 +148,54 @@ def prove_equivalent(mutant, clean_root, copy_root, timeout):
             code = subprocess.run(command, cwd=copy_root, stdout=handle, stderr=subprocess.STDOUT,
                                   stdin=subprocess.DEVNULL, timeout=timeout).returncode
         except subprocess.TimeoutExpired:
-            return False, f"{tool} time-out after {timeout} s [{log}]"
+            return "error", f"{tool} time-out after {timeout} s [{log}]"
     if code != 0:
-        return False, f"{tool} did not prove the designs equivalent [{log}]"
-    return True, f"proved equivalent by {job}"
+        return "survived", f"{tool} did not prove the designs equivalent [{log}]"
+    return "equivalent", f"proved equivalent by {job}"
 
 
-def run_test(runner, copy_root, name, timeout):
-    """Returns (verdict, detail): pass, fail (the test caught a fault) or error."""
-    tests = {test.name: test for test in
-             runner.read_testlist(os.path.join(copy_root, "dv", "testlist.txt"))}
-    test = tests.get(name)
-    if test is None:
-        return "error", f"{name} is not in the test list"
+def test_commands(runner):
     commands = {}
     for key in ("SIM_VERILATE", "SIM_RUN", "SIM_RUN_RANDOM_INIT"):
         commands[key] = os.environ.get(key) or runner.tool_default(key)
         if not commands[key]:
-            return "error", f"{key} is neither set nor in tools/tools.mk"
+            return None, f"{key} is neither set nor in tools/tools.mk"
+    return commands, ""
+
+
+def find_test(runner, copy_root, name):
+    tests = {test.name: test for test in
+             runner.read_testlist(os.path.join(copy_root, "dv", "testlist.txt"))}
+    return tests.get(name)
+
+
+def build_target(runner, copy_root, target):
+    """Builds the top-level binary of one build in the copy. Returns (binary or None, detail)."""
+    commands, problem = test_commands(runner)
+    if commands is None:
+        return None, problem
+    out_root = os.path.join(copy_root, "build", "tb", "sim")
+    binary, log = runner.build_top(target, "sim", commands["SIM_VERILATE"],
+                                   os.path.join(out_root, target), 2)
+    if binary is None:
+        return None, f"build failed, see {log}"
+    return binary, ""
+
+
+def run_test(runner, copy_root, name, timeout, built=None):
+    """Returns (verdict, detail): pass, fail (the test caught a fault) or error."""
+    test = find_test(runner, copy_root, name)
+    if test is None:
+        return "error", f"{name} is not in the test list"
+    commands, problem = test_commands(runner)
+    if commands is None:
+        return "error", problem
     out_root = os.path.join(copy_root, "build", "tb", "sim")
     run_dir = os.path.join(out_root, "run", name)
     if test.kind == "top":
-        binary, log = runner.build_top(test.target, "sim", commands["SIM_VERILATE"],
-                                       os.path.join(out_root, test.target), 2)
+        binary, detail = built if built else build_target(runner, copy_root, test.target)
         if binary is None:
-            return "error", f"build failed, see {log}"
+            return "error", detail
         outcome, detail, _, log = runner.run_top(test, binary, run_dir, timeout)
         if outcome == "crash":
             return "error", f"{detail} [{log}]"
@@ -169,6 +220,52 @@ def run_test(runner, copy_root, name, timeout):
     return "error", f"{name} is a {test.kind} test, and only top and unit tests can catch a fault"
 
 
+def unit_of(path):
+    for unit, _, _, patterns in SHARES:
+        if any(fnmatch.fnmatch(path, pattern) for pattern in patterns):
+            return unit
+    return None
+
+
+def check_shares(mutants):
+    """Every row belongs to a unit, and each unit has exactly its share of each kind."""
+    problems = []
+    counts = {unit: {kind: 0 for kind in KINDS} for unit, _, _, _ in SHARES}
+    for mutant in mutants:
+        unit = unit_of(mutant.path)
+        if unit is None:
+            problems.append(f"{mutant.name}: {mutant.path} belongs to no unit")
+            continue
+        counts[unit][mutant.kind] += 1
+    for unit, control, data, _ in SHARES:
+        if (counts[unit]["control"], counts[unit]["data"]) != (control, data):
+            problems.append(f"{unit} has {counts[unit]['control']} control and "
+                            f"{counts[unit]['data']} data rows, its share is {control} and {data}")
+    return problems
+
+
+def summary_table(results):
+    """Per-unit and per-kind counts of the verdicts, as printed lines."""
+    columns = ("rows", "share", "killed", "equivalent", "waived", "survived", "error")
+    lines = ["%-8s" % "unit" + "".join("%11s" % column for column in columns)]
+    groups = [(unit, control + data, [r for r in results if unit_of(r[0].path) == unit])
+              for unit, control, data, _ in SHARES]
+    groups.append(("other", 0, [r for r in results if unit_of(r[0].path) is None]))
+    for kind in KINDS:
+        groups.append((kind, sum(c if kind == "control" else d for _, c, d, _ in SHARES),
+                       [r for r in results if r[0].kind == kind]))
+    groups.append(("all", sum(c + d for _, c, d, _ in SHARES), results))
+    for label, share, rows in groups:
+        if label == "other" and not rows:
+            continue
+        if label == KINDS[0]:
+            lines.append("")
+        values = [len(rows), share] + [sum(1 for r in rows if r[1] == verdict)
+                                       for verdict in columns[2:]]
+        lines.append("%-8s" % label + "".join("%11d" % value for value in values))
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", default=os.path.join(ROOT, "dv", "mutants.txt"))
@@ -177,6 +274,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test run")
     parser.add_argument("--test", help="run the chosen rows against this test instead of their own")
     options = parser.parse_args()
+    started = time.time()
 
     try:
         mutants = read_table(options.table)
@@ -184,8 +282,16 @@ def main():
         print(f"mutation table: {failure}")
         print("0 passed, 1 failed")
         return 1
+    problems = [] if options.names or options.test else check_shares(mutants)
+    for problem in problems:
+        print(f"mutation table: {problem}")
     if options.names:
         wanted = options.names.split(",")
+        unknown = [name for name in wanted if name not in {mutant.name for mutant in mutants}]
+        if unknown:
+            print("no row named " + " ".join(unknown))
+            print("0 passed, 1 failed")
+            return 1
         mutants = [mutant for mutant in mutants if mutant.name in wanted]
     if options.test:
         for mutant in mutants:
@@ -197,20 +303,10 @@ def main():
     work = os.path.join(ROOT, "build", "mutants")
     os.makedirs(work, exist_ok=True)
 
-    # Every test first passes on a clean copy, or a failure under a fault means nothing
     base_root = os.path.join(work, "clean")
     make_copy(base_root)
     base_runner = load_runner(base_root, "clean")
     base_tests = sorted({mutant.test for mutant in mutants})
-    base = {}
-    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        futures = {name: pool.submit(run_test, base_runner, base_root, name, options.timeout)
-                   for name in base_tests}
-        for name, future in futures.items():
-            base[name] = future.result()
-            verdict, detail = base[name]
-            say(f"clean {name}: {verdict} {detail}".rstrip())
-
     copies = {}
     for mutant in mutants:
         copy_root = os.path.join(work, mutant.name)
@@ -219,13 +315,43 @@ def main():
         copies[mutant.name] = (copy_root, problem,
                                None if problem else load_runner(copy_root, mutant.name))
 
+    # Every test first passes on a clean copy, or a failure under a fault means nothing.
+    # The top-level binaries, clean and faulty, build in the same pass as the clean unit
+    # runs, and each build of the clean copy is shared by its tests.
+    def top_target(name):
+        test = find_test(base_runner, base_root, name)
+        return test.target if test is not None and test.kind == "top" else None
+
+    base = {}
+    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
+        clean_builds = {target: pool.submit(build_target, base_runner, base_root, target)
+                        for target in sorted({top_target(name) for name in base_tests} - {None})}
+        builds = {}
+        for mutant in mutants:
+            copy_root, problem, runner = copies[mutant.name]
+            if not problem and top_target(mutant.test):
+                builds[mutant.name] = pool.submit(build_target, runner, copy_root,
+                                                  top_target(mutant.test))
+        clean = {name: pool.submit(run_test, base_runner, base_root, name, options.timeout)
+                 for name in base_tests if not top_target(name)}
+        clean_built = {target: future.result() for target, future in clean_builds.items()}
+        clean.update({name: pool.submit(run_test, base_runner, base_root, name, options.timeout,
+                                        clean_built[top_target(name)])
+                      for name in base_tests if top_target(name)})
+        for name in base_tests:
+            base[name] = clean[name].result()
+            verdict, detail = base[name]
+            say(f"clean {name}: {verdict} {detail}".rstrip())
+        built = {name: future.result() for name, future in builds.items()}
+
     def one(mutant):
         copy_root, problem, runner = copies[mutant.name]
         if problem:
             return mutant, "error", problem
         if base[mutant.test][0] != "pass":
             return mutant, "error", f"{mutant.test} does not pass without the fault"
-        verdict, detail = run_test(runner, copy_root, mutant.test, options.timeout)
+        verdict, detail = run_test(runner, copy_root, mutant.test, options.timeout,
+                                   built.get(mutant.name))
         if verdict == "fail":
             if mutant.equivalent:
                 return mutant, "error", f"caught although the row claims equivalence: {detail}"
@@ -233,31 +359,32 @@ def main():
         if verdict != "pass":
             return mutant, "error", detail
         if mutant.equivalent:
-            proved, detail = prove_equivalent(mutant, base_root, copy_root, options.timeout * 2)
-            return mutant, "equivalent" if proved else "survived", detail
+            verdict, detail = prove_equivalent(mutant, base_root, copy_root, options.timeout * 2)
+            return mutant, verdict, detail
+        if mutant.waiver:
+            return mutant, "waived", mutant.waiver
         return mutant, "survived", ""
 
-    counts = {"killed": 0, "equivalent": 0, "survived": 0, "waived": 0, "error": 0}
-    kinds = {kind: [0, 0] for kind in KINDS}
+    results = []
+    order = sorted(mutants, key=lambda mutant: mutant.name not in built)
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        for mutant, verdict, detail in pool.map(one, mutants):
-            if verdict == "survived" and mutant.waiver:
-                verdict = "waived"
-                detail = mutant.waiver
-            counts[verdict] += 1
-            kinds[mutant.kind][1] += 1
-            if verdict == "killed":
-                kinds[mutant.kind][0] += 1
+        for mutant, verdict, detail in pool.map(one, order):
+            results.append((mutant, verdict, detail))
             say(f"{verdict.upper()} {mutant.name} ({mutant.kind}, {mutant.path}, {mutant.test})"
                 + (f": {detail}" if detail and verdict != "killed" else ""))
 
-    for kind in KINDS:
-        print(f"{kind}: {kinds[kind][0]} of {kinds[kind][1]} killed")
-    print(f"{counts['killed']} killed, {counts['equivalent']} proved equivalent, "
-          f"{counts['survived']} survived, {counts['waived']} waived, {counts['error']} errors")
-    print(f"{counts['killed'] + counts['equivalent'] + counts['waived']} passed, "
-          f"{counts['survived'] + counts['error']} failed")
-    return 1 if counts["survived"] or counts["error"] else 0
+    print()
+    for line in summary_table(results):
+        print(line)
+    counts = {verdict: sum(1 for result in results if result[1] == verdict)
+              for verdict in ("killed", "equivalent", "waived", "survived", "error")}
+    print()
+    print(f"{len(results)} rows: {counts['killed']} killed, {counts['equivalent']} proved "
+          f"equivalent, {counts['waived']} waived, {counts['survived']} survived, "
+          f"{counts['error']} errors ({time.time() - started:.0f} s on {options.jobs} workers)")
+    failed = counts["survived"] + counts["error"] + len(problems)
+    print(f"{len(results) - counts['survived'] - counts['error']} passed, {failed} failed")
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
