@@ -119,7 +119,7 @@ def load_runner(copy_root, tag):
     return runner
 
 
-def prove_equivalent(mutant, clean_root, copy_root, timeout):
+def prove_equivalent(mutant, clean_root, copy_root, timeout, jobs):
     """Runs the row's eqy or SymbiYosys job on the clean copy against the faulty one.
 
     Returns (verdict, detail), the verdict being equivalent, survived or error.
@@ -142,7 +142,7 @@ def prove_equivalent(mutant, clean_root, copy_root, timeout):
     work = os.path.join(copy_root, "equivalence")
     command = [tool, "-f", "-d", work, config]
     if tool == "eqy":
-        command[1:1] = ["-j", "2"]
+        command[1:1] = ["-j", str(jobs)]
     with open(log, "w") as handle:
         try:
             code = subprocess.run(command, cwd=copy_root, stdout=handle, stderr=subprocess.STDOUT,
@@ -359,7 +359,8 @@ def main():
         if verdict != "pass":
             return mutant, "error", detail
         if mutant.equivalent:
-            verdict, detail = prove_equivalent(mutant, base_root, copy_root, options.timeout * 2)
+            verdict, detail = prove_equivalent(mutant, base_root, copy_root, options.timeout * 2,
+                                               max(2, options.jobs // 2))
             return mutant, verdict, detail
         if mutant.waiver:
             return mutant, "waived", mutant.waiver

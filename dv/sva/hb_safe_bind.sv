@@ -13,5 +13,10 @@ bind hb_safe hb_safe_chk u_hb_safe_chk (
     .mem_q(mem_q),
     .window_q(window_q),
     .gnt_q(gnt_q),
-    .in_window(in_window)
+    .in_window(in_window),
+    .check_first(check_first),
+    .check_second(check_second),
+    .sig_word_q(sig_word_q),
+    .sig_q(sig_q),
+    .safe_check_mask(safe_check_mask)
 );

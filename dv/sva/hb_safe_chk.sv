@@ -14,7 +14,12 @@ module hb_safe_chk (
     mem_q,
     window_q,
     gnt_q,
-    in_window
+    in_window,
+    check_first,
+    check_second,
+    sig_word_q,
+    sig_q,
+    safe_check_mask
 );
   `include "hb_defs.vh"
   `include "hb_cfg.vh"
@@ -33,6 +38,11 @@ module hb_safe_chk (
   input wire window_q;
   input wire gnt_q;
   input wire in_window;
+  input wire check_first;
+  input wire check_second;
+  input wire [HB_MISR_W-1:0] sig_word_q;
+  input wire [HB_MISR_W-1:0] sig_q;
+  input wire [HB_MISR_W-1:0] safe_check_mask;
 
   // The engine is held from the granted claim until the claim falls
   reg held_q;
@@ -85,6 +95,24 @@ module hb_safe_chk (
   ) & $past(
       own_gnt
   )) == {HB_NMEM{1'b0}});
+
+  // Self-check signatures: d1, then d1 with the check bit flipped, each entered from zero,
+  // which leaves the word itself in the register
+  reg [HB_MISR_W-1:0] check_word_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) check_word_q <= {HB_MISR_W{1'b0}};
+    else if (check_first) check_word_q <= sig_word_q;
+  end
+
+  a_check_first_from_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) check_first |=> sig_q == $past(sig_word_q));
+
+  a_check_second_from_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) check_second |=> sig_q == ($past(
+      check_word_q
+  ) ^ $past(
+      safe_check_mask
+  )));
 
   a_release_bound :
   assert property (@(posedge clk) disable iff (!rst_n) releasing_q |->

@@ -462,6 +462,8 @@ module tb_apb;
     bit aborted;
     bit refused;
     int waits;
+    realtime access_start;
+    realtime reset_fall;
     for (int domain = 0; domain < 3; domain++) begin
       for (int offset = 0; offset < 30; offset += (domain == 2) ? 3 : 1) begin
         for (int write = 0; write < 2; write++) begin
@@ -473,6 +475,7 @@ module tb_apb;
           fork
             begin
               repeat (6) @(posedge pclk);
+              access_start = $realtime;
               apb_access(write == 1, A_SCRATCH, new_value, 4'hF, rdata, err, aborted, waits);
             end
             begin
@@ -485,6 +488,7 @@ module tb_apb;
                   presetn = 1'b1;
                 end
                 1: begin
+                  reset_fall = $realtime;
                   rst_n = 1'b0;
                   #40ns;
                   rst_n = 1'b1;
@@ -520,9 +524,14 @@ module tb_apb;
               // A write answered with PSLVERR must not land after the reset
               if (err || write == 0) apb_read(A_SCRATCH, "SCRATCH after BIST reset");
               else begin
+                // A write that had started when rst_n fell was either served before it and
+                // cleared by it, or refused. Only one whose setup phase may have come after
+                // the assertion can land.
                 apb_access(1'b0, A_SCRATCH, 32'd0, 4'h0, rdata, err, aborted, waits);
-                check(!err && (rdata == 32'd0 || rdata == new_value),
-                      "write completed across a BIST reset");
+                check(
+                    !err && (rdata == 32'd0 || (rdata == new_value &&
+                      reset_fall < access_start + 2 * PCLK_HALF + 1ns)),
+                    "write completed across a BIST reset");
                 m_scratch = rdata;
               end
               apb_read(A_RUN_CFG, "RUN_CFG after BIST reset");

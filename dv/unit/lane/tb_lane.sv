@@ -183,6 +183,9 @@ module tb_lane;
   logic seq_bc_start = 0;
   logic seq_bc_tag = 0;
   logic seq_bc_run = 0;
+  logic seq_bc_log_en = 0;
+  logic [HB_LS_COUNT_W-1:0] log_credit_free = 0;
+  bit logged_done;
   logic seq_bc_abort = 0;
   logic [HB_EL_OPS_W-1:0] seq_bc_ops = 0;
   logic [HB_EL_NOPS_W-1:0] seq_bc_nops = 0;
@@ -253,14 +256,14 @@ module tb_lane;
         .seq_bc_skip(seq_bc_skip[lane]),
         .seq_bc_elem(seq_bc_elem),
         .seq_bc_transparent(1'b0),
-        .seq_bc_log_en(1'b0),
+        .seq_bc_log_en(seq_bc_log_en),
         .seq_bc_bira_en(1'b0),
         .sched_lane_act(sched_lane_act[lane]),
         .sched_por_tm(sched_por_tm),
         .own_req(own_req[lane]),
         .own_gnt(own_gnt[lane]),
         .sched_clr_p(sched_clr_p),
-        .log_credit_free('0),
+        .log_credit_free(log_credit_free),
         .log_credit_ret_p(1'b0),
         .fn_ce(!HB_MEM_CE_POL[16*lane]),
         .fn_we(!HB_MEM_WE_POL[16*lane]),
@@ -547,6 +550,30 @@ module tb_lane;
     element(r0, 0, 0, 0, 0, 0, 1, 0, 0);
     repeat (12) @(negedge clk);
     expect_counts(-1, 0, "partial session");
+
+    // A logged run after one that left the log full: the lane joins the session while the
+    // log still shows no free slot, START then empties the log, and the first read must find
+    // every slot free. Clean reads give their credits back, so the element runs through.
+    sched_lane_act = NM'(1);
+    seq_bc_run = 0;
+    log_credit_free = 0;
+    seq_bc_log_en = 1;
+    repeat (4) @(negedge clk);
+    log_credit_free = HB_LS_COUNT_W'(HB_LOG_DEPTH);
+    repeat (3) @(negedge clk);
+    seq_bc_run  = 1;
+    logged_done = 0;
+    fork
+      begin
+        element(r0, 0, 0, 0, 0, 0, 1, 0, 0);
+        logged_done = 1;
+      end
+      repeat (8 * int'(HB_MEM_DEPTH[15:0]) + 200) @(negedge clk);
+    join_any
+    disable fork;
+    check(logged_done, "a logged element after the log was emptied runs to its end");
+    seq_bc_log_en  = 0;
+    sched_lane_act = {NM{1'b1}};
 
     repeat (5) @(negedge clk);
     check(port_error_cycles == 0, $sformatf("%0d cycles with a port error", port_error_cycles));

@@ -576,6 +576,26 @@ module tb_safe;
     acc_safe_ctrl[HB_SAFE_CTRL_EN] <= 1'b0;
     idle(2);
 
+    // A period past 16 bits whose low half is all ones
+    period = 32'h1_FFFF;
+    acc_safe_period <= period;
+    acc_safe_mask <= mask_t'(1) << small_mem;
+    engine_other <= 1'b1;
+    @(posedge clk);
+    acc_safe_ctrl[HB_SAFE_CTRL_EN] <= 1'b1;
+    due_cycle = cycle + period;
+    while (!safe_claim && cycle < due_cycle + 10) @(posedge clk);
+    check(safe_claim && cycle == due_cycle + 1, $sformatf(
+          "claim raised %0d cycles after EN with SAFE_PERIOD %0d",
+          cycle - 1 - due_cycle + period,
+          period
+          ));
+    acc_safe_ctrl[HB_SAFE_CTRL_EN] <= 1'b0;
+    idle(3);
+    engine_other <= 1'b0;
+    idle(2);
+    check(claims == 0 && !safe_claim, "the long period leaves no test behind");
+
     // Next memory in turn, from the lowest index of the mask after reset
     gnt_delay = 1;
     mask = '0;
