@@ -366,33 +366,120 @@ Mutation table
 --------------
 
 ``make mutants`` checks that the tests catch real faults. ``dv/mutants.txt`` holds 30
-one-line faults of the RTL, drawn once with ``shuf`` from the assignment and condition lines
-of the units whose RTL was stable at the time (the command and its seed are in
-the file's header). Fifteen are in control logic (state, handshakes, flags, timers) and
-fifteen in address, data or compare logic. Each row gives the file, the exact old text,
-which must occur once in the file, the new text and the test that must catch the fault.
+one-line faults of the RTL, shared among the units by size and split evenly between control
+logic (state, handshakes, flags, timers and counters of progress) and data logic (addresses,
+data, compares, fields and counts of results). A unit's size is the number of non-blank,
+non-comment lines of its files, without the generated ``hb_seq_rom.v``, and the shares of 30
+are taken by largest remainder:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - files
+     - rows
+     - control
+     - data
+   * - acc
+     - ``rtl/acc/*.v``
+     - 6
+     - 3
+     - 3
+   * - seq
+     - ``hb_seq.v``
+     - 2
+     - 1
+     - 1
+   * - agen
+     - ``hb_agen.v``
+     - 1
+     - 0
+     - 1
+   * - dgen
+     - ``hb_dgen.v``
+     - 0
+     -
+     -
+   * - port
+     - ``hb_port.v``
+     - 1
+     - 0
+     - 1
+   * - cmp
+     - ``hb_log.v``, ``hb_cmp_lane.v``
+     - 1
+     - 1
+     - 0
+   * - bira
+     - ``rtl/bira/*.v``
+     - 5
+     - 2
+     - 3
+   * - fuse
+     - ``hb_fuse.v``
+     - 2
+     - 1
+     - 1
+   * - rchain
+     - ``hb_rchain.v``
+     - 1
+     - 1
+     - 0
+   * - sched
+     - ``rtl/sched/*.v``
+     - 3
+     - 2
+     - 1
+   * - safe
+     - ``hb_safe.v``, ``hb_safe_lane.v``
+     - 3
+     - 2
+     - 1
+   * - lane
+     - ``hb_lane.v``
+     - 2
+     - 1
+     - 1
+   * - top
+     - ``hb_top.v``
+     - 3
+     - 1
+     - 2
+   * - lib
+     - ``rtl/lib/*.v``
+     - 0
+     -
+     -
+
+Every unit has passing tests and its full share in the table, so no unit's share is still to
+come. Five rows (m08, m09, m19, m26 and m32) come from an earlier draw and count against the
+shares of acc, fuse and cmp. The other 25 were drawn once with ``shuf`` from the assignment and
+condition lines of each unit, one unit at a time with the seed ``heron``, and the drawn lines
+were taken in order while their kind still had room. The header of the table gives the
+command, the files of each unit and every line that was skipped and why. Each row gives the
+file, the exact old text, which must occur once in the file, the new text and the test that
+must catch the fault. A unit's own testbench is the test wherever one reaches the line, and
+the rows of ``hb_top`` use the shortest top-level test that runs the line (``log_empty_small``
+and ``chain_readback_small``).
+
 These are deliberate bugs. ``dv/mutants.py`` copies ``rtl``, ``dv`` and ``tools`` to
-``build/mutants/<row>/``, applies the row there and runs the row's test in the copy with
-the simulator. The checked-in RTL is never changed.
-
-Every test of the table first runs on a clean copy, and a row whose test fails there is an
-error. A row is killed when its test fails in the copy. For a unit test that means the
+``build/mutants/<row>/``, applies the row there and runs the row's test in the copy with the
+simulator. The checked-in RTL is never changed. Every named test first runs on a clean copy,
+and a row whose test fails there is an error. The top-level binaries of the faulty copies are
+built while those clean runs go on, and the faulty tests start only when every clean run has
+finished. A row is killed when its test fails in the copy. For a unit test that means the
 testbench reached its summary line and reported a failure or a failed assertion, and for a
-top-level test a FAIL verdict, which includes the cycle watchdog. A build error, a time-out
-of the runner, a crash without a verdict and an old text that is missing or found twice are
+top-level test a FAIL verdict, which includes the cycle watchdog. A build error, a time-out of
+the runner, a crash without a verdict and an old text that is missing or found twice are
 errors, never kills. A surviving row may name a job after ``equivalent:`` that proves the
-faulty copy equal to the clean one, and at most two rows may carry ``waived:`` with a
-reason. The target fails on any other survivor and on any error.
+faulty copy equal to the clean one, and at most two rows may carry ``waived:`` with a reason.
+The run ends with the counts per unit and per kind, and ``make mutants`` fails on any other
+survivor, on any error and on a table whose rows do not match the shares above.
+``MUTANT_JOBS`` sets the number of workers and defaults to the number of cores.
 
-Two kinds of proof are used, both on the small build. ``dv/equiv/hb_acc.eqy`` is an eqy job
-on the access unit. eqy pairs the registers of both designs by name and starts each pair
-equal but free, so a fault in a reset value can never look equivalent to it. For such a
-fault in the repair chain, ``dv/equiv/rchain_miter.sby`` places the clean and the faulty
-``hb_rchain`` side by side with shared inputs, asserts reset in the first step and proves
-with ``abc pdr`` that every output stays equal.
-
-A run of ``make mutants`` on eight workers took 16 minutes on a loaded machine. The unit tests take about half a minute in all, and the eqy job on the access
-unit takes most of the rest.
+A run of ``make mutants`` on eight workers took 5 minutes 7 seconds of wall time, with a load
+average of 29 to 38 from other jobs on the machine's eight cores. The four builds of the small
+top level take most of it. The run gave these counts:
 
 .. list-table::
    :header-rows: 1
@@ -403,24 +490,28 @@ unit takes most of the rest.
      - proved equivalent
      - waived
      - survived
+     - errors
    * - control
      - 15
      - 9
-     - 2
-     - 0
-     - 4
-   * - address, data, compare
-     - 15
-     - 12
-     - 0
-     - 2
      - 1
+     - 1
+     - 4
+     - 0
+   * - data
+     - 15
+     - 11
+     - 0
+     - 1
+     - 3
+     - 0
    * - all
      - 30
-     - 21
+     - 20
+     - 1
      - 2
-     - 2
-     - 5
+     - 7
+     - 0
 
 The equivalent and waived rows are these:
 
@@ -430,76 +521,90 @@ The equivalent and waived rows are these:
    * - row
      - fault
      - why it is not seen
-   * - m04
-     - ``rchain_check_s2`` resets to 1
-     - the flop is only read together with ``rep_shift_s2``, which resets to 0 in the same
-       cycle, and it is loaded from ``rchain_check_s1`` one cycle later (proved by
-       ``rchain_miter.sby``)
-   * - m24
-     - the crossing's request rises on ``tx_start`` instead of ``tx_load``
-     - both starts in ``hb_acc`` (APB and TAP) are already gated with ``tx_idle`` and
-       ``tx_link`` (proved by ``hb_acc.eqy``)
-   * - m12
-     - ``fuse_readback_q`` resets to 1
-     - waived: it is read only in ST_APP_CHK, and the one way into that state is ST_APP_CAP,
-       which loads it
-   * - m62
-     - ``fuse_word1_q`` resets to 1
-     - waived: it is read only in ST_LOAD_CHECK, and the one way into that state is
-       ST_LOAD_CAP1, which loads it
+   * - m117
+     - ``group_any_s2`` in ``hb_sched_pack`` resets to all ones
+     - ``found_s3`` then differs for one cycle after reset, while ``pack_valid`` is low, and
+       ``hb_sched`` reads the found flag, the session and the group only together with
+       ``pack_valid`` (proved by ``sched_pack_miter.sby``)
+   * - m101
+     - a crossing abort sends the APB slave back to ISSUE instead of REFUSE
+     - waived: a crossing aborts only on a BIST reset, and the slave then also sees the BIST
+       reset level low, so ISSUE refuses the access at once. In ``tb_apb`` every such access
+       still ended with PSLVERR, 0 to 2 wait states later than without the fault (at most 11,
+       where 16 are allowed)
+   * - m124
+     - the port error memory index is taken from a port without an error
+     - waived: a port stays in test mode until ``own_req`` falls, and the block drops
+       ``own_req`` only after its last access has reached the memory, so no operation ever
+       reaches a port outside test mode and no test can reach the line
 
-The two waived rows are reset values of capture registers. We tried the miter proof of
-``rchain_miter.sby`` on ``hb_fuse`` for both, and ``abc pdr`` reached no result in 25
-minutes, so they stay waived with the reason above.
+m117 needs a miter rather than eqy, because the two packers do differ at their own ports for
+that one cycle, and eqy compares the outputs in every cycle.
+``dv/equiv/sched_pack_miter.sby`` places the clean and the faulty ``hb_sched_pack`` of the small
+build side by side with shared inputs, asserts reset in the first step, and proves with
+``abc pdr`` that ``pack_valid`` is always equal and the other outputs are equal whenever it is
+high. It takes a few seconds, and the same job fails within five steps on m116, a real fault
+of the packer.
 
-Five rows survive, and ``make mutants`` fails until each gets a test:
+Three rows survived the first run and are now killed by new checks:
 
 .. list-table::
    :header-rows: 1
 
    * - row
      - fault
-     - why the test misses it
-     - test that would catch it
+     - check that catches it
+   * - m118
+     - the first signature of the comparator self-check starts from the old signature, not
+       from zero
+     - two rules in ``hb_safe_chk``: after the self-check's first and second word the
+       signature register holds d1 and d1 XOR 2\ :sup:`b`, which is what entering each word
+       from zero gives
+   * - m120
+     - the high half of the period counter steps one count early
+     - ``tb_safe`` checks the claim cycle with ``SAFE_PERIOD`` 0x1FFFF, whose low half is all
+       ones
+   * - m121
+     - the lane's log session is live without ``seq_bc_run``
+     - ``tb_lane`` runs a logged element after the lane has joined the session while the log
+       still showed no free slot, then had every slot freed by START, and the element must
+       run to its end
+
+``tb_apb`` also checks now that a write in flight when ``rst_n`` is asserted and answered
+without PSLVERR does not land after the reset. That check does not catch m101, for the reason
+given above.
+
+Seven rows still survive, and ``make mutants`` fails until each is settled:
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - fault
+     - state
    * - m08
      - an Update-DR with GO loads the access payload while an access is outstanding
-     - in ``tb_tap`` an access that waits to be issued is always issued or refused before
-       the next Update-DR, because that takes at least four TCK cycles
-     - ``tb_tap`` with the BIST clock paused right after an access completes, so that the
-       next GO waits for the acknowledge to fall, then a third GO (refused), and the check
-       after the clock resumes that the waiting access reaches the registers with its own
-       address and data
+     - no test catches it on this branch yet
    * - m09
      - ``tap_ir_q`` resets to BYPASS
-     - the TAP's reset is released by ``hb_rst_sync`` on a rising TCK edge, and the next
-       falling edge still finds Test-Logic-Reset and loads IDCODE, so the fault cannot be
-       seen at the ports of ``hb_acc``. No proof backs this yet, and eqy cannot take a
-       fault in a reset value
-     - none at the block's ports. A proof needs a miter of the TAP with a model of the
-       crossing, because with free crossing inputs its payload register, which has no
-       reset, differs even between two clean copies
+     - no test catches it on this branch yet
    * - m19
-     - the busy wait before a fuse pulse counts by two, so it times out after 128 cycles
-     - every busy time-out in ``tb_fuse`` and ``fuse_append`` happens while a pulse is
-       being programmed, none while the macro is still busy before the next pulse
-     - an append that meets a macro held busy past a time-out, with ERR.FUSE expected no
-       earlier than 256 cycles after the append starts waiting
+     - the busy wait before a fuse pulse counts by two
+     - no test catches it on this branch yet
    * - m26
      - the LOG_FREE request flop resets to 1
-     - ``hb_log`` then raises ``log_err_p`` once after ``rst_n``. At the top level
-       ``hb_regs`` is still in reset behind its synchronizer and drops the pulse, and
-       ``tb_log`` does not look at ``log_err_p`` right after reset
-     - a rule in ``hb_log_chk`` that ``log_err_p`` follows a LOG_FREE write, or a
-       ``tb_log`` check that no error pulse comes after a reset
+     - no test catches it on this branch yet
    * - m32
      - the read-back compare of an append ignores bit 0
-     - the read-back mismatch cases of ``tb_fuse`` and ``fuse_append`` spoil bit 31
-     - an append whose wrong pulse is the bit-0 pulse of a payload with another set bit,
-       so that only bit 0 differs after the word is programmed
-
-Three of the survivors (m08, m19 and m32) are gaps in the tests, and m26 and m09 show
-faults that the block hides behind its reset synchronizers. m26 can still be caught at the
-port of ``hb_log``, while m09 cannot be caught at any port of the block.
+     - no test catches it on this branch yet
+   * - m106
+     - the window read data of the parameter table resets to all ones
+     - the register is read only in the cycle after ``acc_win_rd`` has loaded it, so no port
+       shows the fault, and no proof is in the table yet
+   * - m122
+     - ``lane_bc_iter_s0`` resets to 1
+     - the register is loaded at every ``seq_bc_start`` before any part of the lane reads it,
+       so no port shows the fault, and no proof is in the table yet
 
 Reference model
 ---------------
