@@ -378,44 +378,135 @@ Mutation table
 --------------
 
 ``make mutants`` checks that the tests catch real faults. ``dv/mutants.txt`` holds 30
-one-line faults of the RTL, drawn once with ``shuf`` from the assignment and condition lines
-of the units whose RTL was stable at the time (the command and its seed are in
-the file's header). Fifteen are in control logic (state, handshakes, flags, timers) and
-fifteen in address, data or compare logic. Each row gives the file, the exact old text,
-which must occur once in the file, the new text and the test that must catch the fault.
+one-line faults of the RTL, shared among the units by size and split evenly between control
+logic (state, handshakes, flags, timers and counters of progress) and data logic (addresses,
+data, compares, fields and counts of results). A unit's size is the number of non-blank,
+non-comment lines of its files, without the generated ``hb_seq_rom.v``, and the shares of 30
+are taken by largest remainder:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - files
+     - rows
+     - control
+     - data
+   * - acc
+     - ``rtl/acc/*.v``
+     - 6
+     - 3
+     - 3
+   * - seq
+     - ``hb_seq.v``
+     - 2
+     - 1
+     - 1
+   * - agen
+     - ``hb_agen.v``
+     - 1
+     - 0
+     - 1
+   * - dgen
+     - ``hb_dgen.v``
+     - 0
+     -
+     -
+   * - port
+     - ``hb_port.v``
+     - 1
+     - 0
+     - 1
+   * - cmp
+     - ``hb_log.v``, ``hb_cmp_lane.v``
+     - 1
+     - 1
+     - 0
+   * - bira
+     - ``rtl/bira/*.v``
+     - 5
+     - 2
+     - 3
+   * - fuse
+     - ``hb_fuse.v``
+     - 2
+     - 1
+     - 1
+   * - rchain
+     - ``hb_rchain.v``
+     - 1
+     - 1
+     - 0
+   * - sched
+     - ``rtl/sched/*.v``
+     - 3
+     - 2
+     - 1
+   * - safe
+     - ``hb_safe.v``, ``hb_safe_lane.v``
+     - 3
+     - 2
+     - 1
+   * - lane
+     - ``hb_lane.v``
+     - 2
+     - 1
+     - 1
+   * - top
+     - ``hb_top.v``
+     - 3
+     - 1
+     - 2
+   * - lib
+     - ``rtl/lib/*.v``
+     - 0
+     -
+     -
+
+Every unit has passing tests and its full share in the table, so no unit's share is still to
+come. Five rows (m08, m09, m19, m26 and m32) come from an earlier draw and count against the
+shares of acc, fuse and cmp. The other 25 were drawn once with ``shuf`` from the assignment and
+condition lines of each unit, one unit at a time with the seed ``heron``, and the drawn lines
+were taken in order while their kind still had room. The header of the table gives the
+command, the files of each unit and every line that was skipped and why. Each row gives the
+file, the exact old text, which must occur once in the file, the new text and the test that
+must catch the fault. A unit's own testbench is the test wherever one reaches the line, and
+the rows of ``hb_top`` use the shortest top-level test that runs the line (``log_empty_small``
+and ``chain_readback_small``).
+
 These are deliberate bugs. ``dv/mutants.py`` copies ``rtl``, ``dv`` and ``tools`` to
-``build/mutants/<row>/``, applies the row there and runs the row's test in the copy with
-the simulator. The checked-in RTL is never changed.
-
-Every test of the table first runs on a clean copy, and a row whose test fails there is an
-error. A row is killed when its test fails in the copy. For a unit test that means the
+``build/mutants/<row>/``, applies the row there and runs the row's test in the copy with the
+simulator. The checked-in RTL is never changed. Every named test first runs on a clean copy,
+and a row whose test fails there is an error. The top-level binaries of the faulty copies are
+built while those clean runs go on, and the faulty tests start only when every clean run has
+finished. A row is killed when its test fails in the copy. For a unit test that means the
 testbench reached its summary line and reported a failure or a failed assertion, and for a
-top-level test a FAIL verdict, which includes the cycle watchdog. A build error, a time-out
-of the runner, a crash without a verdict and an old text that is missing or found twice are
+top-level test a FAIL verdict, which includes the cycle watchdog. A build error, a time-out of
+the runner, a crash without a verdict and an old text that is missing or found twice are
 errors, never kills. A surviving row may name a job after ``equivalent:`` that proves the
-faulty copy equal to the clean one, and at most two rows may carry ``waived:`` with a
-reason. The target fails on any other survivor and on any error.
+faulty copy equal to the clean one, and at most two rows may carry ``waived:`` with a reason.
+The run ends with the counts per unit and per kind, and ``make mutants`` fails on any other
+survivor, on any error and on a table whose rows do not match the shares above.
+``MUTANT_JOBS`` sets the number of workers and defaults to the number of cores.
 
-Two kinds of proof are used. ``dv/equiv/hb_acc.eqy`` is an eqy job on the access unit of
-the small build. eqy pairs the registers of both designs by name and starts each pair
-equal but free, so a fault in a reset value can never look equivalent to it. For such a
-fault in the repair chain, ``dv/equiv/rchain_miter.sby`` places the clean and the faulty
-``hb_rchain`` side by side with shared inputs, asserts reset in the first step and proves
-with ``abc pdr`` that every output stays equal. ``dv/equiv/tap_miter.sby`` does the same
-for the TAP, with each copy behind its own reset synchronizer and crossing sender as in
-``hb_acc``. The TAP works on both edges of TCK, so that job runs with ``multiclock on``,
+Faults in a reset value are proved with SymbiYosys miters, because eqy pairs the registers
+of both designs by name and starts each pair equal but free, so such a fault can never look
+equivalent to it. A miter places the clean and the faulty module side by side with shared
+inputs, asserts reset in the first step and proves with ``abc pdr`` that the outputs stay
+equal. ``dv/equiv/tap_miter.sby`` does this for the TAP, with each copy behind its own reset
+synchronizer and crossing sender as in ``hb_acc``. The TAP works on both edges of TCK, so that job runs with ``multiclock on``,
 and TCK, ``trst_n``, the far reset and every crossing input are free inputs. The sender's
 payload flops have no reset and differ between two clean copies until they are first
 loaded, and the receiver reads them only while a request is up, so the miter compares the
 payload from the first request on. TDO, its enable, the request and the echo are compared
-in every step. eqy cannot take this fault, which is in a reset value, and mcy would need
-this same miter as its test script, so the job is written for SymbiYosys directly. Placed
+in every step. mcy would need this same miter as its test script, so the job is written for
+SymbiYosys directly. Placed
 against a copy whose Test-Logic-Reset loads BYPASS instead of IDCODE, a fault that a DR
 scan shows, the same job finds a difference after 13 steps.
 
-A run of ``make mutants`` on eight workers took 16 minutes on a loaded machine. The unit tests take about half a minute in all, and the eqy job on the access
-unit takes most of the rest. The TAP miter took 7.5 minutes on its own, on a loaded
-machine.
+A run of ``make mutants`` on eight workers took 5 minutes 7 seconds of wall time, with a load
+average of 29 to 38 from other jobs on the machine's eight cores. The four builds of the small
+top level take most of it. The last full run gave these counts:
 
 .. list-table::
    :header-rows: 1
@@ -426,31 +517,28 @@ machine.
      - proved equivalent
      - waived
      - survived
+     - errors
    * - control
      - 15
-     - 12
-     - 3
+     - 9
+     - 1
+     - 1
+     - 4
      - 0
-     - 0
-   * - address, data, compare
+   * - data
      - 15
-     - 13
+     - 11
      - 0
-     - 2
+     - 1
+     - 3
      - 0
    * - all
      - 30
-     - 25
-     - 3
+     - 20
+     - 1
      - 2
+     - 7
      - 0
-
-The counts come from runs with ``MUTANT_ARGS`` after the latest tests were added. Every
-row of ``tb_fuse``, ``tb_tap`` and ``tb_log`` was run again, and the six rows of other tests
-(m04, m10, m24, m41, m50 and m52) keep the result of the last full run. m09 was run through
-a copy of the table whose row names ``dv/equiv/tap_miter.sby`` after ``equivalent:``. The
-row in ``dv/mutants.txt`` does not name it yet, and until it does, ``make mutants`` counts
-m09 as a survivor.
 
 The equivalent and waived rows are these:
 
@@ -460,35 +548,38 @@ The equivalent and waived rows are these:
    * - row
      - fault
      - why it is not seen
-   * - m04
-     - ``rchain_check_s2`` resets to 1
-     - the flop is only read together with ``rep_shift_s2``, which resets to 0 in the same
-       cycle, and it is loaded from ``rchain_check_s1`` one cycle later (proved by
-       ``rchain_miter.sby``)
-   * - m24
-     - the crossing's request rises on ``tx_start`` instead of ``tx_load``
-     - both starts in ``hb_acc`` (APB and TAP) are already gated with ``tx_idle`` and
-       ``tx_link`` (proved by ``hb_acc.eqy``)
    * - m09
      - ``tap_ir_q`` resets to BYPASS
      - the TAP's reset comes only from ``hb_rst_sync`` and is released just after a rising
        TCK edge, at which the controller still sees reset. The next falling edge finds
        Test-Logic-Reset and loads IDCODE, and the IR is read only outside that state
        (proved by ``tap_miter.sby``)
-   * - m12
-     - ``fuse_readback_q`` resets to 1
-     - waived: it is read only in ST_APP_CHK, and the one way into that state is ST_APP_CAP,
-       which loads it
-   * - m62
-     - ``fuse_word1_q`` resets to 1
-     - waived: it is read only in ST_LOAD_CHECK, and the one way into that state is
-       ST_LOAD_CAP1, which loads it
+   * - m117
+     - ``group_any_s2`` in ``hb_sched_pack`` resets to all ones
+     - ``found_s3`` then differs for one cycle after reset, while ``pack_valid`` is low, and
+       ``hb_sched`` reads the found flag, the session and the group only together with
+       ``pack_valid`` (proved by ``sched_pack_miter.sby``)
+   * - m101
+     - a crossing abort sends the APB slave back to ISSUE instead of REFUSE
+     - waived: a crossing aborts only on a BIST reset, and the slave then also sees the BIST
+       reset level low, so ISSUE refuses the access at once. In ``tb_apb`` every such access
+       still ended with PSLVERR, 0 to 2 wait states later than without the fault (at most 11,
+       where 16 are allowed)
+   * - m124
+     - the port error memory index is taken from a port without an error
+     - waived: a port stays in test mode until ``own_req`` falls, and the block drops
+       ``own_req`` only after its last access has reached the memory, so no operation ever
+       reaches a port outside test mode and no test can reach the line
 
-The two waived rows are reset values of capture registers. We tried the miter proof of
-``rchain_miter.sby`` on ``hb_fuse`` for both, and ``abc pdr`` reached no result in 25
-minutes, so they stay waived with the reason above.
+m117 needs a miter rather than eqy, because the two packers do differ at their own ports for
+that one cycle, and eqy compares the outputs in every cycle.
+``dv/equiv/sched_pack_miter.sby`` places the clean and the faulty ``hb_sched_pack`` of the small
+build side by side with shared inputs, asserts reset in the first step, and proves with
+``abc pdr`` that ``pack_valid`` is always equal and the other outputs are equal whenever it is
+high. It takes a few seconds, and the same job fails within five steps on m116, a real fault
+of the packer.
 
-Four rows survived the first tests and are now caught by tests written for them:
+Seven rows survived the first tests and are now caught by tests written for them:
 
 .. list-table::
    :header-rows: 1
@@ -529,9 +620,33 @@ Four rows survived the first tests and are now caught by tests written for them:
      - ``tb_fuse``: the bit-0 pulse of word 2k fails to blow for memory 1 (payload bit 0
        and the target set), and the bit-0 pulse of word 2k+1 for memory 0, so only bit 0
        differs after the word is programmed, and each append must stop with ERR.FUSE
+   * - m118
+     - the first signature of the comparator self-check starts from the old signature, not
+       from zero
+     - ``tb_safe`` never left a signature that could collide with the self-check's
+     - two rules in ``hb_safe_chk``: after the self-check's first and second word the
+       signature register holds d1 and d1 XOR 2\ :sup:`b`, which is what entering each word
+       from zero gives
+   * - m120
+     - the high half of the period counter steps one count early
+     - ``tb_safe`` used no ``SAFE_PERIOD`` with an all-ones low half
+     - ``tb_safe`` checks the claim cycle with ``SAFE_PERIOD`` 0x1FFFF, whose low half is all
+       ones
+   * - m121
+     - the lane's log session is live without ``seq_bc_run``
+     - ``tb_lane`` tied the log enable low
+     - ``tb_lane`` runs a logged element after the lane has joined the session while the log
+       still showed no free slot, then had every slot freed by START, and the element must
+       run to its end
+
+
+``tb_apb`` also checks now that a write in flight when ``rst_n`` is asserted and answered
+without PSLVERR does not land after the reset. That check does not catch m101, for the reason
+given above.
 
 m26 and m09 are faults that the block hides behind its reset synchronizers. m26 can still
 be caught at the port of ``hb_log``, while m09 cannot be caught at any port of the block.
+
 
 Reference model
 ---------------
