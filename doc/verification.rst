@@ -391,6 +391,28 @@ fault in the repair chain, ``dv/equiv/rchain_miter.sby`` places the clean and th
 ``hb_rchain`` side by side with shared inputs, asserts reset in the first step and proves
 with ``abc pdr`` that every output stays equal.
 
+Two more reset faults sit in modules that are too large for such a pair. ``abc pdr`` had not
+decided a whole ``hb_seq`` pair after ten minutes, and a whole ``hb_lane`` pair took four
+minutes for lane 1 alone, so we cut these proofs down to the logic that the faulty register
+reaches within one cycle. ``dv/equiv/seq_miter.sby`` and
+``dv/equiv/lane_miter.sby`` first set the register's reset value alike in both copies and
+check that the copies are then structurally equal, so the job fails on a fault anywhere
+else. Next they check which flops and outputs the register reaches within a cycle, and they
+fail if that set ever changes. For ``seq_win_param_data_s1`` it is the output
+``seq_win_rdata`` alone. For ``lane_bc_iter_s0`` it is the address generator's
+``agen_row_s1`` and the data generator's ``dgen_data_s1``, in each of the eight lanes of the
+small build. The faulty copy then takes every other signal that enters this logic from the
+clean copy, and ``abc pdr`` proves the listed flops and outputs equal from reset on.
+
+The cut is sound because of the order in which a difference can spread. As long as the
+listed flops and outputs agree, every other flop of the two copies sees the same values and
+holds the same state, so the signals taken from the clean copy are exactly those that the
+faulty copy computes itself. The first difference between two whole copies would have to
+appear in a listed flop or output, and the proof shows that none ever does. The program
+store of ``hb_seq`` and its read registers have no reset, and both copies are taken to power
+up with the same contents. Undefined bits of out-of-range selects in the lane are taken as
+zero in both copies.
+
 A run of ``make mutants`` on eight workers took 16 minutes on a loaded machine. The unit tests take about half a minute in all, and the eqy job on the access
 unit takes most of the rest.
 
@@ -443,6 +465,15 @@ The equivalent and waived rows are these:
      - ``fuse_readback_q`` resets to 1
      - waived: it is read only in ST_APP_CHK, and the one way into that state is ST_APP_CAP,
        which loads it
+   * - m106
+     - ``seq_win_param_data_s1`` resets to all ones
+     - it reaches ``seq_win_rdata`` only while ``seq_win_param_s1`` is set, which happens only
+       in the cycle after a parameter window read, and that read also loads it (proved by
+       ``seq_miter.sby``)
+   * - m122
+     - ``lane_bc_iter_s0`` resets to 1
+     - the address and data generators take it only while an element runs, and every element
+       starts with ``seq_bc_start``, which loads it (proved by ``lane_miter.sby``)
    * - m62
      - ``fuse_word1_q`` resets to 1
      - waived: it is read only in ST_LOAD_CHECK, and the one way into that state is
