@@ -413,6 +413,13 @@ store of ``hb_seq`` and its read registers have no reset, and both copies are ta
 up with the same contents. Undefined bits of out-of-range selects in the lane are taken as
 zero in both copies.
 
+Both jobs were seen to fail. Each rejects at its structural check the other row of its file
+(m105, m121) and a fault in its cut logic that the unit test catches, such as the window read
+register loaded from entry 0 only or the lane register loaded with bit 0 cleared. With the
+structural check taken out, ``abc pdr`` finds a counterexample for each of these two faults
+within five steps. The sequencer job takes about a minute and the lane job about four, most
+of it in building the model.
+
 A run of ``make mutants`` on eight workers took 16 minutes on a loaded machine. The unit tests take about half a minute in all, and the eqy job on the access
 unit takes most of the rest.
 
