@@ -504,6 +504,35 @@ SymbiYosys directly. Placed
 against a copy whose Test-Logic-Reset loads BYPASS instead of IDCODE, a fault that a DR
 scan shows, the same job finds a difference after 13 steps.
 
+Two more reset faults sit in modules that are too large for such a pair. ``abc pdr`` had not
+decided a whole ``hb_seq`` pair after ten minutes, and a whole ``hb_lane`` pair took four
+minutes for lane 1 alone, so we cut these proofs down to the logic that the faulty register
+reaches within one cycle. ``dv/equiv/seq_miter.sby`` and
+``dv/equiv/lane_miter.sby`` first set the register's reset value alike in both copies and
+check that the copies are then structurally equal, so the job fails on a fault anywhere
+else. Next they check which flops and outputs the register reaches within a cycle, and they
+fail if that set ever changes. For ``seq_win_param_data_s1`` it is the output
+``seq_win_rdata`` alone. For ``lane_bc_iter_s0`` it is the address generator's
+``agen_row_s1`` and the data generator's ``dgen_data_s1``, in each of the eight lanes of the
+small build. The faulty copy then takes every other signal that enters this logic from the
+clean copy, and ``abc pdr`` proves the listed flops and outputs equal from reset on.
+
+The cut is sound because of the order in which a difference can spread. As long as the
+listed flops and outputs agree, every other flop of the two copies sees the same values and
+holds the same state, so the signals taken from the clean copy are exactly those that the
+faulty copy computes itself. The first difference between two whole copies would have to
+appear in a listed flop or output, and the proof shows that none ever does. The program
+store of ``hb_seq`` and its read registers have no reset, and both copies are taken to power
+up with the same contents. Undefined bits of out-of-range selects in the lane are taken as
+zero in both copies.
+
+Both jobs were seen to fail. Each rejects at its structural check the other row of its file
+(m105, m121) and a fault in its cut logic that the unit test catches, such as the window read
+register loaded from entry 0 only or the lane register loaded with bit 0 cleared. With the
+structural check taken out, ``abc pdr`` finds a counterexample for each of these two faults
+within five steps. The sequencer job takes about a minute and the lane job about four, most
+of it in building the model.
+
 A run of ``make mutants`` on eight workers took 5 minutes 7 seconds of wall time, with a load
 average of 29 to 38 from other jobs on the machine's eight cores. The four builds of the small
 top level take most of it. The last full run gave these counts:
@@ -559,6 +588,15 @@ The equivalent and waived rows are these:
      - ``found_s3`` then differs for one cycle after reset, while ``pack_valid`` is low, and
        ``hb_sched`` reads the found flag, the session and the group only together with
        ``pack_valid`` (proved by ``sched_pack_miter.sby``)
+   * - m106
+     - ``seq_win_param_data_s1`` resets to all ones
+     - it reaches ``seq_win_rdata`` only while ``seq_win_param_s1`` is set, which happens only
+       in the cycle after a parameter window read, and that read also loads it (proved by
+       ``seq_miter.sby``)
+   * - m122
+     - ``lane_bc_iter_s0`` resets to 1
+     - the address and data generators take it only while an element runs, and every element
+       starts with ``seq_bc_start``, which loads it (proved by ``lane_miter.sby``)
    * - m101
      - a crossing abort sends the APB slave back to ISSUE instead of REFUSE
      - waived: a crossing aborts only on a BIST reset, and the slave then also sees the BIST
@@ -639,14 +677,12 @@ Seven rows survived the first tests and are now caught by tests written for them
        still showed no free slot, then had every slot freed by START, and the element must
        run to its end
 
-
 ``tb_apb`` also checks now that a write in flight when ``rst_n`` is asserted and answered
 without PSLVERR does not land after the reset. That check does not catch m101, for the reason
 given above.
 
 m26 and m09 are faults that the block hides behind its reset synchronizers. m26 can still
 be caught at the port of ``hb_log``, while m09 cannot be caught at any port of the block.
-
 
 Reference model
 ---------------
