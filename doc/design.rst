@@ -416,8 +416,11 @@ Append
 ~~~~~~
 
 An append walks the table in memory and then spare order, one entry per cycle, and stops at
-each soft entry. It takes record k = USED for it and counts the record as used at once, so
-a record cut short by a time-out or a read-back mismatch stays counted. No free record left
+each soft entry. It takes record k = USED for it and counts the record as used with its
+first pulse, so a record cut short by a time-out or a read-back mismatch stays counted, while
+one stopped by a busy macro before any pulse stays blank and is taken again by the next
+append. Counting it would leave a blank record among the used ones, and the next load stops
+at the first blank record, so every later record would be lost at power-up. No free record left
 ends the append with ERR.FUSE before any pin moves. The record's words are then programmed
 in three phases (word 2k, word 2k+1 below bit 30, bits 30 and 31), each followed by a read
 back, and the last phase reads both words back. A bit counter walks each phase in ascending

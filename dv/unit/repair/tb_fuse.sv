@@ -474,6 +474,7 @@ module tb_fuse;
     logic [31:0] predicted[FW];
     int record = model_used;
     int pulses = 0;
+    bit started;
     for (int word = 0; word < FW; word++) predicted[word] = fuse_array[word];
     expect_ops.delete();
     expect_done.delete();
@@ -488,7 +489,7 @@ module tb_fuse;
       end
       words[0] = payload_of(entry / S, entry % S, model_target[entry]);
       words[1] = complement_of(words[0]);
-      expect_started++;
+      started = 1'b0;
 
       // Word 2k, word 2k+1 below the commit field, then the commit field
       for (int phase = 0; phase < 3; phase++) begin
@@ -503,6 +504,8 @@ module tb_fuse;
             return;
           end
           expect_ops.push_back('{1'b1, 2 * record + word, index});
+          if (!started) expect_started++;
+          started = 1'b1;
           if (pulses == fault.stuck_at ||
               (pulses == fault.long_at && fault.long_length >= HB_FUSE_PGM_TIMEOUT)) begin
             expect_failure = 1'b1;
@@ -599,7 +602,7 @@ module tb_fuse;
             "%s: time-out %0d cycles after the command", name, gap));
     end
 
-    // Every record started counts as used, and only completed ones are fused
+    // A record counts as used from its first pulse, and only completed ones are fused
     foreach (expect_done[index]) model_fused[expect_done[index]] = 1'b1;
     model_used += expect_started;
     check_state(name);
@@ -912,8 +915,17 @@ module tb_fuse;
     macro_stuck = 1'b0;
     wait_macro();
     append("append once the macro is free", NO_FAULT);
-    do_reset();
-    load("load after the busy macro");
+    begin
+      bit fused_before[NE];
+      bit kept = 1'b1;
+      for (int entry = 0; entry < NE; entry++) fused_before[entry] = fuse_tab_fused[entry];
+      do_reset();
+      load("load after the busy macro");
+      for (int entry = 0; entry < NE; entry++)
+        if (fused_before[entry] && !(fuse_tab_valid[entry] && fuse_tab_fused[entry])) kept = 1'b0;
+      check(kept && fused_before.sum() with (int'(item)) > 0,
+            "busy macro: every entry fused before the reset is fused after the next load");
+    end
 
     // The first pulse of an append waits for a left-over busy that falls between half the
     // time-out and the time-out. Memory 1 sets payload bit 0, so that bit is due a few
