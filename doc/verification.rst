@@ -533,9 +533,9 @@ structural check taken out, ``abc pdr`` finds a counterexample for each of these
 within five steps. The sequencer job takes about a minute and the lane job about four, most
 of it in building the model.
 
-A run of ``make mutants`` on eight workers took 5 minutes 7 seconds of wall time, with a load
-average of 29 to 38 from other jobs on the machine's eight cores. The four builds of the small
-top level take most of it. The last full run gave these counts:
+A run of ``make mutants`` on eight workers took 417 seconds of wall time, with a load
+average of about 8 to 15 from other jobs on the machine's eight cores. The four builds of the
+small top level, the TAP miter and the lane miter take most of it. That run gave these counts:
 
 .. list-table::
    :header-rows: 1
@@ -549,25 +549,28 @@ top level take most of it. The last full run gave these counts:
      - errors
    * - control
      - 15
-     - 9
+     - 12
+     - 2
      - 1
-     - 1
-     - 4
+     - 0
      - 0
    * - data
      - 15
-     - 11
-     - 0
+     - 12
+     - 2
      - 1
-     - 3
+     - 0
      - 0
    * - all
      - 30
-     - 20
-     - 1
+     - 24
+     - 4
      - 2
-     - 7
      - 0
+     - 0
+
+Every unit with passing tests has its share in the table, and no share is still to come,
+because every unit runs at the top level and its tests pass.
 
 The equivalent and waived rows are these:
 
