@@ -32,7 +32,12 @@ bind hb_acc hb_xing_chk #(
     .tx_ack_sync(u_tap_tx.tx_ack_sync),
     .tx_link_sync(u_tap_tx.tx_link_sync),
     .rx_req_sync(u_tap_rx.rx_req_sync),
-    .rx_echo_sync(u_tap_rx.rx_echo_sync)
+    .rx_echo_sync(u_tap_rx.rx_echo_sync),
+    .tx_load(u_tap_tx.tx_load),
+    .rx_first_sight(u_tap_rx.rx_first_sight),
+    .rx_idle(u_tap_rx.rx_state_q == 2'd0),
+    .rx_pending(u_tap_rx.rx_pending),
+    .rx_payload(u_tap_rx.rx_payload)
 );
 
 bind hb_acc hb_xing_chk #(
@@ -51,5 +56,10 @@ bind hb_acc hb_xing_chk #(
     .tx_ack_sync(u_apb_tx.tx_ack_sync),
     .tx_link_sync(u_apb_tx.tx_link_sync),
     .rx_req_sync(u_apb_rx.rx_req_sync),
-    .rx_echo_sync(u_apb_rx.rx_echo_sync)
+    .rx_echo_sync(u_apb_rx.rx_echo_sync),
+    .tx_load(u_apb_tx.tx_load),
+    .rx_first_sight(u_apb_rx.rx_first_sight),
+    .rx_idle(u_apb_rx.rx_state_q == 2'd0),
+    .rx_pending(u_apb_rx.rx_pending),
+    .rx_payload(u_apb_rx.rx_payload)
 );

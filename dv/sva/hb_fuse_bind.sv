@@ -19,5 +19,6 @@ bind hb_fuse hb_fuse_chk u_hb_fuse_chk (
     .acc_win_rd(acc_win_rd),
     .fuse_win_rdata(fuse_win_rdata),
     .fuse_rd(fuse_rd),
-    .fuse_pgm(fuse_pgm)
+    .fuse_pgm(fuse_pgm),
+    .fuse_busy(fuse_busy)
 );

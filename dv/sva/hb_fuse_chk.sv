@@ -19,7 +19,8 @@ module hb_fuse_chk (
     acc_win_rd,
     fuse_win_rdata,
     fuse_rd,
-    fuse_pgm
+    fuse_pgm,
+    fuse_busy
 );
   `include "hb_defs.vh"
   `include "hb_cfg.vh"
@@ -49,6 +50,7 @@ module hb_fuse_chk (
   input wire [31:0] fuse_win_rdata;
   input wire fuse_rd;
   input wire fuse_pgm;
+  input wire fuse_busy;
 
   function automatic logic [NE*TW-1:0] target_mask(input logic [NE-1:0] valid);
     logic [NE*TW-1:0] mask = '0;
@@ -91,8 +93,31 @@ module hb_fuse_chk (
     end
   end
 
+  // Cycles since the last program pulse while the macro's busy has stayed high
+  logic macro_busy_q;
+  logic waiting_q;
+  int   wait_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      macro_busy_q <= 1'b0;
+      waiting_q <= 1'b0;
+      wait_q <= 0;
+    end else begin
+      macro_busy_q <= fuse_busy;
+      if (fuse_pgm) begin
+        waiting_q <= 1'b1;
+        wait_q <= 1;
+      end else if (waiting_q && fuse_busy && fuse_ctl_busy) begin
+        wait_q <= wait_q + 1;
+      end else begin
+        waiting_q <= 1'b0;
+      end
+    end
+  end
+
   // Rules
-  localparam int RULES = 18;
+  localparam int RULES = 21;
   localparam int RULE_W = $clog2(RULES);
 
   typedef enum logic [RULE_W-1:0] {
@@ -113,13 +138,22 @@ module hb_fuse_chk (
     LOADED_STAYS,
     DONE_LOADED,
     ERR_FROM_WORK,
-    WIN_QUIET
+    WIN_QUIET,
+    PGM_OVER_IDLE,
+    PGM_TIMEOUT,
+    ERR_AT_TIMEOUT
   } rule_e;
 
   logic [RULES-1:0] broken;
 
   always_comb begin
     broken = '0;
+
+    // A pulse only over a low busy, and a busy still high in the 256th cycle after its pulse
+    // ends the append with ERR.FUSE in the next cycle
+    broken[PGM_OVER_IDLE] = fuse_pgm && macro_busy_q;
+    broken[PGM_TIMEOUT] = waiting_q && wait_q > HB_FUSE_PGM_TIMEOUT && fuse_ctl_busy;
+    broken[ERR_AT_TIMEOUT] = waiting_q && (wait_q == HB_FUSE_PGM_TIMEOUT + 1) != fuse_err_p;
 
     // The allocator writes only free entries of the build
     broken[ALLOC_FREE] = alloc_wr_p && !alloc_free(alloc_wr_mem, alloc_wr_spare, fuse_tab_valid);

@@ -13,5 +13,16 @@ bind hb_log hb_log_chk u_hb_log_chk (
     .free_req_q(free_req_q),
     .free_hot(free_hot),
     .log_wait_q(log_wait_q),
-    .log_err_q(log_err_q)
+    .log_err_q(log_err_q),
+    .lane_cmp_bits_s1(lane_cmp_bits_s1),
+    .lane_cmp_addr_s1(lane_cmp_addr_s1),
+    .lane_cmp_op_s1(lane_cmp_op_s1),
+    .lane_cmp_elem_s1(lane_cmp_elem_s1),
+    .lane_cmp_iter_s1(lane_cmp_iter_s1),
+    .rec_pay_s2(rec_pay_s2),
+    .write_slot(write_slot),
+    .slot_seq_q(slot_seq_q),
+    .win_rd(win_rd),
+    .win_slot(win_slot),
+    .store_rdata(store_rdata)
 );

@@ -13,5 +13,7 @@ bind hb_safe hb_safe_chk u_hb_safe_chk (
     .mem_q(mem_q),
     .window_q(window_q),
     .gnt_q(gnt_q),
-    .in_window(in_window)
+    .in_window(in_window),
+    .lane_window(lane_window),
+    .acc_safe_gnt_to(acc_safe_gnt_to)
 );

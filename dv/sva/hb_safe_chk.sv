@@ -14,7 +14,9 @@ module hb_safe_chk (
     mem_q,
     window_q,
     gnt_q,
-    in_window
+    in_window,
+    lane_window,
+    acc_safe_gnt_to
 );
   `include "hb_defs.vh"
   `include "hb_cfg.vh"
@@ -33,6 +35,8 @@ module hb_safe_chk (
   input wire window_q;
   input wire gnt_q;
   input wire in_window;
+  input wire [HB_NMEM-1:0] lane_window;
+  input wire [15:0] acc_safe_gnt_to;
 
   // The engine is held from the granted claim until the claim falls
   reg held_q;
@@ -67,6 +71,34 @@ module hb_safe_chk (
     end
   end
 
+  // Cycles since the request rose while no grant has been seen, against the timeout taken
+  // with the grant of the claim
+  reg [15:0] gnt_to_q;
+  reg waiting_q;
+  integer wait_q;
+  reg [HB_NMEM-1:0] req_past;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gnt_to_q <= 16'd0;
+      waiting_q <= 1'b0;
+      wait_q <= 0;
+      req_past <= {HB_NMEM{1'b0}};
+    end else begin
+      req_past <= safe_req;
+      if (sched_safe_grant_p) gnt_to_q <= acc_safe_gnt_to;
+      if (safe_req == {HB_NMEM{1'b0}}) begin
+        waiting_q <= 1'b0;
+        wait_q <= 0;
+      end else if (req_past == {HB_NMEM{1'b0}}) begin
+        waiting_q <= (own_gnt & safe_req) == {HB_NMEM{1'b0}};
+        wait_q <= 1;
+      end else if (waiting_q) begin
+        waiting_q <= (own_gnt & safe_req) == {HB_NMEM{1'b0}};
+        wait_q <= wait_q + 1;
+      end
+    end
+  end
+
   // One client: every engine command of the manager lies inside its granted claim
   a_commands_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -85,6 +117,29 @@ module hb_safe_chk (
   ) & $past(
       own_gnt
   )) == {HB_NMEM{1'b0}});
+
+  a_req_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(safe_req));
+
+  // A check or march starts only on a window that a high grant over the request opened
+  a_command_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) (safe_seq_start_p || safe_check_p) |->
+      ($past(
+      safe_req
+  ) & $past(
+      own_gnt, 2
+  ) & $past(
+      lane_window, 2
+  )) != {HB_NMEM{1'b0}});
+
+  // Without a grant the request falls between SAFE_GNT_TO and SAFE_GNT_TO + 4 cycles after
+  // it rose
+  a_gnt_timeout_late :
+  assert property (@(posedge clk) disable iff (!rst_n) waiting_q |-> wait_q <= {16'd0, gnt_to_q} + 4);
+
+  a_gnt_timeout_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      waiting_q && (req_past & ~safe_req) != {HB_NMEM{1'b0}} |-> wait_q >= {16'd0, gnt_to_q});
 
   a_release_bound :
   assert property (@(posedge clk) disable iff (!rst_n) releasing_q |->

@@ -26,5 +26,16 @@ bind hb_sched hb_sched_chk u_hb_sched_chk (
     .sched_mem_unrep(sched_mem_unrep),
     .sched_mem_repaired(sched_mem_repaired),
     .alloc_busy(alloc_busy),
-    .rchain_busy(rchain_busy)
+    .rchain_busy(rchain_busy),
+    .acc_cmd_start_p(acc_cmd_start_p),
+    .acc_cmd_abort_p(acc_cmd_abort_p),
+    .acc_wdog(acc_wdog),
+    .safe_lane_act(safe_lane_act),
+    .seq_done_p(seq_done_p),
+    .seq_err_prog_p(seq_err_prog_p),
+    .seq_progress(seq_progress),
+    .log_wait(log_wait),
+    .lane_bira_busy(lane_bira_busy),
+    .sched_err_set(sched_err_set),
+    .sched_safe_grant_p(sched_safe_grant_p)
 );

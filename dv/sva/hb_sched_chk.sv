@@ -27,7 +27,18 @@ module hb_sched_chk (
     sched_mem_unrep,
     sched_mem_repaired,
     alloc_busy,
-    rchain_busy
+    rchain_busy,
+    acc_cmd_start_p,
+    acc_cmd_abort_p,
+    acc_wdog,
+    safe_lane_act,
+    seq_done_p,
+    seq_err_prog_p,
+    seq_progress,
+    log_wait,
+    lane_bira_busy,
+    sched_err_set,
+    sched_safe_grant_p
 );
   `include "hb_defs.vh"
   `include "hb_cfg.vh"
@@ -59,6 +70,17 @@ module hb_sched_chk (
   input wire [HB_NMEM-1:0] sched_mem_repaired;
   input wire alloc_busy;
   input wire rchain_busy;
+  input wire acc_cmd_start_p;
+  input wire acc_cmd_abort_p;
+  input wire [31:0] acc_wdog;
+  input wire [HB_NMEM-1:0] safe_lane_act;
+  input wire seq_done_p;
+  input wire seq_err_prog_p;
+  input wire seq_progress;
+  input wire log_wait;
+  input wire [HB_NMEM-1:0] lane_bira_busy;
+  input wire [HB_ERR_W-1:0] sched_err_set;
+  input wire sched_safe_grant_p;
 
   wire owner_runs = (sched_owner == HB_OWN_POR) || (sched_owner == HB_OWN_MFG);
 
@@ -97,8 +119,41 @@ module hb_sched_chk (
     end
   end
 
+  // Session of the sequencer, and idle cycles of a manufacturing run until an abort is asked
+  // for. The count starts again when WDOG is written.
+  logic running_q;
+  logic bira_busy_q;
+  logic stopped_q;
+  logic [31:0] wdog_past;
+  int idle_q;
+  wire mfg = sched_busy && sched_owner == HB_OWN_MFG;
+  wire activity = seq_progress || log_wait || lane_bira_busy != '0 || bira_busy_q || alloc_busy ||
+      rchain_busy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+      bira_busy_q <= 1'b0;
+      stopped_q <= 1'b0;
+      wdog_past <= '0;
+      idle_q <= 0;
+    end else begin
+      if (sched_seq_start_p) running_q <= 1'b1;
+      else if (seq_done_p || seq_err_prog_p) running_q <= 1'b0;
+      bira_busy_q <= lane_bira_busy != '0;
+      wdog_past   <= acc_wdog;
+      if (!mfg) stopped_q <= 1'b0;
+      else if (acc_cmd_abort_p || sched_seq_abort || sched_err_set[HB_ERR_WDOG] ||
+               sched_err_set[HB_ERR_RELEASE]) begin
+        stopped_q <= 1'b1;
+      end
+      if (!mfg || activity || stopped_q || acc_wdog == '0 || acc_wdog != wdog_past) idle_q <= 0;
+      else idle_q <= idle_q + 1;
+    end
+  end
+
   // Rules
-  localparam int RULES = 21;
+  localparam int RULES = 25;
   localparam int RULE_W = $clog2(RULES);
 
   typedef enum logic [RULE_W-1:0] {
@@ -122,7 +177,11 @@ module hb_sched_chk (
     LOAD_START,
     SEQ_START_ALLOC_IDLE,
     UNREP_REPAIRED,
-    DONE_IDLE
+    DONE_IDLE,
+    GRANT_FREE,
+    SAFE_QUIET,
+    SESSION_HELD,
+    WDOG_BOUND
   } rule_e;
 
   logic [RULES-1:0] broken;
@@ -172,6 +231,21 @@ module hb_sched_chk (
     // A memory is never both repaired and unrepairable
     broken[UNREP_REPAIRED] = (sched_mem_unrep & sched_mem_repaired) != '0;
     broken[DONE_IDLE] = sched_done && sched_busy;
+
+    // The in-field claim gets only a free engine, never against a run accepted with it, and
+    // while it holds the engine the scheduler starts nothing of its own
+    broken[GRANT_FREE] = sched_safe_grant_p && !(sched_owner == HB_OWN_NONE && !sched_busy &&
+        sched_req == '0 && !acc_cmd_start_p);
+    broken[SAFE_QUIET] = sched_owner == HB_OWN_SAFE && (sched_busy || sched_req != '0 ||
+        sched_seq_start_p || sched_fuse_load_p || sched_chain_start_p || sched_alloc_start_p ||
+        sched_lane_act != safe_lane_act);
+
+    // A running session keeps every memory requested until the sequencer ends it
+    broken[SESSION_HELD] = running_q && sched_owner == HB_OWN_MFG &&
+        ((sched_lane_act & ~sched_req) != '0 || (req_past & ~sched_req) != '0);
+
+    // ERR.WDOG within 3 cycles of the count reaching WDOG
+    broken[WDOG_BOUND] = mfg && acc_wdog != '0 && idle_q > int'(acc_wdog) + 3;
   end
 
   function automatic string rule_names(logic [RULES-1:0] rules);

@@ -15,8 +15,25 @@ module hb_xing_chk #(
     input logic                  tx_ack_sync,
     input logic                  tx_link_sync,
     input logic                  rx_req_sync,
-    input logic                  rx_echo_sync
+    input logic                  rx_echo_sync,
+    input logic                  tx_load,
+    input logic                  rx_first_sight,
+    input logic                  rx_idle,
+    input logic                  rx_pending,
+    input logic [ PAYLOAD_W-1:0] rx_payload
 );
+
+  // Requests loaded by the sender, and the one the receiver latched last. Neither is reset,
+  // so a request withdrawn by a reset stays counted.
+  int loads;
+  int seen;
+  initial begin
+    loads = 0;
+    seen  = -1;
+  end
+  always @(posedge tx_clk) if (tx_load) loads <= loads + 1;
+  always @(posedge rx_clk) if (rx_first_sight) seen <= loads;
+
 
   // Sender side
   a_req_held_until_ack :
@@ -77,6 +94,28 @@ module hb_xing_chk #(
   ) |-> $past(
       !rx_echo_sync && !rx_req_sync
   ));
+
+  // Exactly once, with its own payload and its own response
+  a_latched_once :
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) rx_first_sight |-> seen != loads);
+
+  a_payload_delivered :
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) rx_pending |-> rx_payload == xing_payload);
+
+  a_done_own_request :
+  assert property (@(posedge tx_clk) disable iff (!tx_rst_n) xing_req && tx_ack_sync |-> seen == loads);
+
+  // Bounded legs: the receiver holds a new request within 3 of its edges, and the sender sees
+  // the acknowledge within 2 of its own
+  a_seen_within_3 :
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) $rose(
+      xing_req
+  ) && xing_link && rx_idle |-> ##[1:3] (rx_pending || !xing_req || !xing_link));
+
+  a_ack_within_2 :
+  assert property (@(posedge tx_clk) disable iff (!tx_rst_n) $rose(
+      xing_ack
+  ) && xing_req |-> ##[1:2] (tx_ack_sync || !xing_req));
 
   c_request_withdrawn :
   cover property (@(posedge tx_clk) disable iff (!tx_rst_n) $fell(xing_req) && $past(!tx_ack_sync));
