@@ -4,16 +4,21 @@
 [tasks]
 small
 large
+large_counts
 
 [options]
 mode prove
+large_counts: depth 4
 
 [engines]
-abc pdr
+small: abc pdr
+large: abc pdr
+large_counts: smtbmc yices
 
 [script]
 small: read_slang -I . -D FV_COUNTS hb_fuse.v fv_fuse.sv --top fv_fuse
 large: read_slang -I . hb_fuse.v fv_fuse.sv --top fv_fuse
+large_counts: read_slang -I . -D FV_COUNTS -D FV_COUNTS_ONLY hb_fuse.v fv_fuse.sv --top fv_fuse
 prep -top fv_fuse
 
 [files]
@@ -22,3 +27,4 @@ prep -top fv_fuse
 fv_fuse.sv
 small: ../../../rtl/cfg/small/hb_cfg.vh
 large: ../../../rtl/cfg/large/hb_cfg.vh
+large_counts: ../../../rtl/cfg/large/hb_cfg.vh

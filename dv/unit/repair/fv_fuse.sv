@@ -113,6 +113,7 @@ module fv_fuse (
     end
   end
 
+`ifndef FV_COUNTS_ONLY
   always @(posedge clk) begin
     if (rst_n && !fv_first) begin
       assert ((fv_valid_q & ~fuse_tab_valid) == {NE{1'b0}});
@@ -127,14 +128,55 @@ module fv_fuse (
       assert (fuse_win_rdata == 32'd0 || fv_win_rd_q);
     end
   end
+`endif
 
-  // The counts are proved on the small build only, because they need invariants over a
-  // whole load and the solver had not closed them on the large array after seven minutes
+  // Program pulses. A pulse is given only over a low fuse_busy, and a busy still high in the
+  // 256th cycle after the pulse ends the append with ERR.FUSE in the next cycle. The wait
+  // count starts again at every pulse and stops at the first low busy.
+`ifndef FV_COUNTS_ONLY
+  reg fv_busy_q;
+  reg fv_waiting_q;
+  reg [8:0] fv_wait_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fv_busy_q <= 1'b0;
+      fv_waiting_q <= 1'b0;
+      fv_wait_q <= 9'd0;
+    end else begin
+      fv_busy_q <= fuse_busy;
+      if (fuse_pgm) begin
+        fv_waiting_q <= 1'b1;
+        fv_wait_q <= 9'd1;
+      end else if (fv_waiting_q && fuse_busy && fuse_ctl_busy && fv_wait_q != 9'd511) begin
+        fv_wait_q <= fv_wait_q + 9'd1;
+      end else begin
+        fv_waiting_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !fv_first) begin
+      assert (!fuse_pgm || !fv_busy_q);
+      if (fv_waiting_q && fv_wait_q > HB_FUSE_PGM_TIMEOUT) assert (!fuse_ctl_busy);
+      if (fv_waiting_q && fv_wait_q == HB_FUSE_PGM_TIMEOUT + 1) assert (fuse_err_p);
+      if (fv_waiting_q && fuse_err_p) assert (fv_wait_q == HB_FUSE_PGM_TIMEOUT + 1);
+    end
+  end
+`endif
+
+  // USED and BAD. The load counts a record in the step that also moves to the next one,
+  // so before the table is loaded USED equals the record index, which bounds it by the
+  // record count. These lemmas are stated with the counts so the solver need not find them.
 `ifdef FV_COUNTS
   always @(posedge clk) begin
     if (rst_n && !fv_first) begin
       assert (fuse_status[HB_FS_USED_LSB+:8] <= RECORDS);
       assert (fuse_status[HB_FS_BAD_LSB+:8] <= fuse_status[HB_FS_USED_LSB+:8]);
+      if (!fuse_loaded) assert (dut.fuse_used_q == {1'b0, dut.fuse_record_q});
+      if (!fuse_loaded && dut.fuse_state_q == 5'd0) assert (dut.fuse_used_q == 8'd0);
+      assert (dut.fuse_state_q <= 5'd16);
+      if (dut.fuse_state_q != 5'd0) assert (fuse_loaded == (dut.fuse_state_q >= 5'd8));
     end
   end
 `endif
