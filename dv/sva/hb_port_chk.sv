@@ -21,12 +21,16 @@ module hb_port_chk (
     mem_addr,
     mem_wdata,
     mem_bmask,
-    mem_rdata
+    mem_rdata,
+    pin_rd,
+    port_ret_valid
 );
   parameter integer AW = 6;
   parameter integer DW = 8;
   parameter integer CE_POL = 1;
   parameter integer MASK_POL = 1;
+  parameter integer STAGES = 0;
+  parameter integer RLAT = 1;
 
   localparam CE_ACTIVE = (CE_POL != 0);
   localparam MASK_ACTIVE = (MASK_POL != 0);
@@ -53,6 +57,8 @@ module hb_port_chk (
   input wire [DW-1:0] mem_wdata;
   input wire [DW-1:0] mem_bmask;
   input wire [DW-1:0] mem_rdata;
+  input wire pin_rd;
+  input wire port_ret_valid;
 
   wire  test_mode = sched_por_tm || lane_window;
 
@@ -71,8 +77,18 @@ module hb_port_chk (
     else held_q <= lane_window && own_req;
   end
 
+  // Reads taken at the pins in test mode, on their way back
+  localparam int BACK = RLAT + STAGES;
+  wire taken = pin_valid && pin_rd && test_mode;
+  logic [BACK-1:0] back_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) back_q <= '0;
+    else back_q <= BACK'({back_q, taken});
+  end
+
   // Rules, the first three checked in reset too
-  localparam int RULES = 10;
+  localparam int RULES = 11;
   localparam int RULE_W = $clog2(RULES);
 
   typedef enum logic [RULE_W-1:0] {
@@ -85,7 +101,8 @@ module hb_port_chk (
     PORT_ERROR,
     CHIP_ENABLE,
     FULL_MASK,
-    COMPLEMENT_WRITE
+    COMPLEMENT_WRITE,
+    RETURN_FROM_TEST
   } rule_e;
 
   localparam logic [RULES-1:0] IN_RESET = RULES'(4'b1111);
@@ -108,6 +125,7 @@ module hb_port_chk (
 
     // Dropped operations and the error pulse
     broken[PORT_ERROR] = lane_port_err_p != (pin_valid && !test_mode);
+    broken[RETURN_FROM_TEST] = port_ret_valid != back_q[BACK-1];
 
     // BIST drive in test mode
     broken[CHIP_ENABLE] = test_mode && mem_ce != (pin_valid ? CE_ACTIVE : !CE_ACTIVE);

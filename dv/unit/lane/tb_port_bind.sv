@@ -3,7 +3,9 @@ bind hb_port hb_port_chk #(
     .AW(AW),
     .DW(DW),
     .CE_POL(CE_POL),
-    .MASK_POL(MASK_POL)
+    .MASK_POL(MASK_POL),
+    .STAGES(STAGES),
+    .RLAT(RLAT)
 ) u_hb_port_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -26,5 +28,7 @@ bind hb_port hb_port_chk #(
     .mem_addr(mem_addr),
     .mem_wdata(mem_wdata),
     .mem_bmask(mem_bmask),
-    .mem_rdata(mem_rdata)
+    .mem_rdata(mem_rdata),
+    .pin_rd(pin_op[OP_RD]),
+    .port_ret_valid(port_ret_valid)
 );
