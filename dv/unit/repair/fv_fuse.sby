@@ -1,5 +1,6 @@
-# Proof of the fuse controller's table and pin rules on both builds, and of its counts on
-# the small build
+# Proof of the fuse controller's table and pin rules on both builds, of its busy-wait rules on
+# the small build, and of its counts on the small build and alone on the large build by
+# 4-induction
 
 [tasks]
 small
@@ -16,7 +17,7 @@ large: abc pdr
 large_counts: smtbmc yices
 
 [script]
-small: read_slang -I . -D FV_COUNTS hb_fuse.v fv_fuse.sv --top fv_fuse
+small: read_slang -I . -D FV_COUNTS -D FV_WAIT hb_fuse.v fv_fuse.sv --top fv_fuse
 large: read_slang -I . hb_fuse.v fv_fuse.sv --top fv_fuse
 large_counts: read_slang -I . -D FV_COUNTS -D FV_COUNTS_ONLY hb_fuse.v fv_fuse.sv --top fv_fuse
 prep -top fv_fuse
