@@ -10,5 +10,6 @@ bind hb_rchain hb_rchain_chk u_hb_rchain_chk (
     .rep_capture(rep_capture),
     .rchain_busy(rchain_busy),
     .rchain_done_p(rchain_done_p),
-    .rchain_err_p(rchain_err_p)
+    .rchain_err_p(rchain_err_p),
+    .rep_sdi_first(rep_sdi_first)
 );

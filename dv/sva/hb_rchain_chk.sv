@@ -10,7 +10,8 @@ module hb_rchain_chk (
     rep_capture,
     rchain_busy,
     rchain_done_p,
-    rchain_err_p
+    rchain_err_p,
+    rep_sdi_first
 );
   `include "hb_defs.vh"
   `include "hb_cfg.vh"
@@ -27,6 +28,7 @@ module hb_rchain_chk (
   input wire rep_shift;
   input wire rep_update;
   input wire rep_capture;
+  input wire rep_sdi_first;
   input wire rchain_busy;
   input wire rchain_done_p;
   input wire rchain_err_p;
@@ -96,7 +98,7 @@ module hb_rchain_chk (
   end
 
   // Rules
-  localparam int RULES = 9;
+  localparam int RULES = 11;
   localparam int RULE_W = $clog2(RULES);
 
   typedef enum logic [RULE_W-1:0] {
@@ -108,7 +110,9 @@ module hb_rchain_chk (
     DONE_COUNTS,
     DONE_IN_TIME,
     ERR_ONCE,
-    TABLE_STABLE
+    TABLE_STABLE,
+    SDI_WITH_SHIFT,
+    DONE_IDLE
   } rule_e;
 
   logic [RULES-1:0] broken;
@@ -120,6 +124,8 @@ module hb_rchain_chk (
     broken[CONTROLS_ONEHOT] = !$onehot0({rep_shift, rep_update, rep_capture});
     broken[CONTROLS_BUSY] = (rep_shift || rep_update || rep_capture) && !rchain_busy;
     broken[START_IDLE] = sched_chain_start_p && rchain_busy;
+    broken[SDI_WITH_SHIFT] = rep_sdi_first && !rep_shift;
+    broken[DONE_IDLE] = rchain_done_p && rchain_busy;
 
     // One full shift, one update, one capture, one full shift
     broken[UPDATE_AFTER_SHIFT] = rep_update && !(shifts == LEN && updates == 0);
