@@ -99,23 +99,52 @@ $(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
 	sed 's/^/synth $*: /' $(SYNTH_DIR)/$*/summary.txt; \
 	echo "synth $*: $$(( $$(date +%s) - start )) s, reports in $(SYNTH_DIR)/$*"
 
-# Formal proofs of unit properties, each job on both shipped builds
-FORMAL_JOBS := dv/unit/repair/fv_rchain.sby dv/unit/repair/fv_fuse.sby
-FORMAL_BUILDS := small large
+# Formal proofs of unit properties, one SymbiYosys task each, run in parallel. A task is
+# named by its job and task (fv_fuse.large) and its job file is found under dv/unit.
+FORMAL_TASKS := fv_fuse.small fv_fuse.large fv_fuse.large_counts fv_rchain.small fv_rchain.large \
+  fv_log.tiny fv_xing.steady fv_xing.hold fv_sched.small fv_safe.tiny fv_port.direct \
+  fv_port.staged
+# fv_xing.resets fails: a reset of the BIST domain shorter than one sender clock period can
+# hand a withdrawn request's response to the next request (doc/verification.rst, Formal
+# proofs). It stays out of the list until the crossing is fixed, and runs with
+# make formal FORMAL_TASKS=fv_xing.resets.
+FORMAL_PARALLEL ?= 8
+FORMAL_TIMEOUT ?= 900
+
+.PHONY: $(addprefix formal-,$(FORMAL_TASKS))
 
 formal:
+	@rm -rf $(FORMAL_DIR)
 	@mkdir -p $(FORMAL_DIR)
-	@status=0; \
-	for job in $(FORMAL_JOBS); do \
-	  name=$$(basename $$job .sby); \
-	  for task in $(FORMAL_BUILDS); do \
-	    log=$(CURDIR)/$(FORMAL_DIR)/$$name.$$task.log; \
-	    if (cd $$(dirname $$job) && sby -f $$name.sby -d $(CURDIR)/$(FORMAL_DIR)/$${name}_$$task $$task) \
-	      > $$log 2>&1; then echo "formal $$name $$task: proved"; \
-	    else tail -n 20 $$log; echo "formal $$name $$task: not proved"; status=1; fi; \
-	  done; \
-	done; \
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -k -j $(FORMAL_PARALLEL) $(addprefix formal-,$(FORMAL_TASKS)) \
+	  || status=1; \
+	echo "formal: every task ended after $$(( $$(date +%s) - start )) s"; \
 	exit $$status
+
+# Passes only on a proof. A failed, undecided or timed-out task prints its log's tail.
+$(addprefix formal-,$(FORMAL_TASKS)): formal-%:
+	@name=$(basename $*); task=$(patsubst .%,%,$(suffix $*)); \
+	job=$$(find dv/unit -name "$$name.sby" | head -n 1); \
+	test -n "$$job" || { echo "formal $$name $$task: failed, no job file $$name.sby"; exit 1; }; \
+	grep -qx "$$task" $$job || { echo "formal $$name $$task: failed, no such task in $$job"; exit 1; }; \
+	mode=$$(sed -n -e 's/^mode *//p' -e "s/^$$task: *mode *//p" $$job | tail -n 1); \
+	depth=$$(sed -n -e 's/^depth *//p' -e "s/^$$task: *depth *//p" $$job | tail -n 1); \
+	mkdir -p $(FORMAL_DIR); log=$(CURDIR)/$(FORMAL_DIR)/$$name.$$task.log; \
+	start=$$(date +%s); rc=0; \
+	(cd $$(dirname $$job) && timeout $(FORMAL_TIMEOUT) \
+	  sby -f $$name.sby -d $(CURDIR)/$(FORMAL_DIR)/$${name}_$$task $$task) > $$log 2>&1 || rc=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	result=$$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' $$log | tail -n 1); \
+	if [ "$$mode" = bmc ]; then bound="bounded, depth $${depth:-20}"; else bound=unbounded; fi; \
+	if [ $$rc -eq 0 ] && [ "$$result" = PASS ]; then \
+	  echo "formal $$name $$task: proved ($$bound, $$seconds s)"; \
+	else \
+	  tail -n 20 $$log; \
+	  if [ $$rc -eq 124 ]; then why="timed out after $(FORMAL_TIMEOUT) s"; \
+	  else why="$${result:-no result}"; fi; \
+	  echo "formal $$name $$task: failed ($$bound, $$why, $$seconds s)"; exit 1; \
+	fi
 
 # Line, branch and cover property coverage of a chosen test set, by Verilator
 COVERAGE_DIR := $(BUILD_DIR)/coverage
