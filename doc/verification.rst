@@ -246,27 +246,298 @@ and logs every program pulse and read, so an append is checked pulse by pulse.
 Formal proofs
 -------------
 
-``make formal`` proves unit properties with SymbiYosys, without a bound, on the small and
-large builds. The harnesses sit beside the unit testbenches (``dv/unit/repair/fv_*.sv``)
-and restate rules of the bound checkers as immediate assertions, because Yosys reads only
-that form. Reset is asserted in the first step and is free afterwards, and every other input
-is free.
+``make formal`` proves unit properties with SymbiYosys. Each harness sits beside its unit's
+testbench as ``dv/unit/<unit>/fv_<name>.sv`` with its job file ``fv_<name>.sby``, and each
+task of a job proves the harness at one size. Yosys reads only immediate assertions and a
+clocked assertion of one expression, so the harnesses use immediate assertions. Every
+property is also a rule of the unit's bound checker in ``dv/sva``, so the simulator checks
+it in every test that binds that checker. Reset is asserted in the first step and is free
+afterwards unless the task says otherwise, and every input is free apart from the
+assumptions below.
+
+Every proof is unbounded. Most tasks use the property-directed reachability engine of ABC
+(``abc pdr``), and ``fv_fuse.large_counts`` uses 4-induction with Yices. No task is a
+bounded model check, so no task has a depth. The response times of the table ("within 3
+edges") are bounds proved for every trace, not proof depths.
+
+The target runs the tasks of ``FORMAL_TASKS`` as parallel make jobs (``FORMAL_PARALLEL``,
+8 by default), each under a time-out of ``FORMAL_TIMEOUT`` seconds (900). It prints one
+line per task, such as ``formal fv_log tiny: proved (unbounded, 41 s)``, and fails when a
+task fails, ends undecided or times out. One task runs alone with
+``make formal-fv_log.tiny``. Logs and counterexample traces are written to ``build/formal``.
+
+One run of the whole target with ``FORMAL_PARALLEL=2``, on the eight-core machine while
+other work was running on it, took 521 s. The solver times of the twelve tasks add up to
+about 350 s, and the longest are ``fv_fuse.small`` (131 s), ``fv_fuse.large`` (110 s),
+``fv_xing.steady`` (31 s), ``fv_log.tiny`` (30 s) and ``fv_sched.small`` (26 s), so with
+eight jobs in parallel the target should take about as long as ``fv_fuse.small``. A run on
+eight idle cores was not made.
+
+The tasks called ``tiny`` replace the build's memory table by a short table in the job file
+(the ``[file hb_cfg.vh]`` section), so the unit elaborates with two memories and every
+state the proof must cover stays small. The other tasks take a shipped build's
+``hb_cfg.vh``.
 
 .. list-table::
    :header-rows: 1
 
-   * - job
+   * - task
+     - size
      - properties
-     - builds
-   * - ``fv_rchain``
-     - at most one of ``rep_shift``, ``rep_update`` and ``rep_capture``, controls only while busy, serial data only with a shift, busy low with the done pulse
-     - small, large
-   * - ``fv_fuse``
-     - no valid or fused bit falls, fused implies valid, a valid entry keeps its target, ``fuse_rd`` and ``fuse_pgm`` never together, no two pulses in a row, pins only while busy, FUSE_STATUS.BUSY, done only when loaded, window data only after a read
-     - small, large
-   * - ``fv_fuse``
+     - checker rules
+   * - ``fv_fuse.small``
+     - small build (8 memories, 8 entries, 16 records)
+     - no valid or fused bit falls, fused implies valid, a valid entry keeps its target,
+       ``fuse_rd`` and ``fuse_pgm`` never together, no two pulses in a row, pins only while
+       busy, FUSE_STATUS.BUSY, done only when loaded, window data only after a read, a
+       program pulse only over a low ``fuse_busy``, a ``fuse_busy`` still high in the 256th
+       cycle after its pulse ends the append with ERR.FUSE in the next cycle, and the wait
+       after a pulse raises ERR.FUSE at no other time, USED at most the record count, BAD at most USED
+     - ``hb_fuse_chk``: VALID_STAYS, FUSED_STAYS, FUSED_VALID, TARGET_STAYS,
+       PINS_EXCLUSIVE, PGM_SINGLE, PINS_BUSY, STATUS_BUSY, DONE_LOADED, WIN_QUIET,
+       PGM_OVER_IDLE, PGM_TIMEOUT, ERR_AT_TIMEOUT, STATUS_USED, STATUS_BAD
+   * - ``fv_fuse.large``
+     - large build (32 memories, 128 entries, 128 records)
+     - the rules of ``fv_fuse.small`` without the busy-wait and the counts
+     - as above
+   * - ``fv_fuse.large_counts``
+     - large build
      - USED at most the record count, BAD at most USED
-     - small
+     - ``hb_fuse_chk``: STATUS_USED, STATUS_BAD
+   * - ``fv_rchain.small``, ``fv_rchain.large``
+     - small and large builds
+     - at most one of ``rep_shift``, ``rep_update`` and ``rep_capture``, controls only
+       while busy, serial data only with a shift, busy low with the done pulse
+     - ``hb_rchain_chk``: CONTROLS_ONEHOT, CONTROLS_BUSY, SDI_WITH_SHIFT, DONE_IDLE
+   * - ``fv_log.tiny``
+     - 2 memories (3 and 5 bits wide), 4 log entries
+     - a record taken under a credit is written exactly once (a write for every accepted
+       record and none without one), the mux stage holds the failing lane's fields, a
+       picked record keeps its slot, its SEQ and its fields until it is freed or cleared,
+       SEQ counts the accepted records from the clear, a window read of the picked record
+       returns its words, LOG_STATUS.COUNT is the number of valid slots
+     - ``hb_log_chk``: SLOT_FOR_RECORD, WRITE_FROM_RECORD, RECORD_FIELDS, SEQ_KEPT,
+       ENTRY_KEPT, NEXT_STEPS, NEXT_CLEARED, COUNT_VALID
+   * - ``fv_xing.steady``
+     - one crossing, 5-bit payload and response, two free clocks, resets only at the start
+     - every request is latched by the receiver exactly once, in order and with its own
+       payload, is served once, and its done carries its own response; no request is
+       withdrawn; the receiver holds a new request within 3 of its clock edges, and the
+       sender drops the request within 3 of its edges after the acknowledge rose
+     - ``hb_xing_chk``: a_latched_once, a_payload_delivered, a_done_own_request,
+       a_seen_within_3, a_ack_within_2
+   * - ``fv_xing.hold``
+     - as ``steady``, with either domain free to reset again at any time
+     - every done carries the response of its own request
+     - ``hb_xing_chk``: a_done_own_request
+   * - ``fv_sched.small``
+     - small build's memory table, WDOG below 16
+     - the in-field claim is granted only to a free engine and never with an accepted
+       START, while the manager holds the engine the scheduler starts nothing and its lanes
+       are the manager's, requests only during a manufacturing run, a running session keeps
+       its lanes and every one of its memories requested, ERR.WDOG within 3 cycles of the
+       idle count reaching WDOG
+     - ``hb_sched_chk``: GRANT_FREE, SAFE_QUIET, REQ_OWNER, SESSION_HELD,
+       SESSION_STABLE, WDOG_BOUND
+   * - ``fv_port.direct``, ``fv_port.staged``
+     - 3 address and 4 data bits, no stages and read latency 1 with active-high pins
+       (direct), two stages each way and read latency 2 with the other polarities (staged)
+     - outside test mode, in reset too, every memory pin is the functional pin and the read
+       data goes straight back, no window in reset, the window flag only with the request,
+       it rises only after a grant sampled high over the request and holds until the
+       request falls, a BIST operation at the pins outside test mode raises the port error,
+       and a read comes back exactly when it was taken at the pins in test mode
+     - ``hb_port_chk``: FUNCTIONAL_PINS, READ_COPY, RESET_FUNCTIONAL,
+       WINDOW_NEEDS_REQUEST, WINDOW_NEEDS_GRANT, WINDOW_HOLDS, PORT_ERROR,
+       RETURN_FROM_TEST
+   * - ``fv_safe.tiny``
+     - 2 memories of 4 words, SAFE_GNT_TO below 16
+     - at most one request, raised only over a low grant and only while the manager holds
+       the engine, engine commands only while it holds the engine, a check or march starts
+       only on a window that a high grant over the request opened, without a grant the
+       request falls between SAFE_GNT_TO and SAFE_GNT_TO + 4 cycles after it rose
+     - ``hb_safe_chk``: a_req_one_hot, a_req_one_memory, a_req_after_gnt_low,
+       a_req_held, a_commands_held, a_command_in_window, a_gnt_timeout_late,
+       a_gnt_timeout_early
+
+The environment of each harness is what the neighbouring units guarantee, and nothing more:
+
+* ``fv_log``: a logged session holds one memory, and a lane hands over a record only
+  while ``log_credit_free`` is not zero. The solver picks one record to follow, which
+  enters while no valid entry holds its SEQ.
+* ``fv_xing``: the front end starts an access only while ``tx_far_up`` is high, and the
+  server answers only a granted request. Both resets pass a reset synchronizer as in
+  ``hb_acc``. In ``hold`` the sender clock runs no faster than the receiver clock, and the
+  BIST-domain reset changes only at sender clock edges, so it lasts at least one sender
+  cycle.
+* ``fv_sched``: the register file accepts a command one cycle before its pulse, only while
+  the engine is free, and shows it on ``acc_cmd_pend`` in both cycles. The sequencer ends
+  only a session it was started on, a lane sets its window only over a request of the
+  cycle before, and WDOG holds still during a run.
+* ``fv_port``: the scheduler's power-on flag is low in reset.
+* ``fv_safe``: the scheduler grants a raised claim once, and a lane sets its window in the
+  cycle after it saw the grant high over the request and keeps it until the request falls.
+
+The count proofs of the fuse controller need facts about the load walk that the solver did
+not find on the large table within 8 minutes, so the harness states them as lemmas and
+proves them with the counts: before the table is loaded USED equals the index of the
+record being read, and it is zero while the controller is idle, the load states occur
+only before the table is loaded and the append states only after. These lemmas name
+internal registers and have no checker rule. With them 4-induction closes the large build
+in under a minute, and the table rules of the large build are proved by
+``fv_fuse.large`` on their own.
+
+Some rules of the bound checkers have no proof yet. The repair chain's shift counts and
+cycle bound (DONE_COUNTS, DONE_IN_TIME) did not close in several minutes at the small size,
+because the walk counts memories, spares and bit positions rather than shifts. The wait
+for a low ``fuse_busy`` before a pulse, the in-field release bound (a_release_bound) and
+the LOG_WAIT timing are checked in simulation only.
+
+Every new property was shown able to fail. For each, one line of the RTL was changed in a
+copy of the tree under ``build/faults``, never in the project, and the task was run on the
+copy. Every run below ended FAIL with a counterexample on the property named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - planted fault
+     - first property to fail
+   * - ``fv_log.tiny``
+     - the mux-stage flag also holds itself (``rec_fail_s2``)
+     - a write for every accepted record and none without one
+   * - ``fv_log.tiny``
+     - the first free slot is always slot 0
+     - LOG_STATUS.COUNT (the picked record is overwritten)
+   * - ``fv_log.tiny``
+     - every record's MEM field is 0
+     - the mux stage holds the failing lane's fields
+   * - ``fv_log.tiny``
+     - NEXT steps by 2
+     - SEQ counts the accepted records
+   * - ``fv_log.tiny``
+     - window word 1 returns word 0
+     - a window read of the picked record
+   * - ``fv_log.tiny``
+     - a free is not taken off COUNT
+     - LOG_STATUS.COUNT
+   * - ``fv_xing.steady``
+     - the response register loads the payload
+     - the done carries its own response
+   * - ``fv_xing.steady``
+     - a served request goes back to pending
+     - latched exactly once, served once
+   * - ``fv_xing.steady``
+     - the payload pins follow the unregistered input
+     - the payload is delivered
+   * - ``fv_xing.steady``
+     - the receiver never leaves idle
+     - the receiver within 3 edges
+   * - ``fv_xing.steady``
+     - the sender keeps the request after its done
+     - the sender within 3 edges
+   * - ``fv_xing.hold``
+     - the response register loads the payload
+     - the done carries its own response
+   * - ``fv_xing.hold``
+     - the acknowledge ignores ``rx_withdrawn_q``
+     - the done carries its own response
+   * - ``fv_sched.small``
+     - the claim is granted whatever the owner
+     - a grant only to a free engine
+   * - ``fv_sched.small``
+     - the lane mask ignores the in-field client
+     - the manager's lanes while it holds the engine
+   * - ``fv_sched.small``
+     - the requests stay up at the end of a session
+     - a grant only to a free engine
+   * - ``fv_sched.small``
+     - the requests drop with an abort while the sequencer runs
+     - a running session keeps its memories requested
+   * - ``fv_sched.small``
+     - the watchdog expires one count later
+     - ERR.WDOG within 3 cycles
+   * - ``fv_safe.tiny``
+     - the whole mask is taken as the memory
+     - at most one request
+   * - ``fv_safe.tiny``
+     - the request rises over a high grant
+     - a request only over a low grant
+   * - ``fv_safe.tiny``
+     - the claim is low while the request is up
+     - a request only inside the claim
+   * - ``fv_safe.tiny``
+     - a window opened on a low grant starts the test
+     - a check or march only on a granted window
+   * - ``fv_safe.tiny``
+     - the skip comes 4 cycles late
+     - the grant timeout, late bound
+   * - ``fv_safe.tiny``
+     - the skip comes 4 cycles early
+     - the grant timeout, early bound
+   * - ``fv_port.staged``
+     - a BIST operation outside test mode drives the chip enable
+     - functional pins outside test mode
+   * - ``fv_port.direct``
+     - the window flag is set without a grant
+     - the window rises only after a grant
+   * - ``fv_port.direct``
+     - the window flag stays after the request fell
+     - the window only with the request
+   * - ``fv_port.staged``
+     - a read taken outside test mode comes back
+     - a read comes back only when taken in test mode
+   * - ``fv_port.direct``
+     - the port error ignores the power-on test mode
+     - the port error
+   * - ``fv_fuse.small``
+     - a pulse is given whatever ``fuse_busy``
+     - a pulse only over a low ``fuse_busy``
+   * - ``fv_fuse.small``
+     - the time-out comes one cycle later
+     - a busy still high ends the append
+   * - ``fv_fuse.small``
+     - USED steps by 2 in the load
+     - the load lemma
+   * - ``fv_fuse.small``
+     - an append may use one record past the last
+     - USED at most the record count
+   * - ``fv_fuse.small``
+     - BAD steps by 2
+     - BAD at most USED
+
+Two of these faults say more about the property than about the design. Moving the skip
+of ``fv_safe`` one cycle early still proves, because the specification allows the request
+to fall anywhere in a window of 4 cycles. Removing the window flag from ``window_open``
+was first caught by the early bound of the grant timeout rather than by the window rule,
+so the window rule is shown able to fail by the fault that starts the test on a window
+opened over a low grant. On
+``fv_fuse.large_counts`` the last two faults end undecided (UNKNOWN) rather than failed,
+because 4 steps from reset are too few to reach them and the induction step then fails.
+``make formal`` counts that as a failure.
+
+The crossing with free resets (``fv_xing.resets``) fails, so it is left out of
+``FORMAL_TASKS`` and runs with ``make formal FORMAL_TASKS=fv_xing.resets``. The
+counterexample needs resets of the BIST domain that start and end between two sender clock
+edges:
+
+#. A short reset of the BIST domain drops the receiver's link while the sender's
+   synchronized copy of the link still shows an older level. After the reset the receiver
+   raises its link as soon as its echo synchronizer shows the sender's echo low, and that
+   echo is older than the sender's present view of the link.
+#. The sender loads request A on a link it believes up, and the receiver latches A.
+#. The sender's copy of the link then shows the drop, so it withdraws A with ``tx_abort``
+   (PSLVERR on APB). The receiver serves A anyway. Its request synchronizer still shows A
+   high when the server finishes, so ``rx_withdrawn_q`` stays low and the acknowledge
+   rises.
+#. The sender has meanwhile loaded request B, 4 of its cycles after the last reset was
+   released. It takes the acknowledge of A as its own and completes B with A's response,
+   and the receiver then serves B's payload with no request waiting for it.
+
+By the specification B is served normally with its own response. With the BIST-domain
+reset held for at least one sender cycle (``fv_xing.hold``) the property is proved, so
+the case needs a reset pulse shorter than one ``pclk`` or ``tck`` period. The RTL is not
+changed here.
 
 Coverage
 --------

@@ -128,7 +128,7 @@ make elab      # synthesis-tool elaboration: no latch, loop, undriven or multipl
 make coverage  # line and branch coverage under Verilator against 90%
 make mutants   # the deliberate test bugs of dv/mutants.txt, each on a copy of the tree (not in CI)
 make synth     # synthesis of the small and large builds at 80 MHz, slow corner (not in CI)
-make formal    # proofs of unit properties on the small and large builds (not in CI)
+make formal    # SymbiYosys proofs of unit properties, in parallel (not in CI yet)
 ```
 
 `.ci/run` (lint, test, elab and coverage from a clean clone) took 1,714 s on eight cores,
@@ -188,8 +188,13 @@ features are not built yet:
   read-back that ignores bit 0), each with the test that would kill it in
   `doc/verification.rst`, so `make mutants` fails and is not in CI. One equivalence is
   proved by a SymbiYosys miter rather than eqy or mcy.
-- Formal proofs cover only the fuse controller and the repair chain (`make formal`, not in
-  CI), and the fuse USED and BAD count properties are proved on the small build only.
+- `make formal` (not yet in CI) proves the fuse controller, the repair chain, the log, the
+  crossing, the scheduler's ownership and watchdog rules and the in-field window rules,
+  most of them at small sizes. The crossing task with free resets (`fv_xing.resets`) fails
+  and is kept out of the default list: a reset of the BIST domain shorter than one `pclk`
+  or `tck` period can hand a withdrawn request's response to the next request
+  (`doc/verification.rst`, Formal proofs). The fuse busy-wait before a pulse and the
+  in-field release bound are not proved.
 - Coverage runs the small build's top-level tests and eight unit tests. The large build's
   coverage build did not finish within the runner's one-hour build limit. The set holds no
   in-field test yet, so `hb_safe` (64.5% of lines) and `hb_safe_lane` (50.8%) are the least
