@@ -360,16 +360,17 @@ state the proof must cover stays small. The other tasks take a shipped build's
        a_req_held, a_commands_held, a_command_in_window, a_gnt_timeout_late,
        a_gnt_timeout_early
 
-The environment of each harness is what the neighbouring units guarantee, and nothing more:
+Each harness assumes what the neighbouring units guarantee, as listed here, besides the size
+limits of the table:
 
 * ``fv_log``: a logged session holds one memory, and a lane hands over a record only
   while ``log_credit_free`` is not zero. The solver picks one record to follow, which
   enters while no valid entry holds its SEQ.
 * ``fv_xing``: the front end starts an access only while ``tx_far_up`` is high, and the
   server answers only a granted request. Both resets pass a reset synchronizer as in
-  ``hb_acc``. In ``hold`` the sender clock runs no faster than the receiver clock, and the
-  BIST-domain reset changes only at sender clock edges, so it lasts at least one sender
-  cycle.
+  ``hb_acc``. In ``hold`` and ``resets`` the sender clock runs no faster than the receiver
+  clock, and in ``hold`` the BIST-domain reset changes only at sender clock edges, so it
+  lasts at least one sender cycle.
 * ``fv_sched``: the register file accepts a command one cycle before its pulse, only while
   the engine is free, and shows it on ``acc_cmd_pend`` in both cycles. The sequencer ends
   only a session it was started on, a lane sets its window only over a request of the
@@ -379,7 +380,7 @@ The environment of each harness is what the neighbouring units guarantee, and no
   cycle after it saw the grant high over the request and keeps it until the request falls.
 
 The count proofs of the fuse controller need facts about the load walk that the solver did
-not find on the large table within 8 minutes, so the harness states them as lemmas and
+not find on the large table within several minutes, so the harness states them as lemmas and
 proves them with the counts: before the table is loaded USED equals the index of the
 record being read, and it is zero while the controller is idle, the load states occur
 only before the table is loaded and the append states only after. These lemmas name
@@ -411,7 +412,7 @@ copy. Every run below ended FAIL with a counterexample on the property named.
      - LOG_STATUS.COUNT (the picked record is overwritten)
    * - ``fv_log.tiny``
      - every record's MEM field is 0
-     - the mux stage holds the failing lane's fields
+     - the picked record keeps its slot, its SEQ and its fields
    * - ``fv_log.tiny``
      - NEXT steps by 2
      - SEQ counts the accepted records
@@ -450,7 +451,8 @@ copy. Every run below ended FAIL with a counterexample on the property named.
      - the manager's lanes while it holds the engine
    * - ``fv_sched.small``
      - the requests stay up at the end of a session
-     - a grant only to a free engine
+     - the scheduler starts nothing while the manager holds the engine, requests only
+       during a manufacturing run
    * - ``fv_sched.small``
      - the requests drop with an abort while the sequencer runs
      - a running session keeps its memories requested
