@@ -1,6 +1,4 @@
-// Formal harness of one crossing, hb_xing_tx and hb_xing_rx on two free clocks: every
-// request is served exactly once with its own payload, every done carries the response of
-// its own request, and each leg of the handshake takes a bounded number of edges
+// Formal harness of one crossing, hb_xing_tx and hb_xing_rx, on two free clocks
 module fv_xing (
     tx_clk,
     tx_rst_in_n,

@@ -1,6 +1,4 @@
-// Formal harness of hb_port: outside test mode the memory sees only the functional pins, the
-// window flag follows the ownership protocol, and a BIST operation that reaches the pins
-// outside test mode is flagged and never returns as a read
+// Formal harness of hb_port: functional pins, window flag and dropped operations
 module fv_port (
     clk,
     rst_n,

@@ -1,5 +1,4 @@
-// Formal harness of hb_log: a record taken under a credit is stored exactly once, in its
-// own SEQ order, and reads back as it was taken
+// Formal harness of hb_log: each record stored once, in SEQ order, and read back as taken
 module fv_log (
     clk,
     rst_n,

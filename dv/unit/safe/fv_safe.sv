@@ -1,5 +1,4 @@
-// Formal harness of hb_safe: requests only over a low grant and inside the claim, engine
-// commands only inside an open window, and the grant timeout within its bounds
+// Formal harness of hb_safe: the window rule and the grant timeout
 module fv_safe (
     clk,
     rst_n,

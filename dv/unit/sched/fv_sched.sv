@@ -1,5 +1,4 @@
-// Formal harness of hb_sched: one client at a time, a session's memories held until its
-// end, and the watchdog's abort within its bound
+// Formal harness of hb_sched: one client, held sessions and the watchdog bound
 module fv_sched (
     clk,
     rst_n,
