@@ -266,12 +266,11 @@ line per task, such as ``formal fv_log tiny: proved (unbounded, 41 s)``, and fai
 task fails, ends undecided or times out. One task runs alone with
 ``make formal-fv_log.tiny``. Logs and counterexample traces are written to ``build/formal``.
 
-One run of the whole target with ``FORMAL_PARALLEL=2``, on the eight-core machine while
-other work was running on it, took 521 s. The solver times of the twelve tasks add up to
-about 350 s, and the longest are ``fv_fuse.small`` (131 s), ``fv_fuse.large`` (110 s),
-``fv_xing.steady`` (31 s), ``fv_log.tiny`` (30 s) and ``fv_sched.small`` (26 s), so with
-eight jobs in parallel the target should take about as long as ``fv_fuse.small``. A run on
-eight idle cores was not made.
+Two runs of the whole target were timed on the eight-core machine while other work was
+running on it. With ``FORMAL_PARALLEL=2`` it took 521 s, and one task at a time it took
+483 s, of which ``fv_fuse.small`` took 186 s and ``fv_fuse.large`` 172 s. Every other task
+took under a minute. With eight jobs in parallel the target should therefore take about as
+long as ``fv_fuse.small``, near 3 minutes, but a run on eight idle cores was not made.
 
 The tasks called ``tiny`` replace the build's memory table by a short table in the job file
 (the ``[file hb_cfg.vh]`` section), so the unit elaborates with two memories and every
