@@ -16,5 +16,16 @@ bind hb_log hb_log_chk u_hb_log_chk (
     .log_err_q(log_err_q),
     .acc_win_wr(acc_win_wr),
     .acc_win_addr(acc_win_addr),
-    .acc_win_strb0(acc_win_strb[0])
+    .acc_win_strb0(acc_win_strb[0]),
+    .lane_cmp_bits_s1(lane_cmp_bits_s1),
+    .lane_cmp_addr_s1(lane_cmp_addr_s1),
+    .lane_cmp_op_s1(lane_cmp_op_s1),
+    .lane_cmp_elem_s1(lane_cmp_elem_s1),
+    .lane_cmp_iter_s1(lane_cmp_iter_s1),
+    .rec_pay_s2(rec_pay_s2),
+    .write_slot(write_slot),
+    .slot_seq_q(slot_seq_q),
+    .win_rd(win_rd),
+    .win_slot(win_slot),
+    .store_rdata(store_rdata)
 );

@@ -18,5 +18,7 @@ bind hb_safe hb_safe_chk u_hb_safe_chk (
     .check_second(check_second),
     .sig_word_q(sig_word_q),
     .sig_q(sig_q),
-    .safe_check_mask(safe_check_mask)
+    .safe_check_mask(safe_check_mask),
+    .lane_window(lane_window),
+    .acc_safe_gnt_to(acc_safe_gnt_to)
 );
