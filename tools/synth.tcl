@@ -1,6 +1,6 @@
-# gatesyn tools/synth.tcl TOP FILELIST SDC LIBERTY LEFS DONT_USE OUTDIR THREADS
+# gatesyn tools/synth.tcl TOP FILELIST SDC LIBERTY LEFS DONT_USE OUTDIR THREADS [STAGES_DIR]
 
-lassign $argv top file_list sdc_file liberty lef_files dont_use out_dir threads
+lassign $argv top file_list sdc_file liberty lef_files dont_use out_dir threads stages_dir
 
 # File list
 proc read_file_list {path} {
@@ -53,7 +53,15 @@ set_design_rules -same_polarity
 set_thread_count $threads
 read_sdc $sdc_file
 
-synthesize
+# A netlist for layout gets tie cells in place of constants, and its stage files guide
+# the equivalence check of the routed netlist.
+if {$stages_dir ne ""} {
+  set_tie_cells -high {sg13g2_tiehi L_HI} -low {sg13g2_tielo L_LO} -per_port
+  file mkdir $stages_dir
+  synthesize -stages $stages_dir
+} else {
+  synthesize
+}
 
 # Reports
 report_results > $out_dir/results.txt
