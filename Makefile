@@ -7,6 +7,7 @@ SHELL := /bin/bash
 TOP := hb_top
 BUILDS := small large large8
 SYNTH_BUILDS := small large
+PNR_BUILDS := small large8
 
 BUILD_DIR := build
 LINT_DIR := $(BUILD_DIR)/lint
@@ -38,9 +39,10 @@ VERILATOR_FLAGS := $(VERILATOR_BASE) --top-module $(TOP)
 SLANG_FLAGS := --top $(TOP) $(addprefix --top ,$(UNIT_TOPS)) -Wextra -Wunused -Werror --error-limit 0 -q -f rtl/lint/hb_slang.f \
   --map-keyword-version '1364-2005+$(CURDIR)/rtl/.../*.v,$(CURDIR)/rtl/.../*.vh'
 
-.PHONY: ci lint test elab synth formal coverage mutants format format-check check-tools versions \
+.PHONY: ci lint test elab synth pnr formal coverage mutants format format-check check-tools versions \
   clean \
-  $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(SYNTH_BUILDS))
+  $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(SYNTH_BUILDS)) \
+  $(addprefix pnr-,$(PNR_BUILDS))
 
 # Continuous integration
 ci:
@@ -98,6 +100,69 @@ $(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
 	done; \
 	sed 's/^/synth $*: /' $(SYNTH_DIR)/$*/summary.txt; \
 	echo "synth $*: $$(( $$(date +%s) - start )) s, reports in $(SYNTH_DIR)/$*"
+
+# Layout of the small build whole and the large build cut to eight memories, from one config
+PNR_DIR := $(BUILD_DIR)/pnr
+PNR_CONFIG := syn/pnr/config.mk
+PNR_CORES ?= 4
+PNR_CORNERS := slow fast
+PNR_CLOCKS := clk tck pclk
+PNR_GATE_TEST_small := regs_reset_small
+PNR_GATE_DEFINE_small := HB_BUILD_SMALL
+
+pnr:
+	@status=0; \
+	for build in $(PNR_BUILDS); do \
+	  $(MAKE) --no-print-directory pnr-$$build || status=1; \
+	done; \
+	for build in $(PNR_BUILDS); do \
+	  sed "s/^/pnr $$build: /" $(PNR_DIR)/$$build/summary.txt 2>/dev/null \
+	    || echo "pnr $$build: no summary"; \
+	done; \
+	exit $$status
+
+# Every step runs even after an earlier one failed, and each failure fails the target
+$(addprefix pnr-,$(PNR_BUILDS)): pnr-%:
+	@rm -rf $(PNR_DIR)/$*
+	@mkdir -p $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/flow $(PNR_DIR)/$*/signoff $(PNR_DIR)/$*/gate
+	@dir=$(PNR_DIR)/$*; \
+	results=$$dir/flow/results/ihp-sg13g2/hb_top_$*/base; \
+	reports=$$dir/flow/reports/ihp-sg13g2/hb_top_$*/base; \
+	summary=$$dir/summary.txt; \
+	start=$$(date +%s); status=0; \
+	result() { echo "$$1" >> $$summary; echo "pnr $*: $$1"; }; \
+	echo "pnr $*: synthesis of rtl/$*.f"; \
+	if ( $(call pnr_synth,$*,$$dir/synth) ); then \
+	  result "synthesis $$(head -n 1 $$dir/synth/summary.txt), area $$(sed -n 's/^area //p' $$dir/synth/results.txt) um2"; \
+	else result "synthesis failed"; status=1; fi; \
+	echo "pnr $*: layout, log in $$dir/flow.log"; \
+	if ( $(call pnr_flow,$*,$$dir/flow,finish) ) > $$dir/flow.log 2>&1 \
+	  && ( $(call pnr_flow,$*,$$dir/flow,run RUN_SCRIPT=$(CURDIR)/syn/pnr/report.tcl \
+	       PNR_REPORT_DIR=$(CURDIR)/$$dir/signoff) ) > $$dir/signoff.log 2>&1; then \
+	  result "layout routed"; \
+	else tail -n 20 $$dir/flow.log $$dir/signoff.log 2>/dev/null; result "layout failed"; status=1; fi; \
+	python3 syn/pnr/check.py --signoff $$dir/signoff --route-drc $$reports/5_route_drc.rpt \
+	  --corners "$(PNR_CORNERS)" --clocks "$(PNR_CLOCKS)" --summary $$summary \
+	  || { result "sign-off checks failed"; status=1; }; \
+	echo "pnr $*: equivalence of the routed netlist with the RTL"; \
+	if ( $(call pnr_equiv,$*,$$results/6_final.v,$$dir/equiv,$$dir/synth/stages) ); then \
+	  result "equivalence of the routed netlist: proved"; \
+	else tail -n 5 $$dir/equiv/run.log 2>/dev/null; result "equivalence of the routed netlist: not proved"; status=1; fi; \
+	if [ -n "$(PNR_GATE_TEST_$*)" ]; then \
+	  echo "pnr $*: $(PNR_GATE_TEST_$*) on the synthesized netlist"; \
+	  args=$$(python3 dv/run_tests.py --gate-args $(PNR_GATE_TEST_$*)); \
+	  if ( $(call pnr_gate_test,$$dir/synth/hb_top.v,$$dir/gate,$(PNR_GATE_DEFINE_$*),$$args) ) \
+	    && grep -q '^PASS ' $$dir/gate/test.log && ! grep -q '^FAIL ' $$dir/gate/test.log; then \
+	    result "gate-level $(PNR_GATE_TEST_$*): pass"; \
+	  else tail -n 5 $$dir/gate/test.log 2>/dev/null; result "gate-level $(PNR_GATE_TEST_$*): fail"; status=1; fi; \
+	else result "gate-level top-level test: none for this build"; fi; \
+	echo "pnr $*: reset from unknown state on the synthesized netlist"; \
+	if ( $(call pnr_xreset,$$dir/synth/hb_top.v,$*,$$dir/xreset.log) ) \
+	  && grep -q '^xreset: .* known on every cycle' $$dir/xreset.log; then \
+	  result "reset from X: $$(sed -n 's/^xreset: //p' $$dir/xreset.log)"; \
+	else tail -n 5 $$dir/xreset.log; result "reset from X: fail"; status=1; fi; \
+	result "run time $$(( $$(date +%s) - start )) s"; \
+	exit $$status
 
 # Formal proofs of unit properties, each job on both shipped builds
 FORMAL_JOBS := dv/unit/repair/fv_rchain.sby dv/unit/repair/fv_fuse.sby

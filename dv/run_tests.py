@@ -194,14 +194,18 @@ def first_error(log_path):
     return ""
 
 
-def run_top(test, binary, run_dir, timeout):
-    os.makedirs(run_dir, exist_ok=True)
-    log = os.path.join(run_dir, "test.log")
+def top_args(test):
     args = list(test.args)
     if not any(arg.startswith("+seed=") for arg in args):
         args.append("+seed=" + test.name)
-    args += ["+verilator+rand+reset+2", f"+verilator+seed+{seed_number(test.seed_text()) or 1}",
-             "+cases=" + CASES_DIR] + coverage_args(run_dir)
+    return args + ["+verilator+rand+reset+2",
+                   f"+verilator+seed+{seed_number(test.seed_text()) or 1}", "+cases=" + CASES_DIR]
+
+
+def run_top(test, binary, run_dir, timeout):
+    os.makedirs(run_dir, exist_ok=True)
+    log = os.path.join(run_dir, "test.log")
+    args = top_args(test) + coverage_args(run_dir)
     code, seconds = run_logged([binary] + args, log, run_dir, timeout)
     if code is None:
         return "crash", f"time-out after {timeout} s", seconds, log
@@ -448,7 +452,19 @@ def main():
                         "and cover property counters, one coverage.dat per test")
     parser.add_argument("--testlist", default=os.path.join(ROOT, "dv", "testlist.txt"))
     parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_issues.txt"))
+    parser.add_argument("--gate-args", metavar="NAME",
+                        help="print the run arguments of the top-level test NAME and stop, for a "
+                        "testbench built on a netlist")
     options = parser.parse_args()
+
+    if options.gate_args:
+        match = [test for test in read_testlist(options.testlist)
+                 if test.name == options.gate_args and test.kind == "top"]
+        if not match:
+            print(f"{options.gate_args} is not a top-level test of {options.testlist}", file=sys.stderr)
+            return 1
+        print(" ".join(top_args(match[0])))
+        return 0
 
     if options.coverage:
         options.verilator = True
