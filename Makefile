@@ -121,47 +121,67 @@ pnr:
 	done; \
 	exit $$status
 
-# Every step runs even after an earlier one failed, and each failure fails the target
+# The netlist and the routed design are files of their own, so a layout that is up to
+# date is not run again. The checks after them run every time, each one even after an
+# earlier step failed, and each failure fails the target.
+PNR_SOURCES := $(shell find rtl -name '*.v' -o -name '*.vh' -o -name '*.f') $(SDC) $(SYNTH_SCRIPT)
+
+$(PNR_DIR)/%/synth/hb_top.v: $(PNR_SOURCES)
+	@rm -rf $(PNR_DIR)/$*/synth
+	@mkdir -p $(PNR_DIR)/$*/synth
+	@echo "pnr $*: synthesis of rtl/$*.f"
+	@$(call pnr_synth,$*,$(PNR_DIR)/$*/synth)
+
+$(PNR_DIR)/%/routed: $(PNR_DIR)/%/synth/hb_top.v $(PNR_CONFIG) syn/pnr/report.tcl
+	@rm -rf $(PNR_DIR)/$*/flow $(PNR_DIR)/$*/signoff $@
+	@mkdir -p $(PNR_DIR)/$*/flow $(PNR_DIR)/$*/signoff
+	@echo "pnr $*: layout, log in $(PNR_DIR)/$*/flow.log"
+	@start=$$(date +%s); \
+	( $(call pnr_flow,$*,$(PNR_DIR)/$*/flow,finish) ) > $(PNR_DIR)/$*/flow.log 2>&1 \
+	  || { tail -n 20 $(PNR_DIR)/$*/flow.log; exit 1; }; \
+	echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/$*/flow.seconds
+	@( $(call pnr_flow,$*,$(PNR_DIR)/$*/flow,run RUN_SCRIPT=$(CURDIR)/syn/pnr/report.tcl \
+	  PNR_REPORT_DIR=$(CURDIR)/$(PNR_DIR)/$*/signoff) ) > $(PNR_DIR)/$*/signoff.log 2>&1 \
+	  || { tail -n 20 $(PNR_DIR)/$*/signoff.log; exit 1; }
+	@touch $@
+
 $(addprefix pnr-,$(PNR_BUILDS)): pnr-%:
-	@rm -rf $(PNR_DIR)/$*
-	@mkdir -p $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/flow $(PNR_DIR)/$*/signoff $(PNR_DIR)/$*/gate
 	@dir=$(PNR_DIR)/$*; \
 	results=$$dir/flow/results/ihp-sg13g2/hb_top_$*/base; \
 	reports=$$dir/flow/reports/ihp-sg13g2/hb_top_$*/base; \
 	summary=$$dir/summary.txt; \
 	start=$$(date +%s); status=0; \
+	mkdir -p $$dir; rm -rf $$summary $$dir/equiv $$dir/gate $$dir/xreset.log; \
 	result() { echo "$$1" >> $$summary; echo "pnr $*: $$1"; }; \
-	echo "pnr $*: synthesis of rtl/$*.f"; \
-	if ( $(call pnr_synth,$*,$$dir/synth) ); then \
+	if $(MAKE) --no-print-directory $$dir/synth/hb_top.v; then \
 	  result "synthesis $$(head -n 1 $$dir/synth/summary.txt), area $$(sed -n 's/^area //p' $$dir/synth/results.txt) um2"; \
 	else result "synthesis failed"; status=1; fi; \
-	echo "pnr $*: layout, log in $$dir/flow.log"; \
-	if ( $(call pnr_flow,$*,$$dir/flow,finish) ) > $$dir/flow.log 2>&1 \
-	  && ( $(call pnr_flow,$*,$$dir/flow,run RUN_SCRIPT=$(CURDIR)/syn/pnr/report.tcl \
-	       PNR_REPORT_DIR=$(CURDIR)/$$dir/signoff) ) > $$dir/signoff.log 2>&1; then \
-	  result "layout routed"; \
-	else tail -n 20 $$dir/flow.log $$dir/signoff.log 2>/dev/null; result "layout failed"; status=1; fi; \
+	if $(MAKE) --no-print-directory $$dir/routed; then \
+	  result "layout routed in $$(cat $$dir/flow.seconds) s on $(PNR_CORES) cores"; \
+	else result "layout failed"; status=1; fi; \
 	python3 syn/pnr/check.py --signoff $$dir/signoff --route-drc $$reports/5_route_drc.rpt \
 	  --corners "$(PNR_CORNERS)" --clocks "$(PNR_CLOCKS)" --summary $$summary \
 	  || { result "sign-off checks failed"; status=1; }; \
 	echo "pnr $*: equivalence of the routed netlist with the RTL"; \
 	if ( $(call pnr_equiv,$*,$$results/6_final.v,$$dir/equiv,$$dir/synth/stages) ); then \
-	  result "equivalence of the routed netlist: proved"; \
-	else tail -n 5 $$dir/equiv/run.log 2>/dev/null; result "equivalence of the routed netlist: not proved"; status=1; fi; \
+	  result "equivalence of the routed netlist with the RTL: proved"; \
+	else tail -n 5 $$dir/equiv/run.log 2>/dev/null; \
+	  result "equivalence of the routed netlist with the RTL: not proved"; status=1; fi; \
 	if [ -n "$(PNR_GATE_TEST_$*)" ]; then \
 	  echo "pnr $*: $(PNR_GATE_TEST_$*) on the synthesized netlist"; \
+	  mkdir -p $$dir/gate; \
 	  args=$$(python3 dv/run_tests.py --gate-args $(PNR_GATE_TEST_$*)); \
 	  if ( $(call pnr_gate_test,$$dir/synth/hb_top.v,$$dir/gate,$(PNR_GATE_DEFINE_$*),$$args) ) \
 	    && grep -q '^PASS ' $$dir/gate/test.log && ! grep -q '^FAIL ' $$dir/gate/test.log; then \
 	    result "gate-level $(PNR_GATE_TEST_$*): pass"; \
 	  else tail -n 5 $$dir/gate/test.log 2>/dev/null; result "gate-level $(PNR_GATE_TEST_$*): fail"; status=1; fi; \
-	else result "gate-level top-level test: none for this build"; fi; \
+	else result "gate-level test: none on this build, the testbench has no $* table"; fi; \
 	echo "pnr $*: reset from unknown state on the synthesized netlist"; \
 	if ( $(call pnr_xreset,$$dir/synth/hb_top.v,$*,$$dir/xreset.log) ) \
 	  && grep -q '^xreset: .* known on every cycle' $$dir/xreset.log; then \
 	  result "reset from X: $$(sed -n 's/^xreset: //p' $$dir/xreset.log)"; \
 	else tail -n 5 $$dir/xreset.log; result "reset from X: fail"; status=1; fi; \
-	result "run time $$(( $$(date +%s) - start )) s"; \
+	result "run time of this call $$(( $$(date +%s) - start )) s"; \
 	exit $$status
 
 # Formal proofs of unit properties, each job on both shipped builds

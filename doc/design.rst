@@ -922,3 +922,64 @@ small build.
 A BIST reset clears every register of ``hb_safe``, including ``own_intact``, and a
 manufacturing request of a memory clears its ``own_intact`` bit.
 
+
+Layout
+------
+
+``make pnr`` hardens the small build whole and the large build reduced to eight memories
+(``rtl/large8.f``, four groups, two spare rows and two spare columns per memory, 32 log
+entries). Both go through the stock OpenROAD-flow-scripts from one config,
+``syn/pnr/config.mk``, in which ``HB_BUILD`` names the build. The flow starts from our
+own synthesis netlist, made with the same script and constraints as ``make synth`` but with
+tie cells in place of constants.
+
+The block holds no SRAM macro. The memories, the fuse macro and the bus masters sit
+outside it, and the two arrays behind ``hb_ram_flop`` stay at or under 4,096 bits, so they
+are built of flops:
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - small build
+     - large8 build
+   * - program store (``hb_seq``)
+     - 64 x 64 = 4,096 bits
+     - 64 x 64 = 4,096 bits
+   * - log store (``hb_log``)
+     - 8 x 115 = 920 bits
+     - 32 x 115 = 3,680 bits
+
+Floorplan
+~~~~~~~~~
+
+The core is sized from the cell area of the netlist at 50% utilization, and placement aims
+at 60% density. The die is 20 um larger than the core on every side, which leaves room for
+the power ring of the PDK's grid (TopMetal1 and TopMetal2, 5 um wide) around the core.
+Stripes on TopMetal1 and TopMetal2 at a 75.6 um pitch and Metal1 rails on every row carry
+power into the core. The pins are placed by the flow on Metal2 and Metal3 along the die
+edge, because the block has no neighbor yet to fix their order. The rows are filled with
+fill cells only, since the PDK's decap cells break rule M1.b of its DRC deck.
+
+Corners and clocks
+~~~~~~~~~~~~~~~~~~
+
+Timing is signed off at two corners: slow (1.08 V, 125 C) and fast (1.32 V, -40 C), with
+the parasitics extracted from the routed wires. Setup counts at both and so does hold,
+which the flow repairs with a margin of 0.2 ns. The clocks and port delays are those of
+``syn/hb_top.sdc``, the one constraint file of the block, and layout adds nothing to it:
+``clk`` and ``pclk`` at 80 MHz, ``tck`` at 20 MHz, and a quarter period on every port
+(half a period on ``mem_rdata``). The domains are asynchronous, so no path between them is
+timed.
+
+The sign-off checks fail a build on an unrouted net, on any violation in the router's
+design rule report or in a second design rule check of the final design, on a port without
+a delay, and on negative setup or hold slack for any clock at either corner. The routed
+netlist must then be proved equal to the RTL. The small build's netlist also runs
+``regs_reset_small`` of the C++ testbench, and both builds' netlists come out of reset from
+an unknown state with every control output known (``dv/gate/hb_gate_xreset_tb.sv``). The
+control outputs are ``tdo_en``, ``pready``, ``pslverr``, ``ready``, ``ready_pass``, ``irq``,
+``alarm``, ``rep_shift``, ``rep_update``, ``rep_capture``, ``fuse_rd``, ``fuse_pgm``,
+``mem_ce``, ``mem_we``, ``own_req`` and ``own_intact``. The data outputs (``tdo``,
+``prdata``, ``fn_rdata``, the memory address, data and mask, ``rep_sdi``, ``fuse_addr`` and
+``fuse_pgm_bit``) are not checked there.
