@@ -47,7 +47,7 @@ endef
 # equivalence check ($(1) build, $(2) output folder)
 define pnr_synth
 $(SYNTH_TOOL) --run-record $(2)/run.json $(SYNTH_SCRIPT) $(TOP) rtl/$(1).f \
-  $(SDC) $(SLOW_LIB) "$(LEF_FILES)" "$(DONT_USE_CELLS)" $(2) $(SYNTH_THREADS) \
+  $(SDC) $(SLOW_LIB) "$(LEF_FILES)" "$(DONT_USE_CELLS)" $(2) $(PNR_CORES) \
   $(2)/stages > $(2)/synth.log 2>&1 \
   || { tail -n 40 $(2)/synth.log; exit 1; }; \
 if grep -E '^(Warning|ERROR): \[SDC-' $(2)/synth.log; then \
