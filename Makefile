@@ -154,7 +154,7 @@ $(addprefix pnr-,$(PNR_BUILDS)): pnr-%:
 	mkdir -p $$dir; rm -rf $$summary $$dir/equiv $$dir/gate $$dir/xreset.log; \
 	result() { echo "$$1" >> $$summary; echo "pnr $*: $$1"; }; \
 	if $(MAKE) --no-print-directory $$dir/synth/hb_top.v; then \
-	  result "synthesis $$(head -n 1 $$dir/synth/summary.txt), area $$(sed -n 's/^area //p' $$dir/synth/results.txt) um2"; \
+	  result "synthesis $$(head -n 2 $$dir/synth/summary.txt | paste -sd ';' | sed 's/;/, /'), area $$(sed -n 's/^area //p' $$dir/synth/results.txt) um2"; \
 	else result "synthesis failed"; status=1; fi; \
 	if $(MAKE) --no-print-directory $$dir/routed; then \
 	  result "layout routed in $$(cat $$dir/flow.seconds) s on $(PNR_CORES) cores"; \

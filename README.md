@@ -113,10 +113,22 @@ is `doc/design.rst`, and the verification environment is described in
 | mutation table, 30 one-line faults | every fault killed or proved equivalent, at most two waived | 21 killed, 2 proved equivalent, 2 waived, 5 survived | `make mutants` |
 | worst setup slack at 80 MHz, slow corner, small build | 0 or more | +2.25 ns, 61,191 cells (in the watchdog counter) | `make synth` |
 | worst setup slack at 80 MHz, slow corner, large build | 0 or more | -2.59 ns, 312,758 cells (in `hb_bira_lane`, see the known issues) | `make synth` |
+| small build laid out whole: unrouted nets, router DRC violations, ports without delay | 0 | 0, 0 and 0 (83,459 cells, 1,340,292 um2 of cells on a 1,502 um square die) | `make pnr` (`pnr-small`) |
+| the same, worst setup and hold slack, slow and fast corners, every clock | 0 or more | setup +2.44 ns (slow) and +2.69 ns (fast) on `clk`, hold +0.72 ns (slow) and +0.14 ns (fast) on `clk` | `make pnr` (`pnr-small`) |
+| large build reduced to eight memories (large8): unrouted nets, router DRC violations, ports without delay | 0 | 0, 0 and 0 (159,994 cells, 2,307,752 um2 of cells on a 1,989 um square die) | `make pnr` (`pnr-large8`) |
+| the same, worst setup and hold slack, slow and fast corners, every clock | 0 or more | setup +0.88 ns (slow, in `hb_bira_lane`) and +2.61 ns (fast) on `clk`, hold +0.62 ns (slow) and +0.14 ns (fast) on `clk` | `make pnr` (`pnr-large8`) |
+| routed netlist against the RTL, both builds | proved equal | proved for both | `make pnr` |
+| synthesized small netlist, one top-level test | pass | `regs_reset_small` passes | `make pnr` (`pnr-small`) |
+| synthesized netlists from unknown state, control outputs after reset | every one known | all 46 known on every cycle from the fourth of reset to 200 cycles after it, both builds | `make pnr` |
 
-The synthesis figures are the synthesis tool's own estimate with the technology LEF; no
-layout has been made yet. The TCK and PCLK domains have more than 5 ns of slack in both
-builds.
+The synthesis figures are the synthesis tool's own estimate with the technology LEF. The
+layout figures are the router's, on parasitics extracted from the routed wires. In the
+layout the TCK and PCLK domains have more than 5 ns of setup slack and 0.18 ns or more of
+hold slack in both builds. Per-corner figures of every clock are in
+`build/pnr/<build>/summary.txt` after a run. On four cores of a machine that other jobs were
+loading, the small build's layout took 18 minutes (24 on an earlier run with the same
+result) and large8's 19 minutes. The equivalence proofs of the routed netlists took
+12 minutes (small) and 25 minutes (large8).
 
 ## Running the checks
 
@@ -128,6 +140,7 @@ make elab      # synthesis-tool elaboration: no latch, loop, undriven or multipl
 make coverage  # line and branch coverage under Verilator against 90%
 make mutants   # the deliberate test bugs of dv/mutants.txt, each on a copy of the tree (not in CI)
 make synth     # synthesis of the small and large builds at 80 MHz, slow corner (not in CI)
+make pnr       # layout of the small and large8 builds with sign-off checks, equivalence and gate-level runs (not in CI)
 make formal    # proofs of unit properties on the small and large builds (not in CI)
 ```
 
@@ -194,6 +207,23 @@ features are not built yet:
   coverage build did not finish within the runner's one-hour build limit. The set holds no
   in-field test yet, so `hb_safe` (64.5% of lines) and `hb_safe_lane` (50.8%) are the least
   covered files, and the branch figure (90.2%) is just over its target.
-- `make pnr` is not set up.
+- `make pnr` lays out the small build whole although it has more than 40,000 cells, as
+  the requirements ask for that build, and the large build only reduced to eight memories
+  (`rtl/large8.f`). The full large build is synthesized and timed by `make synth` alone.
+- The large8 layout meets 80 MHz (+0.88 ns at the slow corner) although its synthesis
+  estimate misses it by 1.91 ns in the same `hb_bira_lane` paths that the large build
+  misses, so the large build's miss is not settled by the layout figure.
+- Hold repair at the fast corner adds many delay cells: 13,076 in the small build and
+  18,872 in large8, against a hold target of 0.2 ns that the flow repairs to. The routed
+  hold slack at the fast corner is +0.14 ns on `clk` in both builds, so under the 0.2 ns
+  target but not negative.
+- The gate-level top-level test runs on the small build only, because the C++ testbench
+  has no table for large8. The reset run from unknown state holds `por_en` low, so the
+  power-on sequence is not started from an unknown state.
+- The routed netlists are checked by the equivalence proof only and not simulated. That
+  proof runs with all three clocks and its control rule off, so glitches on clocks and
+  resets and the clock crossings are not checked there.
+- The layout's design rules are checked by the router only. The PDK's KLayout DRC and LVS
+  decks are not run on the GDS, and the pins are placed by the flow in no fixed order.
 - REFUSED of the register-access DR is checked only in the TAP unit test, because at
   20 MHz a full scan cannot overlap an access at the top level.
