@@ -128,7 +128,7 @@ hold slack in both builds. Per-corner figures of every clock are in
 `build/pnr/<build>/summary.txt` after a run. On four cores of a machine that other jobs were
 loading, the small build's layout took 18 minutes (24 on an earlier run with the same
 result) and large8's 19 minutes. The equivalence proofs of the routed netlists took
-12 minutes (small) and 25 minutes (large8).
+12 minutes (small) and 12 to 25 minutes (large8, two runs).
 
 ## Running the checks
 
