@@ -119,7 +119,7 @@ is `doc/design.rst`, and the verification environment is described in
 | the same, worst setup and hold slack, slow and fast corners, every clock | 0 or more | setup +0.88 ns (slow, in `hb_bira_lane`) and +2.61 ns (fast) on `clk`, hold +0.62 ns (slow) and +0.14 ns (fast) on `clk` | `make pnr` (`pnr-large8`) |
 | routed netlist against the RTL, both builds | proved equal | proved for both | `make pnr` |
 | synthesized small netlist, one top-level test | pass | `regs_reset_small` passes | `make pnr` (`pnr-small`) |
-| synthesized netlists from unknown state, control outputs after reset | every one known | all 46 known on every cycle from the fourth of reset to 200 cycles after it, both builds | `make pnr` |
+| synthesized netlists from unknown state, control outputs after reset | every one known | all 46 known on every cycle from the fourth cycle of reset to 200 cycles after it, both builds | `make pnr` |
 
 The synthesis figures are the synthesis tool's own estimate with the technology LEF. The
 layout figures are the router's, on parasitics extracted from the routed wires. In the
