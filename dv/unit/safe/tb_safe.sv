@@ -208,13 +208,22 @@ module tb_safe;
   bit cut;
   word_t sent_words[6][$];
 
+  // A word stays on the lane until the next word or lane_idle replaces it. Each signal gets
+  // one assignment per edge, because Verilator 5.052 commits two non-blocking assignments
+  // that tasks make to one signal in the same time step in the wrong order, so a word sent
+  // right after another one was dropped.
   task automatic send_word(input int index, input word_t word);
-    lane_sig_valid <= mask_t'(1) << index;
-    lane_sig_data  <= '0;
+    logic [HB_DW_SUM-1:0] data;
+    data = '0;
     for (int bit_index = 0; bit_index < width_of(index); bit_index++) begin
-      lane_sig_data[doff_of(index)+bit_index] <= word[bit_index];
+      data[doff_of(index)+bit_index] = word[bit_index];
     end
+    lane_sig_valid <= mask_t'(1) << index;
+    lane_sig_data  <= data;
     @(posedge clk);
+  endtask
+
+  task automatic lane_idle();
     lane_sig_valid <= '0;
     lane_sig_data  <= '0;
   endtask
@@ -227,6 +236,7 @@ module tb_safe;
     // The comparator sees the same word against first ^ 2^b, so it reports the check bit
     send_word(index, safe_check_mask & width_mask(index
               ) ^ (cmp_flip >= 0 ? word_t'(1) << cmp_flip : '0));
+    lane_idle();
   endtask
 
   task automatic run_march(input int index);
@@ -242,8 +252,12 @@ module tb_safe;
       words_sent[elem] = 0;
       sent_words[elem].delete();
       for (int step = 0; step < n; step++) begin
-        if (resets != reset_mark) return;
+        if (resets != reset_mark) begin
+          lane_idle();
+          return;
+        end
         if (safe_seq_abort) begin
+          lane_idle();
           cut = 1'b1;
           elem_cut = elem;
           cut_position = step;
@@ -258,11 +272,13 @@ module tb_safe;
         send_word(index, word);
         words_sent[elem]++;
         if (elem >= 1 && elem <= 4) begin
+          lane_idle();
           mem_data[address] = ~mem_data[address] & width_mask(index);
           mem_comp[address] = ~mem_comp[address];
           @(posedge clk);
         end
       end
+      lane_idle();
       if (!cut) repeat (5) @(posedge clk);
     end
     repeat (4) @(posedge clk);
@@ -693,7 +709,8 @@ module tb_safe;
     idle(3);
     fork
       begin
-        wait (status_active());
+        // A wait on a function call never wakes under Verilator, so the loop samples ACTIVE
+        while (!status_active()) @(posedge clk);
         idle(40);
         check(safe_req == '0, "stale grant: no request while the grant is high");
         hold_gnt = '0;

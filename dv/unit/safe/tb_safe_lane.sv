@@ -67,6 +67,31 @@ module tb_safe_lane_sram #(
       end
     end
   end
+
+  // Contents before the test. Verilator does not resolve an instance path from a task of
+  // the lane's generate block, so the memory keeps its own copy and census.
+  logic [DW-1:0] original[DEPTH];
+
+  task automatic fill();
+    for (int a = 0; a < DEPTH; a++) begin
+      words[a] = DW'({$urandom, $urandom, $urandom});
+      original[a] = words[a];
+    end
+  endtask
+
+  // Words now complemented, and words neither original nor complemented
+  function automatic void census(output int complemented, output int broken);
+    complemented = 0;
+    broken = 0;
+    for (int a = 0; a < DEPTH; a++) begin
+      if (words[a] == ~original[a]) complemented++;
+      else if (words[a] != original[a]) broken++;
+    end
+  endfunction
+
+  function automatic logic [DW-1:0] word_at(int address);
+    return original[address];
+  endfunction
 endmodule
 
 module tb_safe_lane;
@@ -235,29 +260,6 @@ module tb_safe_lane;
         .mem_bmask(mem_bmask),
         .mem_rdata(mem_rdata)
     );
-
-    logic [DW-1:0] original[HB_MEM_DEPTH[16*lane+:16]];
-
-    task automatic fill();
-      for (int a = 0; a < HB_MEM_DEPTH[16*lane+:16]; a++) begin
-        u_sram.words[a] = DW'({$urandom, $urandom, $urandom});
-        original[a] = u_sram.words[a];
-      end
-    endtask
-
-    // Words now complemented, and words neither original nor complemented
-    function automatic void census(output int complemented, output int broken);
-      complemented = 0;
-      broken = 0;
-      for (int a = 0; a < HB_MEM_DEPTH[16*lane+:16]; a++) begin
-        if (u_sram.words[a] == ~original[a]) complemented++;
-        else if (u_sram.words[a] != original[a]) broken++;
-      end
-    endfunction
-
-    function automatic logic [MW-1:0] word_at(int address);
-      return MW'(original[address]);
-    endfunction
   end
 
   // Memory constants
@@ -294,39 +296,39 @@ module tb_safe_lane;
   endfunction
 
   task automatic fill_all();
-    g_lane[0].fill();
-    g_lane[1].fill();
-    g_lane[2].fill();
-    g_lane[3].fill();
-    g_lane[4].fill();
-    g_lane[5].fill();
-    g_lane[6].fill();
-    g_lane[7].fill();
+    g_lane[0].u_sram.fill();
+    g_lane[1].u_sram.fill();
+    g_lane[2].u_sram.fill();
+    g_lane[3].u_sram.fill();
+    g_lane[4].u_sram.fill();
+    g_lane[5].u_sram.fill();
+    g_lane[6].u_sram.fill();
+    g_lane[7].u_sram.fill();
   endtask
 
   task automatic census_of(int lane, output int complemented, output int broken);
     case (lane)
-      0: g_lane[0].census(complemented, broken);
-      1: g_lane[1].census(complemented, broken);
-      2: g_lane[2].census(complemented, broken);
-      3: g_lane[3].census(complemented, broken);
-      4: g_lane[4].census(complemented, broken);
-      5: g_lane[5].census(complemented, broken);
-      6: g_lane[6].census(complemented, broken);
-      default: g_lane[7].census(complemented, broken);
+      0: g_lane[0].u_sram.census(complemented, broken);
+      1: g_lane[1].u_sram.census(complemented, broken);
+      2: g_lane[2].u_sram.census(complemented, broken);
+      3: g_lane[3].u_sram.census(complemented, broken);
+      4: g_lane[4].u_sram.census(complemented, broken);
+      5: g_lane[5].u_sram.census(complemented, broken);
+      6: g_lane[6].u_sram.census(complemented, broken);
+      default: g_lane[7].u_sram.census(complemented, broken);
     endcase
   endtask
 
   function automatic logic [MW-1:0] original_of(int lane, int address);
     case (lane)
-      0: return g_lane[0].word_at(address);
-      1: return g_lane[1].word_at(address);
-      2: return g_lane[2].word_at(address);
-      3: return g_lane[3].word_at(address);
-      4: return g_lane[4].word_at(address);
-      5: return g_lane[5].word_at(address);
-      6: return g_lane[6].word_at(address);
-      default: return g_lane[7].word_at(address);
+      0: return MW'(g_lane[0].u_sram.word_at(address));
+      1: return MW'(g_lane[1].u_sram.word_at(address));
+      2: return MW'(g_lane[2].u_sram.word_at(address));
+      3: return MW'(g_lane[3].u_sram.word_at(address));
+      4: return MW'(g_lane[4].u_sram.word_at(address));
+      5: return MW'(g_lane[5].u_sram.word_at(address));
+      6: return MW'(g_lane[6].u_sram.word_at(address));
+      default: return MW'(g_lane[7].u_sram.word_at(address));
     endcase
   endfunction
 
