@@ -43,12 +43,35 @@ SLANG_FLAGS := --top $(TOP) $(addprefix --top ,$(UNIT_TOPS)) -Wextra -Wunused -W
   $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(SYNTH_BUILDS))
 
 # Continuous integration
-ci:
+# The steps run side by side under make -j, each into its own log, and every step runs
+# whatever another one gives. A log is printed whole when its step ends, under a lock so
+# that two logs never mix. The times are wall and CPU seconds of the step and its children.
+CI_STEPS ?= lint test elab coverage
+CI_DIR := $(BUILD_DIR)/ci
+
+.PHONY: $(addprefix ci-,$(CI_STEPS))
+
+ci: $(addprefix ci-,$(CI_STEPS))
 	@status=0; \
-	for step in lint test elab coverage; do \
-	  $(MAKE) --no-print-directory $$step || { echo "ci: $$step failed"; status=1; }; \
+	for step in $(CI_STEPS); do \
+	  result=$$(cat $(CI_DIR)/$$step.status 2>/dev/null || echo "gave no result"); \
+	  echo "ci: $$step $$result"; \
+	  case "$$result" in passed*) ;; *) status=1 ;; esac; \
 	done; \
 	exit $$status
+
+$(addprefix ci-,$(CI_STEPS)): ci-%:
+	@mkdir -p $(CI_DIR)
+	@rm -f $(CI_DIR)/$*.status
+	@start=$$(date +%s); \
+	if $(MAKE) --no-print-directory $* > $(CI_DIR)/$*.log 2>&1; then result=passed; else result=failed; fi; \
+	times > $(CI_DIR)/$*.times; \
+	cpu=$$(tail -n 1 $(CI_DIR)/$*.times | awk '{ total = 0; \
+	  for (field = 1; field <= 2; field++) { split($$field, part, /[ms]/); total += 60 * part[1] + part[2] } \
+	  printf "%.0f", total }'); \
+	result="$$result in $$(( $$(date +%s) - start )) s, $$cpu s cpu"; \
+	flock $(CI_DIR)/print.lock sh -c 'cat "$$1"; echo "ci: $$2"' sh $(CI_DIR)/$*.log "$* $$result"; \
+	echo "$$result" > $(CI_DIR)/$*.status
 
 # Lint
 lint: $(addprefix lint-,$(BUILDS))
