@@ -24,7 +24,20 @@ BUILD_DEFINES = {"large": "HB_BUILD_LARGE", "small": "HB_BUILD_SMALL"}
 print_lock = threading.Lock()
 
 # Coverage runs add counters to every build and keep one data file per test
-coverage = {"sources": [], "on": False}
+coverage = {"sources": [], "on": False, "fast": {}}
+
+# The counters make the generated C++ several times larger, and compiling it takes most of a
+# coverage run. Set-up code runs once and is left unoptimized, the rest gets -O1, and a unit
+# test that runs for a second or less can ask for -O0 in the coverage test names.
+COVERAGE_OPT = {"fast": "-O1", "slow": "-O0", "global": "-O1"}
+
+
+def coverage_make(name=None):
+    if not coverage["on"]:
+        return []
+    fast = coverage["fast"].get(name, COVERAGE_OPT["fast"])
+    return ["-MAKEFLAGS", "OPT_FAST=" + fast, "-MAKEFLAGS", "OPT_SLOW=" + COVERAGE_OPT["slow"],
+            "-MAKEFLAGS", "OPT_GLOBAL=" + COVERAGE_OPT["global"]]
 
 
 def coverage_args(run_dir):
@@ -164,19 +177,21 @@ def build_top(build, tool, verilate, out_dir, jobs):
     obj = os.path.join(out_dir, "obj")
     log = os.path.join(out_dir, "build.log")
     filelist = os.path.join(ROOT, "rtl", build + ".f")
-    cflags = " ".join(["-O2", "-std=c++17", "-I" + TB_DIR, "-I" + MODEL_DIR,
-                       "-D" + BUILD_DEFINES[build]])
+    optimize = [] if coverage["on"] else ["-O2"]
+    cflags = " ".join(optimize + ["-std=c++17", "-I" + TB_DIR, "-I" + MODEL_DIR,
+                                  "-D" + BUILD_DEFINES[build]])
     command = shlex.split(verilate) + [
         "--cc", "--exe", "--build", "--assert", "-j", str(jobs),
         "--x-initial", "unique", "--top-module", "hb_top",
         "-Wno-fatal", "-Mdir", obj, "-o", "hb_tb",
         "-CFLAGS", cflags, "-f", filelist,
-    ] + sva_sources() + tb_sources() + coverage["sources"]
+    ] + coverage_make() + sva_sources() + tb_sources() + coverage["sources"]
     if shutil.which(command[0]) is None:
         with open(log, "w") as handle:
             handle.write(f"{command[0]} is not installed\n")
         return None, log
-    code, _ = run_logged(command, log, ROOT, 3600)
+    code, seconds = run_logged(command, log, ROOT, 3600)
+    say(f"BUILT {build} ({timing(seconds)})")
     binary = os.path.join(obj, "hb_tb")
     if code != 0 or not os.path.exists(binary):
         return None, log
@@ -234,10 +249,11 @@ def run_unit(test, tool, sim_run, verilate, run_dir, timeout, jobs, random_init)
         command = shlex.split(verilate) + [
             "--binary", "--timing", "--assert", "-j", str(jobs), "-Wno-fatal",
             "--x-initial", "unique", "--top-module", top, "-Mdir", obj, "-o", top,
-            "-f", filelist]
+            "-f", filelist] + coverage_make(test.name)
         if shutil.which(command[0]) is None:
             return "crash", f"{command[0]} is not installed", 0.0, log
-        code, _ = run_logged(command, build_log, ROOT, 1800)
+        code, seconds = run_logged(command, build_log, ROOT, 1800)
+        say(f"BUILT {test.name} ({timing(seconds)})")
         if code != 0:
             return "crash", "build failed, see " + build_log, 0.0, build_log
         command = [os.path.join(obj, top), "+verilator+rand+reset+2",
@@ -320,7 +336,8 @@ def build_harness(test, verilate, out_root, jobs):
             with open(log, "w") as handle:
                 handle.write(f"harness source {main_source} does not exist\n")
         else:
-            code, _ = run_logged(command, log, ROOT, 3600)
+            code, seconds = run_logged(command, log, ROOT, 3600)
+            say(f"BUILT {stem}.{top} ({timing(seconds)})")
             if code == 0 and os.path.exists(os.path.join(obj, top)):
                 binary = os.path.join(obj, top)
         result.append((binary, log))
@@ -478,12 +495,13 @@ def main():
     if options.coverage:
         try:
             with open(options.coverage) as handle:
-                names = [line.split("#", 1)[0].strip() for line in handle]
+                lines = [line.split("#", 1)[0].split() for line in handle]
         except OSError as failure:
             print(f"cannot read the coverage test names: {failure}")
             print("0 passed, 1 failed")
             return 1
-        names = [name for name in names if name]
+        lines = [fields for fields in lines if fields]
+        names = [fields[0] for fields in lines]
         by_name = {test.name: test for test in tests}
         wrong = [name for name in names if name not in by_name
                  or by_name[name].kind not in ("top", "unit")]
@@ -492,6 +510,16 @@ def main():
                   + (" ".join(wrong) or "none given"))
             print("0 passed, 1 failed")
             return 1
+
+        # A unit test may name the optimization of its own build, the top-level tests share one
+        wrong = [" ".join(fields) for fields in lines if len(fields) > 2 or (len(fields) == 2 and (
+            by_name[fields[0]].kind != "unit" or fields[1] not in ("-O0", "-O1", "-O2")))]
+        if wrong:
+            print("coverage lines other than a name or a unit test's name and -O0, -O1 or -O2: "
+                  + ", ".join(wrong))
+            print("0 passed, 1 failed")
+            return 1
+        coverage["fast"] = {fields[0]: fields[1] for fields in lines if len(fields) == 2}
         tests = [by_name[name] for name in names]
     if options.pattern:
         tests = [test for test in tests if options.pattern in test.name
