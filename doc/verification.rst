@@ -297,20 +297,47 @@ until the exclusion is updated. The only exclusions are the constant functions o
 ``hb_bira_alloc`` and ``hb_sched_pack``, which size parameters at elaboration, so no
 simulation runs their lines.
 
-The test set holds every top-level test of the small build and eight unit tests. The
+The test set holds every top-level test of the small build and eleven unit tests. The
 small-build tests share one build and take seconds each under Verilator. The unit tests are
 those that reach what the small build cannot: ``tb_bira_lane``, ``tb_bira_alloc`` and
 ``tb_bira_alloc_small`` for the spare columns and the allocator, ``tb_fuse``, ``tb_rchain``,
-``tb_sched`` and ``tb_seq`` for the large configuration of their units, and ``tb_tap`` for
-refused register accesses. The large build's top-level tests are left out, because its
-coverage build of 32 lanes did not finish within the runner's one-hour build limit on the
-shared machine, while the unit tests cover its spare columns and group packing.
+``tb_sched`` and ``tb_seq`` for the large configuration of their units, ``tb_tap`` for
+refused register accesses, and ``tb_safe``, ``tb_safe_large`` and ``tb_safe_lane`` for the
+in-field manager's alarms and grant faults on both builds and the lane's restore after a
+release. The large build's top-level tests are left out, because its coverage build of 32
+lanes did not finish within the runner's one-hour build limit on the shared machine, while
+the unit tests cover its spare columns and group packing.
 
-The figures below are those of the ``make coverage`` step of one ``.ci/run`` on eight
-cores, which took about 17 minutes of its 1,714 s, most of it the small top-level build and
-the builds of ``tb_bira_lane`` and ``tb_tap``. The test set was chosen before the in-field
-tests existed, so it holds none of them, and ``hb_safe`` and ``hb_safe_lane`` are reached
-only through the power-on sequence and the manufacturing runs.
+Compiling the counted C++ takes most of the run, so the coverage builds use their own
+optimization. Everything is compiled with -O1, except the set-up code (constructors and the
+registration of every coverage point), which runs once and is compiled with -O0. That code
+sits in a few very large functions. With everything at -O2 the small top-level build took
+2,739 s on the loaded machine, most of it in two files of such functions, and with the
+split it took 417 s (251 CPU seconds). A unit test may also ask for -O0
+after its name in ``dv/coverage/tests.txt``. The seven that do run for about a second, and
+-O0 roughly halves their builds (``tb_sched`` from 548 to 214 CPU seconds) while their runs
+stay within a few seconds. Optimization changes no counter, so the figures do not depend on
+it. The runner prints a ``BUILT`` line with the wall and CPU seconds of every build.
+
+The in-field unit testbenches first ran under the simulator only, and three habits of theirs
+needed changing for Verilator 5.052. They are best avoided in every testbench:
+
+- Two non-blocking assignments to one signal in the same time step, made from tasks that
+  wait on the clock, were committed in the wrong order, so a word sent right after another
+  one was dropped and every signature compare failed. A task now makes one assignment per
+  signal and edge.
+- A ``wait`` on a function call never wakes, because Verilator does not look inside the
+  function for the signals to watch. The testbench samples the condition at the clock.
+- A task inside a generate block cannot reach an instance of that block by name. The memory
+  model of ``tb_safe_lane`` now keeps its own copy of the contents and counts the changed
+  words itself.
+
+The figures below are those of one ``make coverage`` run with four workers on the shared
+machine, which took 1,711 s and 3,438 CPU seconds, before the seven unit tests were marked
+-O0. The builds took about 2,900 of those CPU seconds, led by ``tb_tap`` (567, of which
+Verilator's own conversion took 245) and ``tb_sched`` (548), and the 86 runs about 500.
+With the in-field tests in the set, ``hb_safe`` rose from 64.5% to 99.2% of its lines and
+``hb_safe_lane`` from 50.8% to 99.2%.
 
 .. list-table::
    :header-rows: 1
@@ -334,8 +361,8 @@ only through the power-on sequence and the manufacturing runs.
      - 22 of 22 (100.0%)
      - 7 of 8 (87.5%)
    * - ``rtl/lane/hb_safe_lane.v``
-     - 66 of 130 (50.8%)
-     - 31 of 72 (43.1%)
+     - 129 of 130 (99.2%)
+     - 71 of 72 (98.6%)
    * - ``rtl/repair/hb_fuse.v``
      - 227 of 229 (99.1%)
      - 61 of 62 (98.4%)
@@ -343,24 +370,27 @@ only through the power-on sequence and the manufacturing runs.
      - 113 of 115 (98.3%)
      - 28 of 29 (96.6%)
    * - ``rtl/safe/hb_safe.v``
-     - 162 of 251 (64.5%)
-     - 49 of 102 (48.0%)
+     - 249 of 251 (99.2%)
+     - 98 of 102 (96.1%)
    * - ``rtl/sched/hb_sched.v``
      - 228 of 229 (99.6%)
      - 91 of 92 (98.9%)
    * - all RTL
-     - 2,436 of 2,597 (93.8%)
-     - 996 of 1,104 (90.2%)
+     - 2,586 of 2,597 (99.6%)
+     - 1,085 of 1,104 (98.3%)
 
 Files not listed are at 100% of both. The bound checkers hold three cover properties
 (``c_held_then_served`` and ``c_error_response`` in ``hb_apb_chk``, ``c_request_withdrawn``
 in ``hb_xing_chk``), and all three are reached. What stays uncovered is the ``default`` arm
-of the state machines of ``hb_fuse``, ``hb_rchain`` and ``hb_sched``, which no state
-encoding of theirs reaches, the ERR_INFO capture of a port error in ``hb_top``, which only a
-test access in functional mode would raise, and a few arms of ``if`` and ``?:``: Exit2-IR
-and some TMS choices of the TAP's next-state table, the saturation of the fail count in
-``hb_cmp_lane`` and of a count sum in ``hb_bira_lane``, and one return to idle in
-``hb_xing_rx``. They stay in the count and are not excluded.
+of the state machines of ``hb_fuse``, ``hb_rchain``, ``hb_sched`` and ``hb_safe_lane``,
+which no state encoding of theirs reaches, the ERR_INFO capture of a port error in
+``hb_top``, which only a test access in functional mode would raise, and a few arms of
+``if`` and ``?:``. These are Exit2-IR and some TMS choices of the TAP's next-state table,
+the saturation of the fail count in ``hb_cmp_lane`` and of a count sum in ``hb_bira_lane``,
+one return to idle in ``hb_xing_rx``, and in ``hb_safe`` the grant that finds SAFE_MASK
+cleared in its own cycle, the period counter's high half and its hold while the scheduler
+is not ready, and the saturation of the grant timeout and self-check wait counters. They
+stay in the count and are not excluded.
 
 Mutation table
 --------------

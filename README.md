@@ -109,7 +109,7 @@ is `doc/design.rst`, and the verification environment is described in
 | repair target on the analysis lanes and the allocator, 2,000 seeded maps per build with their retest passes | 99% of the maps that the exhaustive allocator repairs | 2,476 of 2,557 (96.8%): 1,182 of 1,263 (93.6%) on the large build and 1,294 of 1,294 on the small one, no false repair | `make test` (`bira_maps_*`) |
 | repair target end to end at the top level (fuses, chain, retest) | 99% of the maps that the exhaustive allocator repairs | 15 of 16 (large build, 32 maps) and 14 of 14 (small build, 32 maps, through the fuses and a second power-on), no false repair | `make test` (`repair_maps_*`) |
 | repair broadcast, start to done | at most 2 sum(LEN)+16 cycles | 1,814 cycles (large, sum(LEN) 904), 134 (small, sum(LEN) 64) | `make test` (`tb_rchain*`) |
-| line and branch coverage of the RTL (small build top level and eight unit tests) | 90% | 93.8% of lines (2,436 of 2,597), 90.2% of branches (996 of 1,104) | `make coverage` |
+| line and branch coverage of the RTL (small build top level and eleven unit tests) | 90% | 99.6% of lines (2,586 of 2,597), 98.3% of branches (1,085 of 1,104) | `make coverage` |
 | mutation table, 30 one-line faults | every fault killed or proved equivalent, at most two waived | 21 killed, 2 proved equivalent, 2 waived, 5 survived | `make mutants` |
 | worst setup slack at 80 MHz, slow corner, small build | 0 or more | +2.25 ns, 61,191 cells (in the watchdog counter) | `make synth` |
 | worst setup slack at 80 MHz, slow corner, large build | 0 or more | -2.59 ns, 312,758 cells (in `hb_bira_lane`, see the known issues) | `make synth` |
@@ -173,7 +173,7 @@ features are not built yet:
   element 1 to 2 boundary is 41 cycles inside its bound. `hb_safe` finds element ends by
   counting the words of each element, so a lost word gives alarm code 1, and its restore
   assumes one operation per address (true of ALG 11). STATUS.ELEM shows the in-field
-  element during and after an in-field test. `tb_safe` does not finish under Verilator.
+  element during and after an in-field test.
 - Static neighborhood pattern test: its loop count is PARAM[1] (reset value 16), which
   software can change before a run. User programs with BG 5 or 6 are not run at the top
   level, and the large build's 8,192-word memory does not run ALG 9 in any test.
@@ -190,10 +190,9 @@ features are not built yet:
   proved by a SymbiYosys miter rather than eqy or mcy.
 - Formal proofs cover only the fuse controller and the repair chain (`make formal`, not in
   CI), and the fuse USED and BAD count properties are proved on the small build only.
-- Coverage runs the small build's top-level tests and eight unit tests. The large build's
-  coverage build did not finish within the runner's one-hour build limit. The set holds no
-  in-field test yet, so `hb_safe` (64.5% of lines) and `hb_safe_lane` (50.8%) are the least
-  covered files, and the branch figure (90.2%) is just over its target.
+- Coverage runs the small build's top-level tests and eleven unit tests. The large build's
+  coverage build did not finish within the runner's one-hour build limit, so its top-level
+  tests are not counted.
 - `make pnr` is not set up.
 - REFUSED of the register-access DR is checked only in the TAP unit test, because at
   20 MHz a full scan cannot overlap an access at the top level.
