@@ -335,7 +335,7 @@ needed changing for Verilator 5.052. They are best avoided in every testbench:
 The figures below are those of one ``make coverage`` run with four workers on the shared
 machine, which took 1,711 s and 3,438 CPU seconds, before the seven unit tests were marked
 -O0. The builds took about 2,900 of those CPU seconds, led by ``tb_tap`` (567, of which
-Verilator's own conversion took 245) and ``tb_sched`` (548), and the 86 runs about 500.
+Verilator's own conversion took 264) and ``tb_sched`` (548), and the 86 runs about 500.
 With the in-field tests in the set, ``hb_safe`` rose from 64.5% to 99.2% of its lines and
 ``hb_safe_lane`` from 50.8% to 99.2%.
 
