@@ -332,12 +332,13 @@ needed changing for Verilator 5.052. They are best avoided in every testbench:
   model of ``tb_safe_lane`` now keeps its own copy of the contents and counts the changed
   words itself.
 
-The figures below are those of one ``make coverage`` run with four workers on the shared
-machine, which took 1,711 s and 3,438 CPU seconds, before the seven unit tests were marked
--O0. The builds took about 2,900 of those CPU seconds, led by ``tb_tap`` (567, of which
-Verilator's own conversion took 264) and ``tb_sched`` (548), and the 86 runs about 500.
-With the in-field tests in the set, ``hb_safe`` rose from 64.5% to 99.2% of its lines and
-``hb_safe_lane`` from 50.8% to 99.2%.
+The figures below are those of the coverage step of one ``.ci/run`` from a clean clone,
+which ran beside the test step on the loaded machine and took 1,406 s and 2,645 CPU seconds.
+The builds took 2,136 of those CPU seconds and the 86 runs 498. The longest build, and the
+end of the step, is ``tb_tap`` (583 CPU seconds, 1,365 s), whose conversion by Verilator
+alone takes about 264 CPU seconds. The same step with the old set of 54 tests and -O2
+builds had taken 2,850 s on the same machine. With the in-field tests in the set,
+``hb_safe`` rose from 64.5% to 99.2% of its lines and ``hb_safe_lane`` from 50.8% to 99.2%.
 
 .. list-table::
    :header-rows: 1

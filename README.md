@@ -121,7 +121,7 @@ builds.
 ## Running the checks
 
 ```
-make ci        # lint, test, elab and coverage, as CI runs them
+make ci        # lint, test, elab and coverage side by side, as CI runs them
 make lint      # Verilator -Wall and slang on every build
 make test      # unit and top-level tests (python3 dv/run_tests.py)
 make elab      # synthesis-tool elaboration: no latch, loop, undriven or multiply driven net
@@ -131,8 +131,13 @@ make synth     # synthesis of the small and large builds at 80 MHz, slow corner 
 make formal    # proofs of unit properties on the small and large builds (not in CI)
 ```
 
-`.ci/run` (lint, test, elab and coverage from a clean clone) took 1,714 s on eight cores,
-of which lint, test and elab took about 12 minutes and coverage about 17.
+`.ci/run` runs lint, test, elab and coverage side by side from a clean clone. Each step
+writes its own log, which is printed whole when the step ends, and the last lines give each
+step's result with its wall and CPU seconds. On eight cores shared with other jobs (load
+average 30 to 45) it took 1,406 s and 6,727 CPU seconds (test 3,979, coverage 2,645, lint
+95, elab 7). The same afternoon, the steps run one after another took 3,991 s and 9,703 CPU
+seconds on the same machine, most of it a coverage build compiled with -O2.
+`make ci CI_STEPS="lint elab"` runs a chosen set of steps.
 `make test TEST_ARGS="-k marchc"` runs a subset, and `TEST_ARGS=--verilator` runs the same
 tests under Verilator. The tools, their versions and the step each one runs are listed in
 `tools/README.rst`.
