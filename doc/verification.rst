@@ -317,7 +317,10 @@ split it took 417 s (251 CPU seconds). A unit test may also ask for -O0
 after its name in ``dv/coverage/tests.txt``. The seven that do run for about a second, and
 -O0 roughly halves their builds (``tb_sched`` from 548 to 214 CPU seconds) while their runs
 stay within a few seconds. Optimization changes no counter, so the figures do not depend on
-it. The runner prints a ``BUILT`` line with the wall and CPU seconds of every build.
+it. ``tb_tap`` carries ``-fno-gate``, which turns off Verilator's gate pass. With the
+counters that pass took 390 of the 415 s of its conversion, and without it the conversion
+takes 12 CPU seconds and the run gives the same points and counts (both checked on one
+seed). The runner prints a ``BUILT`` line with the wall and CPU seconds of every build.
 
 The in-field unit testbenches first ran under the simulator only, and three habits of theirs
 needed changing for Verilator 5.052. They are best avoided in every testbench:
@@ -335,8 +338,8 @@ needed changing for Verilator 5.052. They are best avoided in every testbench:
 The figures below are those of the coverage step of one ``.ci/run`` from a clean clone,
 which ran beside the test step on the loaded machine and took 1,406 s and 2,645 CPU seconds.
 The builds took 2,136 of those CPU seconds and the 86 runs 498. The longest build, and the
-end of the step, is ``tb_tap`` (583 CPU seconds, 1,365 s), whose conversion by Verilator
-alone takes about 264 CPU seconds. The same step with the old set of 54 tests and -O2
+end of the step, was ``tb_tap`` (583 CPU seconds, 1,365 s), whose conversion by Verilator
+alone took about 264 CPU seconds, before it was given ``-fno-gate``. The same step with the old set of 54 tests and -O2
 builds had taken 2,850 s on the same machine. With the in-field tests in the set,
 ``hb_safe`` rose from 64.5% to 99.2% of its lines and ``hb_safe_lane`` from 50.8% to 99.2%.
 

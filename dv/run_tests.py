@@ -24,20 +24,24 @@ BUILD_DEFINES = {"large": "HB_BUILD_LARGE", "small": "HB_BUILD_SMALL"}
 print_lock = threading.Lock()
 
 # Coverage runs add counters to every build and keep one data file per test
-coverage = {"sources": [], "on": False, "fast": {}}
+coverage = {"sources": [], "on": False, "options": {}}
 
 # The counters make the generated C++ several times larger, and compiling it takes most of a
-# coverage run. Set-up code runs once and is left unoptimized, the rest gets -O1, and a unit
-# test that runs for a second or less can ask for -O0 in the coverage test names.
+# coverage run. Set-up code runs once and is left unoptimized, the rest gets -O1. A unit test
+# that runs for a second or less can ask for -O0 in the coverage test names, and one whose
+# conversion is slow for -fno-gate, which changes neither its points nor its counts.
 COVERAGE_OPT = {"fast": "-O1", "slow": "-O0", "global": "-O1"}
+COVERAGE_TEST_OPTIONS = ("-O0", "-O1", "-O2", "-fno-gate")
 
 
 def coverage_make(name=None):
     if not coverage["on"]:
         return []
-    fast = coverage["fast"].get(name, COVERAGE_OPT["fast"])
-    return ["-MAKEFLAGS", "OPT_FAST=" + fast, "-MAKEFLAGS", "OPT_SLOW=" + COVERAGE_OPT["slow"],
-            "-MAKEFLAGS", "OPT_GLOBAL=" + COVERAGE_OPT["global"]]
+    options = coverage["options"].get(name, [])
+    fast = ([option for option in options if option.startswith("-O")] or [COVERAGE_OPT["fast"]])[0]
+    return [option for option in options if option.startswith("-f")] + [
+        "-MAKEFLAGS", "OPT_FAST=" + fast, "-MAKEFLAGS", "OPT_SLOW=" + COVERAGE_OPT["slow"],
+        "-MAKEFLAGS", "OPT_GLOBAL=" + COVERAGE_OPT["global"]]
 
 
 def coverage_args(run_dir):
@@ -511,15 +515,17 @@ def main():
             print("0 passed, 1 failed")
             return 1
 
-        # A unit test may name the optimization of its own build, the top-level tests share one
-        wrong = [" ".join(fields) for fields in lines if len(fields) > 2 or (len(fields) == 2 and (
-            by_name[fields[0]].kind != "unit" or fields[1] not in ("-O0", "-O1", "-O2")))]
+        # A unit test may name options of its own build, the top-level tests share one
+        wrong = [" ".join(fields) for fields in lines if len(fields) > 1 and (
+            by_name[fields[0]].kind != "unit" or len(fields) > 3
+            or any(option not in COVERAGE_TEST_OPTIONS for option in fields[1:])
+            or len([option for option in fields[1:] if option.startswith("-O")]) > 1)]
         if wrong:
-            print("coverage lines other than a name or a unit test's name and -O0, -O1 or -O2: "
-                  + ", ".join(wrong))
+            print("coverage lines other than a name, or a unit test's name with at most one of "
+                  "-O0, -O1 and -O2 and -fno-gate: " + ", ".join(wrong))
             print("0 passed, 1 failed")
             return 1
-        coverage["fast"] = {fields[0]: fields[1] for fields in lines if len(fields) == 2}
+        coverage["options"] = {fields[0]: fields[1:] for fields in lines if len(fields) > 1}
         tests = [by_name[name] for name in names]
     if options.pattern:
         tests = [test for test in tests if options.pattern in test.name
