@@ -134,9 +134,10 @@ make formal    # proofs of unit properties on the small and large builds (not in
 `.ci/run` runs lint, test, elab and coverage side by side from a clean clone. Each step
 writes its own log, which is printed whole when the step ends, and the last lines give each
 step's result with its wall and CPU seconds. On eight cores shared with other jobs (load
-average 30 to 45) it took 1,406 s and 6,727 CPU seconds (test 3,979, coverage 2,645, lint
-95, elab 7). The same afternoon, the steps run one after another took 3,991 s and 9,703 CPU
-seconds on the same machine, most of it a coverage build compiled with -O2.
+average 20 to 45) it took 1,032 s and 6,542 CPU seconds (test 4,011, coverage 2,430, lint
+94, elab 7), so the test step now sets the time. The same afternoon, the steps run one after
+another took 3,991 s and 9,703 CPU seconds on the same machine, most of it a coverage build
+compiled with -O2.
 `make ci CI_STEPS="lint elab"` runs a chosen set of steps.
 `make test TEST_ARGS="-k marchc"` runs a subset, and `TEST_ARGS=--verilator` runs the same
 tests under Verilator. The tools, their versions and the step each one runs are listed in
