@@ -340,8 +340,9 @@ which ran beside the test step on the loaded machine and took 851 s and 2,430 CP
 The builds took 1,921 of those CPU seconds and the 86 runs 499. The longest builds are
 ``tb_tap`` (334 CPU seconds, 823 s) and ``tb_bira_lane`` (315, 785 s). Before ``tb_tap``
 was given ``-fno-gate`` it took 583 CPU seconds and 1,365 s, and the same step with the old
-set of 54 tests and -O2 builds had taken 2,850 s on the same machine. With the in-field tests in the set,
-``hb_safe`` rose from 64.5% to 99.2% of its lines and ``hb_safe_lane`` from 50.8% to 99.2%.
+set of 54 tests and -O2 builds had taken 2,850 s on the same machine. With the in-field
+tests in the set, ``hb_safe`` rose from 64.5% to 99.2% of its lines and ``hb_safe_lane``
+from 50.8% to 99.2%.
 
 .. list-table::
    :header-rows: 1
