@@ -48,7 +48,7 @@ SLANG_FLAGS := --top $(TOP) $(addprefix --top ,$(UNIT_TOPS)) -Wextra -Wunused -W
 # The steps run side by side under make -j, each into its own log, and every step runs
 # whatever another one gives. A log is printed whole when its step ends, under a lock so
 # that two logs never mix. The times are wall and CPU seconds of the step and its children.
-CI_STEPS ?= lint test elab coverage
+CI_STEPS ?= lint test elab coverage formal mutants
 CI_DIR := $(BUILD_DIR)/ci
 
 .PHONY: $(addprefix ci-,$(CI_STEPS))
