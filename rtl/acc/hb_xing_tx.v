@@ -113,7 +113,6 @@ module hb_xing_tx (
       tx_armed_q  <= 1'b0;
       tx_req_q    <= 1'b0;
       tx_req_d1_q <= 1'b0;
-      tx_echo_q   <= 1'b0;
     end else begin
       if (!tx_ack_sync) tx_armed_q <= 1'b1;
 
@@ -121,11 +120,21 @@ module hb_xing_tx (
       else if (tx_done | tx_abort) tx_req_q <= 1'b0;
 
       tx_req_d1_q <= tx_req_q;
-
-      // The echo of a lost link falls two cycles after the request, so the receiver
-      // always sees the withdrawn request low before it brings the link back up.
-      tx_echo_q   <= tx_link_sync | tx_req_q | tx_req_d1_q;
     end
+  end
+
+  // Echo
+  // The echo of a lost link falls two cycles after the request, so the receiver always sees
+  // the withdrawn request low before it brings the link back up. A BIST reset sets the echo
+  // at once and holds it until two edges after the release, when the link synchronizer
+  // holds only samples taken since the reset. Otherwise a receiver leaving a reset shorter
+  // than our clock period could raise its link on an old echo while we still see the link
+  // up from before that reset.
+  wire tx_echo_rst_n = rst_n & tx_far_rst_n;
+
+  always @(posedge clk or negedge tx_echo_rst_n) begin
+    if (!tx_echo_rst_n) tx_echo_q <= 1'b1;
+    else tx_echo_q <= tx_link_sync | tx_req_q | tx_req_d1_q;
   end
 
   // Payload, no reset
