@@ -34,6 +34,12 @@ module hb_xing_chk #(
   always @(posedge tx_clk) if (tx_load) loads <= loads + 1;
   always @(posedge rx_clk) if (rx_first_sight) seen <= loads;
 
+  // The latched request that the last acknowledge was raised for. It is taken on the
+  // acknowledge itself, because a BIST reset can drop it between two edges of clk.
+  int acked;
+  initial acked = -1;
+  always @(posedge xing_ack) acked <= seen;
+
 
   // Sender side
   a_req_held_until_ack :
@@ -104,6 +110,9 @@ module hb_xing_chk #(
 
   a_done_own_request :
   assert property (@(posedge tx_clk) disable iff (!tx_rst_n) xing_req && tx_ack_sync |-> seen == loads);
+
+  a_response_for_waiting :
+  assert property (@(posedge tx_clk) disable iff (!tx_rst_n) xing_req && tx_ack_sync |-> acked == loads);
 
   // Bounded legs: the receiver holds a new request within 3 of its edges, and the sender sees
   // the acknowledge within 2 of its own
