@@ -102,12 +102,8 @@ $(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
 # Formal proofs of unit properties, one SymbiYosys task each, run in parallel. A task is
 # named by its job and task (fv_fuse.large) and its job file is found under dv/unit.
 FORMAL_TASKS := fv_fuse.small fv_fuse.large fv_fuse.large_counts fv_rchain.small fv_rchain.large \
-  fv_log.tiny fv_xing.steady fv_xing.hold fv_sched.small fv_safe.tiny fv_port.direct \
-  fv_port.staged
-# fv_xing.resets fails: a reset of the BIST domain shorter than one sender clock period can
-# hand a withdrawn request's response to the next request (doc/verification.rst, Formal
-# proofs). It stays out of the list until the crossing is fixed, and runs with
-# make formal FORMAL_TASKS=fv_xing.resets.
+  fv_log.tiny fv_xing.steady fv_xing.resets fv_xing.hold fv_sched.small fv_safe.tiny \
+  fv_port.direct fv_port.staged
 FORMAL_PARALLEL ?= 8
 FORMAL_TIMEOUT ?= 900
 

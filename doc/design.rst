@@ -161,6 +161,22 @@ short pulse is never missed. While that copy says the BIST domain is up but the 
 not back yet, the front end holds the access (APB wait states, TAP BUSY) instead of
 refusing it.
 
+The echo has to describe what the sender saw after the reset, not before it. The output
+of that reset synchronizer therefore also sets the echo flop asynchronously, and keeps it
+high until two sender edges after ``rst_n`` rises. The sender's own reset sets it too. The receiver cannot raise its link
+while the echo is high, so both samples that the sender's link synchronizer takes in that
+time show the link low, and the first low echo that the receiver can see is based on
+them. Without this, a BIST reset shorter than one ``pclk`` or ``tck`` period could end
+with the receiver raising its link on an echo from before the reset, while the sender
+still showed the link up from before it. For example, the sender could load a request on
+that old view, withdraw it when the drop reached its synchronizer, and then take the
+receiver's acknowledge of the withdrawn request for its next one. The echo only feeds the
+receiver's synchronizer, so setting it asynchronously puts no reset edge into any sender
+flop's logic. By our count the link now comes up after a BIST reset at most about one
+sender cycle later than the echo alone would allow, and no later when the BIST clock is the
+slower one. An access started right after the release takes that as extra wait states or
+polls, as the specification allows.
+
 Sessions
 --------
 

@@ -336,11 +336,16 @@ state the proof must cover stays small. The other tasks take a shipped build's
        withdrawn; the receiver holds a new request within 3 of its clock edges, and the
        sender drops the request within 3 of its edges after the acknowledge rose
      - ``hb_xing_chk``: a_latched_once, a_payload_delivered, a_done_own_request,
-       a_seen_within_3, a_ack_within_2
-   * - ``fv_xing.hold``
-     - as ``steady``, with either domain free to reset again at any time
+       a_response_for_waiting, a_seen_within_3, a_ack_within_2
+   * - ``fv_xing.resets``
+     - as ``steady``, with either domain free to reset again at any time and for any
+       length of time
      - every done carries the response of its own request
-     - ``hb_xing_chk``: a_done_own_request
+     - ``hb_xing_chk``: a_done_own_request, a_response_for_waiting
+   * - ``fv_xing.hold``
+     - as ``resets``, with every BIST-domain reset lasting at least one sender cycle
+     - every done carries the response of its own request
+     - ``hb_xing_chk``: a_done_own_request, a_response_for_waiting
    * - ``fv_sched.small``
      - small build's memory table, WDOG below 16
      - the in-field claim is granted only to a free engine and never with an accepted
@@ -454,6 +459,12 @@ copy. Every run below ended FAIL with a counterexample on the property named.
    * - ``fv_xing.hold``
      - the acknowledge ignores ``rx_withdrawn_q``
      - the done carries its own response
+   * - ``fv_xing.resets``
+     - the acknowledge ignores ``rx_withdrawn_q``
+     - the done carries its own response
+   * - ``fv_xing.resets``
+     - the echo is not set by the BIST reset (the sender as it was before the fix below)
+     - the done carries its own response
    * - ``fv_sched.small``
      - the claim is granted whatever the owner
      - a grant only to a free engine
@@ -529,10 +540,8 @@ opened over a low grant. On
 because 4 steps from reset are too few to reach them and the induction step then fails.
 ``make formal`` counts that as a failure.
 
-The crossing with free resets (``fv_xing.resets``) fails, so it is left out of
-``FORMAL_TASKS`` and runs with ``make formal FORMAL_TASKS=fv_xing.resets``. The
-counterexample needs resets of the BIST domain that start and end between two sender clock
-edges:
+The crossing task with free resets (``fv_xing.resets``) first failed. Its counterexample
+needed resets of the BIST domain that start and end between two sender clock edges:
 
 #. A short reset of the BIST domain drops the receiver's link while the sender's
    synchronized copy of the link still shows an older level. After the reset the receiver
@@ -547,10 +556,20 @@ edges:
    released. It takes the acknowledge of A as its own and completes B with A's response,
    and the receiver then serves B's payload with no request waiting for it.
 
-By the specification B is served normally with its own response. With the BIST-domain
-reset held for at least one sender cycle (``fv_xing.hold``) the property is proved, so
-the case needs a reset pulse shorter than one ``pclk`` or ``tck`` period. The RTL is not
-changed here.
+By the specification B is served normally with its own response. The sender now sets its
+echo from the BIST reset pin through its far-reset synchronizer (see Clock crossings in
+the design notes), so the receiver never raises its link on an echo from before its own
+reset. With that change all three ``fv_xing`` tasks are proved, and ``fv_xing.resets``
+is part of ``FORMAL_TASKS``. It took between 11 s and 19 s in runs beside one or two other
+tasks, and the whole-target timings above were taken before it was added.
+
+To make sure the proof is not won by a crossing that never completes after a short reset,
+a copy of the harness under ``build`` added two cover statements, and ``smtbmc`` reached
+both: a done after a BIST-domain reset pulse that no sender edge sampled (step 31), and a
+done after two such pulses (step 32). The checker rule a_response_for_waiting was checked
+the same way. Written as an immediate assertion in a copy of the harness, with the
+harness's own done assertion taken out, it failed on the sender from before the fix and
+was proved on the fixed one, in ``resets`` and in ``hold``.
 
 Coverage
 --------

@@ -189,11 +189,8 @@ features are not built yet:
   proved by a SymbiYosys miter rather than eqy or mcy.
 - `make formal` (not yet in CI) proves the fuse controller, the repair chain, the log, the
   crossing, the scheduler's ownership and watchdog rules and the in-field window rules,
-  most of them at small sizes. The crossing task with free resets (`fv_xing.resets`) fails
-  and is kept out of the default list: a reset of the BIST domain shorter than one `pclk`
-  or `tck` period can hand a withdrawn request's response to the next request
-  (`doc/verification.rst`, Formal proofs). The fuse busy-wait before a pulse and the
-  in-field release bound are not proved.
+  most of them at small sizes. The fuse busy-wait before a pulse and the in-field release
+  bound are not proved.
 - Coverage runs the small build's top-level tests and eight unit tests. The large build's
   coverage build did not finish within the runner's one-hour build limit. The set holds no
   in-field test yet, so `hb_safe` (64.5% of lines) and `hb_safe_lane` (50.8%) are the least
