@@ -110,7 +110,7 @@ is `doc/design.rst`, and the verification environment is described in
 | repair target end to end at the top level (fuses, chain, retest) | 99% of the maps that the exhaustive allocator repairs | 15 of 16 (large build, 32 maps) and 14 of 14 (small build, 32 maps, through the fuses and a second power-on), no false repair | `make test` (`repair_maps_*`) |
 | repair broadcast, start to done | at most 2 sum(LEN)+16 cycles | 1,814 cycles (large, sum(LEN) 904), 134 (small, sum(LEN) 64) | `make test` (`tb_rchain*`) |
 | line and branch coverage of the RTL (small build top level and eleven unit tests) | 90% | 99.6% of lines (2,586 of 2,597), 98.3% of branches (1,085 of 1,104) | `make coverage` |
-| mutation table, 30 one-line faults | every fault killed or proved equivalent, at most two waived | 21 killed, 2 proved equivalent, 2 waived, 5 survived | `make mutants` |
+| mutation table, 30 one-line faults shared among the units by size | every fault killed or proved equivalent, at most two waived | 24 killed, 4 proved equivalent, 2 waived, 0 survived | `make mutants` |
 | worst setup slack at 80 MHz, slow corner, small build | 0 or more | +2.25 ns, 61,191 cells (in the watchdog counter) | `make synth` |
 | worst setup slack at 80 MHz, slow corner, large build | 0 or more | -2.59 ns, 312,758 cells (in `hb_bira_lane`, see the known issues) | `make synth` |
 | small build laid out whole: unrouted nets, router DRC violations, ports without delay | 0 | 0, 0 and 0 (83,459 cells, 1,340,292 um2 of cells on a 1,502 um square die) | `make pnr` (`pnr-small`) |
@@ -137,15 +137,15 @@ result) and large8's 19 minutes. The equivalence proofs of the routed netlists t
 ## Running the checks
 
 ```
-make ci        # lint, test, elab and coverage side by side, as CI runs them
+make ci        # lint, test, elab, coverage, formal and mutants side by side, as CI runs them
 make lint      # Verilator -Wall and slang on every build
 make test      # unit and top-level tests (python3 dv/run_tests.py)
 make elab      # synthesis-tool elaboration: no latch, loop, undriven or multiply driven net
 make coverage  # line and branch coverage under Verilator against 90%
-make mutants   # the deliberate test bugs of dv/mutants.txt, each on a copy of the tree (not in CI)
+make mutants   # the deliberate test bugs of dv/mutants.txt, each on a copy of the tree
 make synth     # synthesis of the small and large builds at 80 MHz, slow corner (not in CI)
 make pnr       # layout of the small and large8 builds with sign-off checks, equivalence and gate-level runs (not in CI)
-make formal    # SymbiYosys proofs of unit properties, in parallel (not in CI yet)
+make formal    # SymbiYosys proofs of unit properties, in parallel
 ```
 
 `.ci/run` runs lint, test, elab and coverage side by side from a clean clone. Each step
@@ -201,14 +201,16 @@ features are not built yet:
   self-test), and the small build's column-mux-16 memory (8,192 words) is left to the large
   build's lines. Retention faults whose time falls between the predictions with and without
   a 64-cycle element gap are only checked to lie in that bracket.
-- The mutation table has 5 survivors (a TAP GO while busy overwriting the pending access,
-  the IR reset value, the fuse busy-wait time-out, the log free-request reset value and a
-  read-back that ignores bit 0), each with the test that would kill it in
-  `doc/verification.rst`, so `make mutants` fails and is not in CI. One equivalence is
-  proved by a SymbiYosys miter rather than eqy or mcy.
-- `make formal` (not yet in CI) proves the fuse controller, the repair chain, the log, the
-  crossing, the scheduler's ownership and watchdog rules and the in-field window rules,
-  most of them at small sizes. The fuse busy-wait before a pulse and the in-field release
+- The four equivalent rows of the mutation table are faults in reset values, which eqy
+  cannot take, so they are proved by SymbiYosys miters of the clean and faulty module. Two of
+  them (in `hb_seq` and `hb_lane`) prove only the logic that the faulty register reaches
+  within a cycle, with a structural check that nothing else differs
+  (`doc/verification.rst`, Mutation table). Both waivers are used: a crossing abort that
+  costs 0 to 2 extra wait states, and the ERR.PORT memory index, which no correct block
+  reaches.
+- `make formal` proves the fuse controller, the repair chain, the log, the crossing, the
+  memory port's mode mux, the scheduler's ownership and watchdog rules and the in-field
+  window rules, most of them at small sizes. The fuse busy-wait before a pulse and the in-field release
   bound are not proved.
 - Coverage runs the small build's top-level tests and eleven unit tests. The large build's
   coverage build did not finish within the runner's one-hour build limit, so its top-level
