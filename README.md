@@ -172,15 +172,17 @@ features are not built yet:
   designs were measured: the first covering ordering (92.0% on the same maps) and the
   ordering with the fewest spares, mixed kinds first (93.6%). Closing the gap needs the
   spare rows and columns tested before they are given out.
-- The large build misses 80 MHz (-2.59 ns now, best -2.36 ns, `make synth`). The worst
+- The large build misses 80 MHz (-2.59 ns, best -2.36 ns, `make synth`). The worst
   paths run through the single-cycle update step of `hb_bira_lane` (the new-column and
   new-row registers and the fail store), which meets the clock when one lane is synthesized
-  alone. Two designs were measured: the single-cycle step, and a step with an early compare
+  alone. Three designs were measured: the single-cycle step, a step with an early compare
   stage, forwarding and registered store equalities (-2.39 to -3.03 ns over six variants,
-  17,000 to 53,000 more cells), so the miss is listed with its best figure. The next design
-  to try runs the re-check after a spare is granted as a step of its own, behind a queue of
-  about four fails, which changes which spare number takes which target in rare cases. The
-  small build meets timing.
+  17,000 to 53,000 more cells), and a step whose re-checks after a new spare and whose kept
+  cells take steps of their own behind a queue of six words, with a copy of the table taken
+  at the clear and registered store relations (-1.29 ns, best -1.09 ns, 58,000 more cells).
+  The third design is not in the block, because it made the large build's simulation about
+  four times slower (`fault_campaign_large_1`: 291 CPU seconds against 68) and still misses
+  the clock. The small build meets timing.
 - The 32 lane analysis units take about 138,000 of the large build's cells, most of it the
   fail store's pairwise compares and counts.
 - `hb_rchain` reads the repair table while it shifts. The scheduler never writes the table
