@@ -203,7 +203,7 @@ bit that a memory captures.
    * - test
      - what it checks
    * - ``tb_fuse``, ``tb_fuse_small``
-     - blank fuses, good records, every kind of bad record the build can hold, duplicates, a full array, a second load request, allocator writes, appends with the exact pulse and read order, busy at 255 and 256 cycles and stuck, an append that meets a macro still busy from a time-out (its time-out counted from the command), a left-over busy that holds the first pulse of an append for 224 cycles, a weak bit in each word and in the commit field, a weak bit 0 in each word, a stray record behind the blank one, no free record, a reset during each of the 22 pulses of a record followed by a new load, twelve random rounds of loads, allocations and appends with faults, each checked by a reload, REPAIR window reads and FUSE_STATUS
+     - blank fuses, good records, every kind of bad record the build can hold, duplicates, a full array, a second load request, allocator writes, appends with the exact pulse and read order, busy at 255 and 256 cycles and stuck, an append that meets a macro still busy from a time-out (its time-out counted from the command, the record left blank and not counted, and every fused entry found again by the next load), a left-over busy that holds the first pulse of an append for 224 cycles, a weak bit in each word and in the commit field, a weak bit 0 in each word, a stray record behind the blank one, no free record, a reset during each of the 22 pulses of a record followed by a new load, twelve random rounds of loads, allocations and appends with faults, each checked by a reload, REPAIR window reads and FUSE_STATUS
    * - ``tb_rchain``, ``tb_rchain_small``
      - the bit stream of both shifts against the specified order, one update then one capture, every repair register after the update, a clean readback, a flipped or stuck bit in one memory and faults in two memories against the memory of the first mismatching bit, a reset inside a broadcast, back-to-back broadcasts and the cycle bound
 
@@ -399,7 +399,8 @@ The count proofs of the fuse controller need facts about the load walk that the 
 not find on the large table within several minutes, so the harness states them as lemmas and
 proves them with the counts: before the table is loaded USED equals the index of the
 record being read, and it is zero while the controller is idle, the load states occur
-only before the table is loaded and the append states only after. These lemmas name
+only before the table is loaded and the append states only after, and during an append it
+is the record index plus one once the record has had its first pulse. These lemmas name
 internal registers and have no checker rule. With them 4-induction closes the large build
 in under a minute, and the table rules of the large build are proved by
 ``fv_fuse.large`` on their own.
