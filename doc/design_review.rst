@@ -110,3 +110,34 @@ held for the plan as written. They are numbered on from the first review.
      - high
      - There is one repair table and no lane copy is written back. An append is refused unless the engine is free and the fuse controller idle, a run is refused while the fuse controller or the chain is busy, and a command write with two commands is refused.
      - ``repair_cmds`` (refused append during a run, refused start during an append, two commands in one write), ``tb_sched``.
+
+Cases found while building
+--------------------------
+
+Three more cases came up from proofs and tests written after the reviews. They changed the
+design, so they are kept here with the same columns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-17
+     - ``rst_n`` is released a few picoseconds before a rising ``clk`` edge. Units that take the pin directly leave reset on that edge or the next one depending on the flop, so the scheduler can start the power-on sequence one cycle before the register file or a lane leaves reset.
+     - medium
+     - One reset synchronizer in ``hb_top`` drives every BIST-domain unit and the register file. Only the crossing senders see the pin, so they can refuse accesses as soon as it falls.
+     - ``domain_reset_phase`` (release at six phases around a ``clk`` edge), ``hb_rst_chk``.
+   * - DR-18
+     - A reset of the BIST domain shorter than one ``pclk`` or TCK period. The receiver raises its link again on an echo that the sender sent before the reset, the sender withdraws a request that the receiver still serves, and the next access completes with that request's response.
+     - high
+     - The sender's echo is set by the BIST reset through the sender's own synchronizer of it and held until its link synchronizer holds only samples taken after the reset.
+     - ``fv_xing.resets`` (free resets, every sender and receiver clock ratio), ``a_response_for_waiting`` of ``hb_xing_chk``.
+   * - DR-19
+     - A fuse append meets a macro still busy from an earlier time-out and stops before its first pulse. The record was counted as used but stays blank, a later append writes behind it, and the next power-on load stops at the blank record, so the later fused repair is lost.
+     - high
+     - A record counts as used from its first pulse. One stopped before any pulse stays blank and free, and the next append starts there again.
+     - ``tb_fuse`` (append while the macro stays busy, the next append, and a reload that finds every fused entry), ``fv_fuse``.
