@@ -127,7 +127,7 @@ design, so they are kept here with the same columns.
      - fix
      - covered by
    * - DR-17
-     - ``rst_n`` is released a few picoseconds before a rising ``clk`` edge. Units that take the pin directly leave reset on that edge or the next one depending on the flop, so the scheduler can start the power-on sequence one cycle before the register file or a lane leaves reset.
+     - ``rst_n`` is released a few picoseconds before a rising ``clk`` edge. Units that take the pin directly leave reset on that edge or the next one, depending on each flop's recovery time, so flops of one domain can leave reset a cycle apart, and the register file, behind a synchronizer of its own, two cycles after the others.
      - medium
      - One reset synchronizer in ``hb_top`` drives every BIST-domain unit and the register file. Only the crossing senders see the pin, so they can refuse accesses as soon as it falls.
      - ``domain_reset_phase`` (release at six phases around a ``clk`` edge), ``hb_rst_chk``.
