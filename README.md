@@ -235,5 +235,8 @@ features are not built yet:
   resets and the clock crossings are not checked there.
 - The layout's design rules are checked by the router only. The PDK's KLayout DRC and LVS
   decks are not run on the GDS, and the pins are placed by the flow in no fixed order.
+- `tb_log` and `tb_log_large` fail under Verilator ("lane N access with no element"),
+  while they pass in the simulator, so they are not in the coverage set. The cause has not
+  been found.
 - REFUSED of the register-access DR is checked only in the TAP unit test, because at
   20 MHz a full scan cannot overlap an access at the top level.
