@@ -213,7 +213,10 @@ FORMAL_TASKS := fv_fuse.small fv_fuse.large fv_fuse.large_counts fv_rchain.small
   fv_log.tiny fv_xing.steady fv_xing.resets fv_xing.hold fv_sched.small fv_safe.tiny \
   fv_port.direct fv_port.staged
 FORMAL_PARALLEL ?= 8
-FORMAL_TIMEOUT ?= 900
+# Each process of a task may use 900 CPU seconds, so a machine loaded by the other CI steps
+# does not turn a slow proof into a failure. The wall-clock limit only stops a hang.
+FORMAL_CPU_LIMIT ?= 900
+FORMAL_TIMEOUT ?= 3600
 
 .PHONY: $(addprefix formal-,$(FORMAL_TASKS))
 
@@ -236,7 +239,7 @@ $(addprefix formal-,$(FORMAL_TASKS)): formal-%:
 	depth=$$(sed -n -e 's/^depth *//p' -e "s/^$$task: *depth *//p" $$job | tail -n 1); \
 	mkdir -p $(FORMAL_DIR); log=$(CURDIR)/$(FORMAL_DIR)/$$name.$$task.log; \
 	start=$$(date +%s); rc=0; \
-	(cd $$(dirname $$job) && timeout $(FORMAL_TIMEOUT) \
+	(cd $$(dirname $$job) && ulimit -t $(FORMAL_CPU_LIMIT) && timeout $(FORMAL_TIMEOUT) \
 	  sby -f $$name.sby -d $(CURDIR)/$(FORMAL_DIR)/$${name}_$$task $$task) > $$log 2>&1 || rc=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
 	result=$$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' $$log | tail -n 1); \
@@ -246,6 +249,7 @@ $(addprefix formal-,$(FORMAL_TASKS)): formal-%:
 	else \
 	  tail -n 20 $$log; \
 	  if [ $$rc -eq 124 ]; then why="timed out after $(FORMAL_TIMEOUT) s"; \
+	  elif grep -q 'CPU time limit\|Killed\|SIGXCPU' $$log; then why="over $(FORMAL_CPU_LIMIT) CPU seconds"; \
 	  else why="$${result:-no result}"; fi; \
 	  echo "formal $$name $$task: failed ($$bound, $$why, $$seconds s)"; exit 1; \
 	fi

@@ -903,6 +903,23 @@ HB_TB_TEST(safe_fault) {
     } else {
       timed_fault fault;
       uint32_t at = static_cast<uint32_t>(env.rng() % (n / 2 + 1));
+      // A coupling fault is one that the element catches only when its aggressor is swept
+      // before its victim and the fault appears before the aggressor's step, so the pair is
+      // ordered for the element's direction (elements 3 and 4 count down) and the fault
+      // placed ahead of the aggressor
+      if (one.kind == hb_fault_kind::coupling_inversion ||
+          one.kind == hb_fault_kind::coupling_idempotent) {
+        uint32_t first = static_cast<uint32_t>(env.rng() % n);
+        uint32_t second = static_cast<uint32_t>(env.rng() % (n - 1));
+        if (second >= first) second++;
+        bool down = one.element == 3 || one.element == 4;
+        uint32_t aggressor = down ? std::max(first, second) : std::min(first, second);
+        uint32_t victim = down ? std::min(first, second) : std::max(first, second);
+        uint32_t aggressor_step = down ? n - 1 - aggressor : aggressor;
+        addr = model.order()[victim];
+        other = model.order()[aggressor];
+        at = static_cast<uint32_t>(env.rng() % (aggressor_step + 1));
+      }
       fault.op = static_cast<uint64_t>(ops_before(env, mem, true, stop_of(one.element, at)));
       hb_fault_kind kind = one.kind;
       fault.make = [kind, addr, other, bit, other_bit](const hb_mem_model& mem_now) {
