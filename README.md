@@ -109,14 +109,14 @@ is `doc/design.rst`, and the verification environment is described in
 | repair target on the analysis lanes and the allocator, 2,000 seeded maps per build with their retest passes | 99% of the maps that the exhaustive allocator repairs | 2,476 of 2,557 (96.8%): 1,182 of 1,263 (93.6%) on the large build and 1,294 of 1,294 on the small one, no false repair | `make test` (`bira_maps_*`) |
 | repair target end to end at the top level (fuses, chain, retest) | 99% of the maps that the exhaustive allocator repairs | 15 of 16 (large build, 32 maps) and 14 of 14 (small build, 32 maps, through the fuses and a second power-on), no false repair | `make test` (`repair_maps_*`) |
 | repair broadcast, start to done | at most 2 sum(LEN)+16 cycles | 1,814 cycles (large, sum(LEN) 904), 134 (small, sum(LEN) 64) | `make test` (`tb_rchain*`) |
-| line and branch coverage of the RTL (small build top level and eleven unit tests) | 90% | 99.6% of lines (2,586 of 2,597), 98.3% of branches (1,085 of 1,104) | `make coverage` |
+| line and branch coverage of the RTL (small build top level and eleven unit tests) | 90% | 99.6% of lines (2,590 of 2,601), 98.4% of branches (1,090 of 1,108) | `make coverage` |
 | mutation table, 30 one-line faults shared among the units by size | every fault killed or proved equivalent, at most two waived | 24 killed, 4 proved equivalent, 2 waived, 0 survived | `make mutants` |
 | worst setup slack at 80 MHz, slow corner, small build | 0 or more | +2.25 ns, 61,191 cells (in the watchdog counter) | `make synth` |
 | worst setup slack at 80 MHz, slow corner, large build | 0 or more | -2.59 ns, 312,758 cells (in `hb_bira_lane`, see the known issues) | `make synth` |
-| small build laid out whole: unrouted nets, router DRC violations, ports without delay | 0 | 0, 0 and 0 (83,459 cells, 1,340,292 um2 of cells on a 1,502 um square die) | `make pnr` (`pnr-small`) |
-| the same, worst setup and hold slack, slow and fast corners, every clock | 0 or more | setup +2.44 ns (slow) and +2.69 ns (fast) on `clk`, hold +0.72 ns (slow) and +0.14 ns (fast) on `clk` | `make pnr` (`pnr-small`) |
-| large build reduced to eight memories (large8): unrouted nets, router DRC violations, ports without delay | 0 | 0, 0 and 0 (159,994 cells, 2,307,752 um2 of cells on a 1,989 um square die) | `make pnr` (`pnr-large8`) |
-| the same, worst setup and hold slack, slow and fast corners, every clock | 0 or more | setup +0.88 ns (slow, in `hb_bira_lane`) and +2.61 ns (fast) on `clk`, hold +0.62 ns (slow) and +0.14 ns (fast) on `clk` | `make pnr` (`pnr-large8`) |
+| small build laid out whole: unrouted nets, router DRC violations, ports without delay | 0 | 0, 0 and 0 (83,280 cells, 1,337,456 um2 of cells on a 1,504 um square die) | `make pnr` (`pnr-small`) |
+| the same, worst setup and hold slack, slow and fast corners, every clock | 0 or more | setup +2.43 ns (slow) and +2.69 ns (fast) on `clk`, hold +0.71 ns (slow) and +0.15 ns (fast) on `clk` | `make pnr` (`pnr-small`) |
+| large build reduced to eight memories (large8): unrouted nets, router DRC violations, ports without delay | 0 | 0, 0 and 0 (157,545 cells, 2,299,333 um2 of cells on a 1,988 um square die) | `make pnr` (`pnr-large8`) |
+| the same, worst setup and hold slack, slow and fast corners, every clock | 0 or more | setup +0.62 ns (slow, in `hb_bira_lane`) and +2.59 ns (fast) on `clk`, hold +0.72 ns (slow) and +0.16 ns (fast) on `clk` | `make pnr` (`pnr-large8`) |
 | routed netlist against the RTL, both builds | proved equal | proved for both | `make pnr` |
 | synthesized small netlist, one top-level test | pass | `regs_reset_small` passes | `make pnr` (`pnr-small`) |
 | synthesized netlists from unknown state, control outputs after reset | every one known | all 46 known on every cycle from the fourth cycle of reset to 200 cycles after it, both builds | `make pnr` |
@@ -127,12 +127,12 @@ against `clk`, because the write crosses into the BIST domain. Five seeds of
 
 The synthesis figures are the synthesis tool's own estimate with the technology LEF. The
 layout figures are the router's, on parasitics extracted from the routed wires. In the
-layout the TCK and PCLK domains have more than 5 ns of setup slack and 0.18 ns or more of
+layout the TCK and PCLK domains have more than 6 ns of setup slack and 0.2 ns or more of
 hold slack in both builds. Per-corner figures of every clock are in
-`build/pnr/<build>/summary.txt` after a run. On four cores of a machine that other jobs were
-loading, the small build's layout took 18 minutes (24 on an earlier run with the same
-result) and large8's 19 minutes. The equivalence proofs of the routed netlists took
-12 minutes (small) and 12 to 25 minutes (large8, two runs).
+`build/pnr/<build>/summary.txt` after a run. On two cores of a machine that a CI run was
+loading at the same time, the small build's layout took 7 minutes and large8's 23, and each
+whole call (synthesis, layout, checks, equivalence, gate-level and reset runs) took 22
+minutes (small) and 43 minutes (large8).
 
 ## Running the checks
 
@@ -148,13 +148,13 @@ make pnr       # layout of the small and large8 builds with sign-off checks, equ
 make formal    # SymbiYosys proofs of unit properties, in parallel
 ```
 
-`.ci/run` runs lint, test, elab and coverage side by side from a clean clone. Each step
-writes its own log, which is printed whole when the step ends, and the last lines give each
-step's result with its wall and CPU seconds. On eight cores shared with other jobs (load
-average 20 to 45) it took 1,032 s and 6,542 CPU seconds (test 4,011, coverage 2,430, lint
-94, elab 7), so the test step now sets the time. The same afternoon, the steps run one after
-another took 3,991 s and 9,703 CPU seconds on the same machine, most of it a coverage build
-compiled with -O2.
+`.ci/run` runs lint, test, elab, coverage, formal and mutants side by side from a clean
+clone. Each step writes its own log, which is printed whole when the step ends, and the last
+lines give each step's result with its wall and CPU seconds. From a clean clone with an
+empty HOME, on eight cores that a layout run was also using, it took 1,162 s: test 912 s
+(3,822 CPU seconds), coverage 814 s (2,262), lint 929 s (91), elab 265 s (7), formal 977 s
+(301) and mutants 1,162 s (1,016). The mutation table sets the time, and every step waits
+for cores, so the wall times are much longer than the CPU times.
 `make ci CI_STEPS="lint elab"` runs a chosen set of steps.
 `make test TEST_ARGS="-k marchc"` runs a subset, and `TEST_ARGS=--verilator` runs the same
 tests under Verilator. The tools, their versions and the step each one runs are listed in
@@ -220,13 +220,13 @@ features are not built yet:
 - `make pnr` lays out the small build whole although it has more than 40,000 cells, as
   the requirements ask for that build, and the large build only reduced to eight memories
   (`rtl/large8.f`). The full large build is synthesized and timed by `make synth` alone.
-- The large8 layout meets 80 MHz (+0.88 ns at the slow corner) although its synthesis
-  estimate misses it by 1.91 ns in the same `hb_bira_lane` paths that the large build
+- The large8 layout meets 80 MHz (+0.62 ns at the slow corner) although its synthesis
+  estimate misses it by 2.11 ns in the same `hb_bira_lane` paths that the large build
   misses, so the large build's miss is not settled by the layout figure.
-- Hold repair at the fast corner adds many delay cells: 13,076 in the small build and
-  18,872 in large8, against a hold target of 0.2 ns that the flow repairs to. The routed
-  hold slack at the fast corner is +0.14 ns on `clk` in both builds, so under the 0.2 ns
-  target but not negative.
+- Hold repair at the fast corner adds many delay cells (13,076 in the small build and
+  18,872 in large8 on an earlier run of the same config), against a hold margin of 0.2 ns
+  that the flow repairs to. The routed hold slack at the fast corner is +0.15 ns (small) and
+  +0.16 ns (large8) on `clk`, so under that margin but not negative.
 - The gate-level top-level test runs on the small build only, because the C++ testbench
   has no table for large8. The reset run from unknown state holds `por_en` low, so the
   power-on sequence is not started from an unknown state.
