@@ -639,8 +639,10 @@ needed changing for Verilator 5.052. They are best avoided in every testbench:
   model of ``tb_safe_lane`` now keeps its own copy of the contents and counts the changed
   words itself.
 
-The figures below are those of the coverage step of one ``.ci/run`` from a clean clone,
-which ran beside the test step on the loaded machine and took 851 s and 2,430 CPU seconds.
+The figures below are those of the coverage step of the landing's ``.ci/run`` from a clean
+clone, which ran beside the other steps and took 814 s and 2,262 CPU seconds. The build and
+run times that follow are from an earlier run of the same set, which took 851 s and 2,430
+CPU seconds.
 The builds took 1,921 of those CPU seconds and the 86 runs 499. The longest builds are
 ``tb_tap`` (334 CPU seconds, 823 s) and ``tb_bira_lane`` (315, 785 s). Before ``tb_tap``
 was given ``-fno-gate`` it took 583 CPU seconds and 1,365 s, and the same step with the old
@@ -673,20 +675,20 @@ from 50.8% to 99.2%.
      - 129 of 130 (99.2%)
      - 71 of 72 (98.6%)
    * - ``rtl/repair/hb_fuse.v``
-     - 227 of 229 (99.1%)
-     - 61 of 62 (98.4%)
+     - 230 of 232 (99.1%)
+     - 63 of 64 (98.4%)
    * - ``rtl/repair/hb_rchain.v``
      - 113 of 115 (98.3%)
      - 28 of 29 (96.6%)
    * - ``rtl/safe/hb_safe.v``
      - 249 of 251 (99.2%)
-     - 98 of 102 (96.1%)
+     - 99 of 102 (97.1%)
    * - ``rtl/sched/hb_sched.v``
      - 228 of 229 (99.6%)
      - 91 of 92 (98.9%)
    * - all RTL
-     - 2,586 of 2,597 (99.6%)
-     - 1,085 of 1,104 (98.3%)
+     - 2,590 of 2,601 (99.6%)
+     - 1,090 of 1,108 (98.4%)
 
 Files not listed are at 100% of both. The bound checkers hold three cover properties
 (``c_held_then_served`` and ``c_error_response`` in ``hb_apb_chk``, ``c_request_withdrawn``
