@@ -111,8 +111,8 @@ is `doc/design.rst`, and the verification environment is described in
 | repair broadcast, start to done | at most 2 sum(LEN)+16 cycles | 1,814 cycles (large, sum(LEN) 904), 134 (small, sum(LEN) 64) | `make test` (`tb_rchain*`) |
 | line and branch coverage of the RTL (small build top level and eleven unit tests) | 90% | 99.6% of lines (2,590 of 2,601), 98.4% of branches (1,090 of 1,108) | `make coverage` |
 | mutation table, 30 one-line faults shared among the units by size | every fault killed or proved equivalent, at most two waived | 24 killed, 4 proved equivalent, 2 waived, 0 survived | `make mutants` |
-| worst setup slack at 80 MHz, slow corner, small build | 0 or more | +2.25 ns, 61,191 cells (in the watchdog counter) | `make synth` |
-| worst setup slack at 80 MHz, slow corner, large build | 0 or more | -2.59 ns, 312,758 cells (in `hb_bira_lane`, see the known issues) | `make synth` |
+| worst setup slack at 80 MHz, slow corner, small build | 0 or more | +2.23 ns, 61,406 cells (in the watchdog counter) | `make synth` |
+| worst setup slack at 80 MHz, slow corner, large build | 0 or more | -2.90 ns, 312,626 cells (in `hb_bira_lane`, see the known issues) | `make synth` |
 | small build laid out whole: unrouted nets, router DRC violations, ports without delay | 0 | 0, 0 and 0 (83,280 cells, 1,337,456 um2 of cells on a 1,504 um square die) | `make pnr` (`pnr-small`) |
 | the same, worst setup and hold slack, slow and fast corners, every clock | 0 or more | setup +2.43 ns (slow) and +2.69 ns (fast) on `clk`, hold +0.71 ns (slow) and +0.15 ns (fast) on `clk` | `make pnr` (`pnr-small`) |
 | large build reduced to eight memories (large8): unrouted nets, router DRC violations, ports without delay | 0 | 0, 0 and 0 (157,545 cells, 2,299,333 um2 of cells on a 1,988 um square die) | `make pnr` (`pnr-large8`) |
@@ -172,8 +172,9 @@ features are not built yet:
   designs were measured: the first covering ordering (92.0% on the same maps) and the
   ordering with the fewest spares, mixed kinds first (93.6%). Closing the gap needs the
   spare rows and columns tested before they are given out.
-- The large build misses 80 MHz (-2.59 ns, best -2.36 ns, `make synth`). The worst
-  paths run through the single-cycle update step of `hb_bira_lane` (the new-column and
+- The large build misses 80 MHz (-2.90 ns now, `make synth`, and -2.27 to -2.59 ns in
+  earlier runs with the same step while other parts of the design changed). The worst paths
+  run through the single-cycle update step of `hb_bira_lane` (the new-column and
   new-row registers and the fail store), which meets the clock when one lane is synthesized
   alone. Three designs were measured: the single-cycle step, a step with an early compare
   stage, forwarding and registered store equalities (-2.39 to -3.03 ns over six variants,
