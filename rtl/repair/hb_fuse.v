@@ -137,7 +137,6 @@ module hb_fuse (
   reg [HB_FR_PAYLOAD_W-1:0] fuse_payload_q;
   reg [1:0] fuse_phase_q;
   reg fuse_second_q;
-  reg fuse_pulsed_q;
   reg [4:0] fuse_bit_q;
   reg [WAIT_W-1:0] fuse_wait_q;
   reg [31:0] fuse_readback_q;
@@ -293,7 +292,6 @@ module hb_fuse (
       fuse_payload_q <= {HB_FR_PAYLOAD_W{1'b0}};
       fuse_phase_q <= PH_PAYLOAD;
       fuse_second_q <= 1'b0;
-      fuse_pulsed_q <= 1'b0;
       fuse_bit_q <= 5'd0;
       fuse_wait_q <= {WAIT_W{1'b0}};
       fuse_readback_q <= 32'd0;
@@ -395,7 +393,6 @@ module hb_fuse (
             fuse_record_q <= fuse_used_q[RECORD_W-1:0];
             fuse_phase_q <= PH_PAYLOAD;
             fuse_second_q <= 1'b0;
-            fuse_pulsed_q <= 1'b0;
             fuse_bit_q <= 5'd0;
             fuse_wait_q <= {WAIT_W{1'b0}};
             fuse_state_q <= ST_APP_BIT;
@@ -404,11 +401,10 @@ module hb_fuse (
         ST_APP_BIT: begin
           if (fuse_append_word[fuse_bit_q]) begin
             // The macro ignores a pulse while busy, which can be left over from a time-out,
-            // so the pulse waits for busy low under the same time-out. The record counts as
-            // used from its first pulse, so one stopped before it stays blank and free.
+            // so the pulse waits for busy low under the same time-out. USED takes the record
+            // with its first pulse, so a record stopped before any pulse stays blank and free.
             if (!fuse_busy) begin
-              if (!fuse_pulsed_q) fuse_used_q <= fuse_used_q + 1'b1;
-              fuse_pulsed_q <= 1'b1;
+              fuse_used_q <= {{(CNT_W - RECORD_W) {1'b0}}, fuse_record_q} + 1'b1;
               fuse_pgm_q <= 1'b1;
               fuse_addr_q <= {fuse_record_q, fuse_phase_q != PH_PAYLOAD};
               fuse_pgm_bit_q <= fuse_bit_q;

@@ -169,8 +169,8 @@ module fv_fuse (
 
   // USED and BAD. The load counts a record in the step that also moves to the next one,
   // so before the table is loaded USED equals the record index, which bounds it by the
-  // record count. During an append USED is the record index, plus one once the record has
-  // had its first pulse. These lemmas are stated with the counts so the solver need not
+  // record count. During an append USED is the record index, or one more once the record
+  // has had its first pulse. These lemmas are stated with the counts so the solver need not
   // find them.
 `ifdef FV_COUNTS
   always @(posedge clk) begin
@@ -180,7 +180,8 @@ module fv_fuse (
       if (!fuse_loaded) assert (dut.fuse_used_q == {1'b0, dut.fuse_record_q});
       if (!fuse_loaded && dut.fuse_state_q == 5'd0) assert (dut.fuse_used_q == 8'd0);
       if (fuse_loaded && dut.fuse_state_q >= 5'd10)
-        assert (dut.fuse_used_q == {1'b0, dut.fuse_record_q} + {7'd0, dut.fuse_pulsed_q});
+        assert (dut.fuse_used_q == {1'b0, dut.fuse_record_q} ||
+                dut.fuse_used_q == {1'b0, dut.fuse_record_q} + 8'd1);
       assert (dut.fuse_state_q <= 5'd16);
       if (dut.fuse_state_q != 5'd0) assert (fuse_loaded == (dut.fuse_state_q >= 5'd8));
     end
