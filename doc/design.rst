@@ -324,6 +324,13 @@ give exactly the reverse of the up sequence, and the counters can be cleared bet
 elements without a load cycle. The scramble to the pin address is plain wiring from the
 memory table.
 
+The count-to-physical mapping and the stepping in row-fast or column-fast order sit in
+``hb_addr_map``, and the scramble sits in ``hb_addr_scramble``. ``hb_safe_lane`` instantiates
+the same two modules for its restore. The restore therefore visits addresses in the order
+that the march used, and a change to the mapping reaches both. ``hb_agen`` passes the last
+row count of the sweep to the map (one or two rows in the wordline modes), and the wordline
+choice itself stays in ``hb_agen``.
+
 Data generation
 ---------------
 
@@ -947,8 +954,9 @@ for elements 1 and 3, and from the stop to the end for elements 2 and 4, or all 
 the stop fell after element 1 or 3. It issues up to L reads and then their complement-writes
 through the port's complement-write primitive, reports ``lane_restore_done_p`` once the
 port is empty, and ``hb_safe`` then drops the request. Neither the restore nor the
-self-check go through ``hb_agen``, and ``hb_lane`` merges their issue register with the
-address generator's, which is idle whenever they run. The record is cleared whenever the
+self-check go through ``hb_agen``, but the restore steps its counts and maps them to pins
+through the address generator's own ``hb_addr_map`` and ``hb_addr_scramble``. ``hb_lane``
+merges its issue register with the address generator's, which is idle whenever they run. The record is cleared whenever the
 transparent flag is low, so every test starts from an empty one. It counts addresses, not
 operations, which is exact because every element of ALG 11 has one operation and no hammer
 count.

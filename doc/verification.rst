@@ -732,7 +732,7 @@ are taken by largest remainder:
      - 1
      - 1
    * - agen
-     - ``hb_agen.v``
+     - ``hb_agen.v``, ``hb_addr_map.v``, ``hb_addr_scramble.v``
      - 1
      - 0
      - 1

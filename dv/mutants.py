@@ -22,7 +22,8 @@ WAIVER_LIMIT = 2
 SHARES = (
     ("acc", 3, 3, ("rtl/acc/*.v",)),
     ("seq", 1, 1, ("rtl/seq/hb_seq.v",)),
-    ("agen", 0, 1, ("rtl/lane/hb_agen.v",)),
+    ("agen", 0, 1, ("rtl/lane/hb_agen.v", "rtl/lane/hb_addr_map.v",
+                    "rtl/lane/hb_addr_scramble.v")),
     ("dgen", 0, 0, ("rtl/lane/hb_dgen.v",)),
     ("port", 0, 1, ("rtl/lane/hb_port.v",)),
     ("cmp", 1, 0, ("rtl/cmp/hb_log.v", "rtl/lane/hb_cmp_lane.v")),

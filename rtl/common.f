@@ -11,6 +11,8 @@ rtl/sched/hb_sched_pack.v
 rtl/sched/hb_sched.v
 rtl/seq/hb_seq_rom.v
 rtl/seq/hb_seq.v
+rtl/lane/hb_addr_map.v
+rtl/lane/hb_addr_scramble.v
 rtl/lane/hb_agen.v
 rtl/lane/hb_dgen.v
 rtl/lane/hb_port.v

@@ -63,8 +63,6 @@ module hb_agen (
   localparam integer CREDIT_W = HB_LS_COUNT_W;
   localparam integer COL_W = (CAW > 0) ? CAW : 1;
   localparam integer ROW_LAST = ROWS - 1;
-  localparam integer COL_LAST = CMUX - 1;
-  localparam integer ROWS_POW2 = (ROWS == (1 << RAW)) ? 1 : 0;
 
   // Slot phases of one operation
   localparam [1:0] PH_OP = 2'd0;
@@ -159,28 +157,38 @@ module hb_agen (
     end
   end
 
-  // Physical address of the counts
-  wire [RAW-1:0] row_down;
-  generate
-    if (ROWS_POW2 != 0) begin : g_row_complement
-      assign row_down = ~agen_row_count;
-    end else begin : g_row_adjust
-      assign row_down = ROW_LAST[RAW-1:0] - agen_row_count;
-    end
-  endgenerate
-
-  wire [  RAW-1:0] row_sweep = lane_bc_dir_s0 ? row_down : agen_row_count;
-  wire [  RAW-1:0] row_wordline = agen_row_count[0] ? wordline_second : wordline_first;
-  wire [  RAW-1:0] row_phys = amode_all ? row_sweep : row_wordline;
+  // Physical address of the counts, and the next counts
+  // The in-field restore walks its addresses through the same map
+  wire [RAW-1:0] row_limit = amode_all ? ROW_LAST[RAW-1:0] : {{(RAW - 1) {1'b0}}, nbr_both};
+  wire col_fast = lane_bc_order_s0 && amode_all;
+  wire [RAW-1:0] row_sweep;
   wire [COL_W-1:0] col_phys;
+  wire row_last;
+  wire col_last;
+  wire [RAW-1:0] row_next;
+  wire [COL_W-1:0] col_next;
 
-  generate
-    if (CAW > 0) begin : g_col
-      assign col_phys = lane_bc_dir_s0 ? ~agen_col_count : agen_col_count;
-    end else begin : g_no_col
-      assign col_phys = 1'b0;
-    end
-  endgenerate
+  hb_addr_map #(
+      .ROWS(ROWS),
+      .CMUX(CMUX),
+      .RAW (RAW),
+      .CAW (CAW)
+  ) u_map (
+      .map_row_count(agen_row_count),
+      .map_col_count(agen_col_count),
+      .map_row_end(row_limit),
+      .map_dir(lane_bc_dir_s0),
+      .map_col_fast(col_fast),
+      .map_row_phys(row_sweep),
+      .map_col_phys(col_phys),
+      .map_row_last(row_last),
+      .map_col_last(col_last),
+      .map_row_next(row_next),
+      .map_col_next(col_next)
+  );
+
+  wire [RAW-1:0] row_wordline = agen_row_count[0] ? wordline_second : wordline_first;
+  wire [RAW-1:0] row_phys = amode_all ? row_sweep : row_wordline;
 
   // Current operation
   wire [HB_OP_W-1:0] op_code = lane_bc_ops_s0[HB_OP_W*agen_op_index+:HB_OP_W];
@@ -203,16 +211,10 @@ module hb_agen (
   assign agen_inv_s0  = op_inv;
 
   // Stepping
-  wire [RAW-1:0] row_limit = amode_all ? ROW_LAST[RAW-1:0] : {{(RAW - 1) {1'b0}}, nbr_both};
-  wire row_last = (agen_row_count == row_limit);
-  wire col_last = (agen_col_count == COL_LAST[COL_W-1:0]);
-  wire col_fast = lane_bc_order_s0 && amode_all;
   wire last_op = (agen_op_index == lane_bc_nops_s0);
   wire last_hammer = (agen_hammer_count >= lane_bc_hammer_s0);
   wire addr_step = op_done && last_op && last_hammer;
   wire elem_end = addr_step && row_last && col_last;
-  wire [RAW-1:0] row_next = row_last ? {RAW{1'b0}} : agen_row_count + 1'b1;
-  wire [COL_W-1:0] col_next = col_last ? {COL_W{1'b0}} : agen_col_count + 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -270,13 +272,8 @@ module hb_agen (
       end else begin
         agen_op_index <= {HB_EL_NOPS_W{1'b0}};
         agen_hammer_count <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
-        if (col_fast) begin
-          agen_row_count <= row_next;
-          if (row_last) agen_col_count <= col_next;
-        end else begin
-          agen_col_count <= col_next;
-          if (col_last) agen_row_count <= row_next;
-        end
+        agen_row_count <= row_next;
+        agen_col_count <= col_next;
       end
     end
   end
@@ -319,13 +316,16 @@ module hb_agen (
   assign agen_col_pos = agen_col_count;
 
   // Scramble to the pin address
-  wire [RAW+COL_W-1:0] phys_ext = {agen_row_s1, agen_col_s1};
-  genvar pin_bit;
-  generate
-    for (pin_bit = 0; pin_bit < AW; pin_bit = pin_bit + 1) begin : g_scramble
-      localparam integer SOURCE = {28'd0, APERM[4*pin_bit+:4]} + COL_W - CAW;
-      assign agen_addr_s1[pin_bit] = phys_ext[SOURCE] ^ AINV[pin_bit];
-    end
-  endgenerate
+  hb_addr_scramble #(
+      .RAW  (RAW),
+      .CAW  (CAW),
+      .AW   (AW),
+      .APERM(APERM),
+      .AINV (AINV)
+  ) u_scramble (
+      .scramble_row (agen_row_s1),
+      .scramble_col (agen_col_s1),
+      .scramble_addr(agen_addr_s1)
+  );
 
 endmodule

@@ -46,8 +46,6 @@ module hb_safe_lane (
 
   localparam integer COL_W = (CAW > 0) ? CAW : 1;
   localparam integer ROW_LAST = ROWS - 1;
-  localparam integer COL_LAST = CMUX - 1;
-  localparam integer ROWS_POW2 = (ROWS == (1 << RAW)) ? 1 : 0;
 
   // Elements of transparent March C- that complement the memory
   localparam [2:0] EL_UP_FIRST = 3'd1;
@@ -150,34 +148,33 @@ module hb_safe_lane (
   reg [COL_W-1:0] second_col_q;
   reg rel_q;
 
-  // Count to physical address, as the address generator maps it
-  wire [RAW-1:0] row_down;
-  generate
-    if (ROWS_POW2 != 0) begin : g_row_complement
-      assign row_down = ~row_q;
-    end else begin : g_row_adjust
-      assign row_down = ROW_LAST[RAW-1:0] - row_q;
-    end
-  endgenerate
-
-  wire [  RAW-1:0] row_phys = lane_bc_dir_s0 ? row_down : row_q;
+  // Count to physical address and stepping, shared with the address generator
+  wire [RAW-1:0] row_phys;
   wire [COL_W-1:0] col_phys;
+  wire row_last;
+  wire col_last;
+  wire [RAW-1:0] row_next;
+  wire [COL_W-1:0] col_next;
 
-  generate
-    if (CAW > 0) begin : g_col
-      assign col_phys = lane_bc_dir_s0 ? ~col_q : col_q;
-    end else begin : g_no_col
-      assign col_phys = 1'b0;
-    end
-  endgenerate
+  hb_addr_map #(
+      .ROWS(ROWS),
+      .CMUX(CMUX),
+      .RAW (RAW),
+      .CAW (CAW)
+  ) u_map (
+      .map_row_count(row_q),
+      .map_col_count(col_q),
+      .map_row_end(ROW_LAST[RAW-1:0]),
+      .map_dir(lane_bc_dir_s0),
+      .map_col_fast(lane_bc_order_s0),
+      .map_row_phys(row_phys),
+      .map_col_phys(col_phys),
+      .map_row_last(row_last),
+      .map_col_last(col_last),
+      .map_row_next(row_next),
+      .map_col_next(col_next)
+  );
 
-  // Stepping
-  wire row_last = (row_q == ROW_LAST[RAW-1:0]);
-  wire col_last = (col_q == COL_LAST[COL_W-1:0]);
-  wire [RAW-1:0] row_wrap = row_last ? {RAW{1'b0}} : row_q + 1'b1;
-  wire [COL_W-1:0] col_wrap = col_last ? {COL_W{1'b0}} : col_q + 1'b1;
-  wire [RAW-1:0] row_next = lane_bc_order_s0 ? row_wrap : (col_last ? row_wrap : row_q);
-  wire [COL_W-1:0] col_next = lane_bc_order_s0 ? (row_last ? col_wrap : col_q) : col_wrap;
   wire group_end = to_end_q ? (row_last && col_last) :
       ((row_next == stop_row_q) && (col_next == stop_col_q));
 
@@ -299,14 +296,17 @@ module hb_safe_lane (
   end
 
   // Scramble to the pin address
-  wire [RAW+COL_W-1:0] phys_ext = {issue_row_s1, issue_col_s1};
-  genvar pin_bit;
-  generate
-    for (pin_bit = 0; pin_bit < AW; pin_bit = pin_bit + 1) begin : g_scramble
-      localparam integer SOURCE = {28'd0, APERM[4*pin_bit+:4]} + COL_W - CAW;
-      assign safe_addr_s1[pin_bit] = phys_ext[SOURCE] ^ AINV[pin_bit];
-    end
-  endgenerate
+  hb_addr_scramble #(
+      .RAW  (RAW),
+      .CAW  (CAW),
+      .AW   (AW),
+      .APERM(APERM),
+      .AINV (AINV)
+  ) u_scramble (
+      .scramble_row (issue_row_s1),
+      .scramble_col (issue_col_s1),
+      .scramble_addr(safe_addr_s1)
+  );
 
   // Self-check expected word: the first word read with the check bit flipped. Only the
   // two check reads are in flight then, so their returns are simply counted.

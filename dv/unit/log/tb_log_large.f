@@ -1,6 +1,8 @@
 +incdir+rtl/cfg/large
 +incdir+rtl/include
 rtl/lib/hb_ram_flop.v
+rtl/lane/hb_addr_map.v
+rtl/lane/hb_addr_scramble.v
 rtl/lane/hb_agen.v
 rtl/lane/hb_dgen.v
 rtl/lane/hb_port.v

@@ -1,5 +1,7 @@
 +incdir+rtl/cfg/small
 +incdir+rtl/include
+rtl/lane/hb_addr_map.v
+rtl/lane/hb_addr_scramble.v
 rtl/lane/hb_agen.v
 rtl/lane/hb_dgen.v
 rtl/lane/hb_port.v
