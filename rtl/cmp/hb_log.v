@@ -80,9 +80,6 @@ module hb_log (
   output wire [COUNT_W-1:0] log_credit_free;
   output wire log_credit_ret_p;
 
-  integer lane_index;
-  integer slot_index;
-
   // Session mask
   reg [NM-1:0] log_act_q;
 
@@ -133,7 +130,8 @@ module hb_log (
   reg rec_fail_s2;
   reg [PAY_W-1:0] rec_pay_s2;
 
-  always @(*) begin
+  always @(*) begin : record_mux
+    integer lane_index;
     rec_pay_d = {PAY_W{1'b0}};
     for (lane_index = 0; lane_index < NM; lane_index = lane_index + 1) begin
       rec_pay_d = rec_pay_d | lane_pay[PAY_W*lane_index+:PAY_W];
@@ -160,7 +158,8 @@ module hb_log (
   reg [SLOT_W-1:0] write_slot;
   reg [DEPTH-1:0] write_hot;
 
-  always @(*) begin
+  always @(*) begin : free_slot
+    integer slot_index;
     write_slot = {SLOT_W{1'b0}};
     write_hot  = {DEPTH{1'b0}};
     for (slot_index = DEPTH - 1; slot_index >= 0; slot_index = slot_index - 1) begin
@@ -193,7 +192,8 @@ module hb_log (
 
   // Two valid entries share a SEQ only after one has stayed through 256 later fails, and
   // the lower slot is freed then.
-  always @(*) begin
+  always @(*) begin : free_by_seq
+    integer slot_index;
     free_hot = {DEPTH{1'b0}};
     for (slot_index = 0; slot_index < DEPTH; slot_index = slot_index + 1) begin
       free_match[slot_index] = free_req_q & slot_valid_q[slot_index] &

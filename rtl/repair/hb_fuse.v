@@ -105,7 +105,6 @@ module hb_fuse (
   output wire [4:0] fuse_pgm_bit;
   input wire fuse_busy;
 
-  integer mem_index;
   genvar entry_index;
 
   reg [4:0] fuse_state_q;
@@ -159,7 +158,8 @@ module hb_fuse (
 
   // Target limit of the named memory and spare kind
   reg [LIMIT_W-1:0] fuse_record_limit;
-  always @(*) begin
+  always @(*) begin : record_limit
+    integer mem_index;
     fuse_record_limit = {LIMIT_W{1'b0}};
     for (mem_index = 0; mem_index < NM; mem_index = mem_index + 1) begin
       if (fuse_record_mem == mem_index[4:0]) begin
@@ -252,8 +252,8 @@ module hb_fuse (
   reg fuse_walk_soft;
   reg [TW-1:0] fuse_walk_target;
   reg [TW+1:0] fuse_win_entry;
-  integer or_index;
-  always @(*) begin
+  always @(*) begin : or_trees
+    integer or_index;
     fuse_taken = 1'b0;
     fuse_walk_soft = 1'b0;
     fuse_walk_target = {TW{1'b0}};

@@ -56,9 +56,6 @@ module hb_rchain (
   output wire rchain_err_p;
   output wire [4:0] rchain_err_mem;
 
-  integer mem_index;
-  integer entry_index;
-
   // Walk
   reg [2:0] rchain_state_q;
   reg [4:0] rchain_mem_q;
@@ -96,7 +93,8 @@ module hb_rchain (
 
   // Field length of the walked spare, as the position of its valid bit
   reg [3:0] rchain_flag_position;
-  always @(*) begin
+  always @(*) begin : flag_position
+    integer mem_index;
     rchain_flag_position = 4'd0;
     for (mem_index = 0; mem_index < NM; mem_index = mem_index + 1) begin
       if (rchain_mem_q == mem_index[4:0]) begin
@@ -124,7 +122,8 @@ module hb_rchain (
 
   reg rchain_select_valid;
   reg [TW-1:0] rchain_select_target;
-  always @(*) begin
+  always @(*) begin : entry_select
+    integer entry_index;
     rchain_select_valid  = 1'b0;
     rchain_select_target = {TW{1'b0}};
     for (entry_index = 0; entry_index < NE; entry_index = entry_index + 1) begin

@@ -93,8 +93,6 @@ module hb_safe (
   output wire [NM-1:0] safe_skipped_set;
   output wire [31:0] safe_status;
 
-  integer mem_index;
-
   function automatic [MW-1:0] misr_forward;
     input [MW-1:0] state;
     input [MW-1:0] word;
@@ -139,7 +137,8 @@ module hb_safe (
   reg [INDEX_W-1:0] next_index;
   wire next_any = |acc_safe_mask;
 
-  always @(*) begin
+  always @(*) begin : next_pick
+    integer mem_index;
     for (mem_index = 0; mem_index < NM; mem_index = mem_index + 1) begin
       above_last[mem_index] = (mem_index > last_q);
     end
@@ -157,7 +156,8 @@ module hb_safe (
   reg [MW-1:0] width_mask_d;
   reg [7:0] width_d;
 
-  always @(*) begin
+  always @(*) begin : claimed_constants
+    integer mem_index;
     last_word_d  = {WORD_W{1'b0}};
     width_mask_d = {MW{1'b0}};
     width_d      = 8'd0;
@@ -222,7 +222,8 @@ module hb_safe (
   endgenerate
 
   // Only the active lane drives its words, so the lanes are simply ORed
-  always @(*) begin
+  always @(*) begin : lane_word_or
+    integer mem_index;
     lane_words = {MW{1'b0}};
     for (mem_index = 0; mem_index < NM; mem_index = mem_index + 1) begin
       lane_words = lane_words | lane_words_wide[MW*mem_index+:MW];
@@ -575,7 +576,8 @@ module hb_safe (
   // memory was never touched.
   wire intact_result = !alarm_seen_q && !alarm_now;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : intact_flags
+    integer mem_index;
     if (!rst_n) begin
       intact_q <= {NM{1'b0}};
     end else begin

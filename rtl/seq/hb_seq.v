@@ -120,9 +120,6 @@ module hb_seq (
   localparam integer SEQ_BAR_GROUP = 8;
   localparam integer SEQ_BAR_GROUPS = (HB_NMEM + SEQ_BAR_GROUP - 1) / SEQ_BAR_GROUP;
 
-  integer op_index;
-  integer lane_index;
-  integer entry_index;
   genvar group_index;
   genvar mem_index;
   genvar other_index;
@@ -324,7 +321,8 @@ module hb_seq (
   );
 
   // Parameter writes
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : param_write
+    integer entry_index;
     if (!rst_n) begin
       seq_param_q <= SEQ_PARAM_RESET;
     end else if (seq_param_we) begin
@@ -392,7 +390,8 @@ module hb_seq (
       seq_fetch_written_s1 ? seq_store_fetch_rdata : {HB_EL_W{1'b0}};
 
   // Element check and parameter look-up
-  always @(*) begin
+  always @(*) begin : element_check
+    integer op_index;
     seq_chk_ops_bad = 1'b0;
     for (op_index = 0; op_index < HB_MAX_OPS; op_index = op_index + 1) begin
       if ((op_index <= seq_chk_nops) && (seq_elem_s1[op_index*HB_OP_W+1+:SEQ_KIND_W] == HB_OPK_RSVD)) begin
@@ -471,7 +470,8 @@ module hb_seq (
     end
   endgenerate
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : beaten_lanes
+    integer lane_index;
     if (!rst_n) begin
       seq_lane_act_s1 <= {HB_NMEM{1'b0}};
       seq_rows_beaten_s1 <= {HB_NMEM{1'b0}};
@@ -487,7 +487,8 @@ module hb_seq (
     end
   end
 
-  always @(*) begin
+  always @(*) begin : lane_maxima
+    integer lane_index;
     seq_rows_max_d = {SEQ_CNT_W{1'b0}};
     seq_wbg_max_d  = {SEQ_CNT_W{1'b0}};
     for (lane_index = 0; lane_index < HB_NMEM; lane_index = lane_index + 1) begin
