@@ -148,6 +148,13 @@ diagnosis log (``tb_log``, ``tb_log_large``). Each computes its expected values 
 specification, prints one "N passed, M failed" line and starts its design under test from a
 random state.
 
+``tb_lane``, ``tb_lane_npsf`` and ``tb_safe_lane`` share one include,
+``dv/unit/lane/tb_lane_env.svh``. It holds the check counters, the memory model (a cell array
+behind the pin scramble, bit layout and twist, with the stuck-at cell, the static NPSF and
+the neighborhood record) and the sequencer stand-in that broadcasts an element and waits at
+the barrier. ``tb_safe_lane`` uses the model with one row per word and no scramble, so its
+memory is indexed by the pin address.
+
 ``tb_sched`` drives the scheduler with behavioral models of the sequencer, the lanes, the
 memory owners, the fuse controller, the repair chain and the spare allocator. In a run with
 analysis each memory follows a script: it fails its first k passes, and the allocator finds

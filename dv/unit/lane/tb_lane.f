@@ -1,5 +1,6 @@
 +incdir+rtl/cfg/small
 +incdir+rtl/include
++incdir+dv/unit/lane
 rtl/lane/hb_addr_map.v
 rtl/lane/hb_addr_scramble.v
 rtl/lane/hb_agen.v

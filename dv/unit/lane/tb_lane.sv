@@ -2,176 +2,10 @@
 // physical array, compares, fail counts, hammer, abort and the broadcast timing, with the
 // bound checkers on
 
-package tb_lane_pkg;
-  int passed = 0;
-  int failed = 0;
-  int reported = 0;
-
-  function automatic void check(bit ok, string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (reported < 40) begin
-        reported++;
-        $display("tb_lane: FAIL %s", what);
-      end
-    end
-  endfunction
-endpackage
-
-// SRAM that keeps physical cell values, with one optional stuck-at cell
-module tb_lane_sram #(
-    parameter int LANE = 0,
-    parameter int ROWS = 64,
-    parameter int CMUX = 1,
-    parameter int CAW = 0,
-    parameter int AW = 6,
-    parameter int DW = 8,
-    parameter int RLAT = 1,
-    parameter int CE_POL = 1,
-    parameter int WE_POL = 1,
-    parameter int MASK_POL = 1,
-    parameter int LAYOUT = 0,
-    parameter int TWIST = 0,
-    parameter logic [63:0] APERM = 0,
-    parameter logic [15:0] AINV = 0
-) (
-    input logic clk,
-    input logic mem_ce,
-    input logic mem_we,
-    input logic [AW-1:0] mem_addr,
-    input logic [DW-1:0] mem_wdata,
-    input logic [DW-1:0] mem_bmask,
-    output logic [DW-1:0] mem_rdata
-);
-  import tb_lane_pkg::*;
-
-  localparam int COLS = DW * CMUX;
-
-  bit cells[ROWS][COLS];
-  bit stuck_on = 0;
-  int stuck_row;
-  int stuck_col;
-  bit stuck_value;
-  logic [DW-1:0] pending;
-  bit pending_valid = 0;
-
-  function automatic int phys_col(int b, int c);
-    if (LAYOUT == 1 && (b % 2) == 1) return b * CMUX + (CMUX - 1 - c);
-    return b * CMUX + c;
-  endfunction
-
-  function automatic bit twist(int r, int pc);
-    if (TWIST == 1) return pc % 2 == 1;
-    if (TWIST == 2) return (pc % 2 == 1) && ((r >> 1) % 2 == 1);
-    return 0;
-  endfunction
-
-  // Inverse scramble: physical bit perm[k] is pin bit k xor inv[k]
-  function automatic int phys_address(int pin);
-    int phys;
-    phys = 0;
-    for (int k = 0; k < AW; k++) phys |= (((pin >> k) & 1) ^ AINV[k]) << APERM[4*k+:4];
-    return phys;
-  endfunction
-
-  function automatic bit read_cell(int r, int pc);
-    if (stuck_on && r == stuck_row && pc == stuck_col) return stuck_value;
-    return cells[r][pc];
-  endfunction
-
-  always @(posedge clk) begin
-    if (pending_valid) mem_rdata <= pending;
-    pending_valid <= 0;
-    if (mem_ce == CE_POL[0]) begin
-      int phys;
-      int r;
-      int c;
-      logic [DW-1:0] word;
-      phys = phys_address(int'(mem_addr));
-      r = phys / CMUX;
-      c = phys % CMUX;
-      check(r < ROWS, $sformatf("lane %0d pin address %0h out of range", LANE, mem_addr));
-      if (mem_we == WE_POL[0]) begin
-        for (int b = 0; b < DW; b++) begin
-          if (mem_bmask[b] == MASK_POL[0]) begin
-            cells[r][phys_col(b, c)] = mem_wdata[b] ^ twist(r, phys_col(b, c));
-          end
-        end
-      end else begin
-        for (int b = 0; b < DW; b++)
-        word[b] = read_cell(r, phys_col(b, c)) ^ twist(r, phys_col(b, c));
-        if (RLAT == 1) mem_rdata <= word;
-        else begin
-          pending <= word;
-          pending_valid <= 1;
-        end
-      end
-    end
-  end
-
-  // Physical pattern of a background, from the background table
-  function automatic bit pattern(int bg, int r, int pc, int b, int i);
-    case (bg)
-      1: return (r + pc) % 2 == 1;
-      2: return r % 2 == 1;
-      3: return pc % 2 == 1;
-      4: return (i == 0) ? 0 : ((b >> (i - 1)) & 1);
-      default: return 0;
-    endcase
-  endfunction
-
-  // Neighborhood pattern of set A (0) or B (1): code (pc - 3r - set) mod 8, odd codes are base
-  // cells and take the base value, even codes name subgroups T, B, L, R, which take bits 3 to 0
-  // of the Gray code of step i mod 16
-  function automatic bit npsf_value(int set, int r, int pc, int i, bit base_value);
-    int code;
-    int step;
-    int gray;
-    code = (pc - 3 * r - set) % 8;
-    if (code < 0) code += 8;
-    if (code % 2 == 1) return base_value;
-    step = i % 16;
-    gray = step ^ (step >> 1);
-    return 1'((gray >> (3 - code / 2)) & 1);
-  endfunction
-
-  // Cell expected from a background write with polarity inv, or its whole complement
-  function automatic bit expected_cell(int bg, int r, int pc, int b, int i, bit inv, bit flipped);
-    bit value;
-    if (bg == 5 || bg == 6) value = npsf_value(bg - 5, r, pc, i, inv);
-    else value = pattern(bg, r, pc, b, i) ^ inv;
-    return value ^ flipped;
-  endfunction
-
-  task automatic check_array(int bg, int iter, bit inv, bit flipped = 0);
-    int bad;
-    bad = 0;
-    for (int r = 0; r < ROWS; r++)
-      for (int c = 0; c < CMUX; c++)
-        for (int b = 0; b < DW; b++) begin
-          if (cells[r][phys_col(
-                  b, c
-              )] != expected_cell(
-                  bg, r, phys_col(b, c), b, iter, inv, flipped
-              ))
-            bad++;
-        end
-    check(bad == 0, $sformatf(
-          "lane %0d background %0d iteration %0d inv %0d flipped %0d: %0d cells wrong",
-          LANE,
-          bg,
-          iter,
-          inv,
-          flipped,
-          bad
-          ));
-  endtask
-endmodule
+`include "tb_lane_env.svh"
 
 module tb_lane;
-  import tb_lane_pkg::*;
+  import tb_lane_env_pkg::*;
   `include "hb_defs.vh"
   `include "hb_cfg.vh"
 
@@ -180,26 +14,10 @@ module tb_lane;
 
   logic clk = 0;
   logic rst_n = 0;
-  logic seq_bc_start = 0;
-  logic seq_bc_tag = 0;
-  logic seq_bc_run = 0;
-  logic seq_bc_log_en = 0;
   logic [HB_LS_COUNT_W-1:0] log_credit_free = 0;
   bit logged_done;
-  logic seq_bc_abort = 0;
-  logic [HB_EL_OPS_W-1:0] seq_bc_ops = 0;
-  logic [HB_EL_NOPS_W-1:0] seq_bc_nops = 0;
-  logic seq_bc_dir = 0;
-  logic seq_bc_order = 0;
-  logic [HB_EL_AMODE_W-1:0] seq_bc_amode = 0;
-  logic [HB_EL_BG_W-1:0] seq_bc_bg = 0;
-  logic [15:0] seq_bc_hammer = 1;
-  logic [15:0] seq_bc_iter = 0;
-  logic [NM-1:0] seq_bc_skip = 0;
-  logic [HB_PROG_AW-1:0] seq_bc_elem = 0;
   logic [NM-1:0] sched_lane_act = 0;
   logic sched_por_tm = 0;
-  logic sched_clr_p = 0;
   logic [NM-1:0] own_req = 0;
   logic [NM-1:0] own_gnt = 0;
   logic [NM-1:0] lane_tag;
@@ -212,6 +30,14 @@ module tb_lane;
   int port_error_cycles = 0;
 
   always #5 clk = !clk;
+
+  tb_lane_seq #(
+      .NM(NM)
+  ) sequencer (
+      .clk(clk),
+      .lane_tag(lane_tag),
+      .lane_idle(lane_idle)
+  );
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -241,28 +67,28 @@ module tb_lane;
     ) u_lane (
         .clk(clk),
         .rst_n(rst_n),
-        .seq_bc_start(seq_bc_start),
-        .seq_bc_tag(seq_bc_tag),
-        .seq_bc_run(seq_bc_run),
-        .seq_bc_abort(seq_bc_abort),
-        .seq_bc_ops(seq_bc_ops),
-        .seq_bc_nops(seq_bc_nops),
-        .seq_bc_dir(seq_bc_dir),
-        .seq_bc_order(seq_bc_order),
-        .seq_bc_amode(seq_bc_amode),
-        .seq_bc_bg(seq_bc_bg),
-        .seq_bc_hammer(seq_bc_hammer),
-        .seq_bc_iter(seq_bc_iter),
-        .seq_bc_skip(seq_bc_skip[lane]),
-        .seq_bc_elem(seq_bc_elem),
+        .seq_bc_start(sequencer.seq_bc_start),
+        .seq_bc_tag(sequencer.seq_bc_tag),
+        .seq_bc_run(sequencer.seq_bc_run),
+        .seq_bc_abort(sequencer.seq_bc_abort),
+        .seq_bc_ops(sequencer.seq_bc_ops),
+        .seq_bc_nops(sequencer.seq_bc_nops),
+        .seq_bc_dir(sequencer.seq_bc_dir),
+        .seq_bc_order(sequencer.seq_bc_order),
+        .seq_bc_amode(sequencer.seq_bc_amode),
+        .seq_bc_bg(sequencer.seq_bc_bg),
+        .seq_bc_hammer(sequencer.seq_bc_hammer),
+        .seq_bc_iter(sequencer.seq_bc_iter),
+        .seq_bc_skip(sequencer.seq_bc_skip[lane]),
+        .seq_bc_elem(sequencer.seq_bc_elem),
         .seq_bc_transparent(1'b0),
-        .seq_bc_log_en(seq_bc_log_en),
+        .seq_bc_log_en(sequencer.seq_bc_log_en),
         .seq_bc_bira_en(1'b0),
         .sched_lane_act(sched_lane_act[lane]),
         .sched_por_tm(sched_por_tm),
         .own_req(own_req[lane]),
         .own_gnt(own_gnt[lane]),
-        .sched_clr_p(sched_clr_p),
+        .sched_clr_p(sequencer.sched_clr_p),
         .log_credit_free(log_credit_free),
         .log_credit_ret_p(1'b0),
         .fn_ce(!HB_MEM_CE_POL[16*lane]),
@@ -295,7 +121,6 @@ module tb_lane;
         .LANE(lane),
         .ROWS(HB_MEM_ROWS[16*lane+:16]),
         .CMUX(HB_MEM_CMUX[16*lane+:16]),
-        .CAW(HB_MEM_CAW[16*lane+:16]),
         .AW(AW),
         .DW(DW),
         .RLAT(HB_MEM_RLAT[16*lane+:16]),
@@ -317,41 +142,13 @@ module tb_lane;
     );
   end
 
-  function automatic logic [2:0] op(logic [1:0] kind, logic inv);
-    return {kind, inv};
-  endfunction
-
-  // Sequencer stand-in: broadcast, scramble the fields after the start, wait at the barrier
+  // One element with every field scrambled after the start
   task automatic element(logic [23:0] ops, int nops, bit dir, bit order, int amode, int bg,
                          int hammer, int iter, logic [NM-1:0] skip, int abort_after = -1);
-    @(negedge clk);
-    seq_bc_tag = !seq_bc_tag;
-    seq_bc_ops = ops;
-    seq_bc_nops = nops[2:0];
-    seq_bc_dir = dir;
-    seq_bc_order = order;
-    seq_bc_amode = amode[1:0];
-    seq_bc_bg = bg[3:0];
-    seq_bc_hammer = hammer[15:0];
-    seq_bc_iter = iter[15:0];
-    seq_bc_skip = skip;
-    seq_bc_start = 1;
-    @(negedge clk);
-    seq_bc_start = 0;
-    seq_bc_ops = 24'($urandom());
-    seq_bc_nops = 3'($urandom());
-    seq_bc_dir = 1'($urandom());
-    seq_bc_order = 1'($urandom());
-    seq_bc_amode = 2'($urandom());
-    seq_bc_bg = 4'($urandom());
-    seq_bc_hammer = 16'($urandom());
-    seq_bc_iter = 16'($urandom());
-    seq_bc_skip = NM'($urandom());
-    for (int n = 1; !((lane_tag == {NM{seq_bc_tag}}) && (&lane_idle)); n++) begin
-      if (n == abort_after) seq_bc_abort = 1;
-      @(negedge clk);
-    end
-    seq_bc_abort = 0;
+    sequencer.start(ops, nops, dir, order, amode, bg, hammer, iter, skip, 0,
+                    sequencer.SCRAMBLE_ALL);
+    sequencer.barrier(abort_after);
+    sequencer.seq_bc_abort = 0;
   endtask
 
   // Lanes whose word-oriented background count is at most the iteration
@@ -383,13 +180,6 @@ module tb_lane;
 
   task automatic check_active(logic [NM-1:0] skip, int bg, int iter, bit inv, bit flipped = 0);
     for (int lane = 0; lane < NM; lane++) if (!skip[lane]) check_lane(lane, bg, iter, inv, flipped);
-  endtask
-
-  task automatic clear_results();
-    @(negedge clk);
-    sched_clr_p = 1;
-    @(negedge clk);
-    sched_clr_p = 0;
   endtask
 
   task automatic expect_counts(int lane_with_fault, int fails, string what);
@@ -428,6 +218,7 @@ module tb_lane;
     logic [  23:0] rwc0;
     logic [  23:0] npsf_base;
     logic [NM-1:0] skip_some;
+    bench = "tb_lane";
     w0 = {21'd0, op(HB_OPK_W, 0)};
     r0 = {21'd0, op(HB_OPK_R, 0)};
     r1 = {21'd0, op(HB_OPK_R, 1)};
@@ -437,7 +228,7 @@ module tb_lane;
     rst_n = 1;
     sched_por_tm = 1;
     sched_lane_act = {NM{1'b1}};
-    seq_bc_run = 1;
+    sequencer.seq_bc_run = 1;
     repeat (2) @(negedge clk);
 
     // Every background lands as its physical pattern and reads back clean
@@ -521,7 +312,7 @@ module tb_lane;
     element({18'd0, op(HB_OPK_R, 0), op(HB_OPK_R, 0)}, 1, 1, 1, 0, 0, 3, 0, 0);
     repeat (12) @(negedge clk);
     expect_counts(3, 7, "stuck-at cell");
-    clear_results();
+    sequencer.clear_results();
     expect_counts(-1, 0, "after clear");
 
     // The fault on its wordline and the neighbor wordlines
@@ -530,7 +321,7 @@ module tb_lane;
     element(r0, 0, 0, 0, HB_AMODE_NBR, 0, 1, 37, 0);
     repeat (12) @(negedge clk);
     expect_counts(3, 3, "wordline modes");
-    clear_results();
+    sequencer.clear_results();
     g_lane[3].u_sram.stuck_on = 0;
 
     // Abort in the middle of an element, then the full element again
@@ -539,7 +330,7 @@ module tb_lane;
     repeat (12) @(negedge clk);
     for (int lane = 0; lane < NM; lane++)
     check(lane_fail[lane], $sformatf("lane %0d sees the abort", lane));
-    clear_results();
+    sequencer.clear_results();
 
     // Lanes outside the session echo the tag and stay quiet
     sched_lane_act = 8'b1010_0101;
@@ -555,13 +346,13 @@ module tb_lane;
     // log still shows no free slot, START then empties the log, and the first read must find
     // every slot free. Clean reads give their credits back, so the element runs through.
     sched_lane_act = NM'(1);
-    seq_bc_run = 0;
+    sequencer.seq_bc_run = 0;
     log_credit_free = 0;
-    seq_bc_log_en = 1;
+    sequencer.seq_bc_log_en = 1;
     repeat (4) @(negedge clk);
     log_credit_free = HB_LS_COUNT_W'(HB_LOG_DEPTH);
     repeat (3) @(negedge clk);
-    seq_bc_run  = 1;
+    sequencer.seq_bc_run = 1;
     logged_done = 0;
     fork
       begin
@@ -572,7 +363,7 @@ module tb_lane;
     join_any
     disable fork;
     check(logged_done, "a logged element after the log was emptied runs to its end");
-    seq_bc_log_en  = 0;
+    sequencer.seq_bc_log_en = 0;
     sched_lane_act = {NM{1'b1}};
 
     repeat (5) @(negedge clk);

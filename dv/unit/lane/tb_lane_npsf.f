@@ -1,5 +1,6 @@
 +incdir+dv/tests/cases/npsf_lane
 +incdir+rtl/include
++incdir+dv/unit/lane
 rtl/lane/hb_addr_map.v
 rtl/lane/hb_addr_scramble.v
 rtl/lane/hb_agen.v

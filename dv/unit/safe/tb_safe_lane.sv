@@ -2,100 +2,10 @@
 // the self-check reads, and the restore after an abort at random points, with the contents
 // checked word by word against the memory before the test
 
-package tb_safe_lane_pkg;
-  int passed = 0;
-  int failed = 0;
-  int reported = 0;
-
-  function automatic void check(bit ok, string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (reported < 40) begin
-        reported++;
-        $display("FAIL %0t: %s", $time, what);
-      end
-    end
-  endfunction
-endpackage
-
-// Word memory at the pin address, with the memory pin rules of the specification
-module tb_safe_lane_sram #(
-    parameter int AW = 6,
-    parameter int DW = 8,
-    parameter int DEPTH = 64,
-    parameter int RLAT = 1,
-    parameter int CE_POL = 1,
-    parameter int WE_POL = 1,
-    parameter int MASK_POL = 1
-) (
-    input logic clk,
-    input logic mem_ce,
-    input logic mem_we,
-    input logic [AW-1:0] mem_addr,
-    input logic [DW-1:0] mem_wdata,
-    input logic [DW-1:0] mem_bmask,
-    output logic [DW-1:0] mem_rdata
-);
-  import tb_safe_lane_pkg::*;
-
-  logic [DW-1:0] words[DEPTH];
-  logic [DW-1:0] pending;
-  bit pending_valid = 0;
-  int reads = 0;
-  int writes = 0;
-
-  always @(posedge clk) begin
-    if (pending_valid) mem_rdata <= pending;
-    pending_valid <= 0;
-    if (mem_ce == CE_POL[0]) begin
-      check(int'(mem_addr) < DEPTH, $sformatf("pin address %0h at or above the depth", mem_addr));
-      if (mem_we == WE_POL[0]) begin
-        writes++;
-        for (int b = 0; b < DW; b++) begin
-          if (mem_bmask[b] == MASK_POL[0]) words[mem_addr][b] = mem_wdata[b];
-        end
-      end else begin
-        reads++;
-        if (RLAT == 1) begin
-          mem_rdata <= words[mem_addr];
-        end else begin
-          pending <= words[mem_addr];
-          pending_valid <= 1;
-        end
-      end
-    end
-  end
-
-  // Contents before the test. Verilator does not resolve an instance path from a task of
-  // the lane's generate block, so the memory keeps its own copy and census.
-  logic [DW-1:0] original[DEPTH];
-
-  task automatic fill();
-    for (int a = 0; a < DEPTH; a++) begin
-      words[a] = DW'({$urandom, $urandom, $urandom});
-      original[a] = words[a];
-    end
-  endtask
-
-  // Words now complemented, and words neither original nor complemented
-  function automatic void census(output int complemented, output int broken);
-    complemented = 0;
-    broken = 0;
-    for (int a = 0; a < DEPTH; a++) begin
-      if (words[a] == ~original[a]) complemented++;
-      else if (words[a] != original[a]) broken++;
-    end
-  endfunction
-
-  function automatic logic [DW-1:0] word_at(int address);
-    return original[address];
-  endfunction
-endmodule
+`include "tb_lane_env.svh"
 
 module tb_safe_lane;
-  import tb_safe_lane_pkg::*;
+  import tb_lane_env_pkg::*;
   `include "hb_defs.vh"
   `include "hb_cfg.vh"
 
@@ -104,15 +14,6 @@ module tb_safe_lane;
 
   logic clk = 0;
   logic rst_n = 0;
-  logic seq_bc_start = 0;
-  logic seq_bc_tag = 0;
-  logic seq_bc_run = 0;
-  logic seq_bc_abort = 0;
-  logic [HB_EL_OPS_W-1:0] seq_bc_ops = 0;
-  logic [HB_EL_NOPS_W-1:0] seq_bc_nops = 0;
-  logic seq_bc_dir = 0;
-  logic [HB_PROG_AW-1:0] seq_bc_elem = 0;
-  logic seq_bc_transparent = 0;
   logic [NM-1:0] sched_lane_act = 0;
   logic [NM-1:0] own_req = 0;
   logic [NM-1:0] own_gnt = 0;
@@ -131,6 +32,14 @@ module tb_safe_lane;
   int port_errors = 0;
 
   always #5 clk = !clk;
+
+  tb_lane_seq #(
+      .NM(NM)
+  ) sequencer (
+      .clk(clk),
+      .lane_tag(lane_tag),
+      .lane_idle(lane_idle)
+  );
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -174,21 +83,21 @@ module tb_safe_lane;
     ) u_lane (
         .clk(clk),
         .rst_n(rst_n),
-        .seq_bc_start(seq_bc_start),
-        .seq_bc_tag(seq_bc_tag),
-        .seq_bc_run(seq_bc_run),
-        .seq_bc_abort(seq_bc_abort),
-        .seq_bc_ops(seq_bc_ops),
-        .seq_bc_nops(seq_bc_nops),
-        .seq_bc_dir(seq_bc_dir),
+        .seq_bc_start(sequencer.seq_bc_start),
+        .seq_bc_tag(sequencer.seq_bc_tag),
+        .seq_bc_run(sequencer.seq_bc_run),
+        .seq_bc_abort(sequencer.seq_bc_abort),
+        .seq_bc_ops(sequencer.seq_bc_ops),
+        .seq_bc_nops(sequencer.seq_bc_nops),
+        .seq_bc_dir(sequencer.seq_bc_dir),
         .seq_bc_order(1'b0),
         .seq_bc_amode(HB_AMODE_ALL),
         .seq_bc_bg(HB_BG_SOLID),
         .seq_bc_hammer(16'd1),
         .seq_bc_iter(16'd0),
         .seq_bc_skip(1'b0),
-        .seq_bc_elem(seq_bc_elem),
-        .seq_bc_transparent(seq_bc_transparent),
+        .seq_bc_elem(sequencer.seq_bc_elem),
+        .seq_bc_transparent(sequencer.seq_bc_transparent),
         .seq_bc_log_en(1'b0),
         .seq_bc_bira_en(1'b0),
         .sched_lane_act(sched_lane_act[lane]),
@@ -243,10 +152,13 @@ module tb_safe_lane;
         .lane_restore_done_p(lane_restore_done_p[lane])
     );
 
-    tb_safe_lane_sram #(
+    // Words at the pin address: one row per word and no scramble
+    tb_lane_sram #(
+        .LANE(lane),
+        .ROWS(HB_MEM_DEPTH[16*lane+:16]),
+        .CMUX(1),
         .AW(AW),
         .DW(DW),
-        .DEPTH(HB_MEM_DEPTH[16*lane+:16]),
         .RLAT(HB_MEM_RLAT[16*lane+:16]),
         .CE_POL(HB_MEM_CE_POL[16*lane+:16]),
         .WE_POL(HB_MEM_WE_POL[16*lane+:16]),
@@ -338,28 +250,16 @@ module tb_safe_lane;
     logic [2:0] code;
     code = (index == 0 || index == 5) ? {HB_OPK_R, 1'b0} :
         {HB_OPK_RWC, 1'((index == 2) || (index == 4))};
-    @(negedge clk);
-    seq_bc_tag   = !seq_bc_tag;
-    seq_bc_ops   = {21'd0, code};
-    seq_bc_nops  = 3'd0;
-    seq_bc_dir   = (index == 3) || (index == 4);
-    seq_bc_elem  = 6'(index);
-    seq_bc_start = 1;
-    @(negedge clk);
-    seq_bc_start = 0;
-    seq_bc_ops   = 24'($urandom());
-    seq_bc_dir   = 1'($urandom());
-    for (int n = 1; !((lane_tag == {NM{seq_bc_tag}}) && (&lane_idle)); n++) begin
-      if (n == abort_after) seq_bc_abort = 1;
-      @(negedge clk);
-    end
+    sequencer.start({21'd0, code}, 0, (index == 3) || (index == 4), 0, HB_AMODE_ALL, HB_BG_SOLID, 1,
+                    0, '0, index, sequencer.SCRAMBLE_OPS | sequencer.SCRAMBLE_DIR);
+    sequencer.barrier(abort_after);
   endtask
 
   task automatic stop_all();
-    seq_bc_abort = 1;
+    sequencer.seq_bc_abort = 1;
     repeat (4) @(negedge clk);
     while (!(&lane_idle)) @(negedge clk);
-    seq_bc_abort = 0;
+    sequencer.seq_bc_abort = 0;
     @(negedge clk);
   endtask
 
@@ -384,7 +284,7 @@ module tb_safe_lane;
 
     // Transparent mode and the windows, as the scheduler and the owners give them
     @(negedge clk);
-    seq_bc_transparent = 1;
+    sequencer.seq_bc_transparent = 1;
     sched_lane_act = '1;
     own_req = '1;
     @(negedge clk);
@@ -421,11 +321,11 @@ module tb_safe_lane;
     end
 
     // The march up to the cut
-    seq_bc_run = 1;
+    sequencer.seq_bc_run = 1;
     for (int e = 0; e < 6 && e <= cut_elem; e++) element(e, (e == cut_elem) ? abort_after : -1);
     if (abort_after < 0) stop_all();
-    seq_bc_abort = 0;
-    seq_bc_run   = 0;
+    sequencer.seq_bc_abort = 0;
+    sequencer.seq_bc_run   = 0;
     repeat (10) @(negedge clk);
 
     // Words sent so far follow the element order of the specification
@@ -497,12 +397,13 @@ module tb_safe_lane;
     // The owners take the memories back, and the mode falls
     own_req = '0;
     own_gnt = '0;
-    seq_bc_transparent = 0;
+    sequencer.seq_bc_transparent = 0;
     repeat (4) @(negedge clk);
     check(lane_fail == '0, $sformatf("trial %0d: no fail counted", trial));
   endtask
 
   initial begin
+    bench = "tb_safe_lane";
     repeat (3) @(negedge clk);
     rst_n = 1;
     repeat (2) @(negedge clk);
