@@ -106,11 +106,11 @@ $(2)/obj/hb_tb $(4) > $(2)/test.log 2>&1
 endef
 
 # Reset from unknown state on a netlist, four-state with the cells' models and no
-# timing ($(1) netlist, $(2) build, $(3) log)
+# timing ($(1) netlist, $(2) build, $(3) log, $(4) plusargs of the testbench)
 define pnr_xreset
 $(SIM_RUN) -nospecify +incdir+rtl/cfg/$(2) +incdir+rtl/include \
   $(addprefix -v ,$(CELL_MODELS)) $(1) dv/gate/hb_gate_xreset_tb.sv \
-  --top hb_gate_xreset_tb --seed 1 > $(3) 2>&1
+  --top hb_gate_xreset_tb --seed 1 $(4) > $(3) 2>&1
 endef
 
 # Versions
