@@ -209,7 +209,8 @@ $(addprefix pnr-,$(PNR_BUILDS)): pnr-%:
 
 # Formal proofs of unit properties, one SymbiYosys task each, run in parallel. A task is
 # named by its job and task (fv_fuse.large) and its job file is found under dv/unit.
-FORMAL_TASKS := fv_fuse.small fv_fuse.large fv_fuse.large_counts fv_rchain.small fv_rchain.large \
+FORMAL_TASKS := fv_fuse.small fv_fuse.large fv_fuse.large_counts fv_fuse.small_due fv_fuse.large_due \
+  fv_rchain.small fv_rchain.large \
   fv_log.tiny fv_xing.steady fv_xing.resets fv_xing.hold fv_sched.small fv_safe.tiny \
   fv_port.direct fv_port.staged
 FORMAL_PARALLEL ?= 8

@@ -268,9 +268,10 @@ afterwards unless the task says otherwise, and every input is free apart from th
 assumptions below.
 
 Every proof is unbounded. Most tasks use the property-directed reachability engine of ABC
-(``abc pdr``), and ``fv_fuse.large_counts`` uses 4-induction with Yices. No task is a
-bounded model check, so no task has a depth. The response times of the table ("within 3
-edges") are bounds proved for every trace, not proof depths.
+(``abc pdr``). ``fv_fuse.large_counts`` uses 4-induction with Yices, and the two
+``fv_rchain`` tasks and ``fv_fuse.small_due`` and ``fv_fuse.large_due`` use 3-induction with
+Yices. No task is a bounded model check, so no task has a depth. The response times of the
+table ("within 3 edges") are bounds proved for every trace, not proof depths.
 
 The target runs the tasks of ``FORMAL_TASKS`` as parallel make jobs (``FORMAL_PARALLEL``,
 8 by default), each under a time-out of ``FORMAL_TIMEOUT`` seconds (900). It prints one
@@ -315,11 +316,22 @@ state the proof must cover stays small. The other tasks take a shipped build's
      - large build
      - USED at most the record count, BAD at most USED
      - ``hb_fuse_chk``: STATUS_USED, STATUS_BAD
-   * - ``fv_rchain.small``, ``fv_rchain.large``
+   * - ``fv_fuse.small_due``, ``fv_fuse.large_due``
      - small and large builds
+     - a bit that is due (the controller holds a 1 bit of the record it has not pulsed)
+       waits at most 256 cycles after its first for a low ``fuse_busy``, and the wait ends
+       with its pulse, or with ERR.FUSE exactly when ``fuse_busy`` was still high 256 cycles
+       after the bit fell due
+     - ``hb_fuse_chk``: DUE_TIMEOUT, DUE_ENDS
+   * - ``fv_rchain.small``, ``fv_rchain.large``
+     - small and large builds (sum(LEN) 64 and 904)
      - at most one of ``rep_shift``, ``rep_update`` and ``rep_capture``, controls only
-       while busy, serial data only with a shift, busy low with the done pulse
-     - ``hb_rchain_chk``: CONTROLS_ONEHOT, CONTROLS_BUSY, SDI_WITH_SHIFT, DONE_IDLE
+       while busy, serial data only with a shift, busy low with the done pulse, exactly
+       sum(LEN) shifts before ``rep_update``, ``rep_capture`` in the cycle after it, exactly
+       sum(LEN) shifts again before the done pulse, and busy for at most 2 sum(LEN)+16
+       cycles from the start
+     - ``hb_rchain_chk``: CONTROLS_ONEHOT, CONTROLS_BUSY, SDI_WITH_SHIFT, DONE_IDLE,
+       UPDATE_AFTER_SHIFT, CAPTURE_AFTER_UPDATE, DONE_COUNTS, DONE_IN_TIME, BUSY_IN_TIME
    * - ``fv_log.tiny``
      - 2 memories (3 and 5 bits wide), 4 log entries
      - a record taken under a credit is written exactly once (a write for every accepted
@@ -405,11 +417,21 @@ internal registers and have no checker rule. With them 4-induction closes the la
 in under a minute, and the table rules of the large build are proved by
 ``fv_fuse.large`` on their own.
 
-Some rules of the bound checkers have no proof yet. The repair chain's shift counts and
-cycle bound (DONE_COUNTS, DONE_IN_TIME) did not close in several minutes at the small size,
-because the walk counts memories, spares and bit positions rather than shifts. The wait
-for a low ``fuse_busy`` before a pulse, the in-field release bound (a_release_bound) and
-the LOG_WAIT timing are checked in simulation only.
+The repair chain's counts did not close by themselves in several minutes at the small size,
+because the walk counts memories, spares and bit positions rather than shifts. The harness
+therefore computes how many chain bits the walk has passed from its memory, spare and
+position registers and the memory table, and states for every phase where the pin counts
+and the cycle count stand against that number. In the first shift, for example, the shifts
+seen at the pins are the bits walked less the one or two still in the two register stages,
+and the cycle count is the bits walked plus one. With these lemmas the whole harness is
+3-inductive, and the large build's 904-bit chain closes in a few seconds. The scheduler
+is assumed to start a broadcast only while the chain is idle (START_IDLE).
+
+The wait before a pulse closes the same way with one lemma: while the controller is in its
+bit state, its own wait count equals the number of cycles the bit has been due. Because the
+rule needs nothing from the table, the large build proves it as quickly as the small one.
+
+The LOG_WAIT timing is checked in simulation only.
 
 Every new property was shown able to fail. For each, one line of the RTL was changed in a
 copy of the tree under ``build/faults``, never in the project, and the task was run on the
@@ -530,6 +552,40 @@ copy. Every run below ended FAIL with a counterexample on the property named.
    * - ``fv_fuse.small``
      - BAD steps by 2
      - BAD at most USED
+   * - ``fv_fuse.small_due``
+     - the wait before a pulse times out one cycle later
+     - a due bit waits at most 256 cycles
+   * - ``fv_fuse.small_due``
+     - the wait before a pulse times out one cycle earlier
+     - the wait ends with its pulse or with ERR.FUSE at the time-out
+   * - ``fv_fuse.small_due``
+     - the wait before a pulse never times out
+     - a due bit waits at most 256 cycles
+   * - ``fv_fuse.small_due``
+     - the wait count is not cleared when the next bit is taken after a pulse
+     - the wait ends with its pulse or with ERR.FUSE at the time-out
+   * - ``fv_rchain.small``
+     - every row field is one bit short
+     - exactly sum(LEN) shifts before ``rep_update``
+   * - ``fv_rchain.small``
+     - the update state goes straight to the second shift
+     - ``rep_capture`` in the cycle after ``rep_update``
+   * - ``fv_rchain.small``
+     - the second shift starts at bit 1 of the first field
+     - exactly sum(LEN) shifts before the done pulse
+   * - ``fv_rchain.small``
+     - the drain counter never advances
+     - busy for at most 2 sum(LEN)+16 cycles
+
+The faults of the induction tasks end undecided (UNKNOWN) in the tasks themselves: the base
+case of 3 steps is too short to reach them, and the induction step then fails on a lemma,
+which ``make formal`` counts as a failure. To see the property itself fail, each fault was
+also run as a bounded check on a copy of the harness without its lemmas, and each ended
+FAIL with a counterexample from reset on the property named. For the repair chain this
+took a depth of 140 to 150 steps on the small build. For the fuse wait the copy also
+shortened ``HB_FUSE_PGM_TIMEOUT`` to 16 in ``hb_defs.vh``, which the controller and the
+harness both take, so that a depth of 60 reaches the time-out, and the same copy without a
+fault passed that depth.
 
 Two of these faults say more about the property than about the design. Moving the skip
 of ``fv_safe`` one cycle early still proves, because the specification allows the request

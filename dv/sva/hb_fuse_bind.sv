@@ -20,5 +20,8 @@ bind hb_fuse hb_fuse_chk u_hb_fuse_chk (
     .fuse_win_rdata(fuse_win_rdata),
     .fuse_rd(fuse_rd),
     .fuse_pgm(fuse_pgm),
-    .fuse_busy(fuse_busy)
+    .fuse_busy(fuse_busy),
+    .fuse_state_q(fuse_state_q),
+    .fuse_bit_q(fuse_bit_q),
+    .fuse_append_word(fuse_append_word)
 );

@@ -20,7 +20,10 @@ module hb_fuse_chk (
     fuse_win_rdata,
     fuse_rd,
     fuse_pgm,
-    fuse_busy
+    fuse_busy,
+    fuse_state_q,
+    fuse_bit_q,
+    fuse_append_word
 );
   `include "hb_defs.vh"
   `include "hb_cfg.vh"
@@ -51,6 +54,9 @@ module hb_fuse_chk (
   input wire fuse_rd;
   input wire fuse_pgm;
   input wire fuse_busy;
+  input wire [4:0] fuse_state_q;
+  input wire [4:0] fuse_bit_q;
+  input wire [31:0] fuse_append_word;
 
   function automatic logic [NE*TW-1:0] target_mask(input logic [NE-1:0] valid);
     logic [NE*TW-1:0] mask = '0;
@@ -116,8 +122,28 @@ module hb_fuse_chk (
     end
   end
 
+  // Consecutive cycles before this one in which a bit was due: the controller holds a 1 bit
+  // of the record (ST_APP_BIT) that it has not pulsed yet
+  localparam logic [4:0] APP_BIT = 5'd10;
+
+  logic due;
+  logic due_q;
+  int   due_run_q;
+
+  assign due = fuse_state_q == APP_BIT && fuse_append_word[fuse_bit_q];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_q <= 1'b0;
+      due_run_q <= 0;
+    end else begin
+      due_q <= due;
+      due_run_q <= due ? due_run_q + 1 : 0;
+    end
+  end
+
   // Rules
-  localparam int RULES = 21;
+  localparam int RULES = 23;
   localparam int RULE_W = $clog2(RULES);
 
   typedef enum logic [RULE_W-1:0] {
@@ -141,7 +167,9 @@ module hb_fuse_chk (
     WIN_QUIET,
     PGM_OVER_IDLE,
     PGM_TIMEOUT,
-    ERR_AT_TIMEOUT
+    ERR_AT_TIMEOUT,
+    DUE_TIMEOUT,
+    DUE_ENDS
   } rule_e;
 
   logic [RULES-1:0] broken;
@@ -154,6 +182,12 @@ module hb_fuse_chk (
     broken[PGM_OVER_IDLE] = fuse_pgm && macro_busy_q;
     broken[PGM_TIMEOUT] = waiting_q && wait_q > HB_FUSE_PGM_TIMEOUT && fuse_ctl_busy;
     broken[ERR_AT_TIMEOUT] = waiting_q && (wait_q == HB_FUSE_PGM_TIMEOUT + 1) != fuse_err_p;
+
+    // A due bit waits at most 256 cycles after the first for a low busy, and ends with its
+    // pulse or with ERR.FUSE at the time-out
+    broken[DUE_TIMEOUT] = due && due_run_q > HB_FUSE_PGM_TIMEOUT;
+    broken[DUE_ENDS] = due_q && !due &&
+        !(fuse_pgm || (fuse_err_p && due_run_q == HB_FUSE_PGM_TIMEOUT + 1));
 
     // The allocator writes only free entries of the build
     broken[ALLOC_FREE] = alloc_wr_p && !alloc_free(alloc_wr_mem, alloc_wr_spare, fuse_tab_valid);

@@ -98,7 +98,7 @@ module hb_rchain_chk (
   end
 
   // Rules
-  localparam int RULES = 11;
+  localparam int RULES = 12;
   localparam int RULE_W = $clog2(RULES);
 
   typedef enum logic [RULE_W-1:0] {
@@ -109,6 +109,7 @@ module hb_rchain_chk (
     CAPTURE_AFTER_UPDATE,
     DONE_COUNTS,
     DONE_IN_TIME,
+    BUSY_IN_TIME,
     ERR_ONCE,
     TABLE_STABLE,
     SDI_WITH_SHIFT,
@@ -132,6 +133,7 @@ module hb_rchain_chk (
     broken[CAPTURE_AFTER_UPDATE] = update_q && !rep_capture;
     broken[DONE_COUNTS] = rchain_done_p && !(shifts == LEN && updates == 1 && captures == 1);
     broken[DONE_IN_TIME] = rchain_done_p && cycles > 2 * LEN + 16;
+    broken[BUSY_IN_TIME] = active && cycles > 2 * LEN + 16;
     broken[ERR_ONCE] = rchain_err_p && err_seen;
 
     // The table holds still while it is broadcast

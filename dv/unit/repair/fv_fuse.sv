@@ -114,6 +114,7 @@ module fv_fuse (
   end
 
 `ifndef FV_COUNTS_ONLY
+`ifndef FV_DUE_ONLY
   always @(posedge clk) begin
     if (rst_n && !fv_first) begin
       assert ((fv_valid_q & ~fuse_tab_valid) == {NE{1'b0}});
@@ -128,6 +129,7 @@ module fv_fuse (
       assert (fuse_win_rdata == 32'd0 || fv_win_rd_q);
     end
   end
+`endif
 `endif
 
   // Program pulses. A pulse is given only over a low fuse_busy, and a busy still high in the
@@ -163,6 +165,38 @@ module fv_fuse (
       if (fv_waiting_q && fv_wait_q > HB_FUSE_PGM_TIMEOUT) assert (!fuse_ctl_busy);
       if (fv_waiting_q && fv_wait_q == HB_FUSE_PGM_TIMEOUT + 1) assert (fuse_err_p);
       if (fv_waiting_q && fuse_err_p) assert (fv_wait_q == HB_FUSE_PGM_TIMEOUT + 1);
+    end
+  end
+`endif
+
+`ifdef FV_DUE
+  // Wait before a pulse. A bit is due while the controller holds a 1 bit of the record that
+  // it has not pulsed yet. It stays due for at most 257 cycles and ends with its pulse, or
+  // with ERR.FUSE after a busy that was still high 256 cycles after the bit fell due. The
+  // rule needs no table facts, so with the lemma below it closes by induction on both builds.
+  wire fv_due = dut.fuse_state_q == 5'd10 && dut.fuse_append_word[dut.fuse_bit_q];
+  reg fv_due_q;
+  reg [8:0] fv_due_run_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fv_due_q <= 1'b0;
+      fv_due_run_q <= 9'd0;
+    end else begin
+      fv_due_q <= fv_due;
+      if (!fv_due) fv_due_run_q <= 9'd0;
+      else if (fv_due_run_q != 9'd511) fv_due_run_q <= fv_due_run_q + 9'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !fv_first) begin
+      if (fv_due) assert (fv_due_run_q <= HB_FUSE_PGM_TIMEOUT);
+      if (fv_due_q && !fv_due) begin
+        assert (fuse_pgm || (fuse_err_p && fv_due_run_q == HB_FUSE_PGM_TIMEOUT + 1));
+      end
+
+      // Lemma: in ST_APP_BIT the controller's own wait count is the run of the due bit
+      if (dut.fuse_state_q == 5'd10) assert (dut.fuse_wait_q == fv_due_run_q);
     end
   end
 `endif

@@ -1,4 +1,5 @@
-# Proof of the repair chain's control rules on both builds
+# Proof of the repair chain's control rules, shift counts and cycle bound on both builds by
+# 3-induction
 
 [tasks]
 small
@@ -6,9 +7,10 @@ large
 
 [options]
 mode prove
+depth 3
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -I . hb_rchain.v fv_rchain.sv --top fv_rchain
