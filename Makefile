@@ -130,8 +130,6 @@ PNR_CONFIG := syn/pnr/config.mk
 PNR_CORES ?= 4
 PNR_CORNERS := slow fast
 PNR_CLOCKS := clk tck pclk
-PNR_GATE_TEST_small := regs_reset_small
-PNR_GATE_DEFINE_small := HB_BUILD_SMALL
 
 pnr:
 	@status=0; \
@@ -174,7 +172,7 @@ $(addprefix pnr-,$(PNR_BUILDS)): pnr-%:
 	reports=$$dir/flow/reports/ihp-sg13g2/hb_top_$*/base; \
 	summary=$$dir/summary.txt; \
 	start=$$(date +%s); status=0; \
-	mkdir -p $$dir; rm -rf $$summary $$dir/equiv $$dir/gate $$dir/xreset.log; \
+	mkdir -p $$dir; rm -rf $$summary $$dir/equiv; \
 	result() { echo "$$1" >> $$summary; echo "pnr $*: $$1"; }; \
 	if $(MAKE) --no-print-directory $$dir/synth/hb_top.v; then \
 	  result "synthesis $$(head -n 2 $$dir/synth/summary.txt | paste -sd ';' | sed 's/;/, /'), area $$(sed -n 's/^area //p' $$dir/synth/results.txt) um2"; \
@@ -190,21 +188,45 @@ $(addprefix pnr-,$(PNR_BUILDS)): pnr-%:
 	  result "equivalence of the routed netlist with the RTL: proved"; \
 	else tail -n 5 $$dir/equiv/run.log 2>/dev/null; \
 	  result "equivalence of the routed netlist with the RTL: not proved"; status=1; fi; \
-	if [ -n "$(PNR_GATE_TEST_$*)" ]; then \
-	  echo "pnr $*: $(PNR_GATE_TEST_$*) on the synthesized netlist"; \
-	  mkdir -p $$dir/gate; \
-	  args=$$(python3 dv/run_tests.py --gate-args $(PNR_GATE_TEST_$*)); \
-	  if ( $(call pnr_gate_test,$$dir/synth/hb_top.v,$$dir/gate,$(PNR_GATE_DEFINE_$*),$$args) ) \
-	    && grep -q '^PASS ' $$dir/gate/test.log && ! grep -q '^FAIL ' $$dir/gate/test.log; then \
-	    result "gate-level $(PNR_GATE_TEST_$*): pass"; \
-	  else tail -n 5 $$dir/gate/test.log 2>/dev/null; result "gate-level $(PNR_GATE_TEST_$*): fail"; status=1; fi; \
-	else result "gate-level test: none on this build, the testbench has no $* table"; fi; \
-	echo "pnr $*: reset from unknown state on the synthesized netlist"; \
-	if ( $(call pnr_xreset,$$dir/synth/hb_top.v,$*,$$dir/xreset.log) ) \
-	  && grep -q '^xreset: .* known on every cycle' $$dir/xreset.log; then \
-	  result "reset from X: $$(sed -n 's/^xreset: //p' $$dir/xreset.log)"; \
-	else tail -n 5 $$dir/xreset.log; result "reset from X: fail"; status=1; fi; \
+	$(MAKE) --no-print-directory gate-$* || status=1; \
+	cat $$dir/gate/summary.txt >> $$summary 2>/dev/null || result "gate-level runs: no summary"; \
 	result "run time of this call $$(( $$(date +%s) - start )) s"; \
+	exit $$status
+
+# Gate-level runs on the synthesized netlist: one top-level test of the C++ testbench, whose
+# arguments come from the named line of the test list, and the reset from unknown state with
+# por_en low and with por_en high, which also starts the power-on sequence from unknown state.
+# They need no layout, so they also run alone after the synthesis step.
+PNR_GATE_TEST_small := regs_reset_small
+PNR_GATE_DEFINE_small := HB_BUILD_SMALL
+PNR_GATE_TEST_large8 := regs_reset_large
+PNR_GATE_DEFINE_large8 := HB_BUILD_LARGE8
+
+.PHONY: $(addprefix gate-,$(PNR_BUILDS))
+
+$(addprefix gate-,$(PNR_BUILDS)): gate-%:
+	@dir=$(PNR_DIR)/$*; gate=$$dir/gate; summary=$$gate/summary.txt; status=0; \
+	rm -rf $$gate; mkdir -p $$gate; \
+	result() { echo "$$1" >> $$summary; echo "pnr $*: $$1"; }; \
+	if ! $(MAKE) --no-print-directory $$dir/synth/hb_top.v; then \
+	  result "gate-level runs: no synthesized netlist"; exit 1; fi; \
+	echo "pnr $*: $(PNR_GATE_TEST_$*) on the synthesized netlist"; \
+	args=$$(python3 dv/run_tests.py --gate-args $(PNR_GATE_TEST_$*)); \
+	if ( $(call pnr_gate_test,$$dir/synth/hb_top.v,$$gate,$(PNR_GATE_DEFINE_$*),$$args) ) \
+	  && grep -q '^PASS ' $$gate/test.log && ! grep -q '^FAIL ' $$gate/test.log; then \
+	  result "gate-level $(PNR_GATE_TEST_$*) on the $* netlist: pass"; \
+	else tail -n 5 $$gate/test.log 2>/dev/null; \
+	  result "gate-level $(PNR_GATE_TEST_$*) on the $* netlist: fail"; status=1; fi; \
+	for por in low high; do \
+	  log=$$gate/xreset_por_$$por.log; \
+	  echo "pnr $*: reset from unknown state on the synthesized netlist, por_en $$por"; \
+	  plusargs=; if [ $$por = high ]; then plusargs=+por_en; fi; \
+	  if ( $(call pnr_xreset,$$dir/synth/hb_top.v,$*,$$log,$$plusargs) ) \
+	    && grep -q '^xreset: .* known on every cycle' $$log \
+	    && { [ $$por = low ] || grep -q '^xreset: ready ' $$log; }; then \
+	    result "reset from X, por_en $$por: $$(sed -n 's/^xreset: //p' $$log | paste -sd ';' | sed 's/;/, /')"; \
+	  else tail -n 5 $$log; result "reset from X, por_en $$por: fail"; status=1; fi; \
+	done; \
 	exit $$status
 
 # Formal proofs of unit properties, one SymbiYosys task each, run in parallel. A task is

@@ -628,6 +628,60 @@ the same way. Written as an immediate assertion in a copy of the harness, with t
 harness's own done assertion taken out, it failed on the sender from before the fix and
 was proved on the fixed one, in ``resets`` and in ``hold``.
 
+Gate-level runs
+---------------
+
+``make pnr`` runs the synthesized netlist of each laid-out build (small and large8) in the
+simulator with the PDK's cell models. The same runs are the target ``make gate-<build>``,
+which needs only the synthesis step, so they can be repeated without a layout. Each
+result line is added to ``build/pnr/<build>/summary.txt``.
+
+One top-level test of the C++ testbench runs on each netlist: ``regs_reset_small`` on the
+small build, and on large8 the test of ``regs_reset_large`` with that line's seed, built
+against the large8 memory table (``dv/tb/hb_cfg_large8.h``, selected by
+``HB_BUILD_LARGE8``). The testbench checks the table against its own facts of each build,
+which for large8 are 8 memories, 4 groups, 2 spare rows, 2 spare columns and 32 log
+entries.
+
+``dv/gate/hb_gate_xreset_tb.sv`` then takes the netlist out of reset from an unknown state,
+four-state and without timing. It holds every input idle, ties the memories, repair ports
+and fuse macro to zero, and checks that every control output (``tdo_en``, ``pready``,
+``pslverr``, ``ready``, ``ready_pass``, ``irq``, ``alarm``, ``rep_shift``, ``rep_update``,
+``rep_capture``, ``fuse_rd``, ``fuse_pgm``, ``mem_ce``, ``mem_we``, ``own_req`` and
+``own_intact``) is known on every cycle from the fourth cycle of reset on. It runs twice:
+
+* with ``por_en`` low, for 200 cycles after the release;
+* with ``+por_en``, which drives ``por_en`` high, until ``ready`` rises and for 200 cycles
+  after. The power-on sequence must read the fuses, pulse ``rep_update`` once, run its
+  self-test on the memories and raise ``ready`` within a limit worked out from the memory
+  table (10N+64+320 cycles for the deepest memory of each group, four cycles per fuse word,
+  the broadcast and 1,024 cycles more). The limit only catches a hang. Because every memory
+  reads zero, the self-test fails and ``ready_pass`` ends low, which the run reports but does
+  not check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - small
+     - large8
+   * - top-level test on the netlist
+     - ``regs_reset_small`` passes
+     - ``regs_reset`` (seed amber) passes
+   * - reset from X, ``por_en`` low
+     - 46 control outputs known from cycle 4 to 215
+     - 46 control outputs known from cycle 4 to 215
+   * - reset from X, ``por_en`` high
+     - 46 known from cycle 4 to 82,323, ``ready`` 82,107 cycles after the release (limit
+       83,600)
+     - 46 known from cycle 4 to 154,193, ``ready`` 153,977 cycles after the release (limit
+       156,644)
+
+These figures were taken on netlists of the present RTL from the synthesis step alone
+(``make gate-small`` and ``make gate-large8``), with no layout. The RTL of both builds
+reaches ``ready`` on the same cycles in the same testbench. The routed netlists are not
+simulated.
+
 Coverage
 --------
 

@@ -1,5 +1,4 @@
-// Reset of the gate-level hb_top from unknown state: every control output must be known
-// from the fourth BIST clock of reset on, and stay known for 200 cycles after release.
+// Reset of the gate-level hb_top from unknown state, with por_en low or, under +por_en, high
 `timescale 1ns / 1ps
 module hb_gate_xreset_tb;
   `include "hb_defs.vh"
@@ -9,12 +8,49 @@ module hb_gate_xreset_tb;
   localparam integer RUN_CYCLES = 200;
   localparam integer CHECK_FROM = 4;
 
+  // Chain length and power-on time limit from the memory table
+  function automatic integer chain_length;
+    input integer unused;
+    integer mem;
+    begin
+      chain_length = unused;
+      for (mem = 0; mem < HB_NMEM; mem = mem + 1) begin
+        chain_length = chain_length + HB_SPARE_ROWS * (HB_MEM_RAW[16*mem+:16] + 1) +
+            HB_SPARE_COLS * (HB_MEM_BW[16*mem+:16] + 1);
+      end
+    end
+  endfunction
+
+  // March C- of each group's deepest memory at 10N+64 with 320 cycles of slack, the fuse
+  // load, the broadcast and 1,024 cycles of margin. The limit only catches a hang.
+  function automatic integer por_limit;
+    input integer unused;
+    integer group;
+    integer mem;
+    integer deepest;
+    begin
+      por_limit = unused + 4 * HB_FUSE_WORDS + 2 * chain_length(0) + 16 + 1024;
+      for (group = 0; group < HB_NGRP; group = group + 1) begin
+        deepest = 0;
+        for (mem = 0; mem < HB_NMEM; mem = mem + 1) begin
+          if (HB_MEM_GROUP[16*mem+:16] == group && HB_MEM_DEPTH[16*mem+:16] > deepest) begin
+            deepest = HB_MEM_DEPTH[16*mem+:16];
+          end
+        end
+        por_limit = por_limit + 10 * deepest + 64 + 320;
+      end
+    end
+  endfunction
+
+  localparam integer READY_LIMIT = por_limit(0);
+
   reg clk = 1'b0;
   reg tck = 1'b0;
   reg pclk = 1'b0;
   reg rst_n = 1'b0;
   reg trst_n = 1'b0;
   reg presetn = 1'b0;
+  reg por_en = 1'b0;
 
   wire tdo;
   wire tdo_en;
@@ -46,7 +82,7 @@ module hb_gate_xreset_tb;
   always #25.0 tck = ~tck;
   always #6.25 pclk = ~pclk;
 
-  // Inputs idle, memories and fuses quiet
+  // Inputs idle, blank fuses, and memories and repair ports that read zero
   hb_top dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -68,7 +104,7 @@ module hb_gate_xreset_tb;
       .prdata(prdata),
       .pready(pready),
       .pslverr(pslverr),
-      .por_en(1'b0),
+      .por_en(por_en),
       .por_repair_en(1'b0),
       .ready(ready),
       .ready_pass(ready_pass),
@@ -123,11 +159,27 @@ module hb_gate_xreset_tb;
   };
 
   integer cycle;
+  integer last_cycle;
+  integer ready_cycle;
   integer unknown_cycles;
+  integer fuse_reads;
+  integer updates;
+  integer accesses;
+  reg [HB_NMEM-1:0] ce_past;
+  reg failed;
 
   initial begin
+    por_en = $test$plusargs("por_en");
     unknown_cycles = 0;
-    for (cycle = 0; cycle < RESET_CYCLES + RUN_CYCLES; cycle = cycle + 1) begin
+    fuse_reads = 0;
+    updates = 0;
+    accesses = 0;
+    ready_cycle = -1;
+    failed = 1'b0;
+    last_cycle = RESET_CYCLES + RUN_CYCLES - 1;
+    if (por_en) last_cycle = RESET_CYCLES + READY_LIMIT + RUN_CYCLES;
+    cycle = 0;
+    while (cycle <= last_cycle) begin
       @(negedge clk);
       if (cycle == RESET_CYCLES) begin
         rst_n   = 1'b1;
@@ -138,12 +190,43 @@ module hb_gate_xreset_tb;
         if (unknown_cycles < 10) $display("cycle %0d: control outputs %b", cycle, control);
         unknown_cycles = unknown_cycles + 1;
       end
+
+      // Power-on progress
+      if (cycle > RESET_CYCLES) begin
+        if (fuse_rd === 1'b1) fuse_reads = fuse_reads + 1;
+        if (rep_update === 1'b1) updates = updates + 1;
+        if (mem_ce !== ce_past) accesses = accesses + 1;
+        if (ready === 1'b1 && ready_cycle < 0) begin
+          ready_cycle = cycle - RESET_CYCLES;
+          if (cycle + RUN_CYCLES < last_cycle) last_cycle = cycle + RUN_CYCLES;
+        end
+      end
+      ce_past = mem_ce;
+      cycle = cycle + 1;
     end
+
     if (unknown_cycles != 0) begin
       $error("xreset: a control output was unknown on %0d cycles", unknown_cycles);
-    end else begin
-      $display("xreset: %0d control outputs known on every cycle from %0d to %0d", $bits(control),
-               CHECK_FROM, RESET_CYCLES + RUN_CYCLES - 1);
+      failed = 1'b1;
+    end
+    if (por_en) begin
+      if (ready_cycle < 0) begin
+        $error("xreset: ready did not rise within %0d cycles of the release with por_en high",
+               READY_LIMIT);
+        failed = 1'b1;
+      end else if (fuse_reads == 0 || updates != 1 || accesses == 0) begin
+        $error("xreset: the power-on sequence gave %0d fuse reads, %0d updates and %0d memory enable changes",
+               fuse_reads, updates, accesses);
+        failed = 1'b1;
+      end
+    end
+    if (!failed) begin
+      $display("xreset: %0d control outputs known on every cycle from %0d to %0d, por_en %0d",
+               $bits(control), CHECK_FROM, last_cycle, por_en);
+      if (por_en) begin
+        $display("xreset: ready %0d cycles after the release (limit %0d), ready_pass %b, %0d fuse reads, %0d update, %0d memory enable changes",
+                 ready_cycle, READY_LIMIT, ready_pass, fuse_reads, updates, accesses);
+      end
     end
     $finish;
   end
