@@ -235,13 +235,16 @@ FORMAL_TASKS := fv_fuse.small fv_fuse.large fv_fuse.large_counts fv_fuse.small_d
   fv_rchain.small fv_rchain.large \
   fv_log.tiny fv_xing.steady fv_xing.resets fv_xing.hold fv_sched.small fv_safe.tiny \
   fv_port.direct fv_port.staged
+# Tasks whose proof does not close yet. make formal leaves them out, and each one runs
+# alone by name (make formal-fv_release.rlat2), where it fails while it stays undecided.
+FORMAL_OPEN_TASKS := fv_release.rlat2
 FORMAL_PARALLEL ?= 8
 # Each process of a task may use 900 CPU seconds, so a machine loaded by the other CI steps
 # does not turn a slow proof into a failure. The wall-clock limit only stops a hang.
 FORMAL_CPU_LIMIT ?= 900
 FORMAL_TIMEOUT ?= 3600
 
-.PHONY: $(addprefix formal-,$(FORMAL_TASKS))
+.PHONY: $(addprefix formal-,$(FORMAL_TASKS) $(FORMAL_OPEN_TASKS))
 
 formal:
 	@rm -rf $(FORMAL_DIR)
@@ -253,7 +256,7 @@ formal:
 	exit $$status
 
 # Passes only on a proof. A failed, undecided or timed-out task prints its log's tail.
-$(addprefix formal-,$(FORMAL_TASKS)): formal-%:
+$(addprefix formal-,$(FORMAL_TASKS) $(FORMAL_OPEN_TASKS)): formal-%:
 	@name=$(basename $*); task=$(patsubst .%,%,$(suffix $*)); \
 	job=$$(find dv/unit -name "$$name.sby" | head -n 1); \
 	test -n "$$job" || { echo "formal $$name $$task: failed, no job file $$name.sby"; exit 1; }; \

@@ -433,6 +433,28 @@ rule needs nothing from the table, the large build proves it as quickly as the s
 
 The LOG_WAIT timing is checked in simulation only.
 
+The in-field release bound (a_release_bound) has a harness but no proof yet. ``fv_release``
+joins ``hb_safe``, ``hb_seq`` and the lane of one memory of 64 words, the smallest depth
+the block takes, as 16 rows of 4 columns at read latency 2 with two stages each way. At
+that size the bound is 2N+64 = 192 cycles. A full restore took 2N+23 cycles at 8,192
+words, so a restore at three slots per word would most likely break it. The owner's grant,
+the read data, the SAFE registers (period below 4, SAFE_GNT_TO below 16) and the grant of
+the claim are free, apart from these assumptions:
+
+* the scheduler grants a raised claim once, only while the sequencer is idle, and while the
+  manager holds the engine it passes on the manager's memory and transparent March C-;
+* the program store returns any value on its read ports, which only widens the proof,
+  because in-field tests run from the ROM.
+
+``abc pdr`` had not closed the task after 7 minutes, nor a copy with an 8-word memory after
+3 minutes, and a bounded check of the 8-word copy reached 97 steps in 150 s, too few for a
+release late in the test. The bound depends on how far the cut test had walked, because
+the restore runs over up to N addresses, so a proof will most likely need lemmas that
+relate the restore's position to the cycles spent, as the repair chain's do. ``fv_release.rlat2`` is therefore in
+``FORMAL_OPEN_TASKS``. ``make formal`` leaves it out, and ``make formal-fv_release.rlat2``
+runs it alone and fails while it stays undecided. The bound is checked in simulation by
+``hb_safe_chk`` and ``safe_targets_*``.
+
 Every new property was shown able to fail. For each, one line of the RTL was changed in a
 copy of the tree under ``build/faults``, never in the project, and the task was run on the
 copy. Every run below ended FAIL with a counterexample on the property named.

@@ -1,0 +1,312 @@
+// Formal harness of the early release: hb_safe, hb_seq and the lane of one memory
+module fv_release (
+    clk,
+    rst_n,
+    acc_safe_ctrl,
+    acc_safe_period,
+    acc_safe_mask,
+    acc_safe_gnt_to,
+    sched_safe_grant_p,
+    own_gnt,
+    mem_rdata,
+    fn_ce,
+    fn_we
+);
+  `include "hb_defs.vh"
+  `include "hb_cfg.vh"
+
+  localparam integer AW = HB_MEM_AW[15:0];
+  localparam integer DW = HB_MEM_WIDTH[15:0];
+  localparam integer DEPTH = HB_MEM_DEPTH[15:0];
+  localparam integer SPARES = HB_SPARE_ROWS + HB_SPARE_COLS;
+  localparam integer STORE = 2 * HB_SPARE_ROWS * HB_SPARE_COLS;
+  localparam integer STORE_V = (STORE > 0) ? STORE : 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [31:0] acc_safe_ctrl;
+  input wire [31:0] acc_safe_period;
+  input wire [0:0] acc_safe_mask;
+  input wire [15:0] acc_safe_gnt_to;
+  input wire sched_safe_grant_p;
+  input wire [0:0] own_gnt;
+  input wire [DW-1:0] mem_rdata;
+  input wire fn_ce;
+  input wire fn_we;
+
+  // Reset in the first step, free after it
+  reg fv_first = 1'b1;
+  always @(posedge clk) fv_first <= 1'b0;
+  always @(*) if (fv_first) assume (!rst_n);
+
+  // The scheduler's part: it grants a raised claim once while the sequencer is idle, and
+  // while the manager holds the engine it passes on its memory and transparent March C-
+  wire safe_claim;
+  wire [0:0] safe_lane_act;
+  wire safe_seq_start_p;
+  wire safe_seq_abort;
+  wire safe_check_p;
+  wire safe_restore_p;
+  wire [HB_MISR_W-1:0] safe_check_mask;
+  wire [0:0] safe_req;
+  wire seq_busy;
+  wire seq_done_p;
+
+  reg fv_held_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fv_held_q <= 1'b0;
+    else if (sched_safe_grant_p) fv_held_q <= 1'b1;
+    else if (!safe_claim) fv_held_q <= 1'b0;
+  end
+
+  always @(*) begin
+    if (sched_safe_grant_p) assume (safe_claim && !fv_held_q && !seq_busy);
+    assume (acc_safe_gnt_to[15:4] == 12'd0);
+    assume (acc_safe_period[31:2] == 30'd0);
+  end
+
+  wire [0:0] lane_act = fv_held_q ? safe_lane_act : 1'b0;
+
+  // Sequencer
+  wire [0:0] lane_tag;
+  wire [0:0] lane_idle;
+  wire seq_bc_start;
+  wire seq_bc_tag;
+  wire seq_bc_run;
+  wire seq_bc_abort;
+  wire [HB_EL_OPS_W-1:0] seq_bc_ops;
+  wire [HB_EL_NOPS_W-1:0] seq_bc_nops;
+  wire seq_bc_dir;
+  wire seq_bc_order;
+  wire [HB_EL_AMODE_W-1:0] seq_bc_amode;
+  wire [HB_EL_BG_W-1:0] seq_bc_bg;
+  wire [15:0] seq_bc_hammer;
+  wire [15:0] seq_bc_iter;
+  wire [0:0] seq_bc_skip;
+  wire [HB_PROG_AW-1:0] seq_bc_elem;
+  wire seq_bc_transparent;
+  wire seq_bc_log_en;
+  wire seq_bc_bira_en;
+  wire [31:0] seq_win_rdata;
+  wire seq_aborted;
+  wire seq_err_prog_p;
+  wire seq_progress;
+  wire [HB_PROG_AW-1:0] seq_cur_elem;
+
+  hb_seq u_seq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sched_seq_start_p(safe_seq_start_p),
+      .sched_seq_alg(HB_ALG_TMARCHCM),
+      .sched_seq_ustart({HB_PROG_AW{1'b0}}),
+      .sched_seq_abort(safe_seq_abort),
+      .sched_seq_transparent(fv_held_q),
+      .sched_log_en(1'b0),
+      .sched_bira_en(1'b0),
+      .sched_lane_act(lane_act),
+      .acc_win_rd(1'b0),
+      .acc_win_wr(1'b0),
+      .acc_win_addr({HB_REG_AW{1'b0}}),
+      .acc_win_wdata(32'd0),
+      .acc_win_strb(4'd0),
+      .seq_win_rdata(seq_win_rdata),
+      .lane_tag(lane_tag),
+      .lane_idle(lane_idle),
+      .seq_busy(seq_busy),
+      .seq_done_p(seq_done_p),
+      .seq_aborted(seq_aborted),
+      .seq_err_prog_p(seq_err_prog_p),
+      .seq_progress(seq_progress),
+      .seq_cur_elem(seq_cur_elem),
+      .seq_bc_start(seq_bc_start),
+      .seq_bc_tag(seq_bc_tag),
+      .seq_bc_run(seq_bc_run),
+      .seq_bc_abort(seq_bc_abort),
+      .seq_bc_ops(seq_bc_ops),
+      .seq_bc_nops(seq_bc_nops),
+      .seq_bc_dir(seq_bc_dir),
+      .seq_bc_order(seq_bc_order),
+      .seq_bc_amode(seq_bc_amode),
+      .seq_bc_bg(seq_bc_bg),
+      .seq_bc_hammer(seq_bc_hammer),
+      .seq_bc_iter(seq_bc_iter),
+      .seq_bc_skip(seq_bc_skip),
+      .seq_bc_elem(seq_bc_elem),
+      .seq_bc_transparent(seq_bc_transparent),
+      .seq_bc_log_en(seq_bc_log_en),
+      .seq_bc_bira_en(seq_bc_bira_en)
+  );
+
+  // Lane of the one memory, whose read data and functional master are free
+  wire [DW-1:0] fn_rdata;
+  wire mem_ce;
+  wire mem_we;
+  wire [AW-1:0] mem_addr;
+  wire [DW-1:0] mem_wdata;
+  wire [DW-1:0] mem_bmask;
+  wire [0:0] lane_window;
+  wire lane_port_err_p;
+  wire lane_fail;
+  wire [HB_MS_COUNT_W-1:0] lane_fail_count;
+  wire lane_cmp_valid_s1;
+  wire lane_cmp_fail_s1;
+  wire [DW-1:0] lane_cmp_bits_s1;
+  wire [AW-1:0] lane_cmp_addr_s1;
+  wire [HB_EL_NOPS_W-1:0] lane_cmp_op_s1;
+  wire [HB_PROG_AW-1:0] lane_cmp_elem_s1;
+  wire [15:0] lane_cmp_iter_s1;
+  wire lane_bira_busy;
+  wire lane_bira_fail;
+  wire lane_bira_unrep;
+  wire [SPARES-1:0] lane_bira_new_valid;
+  wire [SPARES*HB_TARGET_W-1:0] lane_bira_new_target;
+  wire [STORE_V-1:0] lane_bira_store_valid;
+  wire [STORE_V*HB_TARGET_W-1:0] lane_bira_store_row;
+  wire [STORE_V*7-1:0] lane_bira_store_bit;
+  wire lane_log_hold;
+  wire [0:0] lane_sig_valid;
+  wire [DW-1:0] lane_sig_data;
+  wire [0:0] lane_restore_done_p;
+
+  hb_lane #(
+      .LANE(0)
+  ) u_lane (
+      .clk(clk),
+      .rst_n(rst_n),
+      .seq_bc_start(seq_bc_start),
+      .seq_bc_tag(seq_bc_tag),
+      .seq_bc_run(seq_bc_run),
+      .seq_bc_abort(seq_bc_abort),
+      .seq_bc_ops(seq_bc_ops),
+      .seq_bc_nops(seq_bc_nops),
+      .seq_bc_dir(seq_bc_dir),
+      .seq_bc_order(seq_bc_order),
+      .seq_bc_amode(seq_bc_amode),
+      .seq_bc_bg(seq_bc_bg),
+      .seq_bc_hammer(seq_bc_hammer),
+      .seq_bc_iter(seq_bc_iter),
+      .seq_bc_skip(seq_bc_skip[0]),
+      .seq_bc_elem(seq_bc_elem),
+      .seq_bc_transparent(seq_bc_transparent),
+      .seq_bc_log_en(seq_bc_log_en),
+      .seq_bc_bira_en(seq_bc_bira_en),
+      .sched_lane_act(lane_act[0]),
+      .sched_por_tm(1'b0),
+      .own_req(safe_req[0]),
+      .own_gnt(own_gnt[0]),
+      .sched_clr_p(1'b0),
+      .sched_bira_clr_p(safe_seq_start_p),
+      .lane_tab_valid({SPARES{1'b0}}),
+      .lane_tab_target({SPARES * HB_TARGET_W{1'b0}}),
+      .log_credit_free({HB_LS_COUNT_W{1'b0}}),
+      .log_credit_ret_p(1'b0),
+      .fn_ce(fn_ce),
+      .fn_we(fn_we),
+      .fn_addr({AW{1'b0}}),
+      .fn_wdata({DW{1'b0}}),
+      .fn_bmask({DW{1'b0}}),
+      .fn_rdata(fn_rdata),
+      .mem_ce(mem_ce),
+      .mem_we(mem_we),
+      .mem_addr(mem_addr),
+      .mem_wdata(mem_wdata),
+      .mem_bmask(mem_bmask),
+      .mem_rdata(mem_rdata),
+      .lane_tag(lane_tag[0]),
+      .lane_idle(lane_idle[0]),
+      .lane_window(lane_window[0]),
+      .lane_port_err_p(lane_port_err_p),
+      .lane_fail(lane_fail),
+      .lane_fail_count(lane_fail_count),
+      .lane_cmp_valid_s1(lane_cmp_valid_s1),
+      .lane_cmp_fail_s1(lane_cmp_fail_s1),
+      .lane_cmp_bits_s1(lane_cmp_bits_s1),
+      .lane_cmp_addr_s1(lane_cmp_addr_s1),
+      .lane_cmp_op_s1(lane_cmp_op_s1),
+      .lane_cmp_elem_s1(lane_cmp_elem_s1),
+      .lane_cmp_iter_s1(lane_cmp_iter_s1),
+      .lane_bira_busy(lane_bira_busy),
+      .lane_bira_fail(lane_bira_fail),
+      .lane_bira_unrep(lane_bira_unrep),
+      .lane_bira_new_valid(lane_bira_new_valid),
+      .lane_bira_new_target(lane_bira_new_target),
+      .lane_bira_store_valid(lane_bira_store_valid),
+      .lane_bira_store_row(lane_bira_store_row),
+      .lane_bira_store_bit(lane_bira_store_bit),
+      .lane_log_hold(lane_log_hold),
+      .safe_check_p(safe_check_p),
+      .safe_restore_p(safe_restore_p),
+      .safe_check_mask(safe_check_mask[DW-1:0]),
+      .lane_sig_valid(lane_sig_valid[0]),
+      .lane_sig_data(lane_sig_data),
+      .lane_restore_done_p(lane_restore_done_p[0])
+  );
+
+  // In-field manager
+  wire [0:0] own_intact;
+  wire safe_err_safe_p;
+  wire safe_err_gnt_p;
+  wire [0:0] safe_failed_set;
+  wire [0:0] safe_skipped_set;
+  wire [31:0] safe_status;
+
+  hb_safe u_safe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .acc_safe_ctrl(acc_safe_ctrl),
+      .acc_safe_period(acc_safe_period),
+      .acc_safe_mask(acc_safe_mask),
+      .acc_safe_gnt_to(acc_safe_gnt_to),
+      .sched_ready(1'b1),
+      .sched_safe_grant_p(sched_safe_grant_p),
+      .sched_req(1'b0),
+      .seq_done_p(seq_done_p),
+      .own_gnt(own_gnt),
+      .lane_window(lane_window),
+      .lane_sig_valid(lane_sig_valid),
+      .lane_sig_data(lane_sig_data),
+      .lane_restore_done_p(lane_restore_done_p),
+      .safe_claim(safe_claim),
+      .safe_lane_act(safe_lane_act),
+      .safe_seq_start_p(safe_seq_start_p),
+      .safe_seq_abort(safe_seq_abort),
+      .safe_check_p(safe_check_p),
+      .safe_restore_p(safe_restore_p),
+      .safe_check_mask(safe_check_mask),
+      .safe_req(safe_req),
+      .own_intact(own_intact),
+      .safe_err_safe_p(safe_err_safe_p),
+      .safe_err_gnt_p(safe_err_gnt_p),
+      .safe_failed_set(safe_failed_set),
+      .safe_skipped_set(safe_skipped_set),
+      .safe_status(safe_status)
+  );
+
+  // Release bound, counted as the checker counts it: from the cycle in which the manager
+  // sees the grant low inside its window to the falling request
+  localparam integer BOUND = 2 * DEPTH + 64;
+  localparam integer CW = 12;
+
+  wire fv_release_seen = u_safe.in_window && u_safe.window_q && !u_safe.gnt_q;
+  reg fv_releasing_q;
+  reg [CW-1:0] fv_release_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fv_releasing_q <= 1'b0;
+      fv_release_q <= {CW{1'b0}};
+    end else if (safe_req == 1'b0) begin
+      fv_releasing_q <= 1'b0;
+      fv_release_q <= {CW{1'b0}};
+    end else if (fv_releasing_q || fv_release_seen) begin
+      fv_releasing_q <= 1'b1;
+      if (fv_release_q != {CW{1'b1}}) fv_release_q <= fv_release_q + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !fv_first) begin
+      if (fv_releasing_q) assert (fv_release_q <= BOUND);
+    end
+  end
+
+endmodule
