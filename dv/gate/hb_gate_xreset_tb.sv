@@ -10,11 +10,11 @@ module hb_gate_xreset_tb;
 
   // Chain length and power-on time limit from the memory table
   function automatic integer chain_length;
-    input integer unused;
+    input integer first_mem;
     integer mem;
     begin
-      chain_length = unused;
-      for (mem = 0; mem < HB_NMEM; mem = mem + 1) begin
+      chain_length = 0;
+      for (mem = first_mem; mem < HB_NMEM; mem = mem + 1) begin
         chain_length = chain_length + HB_SPARE_ROWS * (HB_MEM_RAW[16*mem+:16] + 1) +
             HB_SPARE_COLS * (HB_MEM_BW[16*mem+:16] + 1);
       end
@@ -22,14 +22,14 @@ module hb_gate_xreset_tb;
   endfunction
 
   // March C- of each group's deepest memory at 10N+64 with 320 cycles of slack, the fuse
-  // load, the broadcast and 1,024 cycles of margin. The limit only catches a hang.
+  // load, the broadcast and a margin. The limit only catches a hang.
   function automatic integer por_limit;
-    input integer unused;
+    input integer margin;
     integer group;
     integer mem;
     integer deepest;
     begin
-      por_limit = unused + 4 * HB_FUSE_WORDS + 2 * chain_length(0) + 16 + 1024;
+      por_limit = margin + 4 * HB_FUSE_WORDS + 2 * chain_length(0) + 16;
       for (group = 0; group < HB_NGRP; group = group + 1) begin
         deepest = 0;
         for (mem = 0; mem < HB_NMEM; mem = mem + 1) begin
@@ -42,7 +42,7 @@ module hb_gate_xreset_tb;
     end
   endfunction
 
-  localparam integer READY_LIMIT = por_limit(0);
+  localparam integer READY_LIMIT = por_limit(1024);
 
   reg clk = 1'b0;
   reg tck = 1'b0;

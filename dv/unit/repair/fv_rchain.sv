@@ -31,11 +31,13 @@ module fv_rchain (
   endfunction
 
   function automatic integer chain_length;
-    input integer unused;
+    input integer first_mem;
     integer mem;
     begin
-      chain_length = unused;
-      for (mem = 0; mem < HB_NMEM; mem = mem + 1) chain_length = chain_length + mem_length(mem);
+      chain_length = 0;
+      for (mem = first_mem; mem < HB_NMEM; mem = mem + 1) begin
+        chain_length = chain_length + mem_length(mem);
+      end
     end
   endfunction
 
