@@ -446,7 +446,9 @@ the claim are free, apart from these assumptions:
 * the program store returns any value on its read ports, which only widens the proof,
   because in-field tests run from the ROM.
 
-``abc pdr`` had not closed the task after 7 minutes, nor a copy with an 8-word memory after
+A bounded search on a copy of the harness reached a release cut inside element 1 whose
+restore completed (step 94), so the assumptions leave the release reachable. ``abc pdr``
+had not closed the task after 7 minutes, nor a copy with an 8-word memory after
 3 minutes, and a bounded check of the 8-word copy reached 97 steps in 150 s, too few for a
 release late in the test. The bound depends on how far the cut test had walked, because
 the restore runs over up to N addresses, so a proof will most likely need lemmas that
