@@ -452,10 +452,10 @@ had not closed the task after 7 minutes, nor a copy with an 8-word memory after
 3 minutes, and a bounded check of the 8-word copy reached 97 steps in 150 s, too few for a
 release late in the test. The bound depends on how far the cut test had walked, because
 the restore runs over up to N addresses, so a proof will most likely need lemmas that
-relate the restore's position to the cycles spent, as the repair chain's do. ``fv_release.rlat2`` is therefore in
-``FORMAL_OPEN_TASKS``. ``make formal`` leaves it out, and ``make formal-fv_release.rlat2``
-runs it alone and fails while it stays undecided. The bound is checked in simulation by
-``hb_safe_chk`` and ``safe_targets_*``.
+relate the restore's position to the cycles spent, as the repair chain's do. The task
+``fv_release.rlat2`` is therefore in ``FORMAL_OPEN_TASKS``. ``make formal`` leaves it out,
+and ``make formal-fv_release.rlat2`` runs it alone and fails while it stays undecided. The
+bound is checked in simulation by ``hb_safe_chk`` and ``safe_targets_*``.
 
 Every new property was shown able to fail. For each, one line of the RTL was changed in a
 copy of the tree under ``build/faults``, never in the project, and the task was run on the
@@ -601,9 +601,9 @@ copy. Every run below ended FAIL with a counterexample on the property named.
      - the drain counter never advances
      - busy for at most 2 sum(LEN)+16 cycles
 
-The faults of the induction tasks end undecided (UNKNOWN) in the tasks themselves: the base
-case of 3 steps is too short to reach them, and the induction step then fails on a lemma,
-which ``make formal`` counts as a failure. To see the property itself fail, each fault was
+In the induction tasks themselves these faults end undecided (UNKNOWN), because the base
+case of 3 steps is too short to reach them and the induction step then fails on a lemma.
+``make formal`` counts that as a failure. To see the property itself fail, each fault was
 also run as a bounded check on a copy of the harness without its lemmas, and each ended
 FAIL with a counterexample from reset on the property named. For the repair chain this
 took a depth of 140 to 150 steps on the small build. For the fuse wait the copy also
