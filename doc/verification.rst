@@ -284,6 +284,9 @@ running on it. With ``FORMAL_PARALLEL=2`` it took 521 s, and one task at a time 
 483 s, of which ``fv_fuse.small`` took 186 s and ``fv_fuse.large`` 172 s. Every other task
 took under a minute. With eight jobs in parallel the target should therefore take about as
 long as ``fv_fuse.small``, near 3 minutes, but a run on eight idle cores was not made.
+With the wait and chain count tasks added, the whole target took 291 s with
+``FORMAL_PARALLEL=3`` on the loaded machine (196 CPU seconds). The four induction tasks
+take 1 to 7 CPU seconds each.
 
 The tasks called ``tiny`` replace the build's memory table by a short table in the job file
 (the ``[file hb_cfg.vh]`` section), so the unit elaborates with two memories and every
