@@ -275,9 +275,10 @@ afterwards unless the task says otherwise, and every input is free apart from th
 assumptions below.
 
 Every proof is unbounded. Most tasks use the property-directed reachability engine of ABC
-(``abc pdr``), and ``fv_fuse.large_counts`` uses 4-induction with Yices. No task is a
-bounded model check, so no task has a depth. The response times of the table ("within 3
-edges") are bounds proved for every trace, not proof depths.
+(``abc pdr``). ``fv_fuse.large_counts`` uses 4-induction with Yices, and the two
+``fv_rchain`` tasks and ``fv_fuse.small_due`` and ``fv_fuse.large_due`` use 3-induction with
+Yices. No task is a bounded model check, so no task has a depth. The response times of the
+table ("within 3 edges") are bounds proved for every trace, not proof depths.
 
 The target runs the tasks of ``FORMAL_TASKS`` as parallel make jobs (``FORMAL_PARALLEL``,
 8 by default), each under a time-out of ``FORMAL_TIMEOUT`` seconds (900). It prints one
@@ -290,6 +291,9 @@ running on it. With ``FORMAL_PARALLEL=2`` it took 521 s, and one task at a time 
 483 s, of which ``fv_fuse.small`` took 186 s and ``fv_fuse.large`` 172 s. Every other task
 took under a minute. With eight jobs in parallel the target should therefore take about as
 long as ``fv_fuse.small``, near 3 minutes, but a run on eight idle cores was not made.
+With the wait and chain count tasks added, the whole target took 291 s with
+``FORMAL_PARALLEL=3`` on the loaded machine (196 CPU seconds). The four induction tasks
+take 1 to 7 CPU seconds each.
 
 The tasks called ``tiny`` replace the build's memory table by a short table in the job file
 (the ``[file hb_cfg.vh]`` section), so the unit elaborates with two memories and every
@@ -322,11 +326,22 @@ state the proof must cover stays small. The other tasks take a shipped build's
      - large build
      - USED at most the record count, BAD at most USED
      - ``hb_fuse_chk``: STATUS_USED, STATUS_BAD
-   * - ``fv_rchain.small``, ``fv_rchain.large``
+   * - ``fv_fuse.small_due``, ``fv_fuse.large_due``
      - small and large builds
+     - a bit that is due (the controller holds a 1 bit of the record it has not pulsed)
+       waits at most 256 cycles after its first for a low ``fuse_busy``, and the wait ends
+       with its pulse, or with ERR.FUSE exactly when ``fuse_busy`` was still high 256 cycles
+       after the bit fell due
+     - ``hb_fuse_chk``: DUE_TIMEOUT, DUE_ENDS
+   * - ``fv_rchain.small``, ``fv_rchain.large``
+     - small and large builds (sum(LEN) 64 and 904)
      - at most one of ``rep_shift``, ``rep_update`` and ``rep_capture``, controls only
-       while busy, serial data only with a shift, busy low with the done pulse
-     - ``hb_rchain_chk``: CONTROLS_ONEHOT, CONTROLS_BUSY, SDI_WITH_SHIFT, DONE_IDLE
+       while busy, serial data only with a shift, busy low with the done pulse, exactly
+       sum(LEN) shifts before ``rep_update``, ``rep_capture`` in the cycle after it, exactly
+       sum(LEN) shifts again before the done pulse, and busy for at most 2 sum(LEN)+16
+       cycles from the start
+     - ``hb_rchain_chk``: CONTROLS_ONEHOT, CONTROLS_BUSY, SDI_WITH_SHIFT, DONE_IDLE,
+       UPDATE_AFTER_SHIFT, CAPTURE_AFTER_UPDATE, DONE_COUNTS, DONE_IN_TIME, BUSY_IN_TIME
    * - ``fv_log.tiny``
      - 2 memories (3 and 5 bits wide), 4 log entries
      - a record taken under a credit is written exactly once (a write for every accepted
@@ -412,11 +427,45 @@ internal registers and have no checker rule. With them 4-induction closes the la
 in under a minute, and the table rules of the large build are proved by
 ``fv_fuse.large`` on their own.
 
-Some rules of the bound checkers have no proof yet. The repair chain's shift counts and
-cycle bound (DONE_COUNTS, DONE_IN_TIME) did not close in several minutes at the small size,
-because the walk counts memories, spares and bit positions rather than shifts. The wait
-for a low ``fuse_busy`` before a pulse, the in-field release bound (a_release_bound) and
-the LOG_WAIT timing are checked in simulation only.
+The repair chain's counts did not close by themselves in several minutes at the small size,
+because the walk counts memories, spares and bit positions rather than shifts. The harness
+therefore computes how many chain bits the walk has passed from its memory, spare and
+position registers and the memory table, and states for every phase where the pin counts
+and the cycle count stand against that number. In the first shift, for example, the shifts
+seen at the pins are the bits walked less the one or two still in the two register stages,
+and the cycle count is the bits walked plus one. With these lemmas the whole harness is
+3-inductive, and the large build's 904-bit chain closes in a few seconds. The scheduler
+is assumed to start a broadcast only while the chain is idle (START_IDLE).
+
+The wait before a pulse closes the same way with one lemma: while the controller is in its
+bit state, its own wait count equals the number of cycles the bit has been due. Because the
+rule needs nothing from the table, the large build proves it as quickly as the small one.
+
+The LOG_WAIT timing is checked in simulation only.
+
+The in-field release bound (a_release_bound) has a harness but no proof yet. ``fv_release``
+joins ``hb_safe``, ``hb_seq`` and the lane of one memory of 64 words, the smallest depth
+the block takes, as 16 rows of 4 columns at read latency 2 with two stages each way. At
+that size the bound is 2N+64 = 192 cycles. A full restore took 2N+23 cycles at 8,192
+words, so a restore at three slots per word would most likely break it. The owner's grant,
+the read data, the SAFE registers (period below 4, SAFE_GNT_TO below 16) and the grant of
+the claim are free, apart from these assumptions:
+
+* the scheduler grants a raised claim once, only while the sequencer is idle, and while the
+  manager holds the engine it passes on the manager's memory and transparent March C-;
+* the program store returns any value on its read ports, which only widens the proof,
+  because in-field tests run from the ROM.
+
+A bounded search on a copy of the harness reached a release cut inside element 1 whose
+restore completed (step 94), so the assumptions leave the release reachable. ``abc pdr``
+had not closed the task after 7 minutes, nor a copy with an 8-word memory after
+3 minutes, and a bounded check of the 8-word copy reached 97 steps in 150 s, too few for a
+release late in the test. The bound depends on how far the cut test had walked, because
+the restore runs over up to N addresses, so a proof will most likely need lemmas that
+relate the restore's position to the cycles spent, as the repair chain's do. The task
+``fv_release.rlat2`` is therefore in ``FORMAL_OPEN_TASKS``. ``make formal`` leaves it out,
+and ``make formal-fv_release.rlat2`` runs it alone and fails while it stays undecided. The
+bound is checked in simulation by ``hb_safe_chk`` and ``safe_targets_*``.
 
 Every new property was shown able to fail. For each, one line of the RTL was changed in a
 copy of the tree under ``build/faults``, never in the project, and the task was run on the
@@ -537,6 +586,40 @@ copy. Every run below ended FAIL with a counterexample on the property named.
    * - ``fv_fuse.small``
      - BAD steps by 2
      - BAD at most USED
+   * - ``fv_fuse.small_due``
+     - the wait before a pulse times out one cycle later
+     - a due bit waits at most 256 cycles
+   * - ``fv_fuse.small_due``
+     - the wait before a pulse times out one cycle earlier
+     - the wait ends with its pulse or with ERR.FUSE at the time-out
+   * - ``fv_fuse.small_due``
+     - the wait before a pulse never times out
+     - a due bit waits at most 256 cycles
+   * - ``fv_fuse.small_due``
+     - the wait count is not cleared when the next bit is taken after a pulse
+     - the wait ends with its pulse or with ERR.FUSE at the time-out
+   * - ``fv_rchain.small``
+     - every row field is one bit short
+     - exactly sum(LEN) shifts before ``rep_update``
+   * - ``fv_rchain.small``
+     - the update state goes straight to the second shift
+     - ``rep_capture`` in the cycle after ``rep_update``
+   * - ``fv_rchain.small``
+     - the second shift starts at bit 1 of the first field
+     - exactly sum(LEN) shifts before the done pulse
+   * - ``fv_rchain.small``
+     - the drain counter never advances
+     - busy for at most 2 sum(LEN)+16 cycles
+
+In the induction tasks themselves these faults end undecided (UNKNOWN), because the base
+case of 3 steps is too short to reach them and the induction step then fails on a lemma.
+``make formal`` counts that as a failure. To see the property itself fail, each fault was
+also run as a bounded check on a copy of the harness without its lemmas, and each ended
+FAIL with a counterexample from reset on the property named. For the repair chain this
+took a depth of 140 to 150 steps on the small build. For the fuse wait the copy also
+shortened ``HB_FUSE_PGM_TIMEOUT`` to 16 in ``hb_defs.vh``, which the controller and the
+harness both take, so that a depth of 60 reaches the time-out, and the same copy without a
+fault passed that depth.
 
 Two of these faults say more about the property than about the design. Moving the skip
 of ``fv_safe`` one cycle early still proves, because the specification allows the request
@@ -578,6 +661,60 @@ done after two such pulses (step 32). The checker rule a_response_for_waiting wa
 the same way. Written as an immediate assertion in a copy of the harness, with the
 harness's own done assertion taken out, it failed on the sender from before the fix and
 was proved on the fixed one, in ``resets`` and in ``hold``.
+
+Gate-level runs
+---------------
+
+``make pnr`` runs the synthesized netlist of each laid-out build (small and large8) in the
+simulator with the PDK's cell models. The same runs are the target ``make gate-<build>``,
+which needs only the synthesis step, so they can be repeated without a layout. Each
+result line is added to ``build/pnr/<build>/summary.txt``.
+
+One top-level test of the C++ testbench runs on each netlist: ``regs_reset_small`` on the
+small build, and on large8 the test of ``regs_reset_large`` with that line's seed, built
+against the large8 memory table (``dv/tb/hb_cfg_large8.h``, selected by
+``HB_BUILD_LARGE8``). The testbench checks the table against its own facts of each build,
+which for large8 are 8 memories, 4 groups, 2 spare rows, 2 spare columns and 32 log
+entries.
+
+``dv/gate/hb_gate_xreset_tb.sv`` then takes the netlist out of reset from an unknown state,
+four-state and without timing. It holds every input idle, ties the memories, repair ports
+and fuse macro to zero, and checks that every control output (``tdo_en``, ``pready``,
+``pslverr``, ``ready``, ``ready_pass``, ``irq``, ``alarm``, ``rep_shift``, ``rep_update``,
+``rep_capture``, ``fuse_rd``, ``fuse_pgm``, ``mem_ce``, ``mem_we``, ``own_req`` and
+``own_intact``) is known on every cycle from the fourth cycle of reset on. It runs twice:
+
+* with ``por_en`` low, for 200 cycles after the release;
+* with ``+por_en``, which drives ``por_en`` high, until ``ready`` rises and for 200 cycles
+  after. The power-on sequence must read the fuses, pulse ``rep_update`` once, run its
+  self-test on the memories and raise ``ready`` within a limit worked out from the memory
+  table (10N+64+320 cycles for the deepest memory of each group, four cycles per fuse word,
+  the broadcast and 1,024 cycles more). The limit only catches a hang. Because every memory
+  reads zero, the self-test fails and ``ready_pass`` ends low, which the run reports but does
+  not check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - small
+     - large8
+   * - top-level test on the netlist
+     - ``regs_reset_small`` passes
+     - ``regs_reset`` (seed amber) passes
+   * - reset from X, ``por_en`` low
+     - 46 control outputs known from cycle 4 to 215
+     - 46 control outputs known from cycle 4 to 215
+   * - reset from X, ``por_en`` high
+     - 46 known from cycle 4 to 82,323, ``ready`` 82,107 cycles after the release (limit
+       83,600)
+     - 46 known from cycle 4 to 154,193, ``ready`` 153,977 cycles after the release (limit
+       156,644)
+
+These figures were taken on netlists of the present RTL from the synthesis step alone
+(``make gate-small`` and ``make gate-large8``), with no layout. The RTL of both builds
+reaches ``ready`` on the same cycles in the same testbench. The routed netlists are not
+simulated.
 
 Coverage
 --------
