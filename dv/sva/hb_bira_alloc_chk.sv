@@ -1,16 +1,23 @@
-// Allocator invariants: writes only to free entries, once each, and done after every memory
+// Allocator invariants: writes only to free entries, once each, with every recorded fail of
+// a given spare hidden, and done after every memory
 module hb_bira_alloc_chk (
     clk,
     rst_n,
     sched_alloc_start_p,
     sched_alloc_mask,
     lane_bira_fail,
+    lane_spare_tested,
+    lane_spare_count,
+    lane_spare_more,
+    lane_spare_pos,
     fuse_tab_valid,
+    fuse_tab_target,
     alloc_pick,
     alloc_pick_mem,
     alloc_wr_p,
     alloc_wr_mem,
     alloc_wr_spare,
+    alloc_wr_target,
     alloc_busy,
     alloc_done_p,
     alloc_new,
@@ -20,7 +27,9 @@ module hb_bira_alloc_chk (
   `include "hb_cfg.vh"
 
   localparam int NM = HB_NMEM;
+  localparam int SR = HB_SPARE_ROWS;
   localparam int S = HB_SPARE_ROWS + HB_SPARE_COLS;
+  localparam int TW = HB_TARGET_W;
   localparam logic [NM-1:0] MEM_ONE = 1;
 
   input wire clk;
@@ -28,12 +37,18 @@ module hb_bira_alloc_chk (
   input wire sched_alloc_start_p;
   input wire [NM-1:0] sched_alloc_mask;
   input wire [NM-1:0] lane_bira_fail;
+  input wire [NM*S-1:0] lane_spare_tested;
+  input wire [NM*2*S-1:0] lane_spare_count;
+  input wire [NM*S-1:0] lane_spare_more;
+  input wire [NM*2*S*TW-1:0] lane_spare_pos;
   input wire [NM*S-1:0] fuse_tab_valid;
+  input wire [NM*S*TW-1:0] fuse_tab_target;
   input wire alloc_pick;
   input wire [4:0] alloc_pick_mem;
   input wire alloc_wr_p;
   input wire [4:0] alloc_wr_mem;
   input wire [1:0] alloc_wr_spare;
+  input wire [TW-1:0] alloc_wr_target;
   input wire alloc_busy;
   input wire alloc_done_p;
   input wire [NM-1:0] alloc_new;
@@ -43,6 +58,8 @@ module hb_bira_alloc_chk (
   logic [NM-1:0] expect_q;
   logic [NM-1:0] handled_q;
   logic [NM*S-1:0] written_q;
+  logic [NM*S*TW-1:0] written_target_q;
+  logic [NM*S-1:0] start_valid_q;
   wire start_taken = sched_alloc_start_p && !alloc_busy;
   wire [31:0] wr_entry = 32'(alloc_wr_mem) * S + 32'(alloc_wr_spare);
   wire [NM-1:0] pick_onehot = MEM_ONE << alloc_pick_mem;
@@ -50,16 +67,22 @@ module hb_bira_alloc_chk (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      expect_q  <= '0;
+      expect_q <= '0;
       handled_q <= '0;
       written_q <= '0;
+      written_target_q <= '0;
+      start_valid_q <= '0;
     end else if (start_taken) begin
-      expect_q  <= sched_alloc_mask & lane_bira_fail;
+      expect_q <= sched_alloc_mask & lane_bira_fail;
       handled_q <= '0;
       written_q <= '0;
+      start_valid_q <= fuse_tab_valid;
     end else begin
       if (alloc_pick) handled_q <= handled_q | pick_onehot;
-      if (alloc_wr_p && wr_entry < NM * S) written_q[wr_entry] <= 1'b1;
+      if (alloc_wr_p && wr_entry < NM * S) begin
+        written_q[wr_entry] <= 1'b1;
+        written_target_q[TW*wr_entry+:TW] <= alloc_wr_target;
+      end
     end
   end
 
@@ -80,8 +103,59 @@ module hb_bira_alloc_chk (
     end
   end
 
+  // Recorded fails of every written spare, against the entries valid at the start and the
+  // writes of the pass. A recorded bit of a spare row is hidden by any column on that bit, and
+  // a recorded row of a spare column by a written row on it above every valid row there.
+  // Records count only with TESTED, as in the allocator.
+  function automatic logic column_on(int mem, logic [TW-1:0] bit_index);
+    for (int spare = SR; spare < S; spare++) begin
+      int entry = S * mem + spare;
+      if (start_valid_q[entry] && fuse_tab_target[TW*entry+:TW] == bit_index) return 1'b1;
+      if (written_q[entry] && written_target_q[TW*entry+:TW] == bit_index) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic row_wins(int mem, logic [TW-1:0] row);
+    for (int spare = 0; spare < SR; spare++) begin
+      int   entry = S * mem + spare;
+      logic above = 1'b1;
+      if (!written_q[entry] || written_target_q[TW*entry+:TW] != row) continue;
+      for (int other = spare + 1; other < SR; other++) begin
+        int other_entry = S * mem + other;
+        if (start_valid_q[other_entry] && fuse_tab_target[TW*other_entry+:TW] == row) above = 1'b0;
+      end
+      if (above) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  logic records_hidden;
+
+  always_comb begin
+    int entry;
+    int count;
+    logic [TW-1:0] position;
+    entry = 0;
+    count = 0;
+    position = '0;
+    records_hidden = 1'b1;
+    for (int mem = 0; mem < NM; mem++) begin
+      for (int spare = 0; spare < S; spare++) begin
+        entry = S * mem + spare;
+        count = lane_spare_tested[entry] ? int'(lane_spare_count[2*entry+:2]) : 0;
+        if (!written_q[entry]) continue;
+        for (int place = 0; place < 2 && place < count; place++) begin
+          position = lane_spare_pos[TW*(2*entry+place)+:TW];
+          if (spare < SR && !column_on(mem, position)) records_hidden = 1'b0;
+          if (spare >= SR && !row_wins(mem, position)) records_hidden = 1'b0;
+        end
+      end
+    end
+  end
+
   // Rules
-  localparam int RULES = 12;
+  localparam int RULES = 14;
   localparam int RULE_W = $clog2(RULES);
 
   typedef enum logic [RULE_W-1:0] {
@@ -96,7 +170,9 @@ module hb_bira_alloc_chk (
     WR_BUSY,
     WR_HANDLED,
     WR_FREE_ENTRY,
-    WR_ONCE
+    WR_ONCE,
+    WR_NOT_MORE,
+    RECORDS_HIDDEN
   } rule_e;
 
   wire wr_in_table = alloc_wr_p && wr_entry < NM * S;
@@ -123,8 +199,12 @@ module hb_bira_alloc_chk (
     broken[WR_BUSY] = alloc_wr_p && !(alloc_busy && !alloc_done_p);
     broken[WR_HANDLED] = alloc_wr_p && !(32'(alloc_wr_mem) < NM && 32'(alloc_wr_spare) < S &&
         (handled_q & wr_onehot) != '0);
-    broken[WR_FREE_ENTRY] = wr_in_table && fuse_tab_valid[wr_entry];
+    broken[WR_FREE_ENTRY] = wr_in_table && (fuse_tab_valid[wr_entry] || start_valid_q[wr_entry]);
     broken[WR_ONCE] = wr_in_table && written_q[wr_entry];
+
+    // No spare with MORE is given, and at the end every given spare's recorded fails are hidden
+    broken[WR_NOT_MORE] = wr_in_table && lane_spare_tested[wr_entry] && lane_spare_more[wr_entry];
+    broken[RECORDS_HIDDEN] = alloc_done_p && !records_hidden;
   end
 
   function automatic string rule_names(logic [RULES-1:0] rules);

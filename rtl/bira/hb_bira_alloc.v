@@ -1,8 +1,9 @@
 // Shared spare allocator. After an analysis pass it takes the failing memories of the mask in
-// index order, latches one memory's lane state through a registered mux, and searches every
-// ordering of the spare kinds at once, one step per cycle, giving each step's spare to the
-// first stored fail cell that is still open. The first ordering that covers every cell wins,
-// and its spares and the lane's online spares go to the repair table one write per cycle.
+// index order, latches one memory's lane state and spare-test records through a registered
+// mux, and runs every ordering of the spare kinds at once, one step per cycle, giving each
+// step's spare to the first open cell. A spare that is given brings the cells of its recorded
+// fails, and when free spares carry records four rounds vary the order within each kind. The
+// covering ordering with the fewest spares is written with the online spares, one per cycle.
 module hb_bira_alloc (
     clk,
     rst_n,
@@ -15,6 +16,10 @@ module hb_bira_alloc (
     lane_bira_store_valid,
     lane_bira_store_row,
     lane_bira_store_bit,
+    lane_spare_tested,
+    lane_spare_count,
+    lane_spare_more,
+    lane_spare_pos,
     fuse_tab_valid,
     fuse_tab_target,
     alloc_wr_p,
@@ -99,9 +104,21 @@ module hb_bira_alloc (
   localparam integer TW = HB_TARGET_W;
   localparam integer BIT_W = 7;
   localparam integer MEM_W = 5;
-  localparam integer CELL_W = (EV > 1) ? bits_for(EV - 1) : 1;
-  localparam integer GAP_W = bits_for(S);
+  localparam integer COUNT_W = bits_for(S);
   localparam integer NORD = order_count(S, SC);
+
+  // Cells of the search: the stored cells, then two recorded positions per spare, rows first
+  localparam integer SLOTS = 2 * S;
+  localparam integer NCELL = EV + SLOTS;
+  localparam integer CELL_W = bits_for(NCELL - 1);
+
+  // Rounds: a kind with two spares is taken in ascending and in descending order, which is
+  // every order for the at most two spares per kind of the builds
+  localparam integer ROUNDS = ((SR > 1) ? 2 : 1) * ((SC > 1) ? 2 : 1);
+  localparam integer ROUND_W = bits_for(ROUNDS - 1);
+  localparam integer ROUND_FINAL = ROUNDS - 1;
+  localparam integer ROUND_EXTRA = ROUND_FINAL * (S + 2);
+  localparam integer GAP_W = bits_for(S + 1 + ROUND_EXTRA);
 
   // Lane state of one memory as the mux carries it
   localparam integer F_TAB_TARGET = 0;
@@ -112,15 +129,25 @@ module hb_bira_alloc (
   localparam integer F_NEW_TARGET = F_CELL + EV;
   localparam integer F_NEW_VALID = F_NEW_TARGET + S * TW;
   localparam integer F_UNREP = F_NEW_VALID + S;
-  localparam integer STATE_W = F_UNREP + 1;
+  localparam integer F_TESTED = F_UNREP + 1;
+  localparam integer F_COUNT = F_TESTED + S;
+  localparam integer F_MORE = F_COUNT + 2 * S;
+  localparam integer F_POS = F_MORE + S;
+  localparam integer POS_ROWS_W = 2 * SR * BIT_W;
+  localparam integer STATE_W = F_POS + POS_ROWS_W + 2 * SC * TW;
 
   localparam [S-1:0] ROW_SPARES = (1 << SR) - 1;
   localparam [S-1:0] COL_SPARES = ~ROW_SPARES;
-  localparam [GAP_W-1:0] GAP_ISSUE = S[GAP_W-1:0];
+  localparam [NCELL-1:0] COL_SLOT_CELLS = ((1 << (2 * SC)) - 1) << (EV + 2 * SR);
+  localparam integer ISSUE_GAP = S + 1;
+  localparam [GAP_W-1:0] GAP_ISSUE = ISSUE_GAP[GAP_W-1:0];
+  localparam [GAP_W-1:0] GAP_ROUNDS = ROUND_EXTRA[GAP_W-1:0];
   localparam [GAP_W-1:0] GAP_ZERO = 0;
   localparam [GAP_W-1:0] GAP_ONE = 1;
+  localparam [ROUND_W-1:0] ROUND_LAST = ROUND_FINAL[ROUND_W-1:0];
+  localparam [ROUND_W-1:0] ROUND_ONE = 1;
   localparam [NM-1:0] MEM_ONE = 1;
-  localparam [EV-1:0] CELL_ONE = 1;
+  localparam [NCELL-1:0] CELL_ONE = 1;
   localparam [S-1:0] SPARE_ONE = 1;
   localparam [NORD-1:0] ORDER_ONE = 1;
 
@@ -135,6 +162,10 @@ module hb_bira_alloc (
   input wire [NM*EV-1:0] lane_bira_store_valid;
   input wire [NM*EV*TW-1:0] lane_bira_store_row;
   input wire [NM*EV*BIT_W-1:0] lane_bira_store_bit;
+  input wire [NM*S-1:0] lane_spare_tested;
+  input wire [NM*2*S-1:0] lane_spare_count;
+  input wire [NM*S-1:0] lane_spare_more;
+  input wire [NM*SLOTS*TW-1:0] lane_spare_pos;
   input wire [NM*S-1:0] fuse_tab_valid;
   input wire [NM*S*TW-1:0] fuse_tab_target;
   output wire alloc_wr_p;
@@ -158,11 +189,11 @@ module hb_bira_alloc (
   endfunction
 
   function [CELL_W-1:0] cell_index;
-    input [EV-1:0] onehot;
+    input [NCELL-1:0] onehot;
     integer index;
     begin
       cell_index = {CELL_W{1'b0}};
-      for (index = 0; index < EV; index = index + 1) begin
+      for (index = 0; index < NCELL; index = index + 1) begin
         if (onehot[index]) cell_index = cell_index | index[CELL_W-1:0];
       end
     end
@@ -175,6 +206,23 @@ module hb_bira_alloc (
       spare_index = 2'd0;
       for (index = 0; index < S; index = index + 1) begin
         if (onehot[index]) spare_index = spare_index | index[1:0];
+      end
+    end
+  endfunction
+
+  // Lowest or highest set bit, for candidates of one kind
+  function [S-1:0] first_spare;
+    input [S-1:0] candidate;
+    input descending;
+    integer index;
+    begin
+      first_spare = {S{1'b0}};
+      for (index = 0; index < S; index = index + 1) begin
+        if (descending) begin
+          if (candidate[index]) first_spare = SPARE_ONE << index;
+        end else if (candidate[S-1-index]) begin
+          first_spare = SPARE_ONE << (S - 1 - index);
+        end
       end
     end
   endfunction
@@ -202,18 +250,23 @@ module hb_bira_alloc (
   reg valid_s2;
   reg [MEM_W-1:0] mem_s2;
   reg unrep_s2;
+  reg rounds_s2;
   reg [EV-1:0] cell_s2;
-  reg [EV*TW-1:0] row_s2;
-  reg [EV*BIT_W-1:0] bit_s2;
+  reg [NCELL*TW-1:0] row_s2;
+  reg [NCELL*TW-1:0] bit_s2;
   reg [S-1:0] online_s2;
   reg [S*TW-1:0] online_target_s2;
-  reg [S-1:0] free_s2;
-  reg [EV*EV-1:0] same_row_s2;
-  reg [EV*EV-1:0] same_bit_s2;
-  reg [EV*S-1:0] fit_s2;
-  reg [EV-1:0] block_s2;
-  reg [EV-1:0] cover_s2;
+  reg [SLOTS-1:0] slot_on_s2;
+  reg [SLOTS-1:0] slot_live_s2;
+  reg [NCELL*NCELL-1:0] same_row_s2;
+  reg [NCELL*NCELL-1:0] same_bit_s2;
+  reg [NCELL*S-1:0] fit_s2;
+  reg [NCELL-1:0] block_s2;
+  reg [NCELL-1:0] cover_s2;
   reg [S:1] step_q;
+  reg take_q;
+  reg restart_q;
+  reg [ROUND_W-1:0] round_q;
 
   // Writer
   reg [S-1:0] wr_left_q;
@@ -225,12 +278,31 @@ module hb_bira_alloc (
   reg [TW-1:0] wr_target_out_q;
 
   // Lane state of every memory, packed for the mux
+  // Recorded positions of spare rows are bit indices, so only their low BIT_W bits are
+  // carried. The bits above are always zero.
   wire [NM*STATE_W-1:0] lane_state;
+  wire [NM*2*SR*(TW-BIT_W)-1:0] pos_high;
 
   genvar mem;
+  genvar slot;
   generate
     for (mem = 0; mem < NM; mem = mem + 1) begin : g_pack
-      assign lane_state[STATE_W*mem+:STATE_W] = {
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
+        if (slot < 2 * SR) begin : g_row
+          assign lane_state[STATE_W*mem+F_POS+BIT_W*slot+:BIT_W] =
+              lane_spare_pos[TW*(SLOTS*mem+slot)+:BIT_W];
+          assign pos_high[(TW-BIT_W)*(2*SR*mem+slot)+:TW-BIT_W] =
+              lane_spare_pos[TW*(SLOTS*mem+slot)+BIT_W+:TW-BIT_W];
+        end else begin : g_col
+          assign lane_state[STATE_W*mem+F_POS+POS_ROWS_W+TW*(slot-2*SR)+:TW] =
+              lane_spare_pos[TW*(SLOTS*mem+slot)+:TW];
+        end
+      end
+
+      assign lane_state[STATE_W*mem+:F_POS] = {
+        lane_spare_more[S*mem+:S],
+        lane_spare_count[2*S*mem+:2*S],
+        lane_spare_tested[S*mem+:S],
         lane_bira_unrep[mem],
         lane_bira_new_valid[S*mem+:S],
         lane_bira_new_target[S*TW*mem+:S*TW],
@@ -243,13 +315,19 @@ module hb_bira_alloc (
     end
   endgenerate
 
+  wire pos_unused = ^pos_high;
+
   // Start, issue and done
+  wire rounds_s1;
+  wire step_start = valid_s2 || restart_q;
   assign start_take = sched_alloc_start_p && !busy_q;
   assign issue = busy_q && (pend_q != {NM{1'b0}}) && (gap_q == GAP_ZERO);
   assign issue_onehot = pend_q & ~(pend_q - MEM_ONE);
-  assign idle_now = (pend_q == {NM{1'b0}}) && !valid_s0 && !valid_s1 && !valid_s2 &&
-      (step_q == {S{1'b0}}) && (wr_left_q == {S{1'b0}});
+  assign idle_now = (pend_q == {NM{1'b0}}) && !valid_s0 && !valid_s1 && !step_start &&
+      (step_q == {S{1'b0}}) && !take_q && (wr_left_q == {S{1'b0}});
 
+  // A memory whose free spares carry records keeps the search for every round, so the next
+  // issue waits that much longer. The gap is still above zero when stage 1 decides this.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q <= 1'b0;
@@ -268,7 +346,7 @@ module hb_bira_alloc (
           pend_q <= pend_q & ~issue_onehot;
           gap_q  <= GAP_ISSUE;
         end else if (gap_q != GAP_ZERO) begin
-          gap_q <= gap_q - GAP_ONE;
+          gap_q <= gap_q - GAP_ONE + ((valid_s1 && rounds_s1) ? GAP_ROUNDS : GAP_ZERO);
         end
       end
     end
@@ -324,68 +402,147 @@ module hb_bira_alloc (
   wire [S*TW-1:0] new_target_s1 = state_s1[F_NEW_TARGET+:S*TW];
   wire [S-1:0] new_valid_s1 = state_s1[F_NEW_VALID+:S];
   wire unrep_s1 = state_s1[F_UNREP];
+  wire [S-1:0] tested_s1 = state_s1[F_TESTED+:S];
+  wire [2*S-1:0] count_s1 = state_s1[F_COUNT+:2*S];
+  wire [S-1:0] more_s1 = state_s1[F_MORE+:S];
+  wire [STATE_W-F_POS-1:0] pos_s1 = state_s1[STATE_W-1:F_POS];
 
   // A lane never reports an online spare on a valid entry, and masking it here keeps any
   // such spare from being written over a valid entry.
   wire [S-1:0] online_s1 = new_valid_s1 & ~tab_valid_s1;
 
-  reg [EV*EV-1:0] same_row_s1;
-  reg [EV*EV-1:0] same_bit_s1;
-  reg [EV*S-1:0] fit_s1;
-  reg [EV-1:0] block_s1;
-  reg [EV-1:0] cover_s1;
+  // Records count only where the spare test wrote them (TESTED)
+  reg [S-1:0] more_rec_s1;
+  reg [S-1:0] has_rec_s1;
+  reg [SLOTS-1:0] slot_on_s1;
+  integer record_spare;
+
+  always @(*) begin
+    more_rec_s1 = tested_s1 & more_s1;
+    has_rec_s1  = {S{1'b0}};
+    slot_on_s1  = {SLOTS{1'b0}};
+    for (record_spare = 0; record_spare < S; record_spare = record_spare + 1) begin
+      if (tested_s1[record_spare]) begin
+        slot_on_s1[2*record_spare]   = (count_s1[2*record_spare+:2] != 2'd0);
+        slot_on_s1[2*record_spare+1] = count_s1[2*record_spare+1];
+      end
+      has_rec_s1[record_spare] = slot_on_s1[2*record_spare];
+    end
+  end
+
+  wire [S-1:0] free_s1 = ~tab_valid_s1 & ~online_s1 & ~more_rec_s1;
+  wire online_more_s1 = ((online_s1 & more_rec_s1) != {S{1'b0}});
+  assign rounds_s1 = (ROUNDS > 1) && ((free_s1 & has_rec_s1) != {S{1'b0}});
+
+  // Row and bit of every cell. A recorded bit of a spare row has no row of its own (its row
+  // is the target that the spare gets), and a recorded row of a spare column no bit.
+  reg [NCELL*TW-1:0] row_value_s1;
+  reg [NCELL*TW-1:0] bit_value_s1;
+  reg [NCELL-1:0] row_source;
+  reg [NCELL-1:0] bit_source;
+  reg [SLOTS-1:0] slot_live_s1;
+  integer value_cell;
+
+  always @(*) begin
+    row_value_s1 = {NCELL * TW{1'b0}};
+    bit_value_s1 = {NCELL * TW{1'b0}};
+    row_source   = {NCELL{1'b0}};
+    bit_source   = {NCELL{1'b0}};
+    for (value_cell = 0; value_cell < NCELL; value_cell = value_cell + 1) begin
+      if (value_cell < EV) begin
+        row_value_s1[TW*value_cell+:TW] = row_s1[TW*value_cell+:TW];
+        bit_value_s1[TW*value_cell+:TW] = {{(TW - BIT_W) {1'b0}}, bit_s1[BIT_W*value_cell+:BIT_W]};
+        row_source[value_cell] = 1'b1;
+        bit_source[value_cell] = 1'b1;
+      end else if (value_cell < EV + 2 * SR) begin
+        bit_value_s1[TW*value_cell+:TW] = {
+          {(TW - BIT_W) {1'b0}}, pos_s1[BIT_W*(value_cell-EV)+:BIT_W]
+        };
+        bit_source[value_cell] = 1'b1;
+      end else begin
+        row_value_s1[TW*value_cell+:TW] = pos_s1[POS_ROWS_W+TW*(value_cell-EV-2*SR)+:TW];
+        row_source[value_cell] = 1'b1;
+      end
+    end
+    for (value_cell = 0; value_cell < SLOTS; value_cell = value_cell + 1) begin
+      slot_live_s1[value_cell] = slot_on_s1[value_cell] && online_s1[value_cell>>1];
+    end
+  end
+
+  reg [NCELL*NCELL-1:0] same_row_s1;
+  reg [NCELL*NCELL-1:0] same_bit_s1;
+  reg [NCELL*S-1:0] fit_s1;
+  reg [NCELL-1:0] block_s1;
+  reg [NCELL-1:0] cover_s1;
   reg [TW-1:0] cell_target;
   reg [S-1:0] old_hit;
   reg [S-1:0] online_hit;
   reg [S-1:0] fit;
   reg row_online;
   reg col_online;
+  reg col_any;
   integer entry;
   integer other;
   integer spare;
   integer higher;
 
   always @(*) begin
-    same_row_s1 = {EV * EV{1'b0}};
-    same_bit_s1 = {EV * EV{1'b0}};
-    fit_s1 = {EV * S{1'b0}};
-    block_s1 = {EV{1'b0}};
-    cover_s1 = {EV{1'b0}};
+    same_row_s1 = {NCELL * NCELL{1'b0}};
+    same_bit_s1 = {NCELL * NCELL{1'b0}};
+    fit_s1 = {NCELL * S{1'b0}};
+    block_s1 = {NCELL{1'b0}};
+    cover_s1 = {NCELL{1'b0}};
     cell_target = {TW{1'b0}};
     old_hit = {S{1'b0}};
     online_hit = {S{1'b0}};
     fit = {S{1'b0}};
     row_online = 1'b0;
     col_online = 1'b0;
-    for (entry = 0; entry < EV; entry = entry + 1) begin
-      for (other = 0; other < EV; other = other + 1) begin
-        same_row_s1[EV*entry+other] = cell_s1[other] &&
-            (row_s1[TW*other+:TW] == row_s1[TW*entry+:TW]);
-        same_bit_s1[EV*entry+other] = cell_s1[other] &&
-            (bit_s1[BIT_W*other+:BIT_W] == bit_s1[BIT_W*entry+:BIT_W]);
+    col_any = 1'b0;
+    for (entry = 0; entry < NCELL; entry = entry + 1) begin
+      for (other = 0; other < NCELL; other = other + 1) begin
+        same_row_s1[NCELL*entry+other] = row_source[entry] && row_source[other] &&
+            (row_value_s1[TW*other+:TW] == row_value_s1[TW*entry+:TW]);
+        same_bit_s1[NCELL*entry+other] = bit_source[entry] && bit_source[other] &&
+            (bit_value_s1[TW*other+:TW] == bit_value_s1[TW*entry+:TW]);
       end
 
       // Spares aimed at the cell's row or bit
       for (spare = 0; spare < S; spare = spare + 1) begin
-        if (spare < SR) cell_target = row_s1[TW*entry+:TW];
-        else cell_target = {{(TW - BIT_W) {1'b0}}, bit_s1[BIT_W*entry+:BIT_W]};
+        if (spare < SR) cell_target = row_value_s1[TW*entry+:TW];
+        else cell_target = bit_value_s1[TW*entry+:TW];
         old_hit[spare] = tab_valid_s1[spare] && (tab_target_s1[TW*spare+:TW] == cell_target);
         online_hit[spare] = online_s1[spare] && (new_target_s1[TW*spare+:TW] == cell_target);
       end
 
-      // A spare fits when no old spare of its kind at or above it holds the target
+      // A spare fits when it is free and no old spare of its kind at or above it holds the
+      // target
       for (spare = 0; spare < S; spare = spare + 1) begin
         fit[spare] = 1'b1;
         for (higher = spare; higher < S; higher = higher + 1) begin
           if ((higher < SR) == (spare < SR) && old_hit[higher]) fit[spare] = 1'b0;
         end
       end
-      fit_s1[S*entry+:S] = fit;
+      fit_s1[S*entry+:S] = fit & free_s1 & ((row_source[entry] ? ROW_SPARES : {S{1'b0}}) |
+                                            (bit_source[entry] ? COL_SPARES : {S{1'b0}}));
 
       row_online = ((online_hit & fit & ROW_SPARES) != {S{1'b0}});
       col_online = ((online_hit & fit & COL_SPARES) != {S{1'b0}});
-      block_s1[entry] = (((old_hit | online_hit) & COL_SPARES) != {S{1'b0}});
-      cover_s1[entry] = cell_s1[entry] && (col_online || (row_online && !block_s1[entry]));
+      col_any = (((old_hit | online_hit) & COL_SPARES) != {S{1'b0}});
+
+      // A stored cell is covered as in the analysis rules. A recorded bit of a spare row is
+      // hidden by any column on it, and a recorded row of a spare column only by a new row
+      // that wins on it. No row ever covers a recorded bit, so those count as blocked.
+      if (entry < EV) begin
+        block_s1[entry] = col_any;
+        cover_s1[entry] = cell_s1[entry] && (col_online || (row_online && !col_any));
+      end else if (entry < EV + 2 * SR) begin
+        block_s1[entry] = 1'b1;
+        cover_s1[entry] = col_any;
+      end else begin
+        block_s1[entry] = 1'b0;
+        cover_s1[entry] = row_online;
+      end
     end
   end
 
@@ -400,13 +557,15 @@ module hb_bira_alloc (
   always @(posedge clk) begin
     if (valid_s1) begin
       mem_s2 <= mem_s1;
-      unrep_s2 <= unrep_s1;
+      unrep_s2 <= unrep_s1 || online_more_s1;
+      rounds_s2 <= rounds_s1;
       cell_s2 <= cell_s1;
-      row_s2 <= row_s1;
-      bit_s2 <= bit_s1;
+      row_s2 <= row_value_s1;
+      bit_s2 <= bit_value_s1;
       online_s2 <= online_s1;
       online_target_s2 <= new_target_s1;
-      free_s2 <= ~tab_valid_s1 & ~online_s1;
+      slot_on_s2 <= slot_on_s1;
+      slot_live_s2 <= slot_live_s1;
       same_row_s2 <= same_row_s1;
       same_bit_s2 <= same_bit_s1;
       fit_s2 <= fit_s1;
@@ -416,19 +575,34 @@ module hb_bira_alloc (
   end
 
   // Search steps
-  // Step t runs in the cycle of valid_s2 (t = 0) or step_q[t], and the pick in step_q[S].
-  // Stage 2 holds its memory until the pick, because the next memory issues S + 1 cycles later.
-  wire [S:0] step_all = {step_q, valid_s2};
+  // Step t of a round runs in the cycle of step_start (t = 0) or step_q[t]. The round's
+  // winner is registered in step_q[S], and in the cycle after it (take_q) its spares go to
+  // the best cover or, after the last round, to the writer. The orderings load their start
+  // state in the cycle before step 0, from stage 1 for the first round and from stage 2 for
+  // the others, so no step waits on that select. Stage 2 holds its memory until the pick,
+  // because the next memory issues only after the last round.
+  wire [S:0] step_all = {step_q, step_start};
   wire [S-1:0] step_on = step_all[S-1:0];
-  wire step_first = valid_s2;
   wire step_any = (step_on != {S{1'b0}});
-  wire pick = step_all[S];
+  wire round_end = step_all[S];
+  wire more_rounds = rounds_s2 && (round_q != ROUND_LAST);
+  wire restart = take_q && more_rounds;
+  wire pick = take_q && !more_rounds;
+  wire descend_cols = (SC > 1) && round_q[0];
+  wire descend_rows = (SR > 1) && round_q[ROUND_W-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_q <= {S{1'b0}};
+      take_q <= 1'b0;
+      restart_q <= 1'b0;
+      round_q <= {ROUND_W{1'b0}};
     end else begin
       step_q <= step_on;
+      take_q <= round_end;
+      restart_q <= restart;
+      if (valid_s1) round_q <= {ROUND_W{1'b0}};
+      else if (restart) round_q <= round_q + ROUND_ONE;
     end
   end
 
@@ -442,25 +616,24 @@ module hb_bira_alloc (
       localparam integer CODE = order_code(S, SC, order);
       localparam [S-1:0] KINDS = CODE[S-1:0];
 
-      reg [EV-1:0] cover_q;
+      reg [NCELL-1:0] cover_q;
+      reg [SLOTS-1:0] slot_q;
       reg [S-1:0] used_q;
       reg bad_q;
       reg [S*CELL_W-1:0] pick_q;
 
-      reg [EV-1:0] cover_in;
-      reg [S-1:0] used_in;
-      reg bad_in;
-      reg [S*CELL_W-1:0] pick_in;
       reg column;
-      reg [EV-1:0] open_cells;
-      reg [EV-1:0] first_open;
+      reg [NCELL-1:0] open_cells;
+      reg [NCELL-1:0] first_open;
       reg [CELL_W-1:0] first_cell;
       reg [S-1:0] fit_first;
-      reg [EV-1:0] row_reach;
-      reg [EV-1:0] bit_reach;
+      reg [NCELL-1:0] row_reach;
+      reg [NCELL-1:0] bit_reach;
       reg [S-1:0] candidate;
       reg [S-1:0] chosen;
-      reg [EV-1:0] cover_next;
+      reg [SLOTS-1:0] chosen_slots;
+      reg [NCELL-1:0] cover_next;
+      reg [SLOTS-1:0] slot_next;
       reg [S-1:0] used_next;
       reg bad_next;
       reg [S*CELL_W-1:0] pick_next;
@@ -469,49 +642,54 @@ module hb_bira_alloc (
       integer spare_slot;
 
       always @(*) begin
-        cover_in = step_first ? cover_s2 : cover_q;
-        used_in  = step_first ? {S{1'b0}} : used_q;
-        bad_in   = step_first ? 1'b0 : bad_q;
-        pick_in  = step_first ? {S * CELL_W{1'b0}} : pick_q;
-
         // Kind of this step in this ordering
-        column   = 1'b0;
+        column = 1'b0;
         for (step = 0; step < S; step = step + 1) begin
           if (step_on[step] && KINDS[S-1-step]) column = 1'b1;
         end
 
         // First open cell and what its row or bit reaches
-        open_cells = cell_s2 & ~cover_in;
-        first_open = open_cells & ~(open_cells - CELL_ONE);
+        open_cells = {slot_q, cell_s2} & ~cover_q;
+        for (open_cell = 0; open_cell < NCELL; open_cell = open_cell + 1) begin
+          first_open[open_cell] = open_cells[open_cell] &&
+              ((open_cells & ((CELL_ONE << open_cell) - CELL_ONE)) == {NCELL{1'b0}});
+        end
         first_cell = cell_index(first_open);
         fit_first  = {S{1'b0}};
-        row_reach  = {EV{1'b0}};
-        bit_reach  = {EV{1'b0}};
-        for (open_cell = 0; open_cell < EV; open_cell = open_cell + 1) begin
+        row_reach  = {NCELL{1'b0}};
+        bit_reach  = {NCELL{1'b0}};
+        for (open_cell = 0; open_cell < NCELL; open_cell = open_cell + 1) begin
           if (first_open[open_cell]) begin
             fit_first = fit_first | fit_s2[S*open_cell+:S];
-            row_reach = row_reach | same_row_s2[EV*open_cell+:EV];
-            bit_reach = bit_reach | same_bit_s2[EV*open_cell+:EV];
+            row_reach = row_reach | same_row_s2[NCELL*open_cell+:NCELL];
+            bit_reach = bit_reach | same_bit_s2[NCELL*open_cell+:NCELL];
           end
         end
 
-        // Lowest free spare of the kind that fits
-        candidate = fit_first & free_s2 & ~used_in & (column ? COL_SPARES : ROW_SPARES);
-        chosen = candidate & ~(candidate - SPARE_ONE);
+        // Next free spare of the kind that fits, in this round's order
+        candidate = fit_first & ~used_q & (column ? COL_SPARES : ROW_SPARES);
+        chosen = first_spare(candidate, column ? descend_cols : descend_rows);
+        for (spare_slot = 0; spare_slot < SLOTS; spare_slot = spare_slot + 1) begin
+          chosen_slots[spare_slot] = chosen[spare_slot>>1];
+        end
 
-        cover_next = cover_in;
-        used_next = used_in;
-        bad_next = bad_in;
-        pick_next = pick_in;
-        // A row would not cover a cell whose bit has a valid or online column, and the
-        // ordering that gives it one ends there rather than spend a spare on nothing.
-        if (!bad_in && open_cells != {EV{1'b0}}) begin
-          if (chosen == {S{1'b0}} || (!column && (first_open & block_s2) != {EV{1'b0}})) begin
+        cover_next = cover_q;
+        slot_next  = slot_q;
+        used_next  = used_q;
+        bad_next   = bad_q;
+        pick_next  = pick_q;
+        // A row would not cover a cell whose bit has a valid or online column, nor a recorded
+        // bit, and a column not a recorded row. The ordering ends there rather than spend a
+        // spare on nothing.
+        if (!bad_q && open_cells != {NCELL{1'b0}}) begin
+          if (chosen == {S{1'b0}} || (!column && (first_open & block_s2) != {NCELL{1'b0}}) ||
+              (column && (first_open & COL_SLOT_CELLS) != {NCELL{1'b0}})) begin
             bad_next = 1'b1;
           end else begin
-            used_next = used_in | chosen;
-            if (column) cover_next = cover_in | bit_reach;
-            else cover_next = cover_in | (row_reach & ~block_s2);
+            used_next = used_q | chosen;
+            slot_next = slot_q | (chosen_slots & slot_on_s2);
+            if (column) cover_next = cover_q | bit_reach;
+            else cover_next = cover_q | (row_reach & ~block_s2);
             for (spare_slot = 0; spare_slot < S; spare_slot = spare_slot + 1) begin
               if (chosen[spare_slot]) pick_next[CELL_W*spare_slot+:CELL_W] = first_cell;
             end
@@ -520,15 +698,26 @@ module hb_bira_alloc (
       end
 
       always @(posedge clk) begin
-        if (step_any) begin
+        if (valid_s1) begin
+          cover_q <= cover_s1;
+          slot_q  <= slot_live_s1;
+          used_q  <= {S{1'b0}};
+          bad_q   <= 1'b0;
+        end else if (restart) begin
+          cover_q <= cover_s2;
+          slot_q  <= slot_live_s2;
+          used_q  <= {S{1'b0}};
+          bad_q   <= 1'b0;
+        end else if (step_any) begin
           cover_q <= cover_next;
+          slot_q  <= slot_next;
           used_q  <= used_next;
           bad_q   <= bad_next;
           pick_q  <= pick_next;
         end
       end
 
-      assign order_ok[order] = !bad_q && ((cell_s2 & ~cover_q) == {EV{1'b0}});
+      assign order_ok[order] = !bad_q && (({slot_q, cell_s2} & ~cover_q) == {NCELL{1'b0}});
       assign order_used[S*order+:S] = used_q;
       assign order_pick[S*CELL_W*order+:S*CELL_W] = pick_q;
     end
@@ -536,65 +725,134 @@ module hb_bira_alloc (
 
   // Covering ordering with the fewest spares, the first one of those on a tie. Spares left
   // free are what a retest can still use when a new spare turns out faulty.
+  reg [COUNT_W-1:0] used_count[0:NORD-1];
+  reg [S:0] count_seen;
+  reg [S:0] count_least;
   reg [NORD-1:0] fewest;
-  reg [NORD-1:0] fewest_found;
-  reg [GAP_W-1:0] used_count[0:NORD-1];
+  reg [COUNT_W-1:0] fewest_count;
   integer spare_count;
   integer count_order;
   integer count_spare;
 
   always @(*) begin
     for (count_order = 0; count_order < NORD; count_order = count_order + 1) begin
-      used_count[count_order] = {GAP_W{1'b0}};
+      used_count[count_order] = {COUNT_W{1'b0}};
       for (count_spare = 0; count_spare < S; count_spare = count_spare + 1) begin
         used_count[count_order] = used_count[count_order] +
-            {{(GAP_W - 1) {1'b0}}, order_used[S*count_order+count_spare]};
+            {{(COUNT_W - 1) {1'b0}}, order_used[S*count_order+count_spare]};
       end
     end
-    fewest = {NORD{1'b0}};
-    fewest_found = {NORD{1'b0}};
-    for (spare_count = S; spare_count >= 0; spare_count = spare_count - 1) begin
+    count_seen = {(S + 1) {1'b0}};
+    for (spare_count = 0; spare_count <= S; spare_count = spare_count + 1) begin
       for (count_order = 0; count_order < NORD; count_order = count_order + 1) begin
-        fewest_found[count_order] = order_ok[count_order] &&
-            (used_count[count_order] == spare_count[GAP_W-1:0]);
+        if (order_ok[count_order] && used_count[count_order] == spare_count[COUNT_W-1:0]) begin
+          count_seen[spare_count] = 1'b1;
+        end
       end
-      if (fewest_found != {NORD{1'b0}}) fewest = fewest_found;
+    end
+    count_least = count_seen & ~(count_seen -{{S{1'b0}}, 1'b1});
+    fewest = {NORD{1'b0}};
+    fewest_count = {COUNT_W{1'b0}};
+    for (spare_count = 0; spare_count <= S; spare_count = spare_count + 1) begin
+      if (count_least[spare_count]) fewest_count = fewest_count | spare_count[COUNT_W-1:0];
+      for (count_order = 0; count_order < NORD; count_order = count_order + 1) begin
+        if (count_least[spare_count] && order_ok[count_order] &&
+            used_count[count_order] == spare_count[COUNT_W-1:0]) begin
+          fewest[count_order] = 1'b1;
+        end
+      end
     end
   end
 
   wire [NORD-1:0] winner = fewest & ~(fewest - ORDER_ONE);
-  wire unrep_pick = unrep_s2 || (order_ok == {NORD{1'b0}});
+  wire round_found = (order_ok != {NORD{1'b0}});
 
-  reg [S-1:0] search_used;
-  reg [S*CELL_W-1:0] search_pick;
+  // Best cover of the earlier rounds. A later round replaces it only with fewer spares, so
+  // the first round, which takes every kind in ascending order, wins every tie.
+  reg best_found_q;
+  reg [COUNT_W-1:0] best_count_q;
+  reg [S-1:0] best_used_q;
+  reg [S*CELL_W-1:0] best_pick_q;
+  reg [NORD-1:0] beats_best;
+  integer beat_order;
+
+  always @(*) begin
+    for (beat_order = 0; beat_order < NORD; beat_order = beat_order + 1) begin
+      beats_best[beat_order] = order_ok[beat_order] && (used_count[beat_order] < best_count_q);
+    end
+  end
+
+  wire round_better = round_found && (!best_found_q || (beats_best != {NORD{1'b0}}));
+
+  // Round result, registered at the end of the round
+  reg [NORD-1:0] winner_q;
+  reg found_q;
+  reg better_q;
+  reg [COUNT_W-1:0] count_q;
+
+  always @(posedge clk) begin
+    if (round_end) begin
+      winner_q <= winner;
+      found_q  <= round_found;
+      better_q <= round_better;
+      count_q  <= fewest_count;
+    end
+  end
+
+  reg [S-1:0] round_used;
+  reg [S*CELL_W-1:0] round_pick;
+  integer win_index;
+
+  always @(*) begin
+    round_used = {S{1'b0}};
+    round_pick = {S * CELL_W{1'b0}};
+    for (win_index = 0; win_index < NORD; win_index = win_index + 1) begin
+      if (winner_q[win_index]) begin
+        round_used = round_used | order_used[S*win_index+:S];
+        round_pick = round_pick | order_pick[S*CELL_W*win_index+:S*CELL_W];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      best_found_q <= 1'b0;
+    end else if (valid_s1) begin
+      best_found_q <= 1'b0;
+    end else if (restart && better_q) begin
+      best_found_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (restart && better_q) begin
+      best_count_q <= count_q;
+      best_used_q  <= round_used;
+      best_pick_q  <= round_pick;
+    end
+  end
+
+  wire keep_best = best_found_q && !better_q;
+  wire [S-1:0] search_used = keep_best ? best_used_q : round_used;
+  wire [S*CELL_W-1:0] search_pick = keep_best ? best_pick_q : round_pick;
+  wire unrep_pick = unrep_s2 || !(found_q || best_found_q);
+
   reg [S*TW-1:0] pick_target;
   reg [CELL_W-1:0] target_cell;
-  integer win_index;
   integer target_spare;
   integer target_entry;
 
   always @(*) begin
-    search_used = {S{1'b0}};
-    search_pick = {S * CELL_W{1'b0}};
-    for (win_index = 0; win_index < NORD; win_index = win_index + 1) begin
-      if (winner[win_index]) begin
-        search_used = search_used | order_used[S*win_index+:S];
-        search_pick = search_pick | order_pick[S*CELL_W*win_index+:S*CELL_W];
-      end
-    end
     pick_target = online_target_s2;
     target_cell = {CELL_W{1'b0}};
     for (target_spare = 0; target_spare < S; target_spare = target_spare + 1) begin
       target_cell = search_pick[CELL_W*target_spare+:CELL_W];
       if (!online_s2[target_spare]) begin
         pick_target[TW*target_spare+:TW] = {TW{1'b0}};
-        for (target_entry = 0; target_entry < EV; target_entry = target_entry + 1) begin
+        for (target_entry = 0; target_entry < NCELL; target_entry = target_entry + 1) begin
           if (target_cell == target_entry[CELL_W-1:0]) begin
             if (target_spare < SR) pick_target[TW*target_spare+:TW] = row_s2[TW*target_entry+:TW];
-            else
-              pick_target[TW*target_spare+:TW] = {
-                {(TW - BIT_W) {1'b0}}, bit_s2[BIT_W*target_entry+:BIT_W]
-              };
+            else pick_target[TW*target_spare+:TW] = bit_s2[TW*target_entry+:TW];
           end
         end
       end
@@ -618,7 +876,7 @@ module hb_bira_alloc (
   end
 
   // Writes, one per cycle
-  // A memory brings at most S writes and the next one arrives S + 1 cycles later, so the
+  // A memory brings at most S writes and the next one arrives S + 2 cycles later, so the
   // queue is always empty when it is loaded.
   wire [S-1:0] wr_next = wr_left_q & ~(wr_left_q - SPARE_ONE);
   wire [1:0] wr_next_index = spare_index(wr_next);

@@ -1,4 +1,5 @@
-// Unit test of hb_bira_alloc against a brute-force search over every assignment of free spares
+// Unit test of hb_bira_alloc against a brute-force search over every assignment of free spares,
+// with the spare-test records of each spare
 
 module tb_bira_alloc;
   `include "hb_defs.vh"
@@ -11,7 +12,8 @@ module tb_bira_alloc;
   localparam int E = 2 * SR * SC;
   localparam int EV = (E > 0) ? E : 1;
   localparam int TW = HB_TARGET_W;
-  localparam int TIMEOUT = 2000;
+  localparam int ROUNDS = ((SR > 1) ? 2 : 1) * ((SC > 1) ? 2 : 1);
+  localparam int TIMEOUT = 4000;
 
   // Clock and DUT ports
   logic clk = 1'b0;
@@ -27,6 +29,10 @@ module tb_bira_alloc;
   logic [NM*EV-1:0] lane_bira_store_valid;
   logic [NM*EV*TW-1:0] lane_bira_store_row;
   logic [NM*EV*7-1:0] lane_bira_store_bit;
+  logic [NM*S-1:0] lane_spare_tested;
+  logic [NM*2*S-1:0] lane_spare_count;
+  logic [NM*S-1:0] lane_spare_more;
+  logic [NM*2*S*TW-1:0] lane_spare_pos;
   logic [NM*S-1:0] fuse_tab_valid;
   logic [NM*S*TW-1:0] fuse_tab_target;
   logic alloc_wr_p;
@@ -50,6 +56,10 @@ module tb_bira_alloc;
       .lane_bira_store_valid(lane_bira_store_valid),
       .lane_bira_store_row(lane_bira_store_row),
       .lane_bira_store_bit(lane_bira_store_bit),
+      .lane_spare_tested(lane_spare_tested),
+      .lane_spare_count(lane_spare_count),
+      .lane_spare_more(lane_spare_more),
+      .lane_spare_pos(lane_spare_pos),
       .fuse_tab_valid(fuse_tab_valid),
       .fuse_tab_target(fuse_tab_target),
       .alloc_wr_p(alloc_wr_p),
@@ -86,6 +96,12 @@ module tb_bira_alloc;
   bit old_valid[NM][S];
   int old_target[NM][S];
 
+  // Spare-test records: positions are bits for a spare row and rows for a spare column
+  bit rec_tested[NM][S];
+  int rec_count[NM][S];
+  bit rec_more[NM][S];
+  int rec_pos[NM][S][2];
+
   function automatic void clear_memory(input int mem);
     mem_fail[mem]  = 1'b0;
     mem_unrep[mem] = 1'b0;
@@ -94,6 +110,11 @@ module tb_bira_alloc;
       online_target[mem][spare] = 0;
       old_valid[mem][spare] = 1'b0;
       old_target[mem][spare] = 0;
+      rec_tested[mem][spare] = 1'b0;
+      rec_count[mem][spare] = 0;
+      rec_more[mem][spare] = 1'b0;
+      rec_pos[mem][spare][0] = 0;
+      rec_pos[mem][spare][1] = 0;
     end
     for (int entry = 0; entry < EV; entry++) begin
       cell_valid[mem][entry] = 1'b0;
@@ -119,12 +140,32 @@ module tb_bira_alloc;
     return spare < SR;
   endfunction
 
+  // A record is read only where the spare test wrote it
+  function automatic int rec_places(input int mem, input int spare);
+    if (!rec_tested[mem][spare]) return 0;
+    return (rec_count[mem][spare] > 2) ? 2 : rec_count[mem][spare];
+  endfunction
+
+  function automatic bit rec_full(input int mem, input int spare);
+    return rec_tested[mem][spare] && rec_more[mem][spare];
+  endfunction
+
+  function automatic void set_record(input int mem, input int spare, input int count,
+                                     input int first, input int second, input bit more);
+    rec_tested[mem][spare] = 1'b1;
+    rec_count[mem][spare] = count;
+    rec_pos[mem][spare][0] = first;
+    rec_pos[mem][spare][1] = second;
+    rec_more[mem][spare] = more;
+  endfunction
+
   // An online spare on an entry that is already valid is not taken
   function automatic bit online(input int mem, input int spare);
     return online_valid[mem][spare] && !old_valid[mem][spare];
   endfunction
 
   // Drive the buses from the arrays, whole buses at a time
+  logic table_clear = 1'b0;
   logic [NM*S-1:0] base_valid = '0;
   logic [NM*S*TW-1:0] base_target = '0;
 
@@ -138,6 +179,10 @@ module tb_bira_alloc;
     logic [NM*EV*7-1:0] store_bit_bus = '0;
     logic [NM*S-1:0] old_valid_bus = '0;
     logic [NM*S*TW-1:0] old_target_bus = '0;
+    logic [NM*S-1:0] tested_bus = '0;
+    logic [NM*2*S-1:0] count_bus = '0;
+    logic [NM*S-1:0] more_bus = '0;
+    logic [NM*2*S*TW-1:0] pos_bus = '0;
     for (int mem = 0; mem < NM; mem++) begin
       fail_bus[mem]  = mem_fail[mem];
       unrep_bus[mem] = mem_unrep[mem];
@@ -146,6 +191,12 @@ module tb_bira_alloc;
         new_target_bus[TW*(S*mem+spare)+:TW] = TW'(online_target[mem][spare]);
         old_valid_bus[S*mem+spare] = old_valid[mem][spare];
         old_target_bus[TW*(S*mem+spare)+:TW] = TW'(old_target[mem][spare]);
+        tested_bus[S*mem+spare] = rec_tested[mem][spare];
+        count_bus[2*(S*mem+spare)+:2] = 2'(rec_count[mem][spare]);
+        more_bus[S*mem+spare] = rec_more[mem][spare];
+        for (int place = 0; place < 2; place++) begin
+          pos_bus[TW*(2*(S*mem+spare)+place)+:TW] = TW'(rec_pos[mem][spare][place]);
+        end
       end
       for (int entry = 0; entry < EV; entry++) begin
         store_valid_bus[EV*mem+entry] = (E > 0) && cell_valid[mem][entry];
@@ -162,9 +213,15 @@ module tb_bira_alloc;
     lane_bira_store_bit <= store_bit_bus;
     base_valid <= old_valid_bus;
     base_target <= old_target_bus;
+    table_clear <= 1'b1;
+    lane_spare_tested <= tested_bus;
+    lane_spare_count <= count_bus;
+    lane_spare_more <= more_bus;
+    lane_spare_pos <= pos_bus;
   endtask
 
-  // Table model: the old entries, and the entries written since the last start
+  // Table model: the old entries, and the entries written since the lanes were last driven.
+  // The table is stable from there to the end of the pass, as the checker expects.
   logic [NM*S-1:0] written_valid = '0;
   logic [NM*S*TW-1:0] written_target = '0;
 
@@ -190,7 +247,7 @@ module tb_bira_alloc;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (rst_n && sched_alloc_start_p) written_valid <= '0;
+    if (table_clear) written_valid <= '0;
     if (rst_n && alloc_wr_p) begin
       int entry;
       entry = S * int'(alloc_wr_mem) + int'(alloc_wr_spare);
@@ -250,11 +307,47 @@ module tb_bira_alloc;
       end
       if (!covered) return 1'b0;
     end
+    return records_hidden(mem, new_valid, new_target);
+  endfunction
+
+  // Cover rule of the spare test: no given spare has MORE, a recorded bit of a given row has
+  // a column (valid or new) on it, and a recorded row of a given column has a new row on it
+  // that wins over the valid rows there
+  function automatic bit records_hidden(input int mem, input bit new_valid[S],
+                                        input int new_target[S]);
+    for (int spare = 0; spare < S; spare++) begin
+      if (!new_valid[spare]) continue;
+      if (rec_full(mem, spare)) return 1'b0;
+      for (int place = 0; place < rec_places(mem, spare); place++) begin
+        int position = rec_pos[mem][spare][place];
+        bit hidden = 1'b0;
+        if (is_row(spare)) begin
+          for (int column = SR; column < S; column++) begin
+            if ((old_valid[mem][column] && old_target[mem][column] == position) ||
+                (new_valid[column] && new_target[column] == position))
+              hidden = 1'b1;
+          end
+        end else begin
+          for (int row = 0; row < SR; row++) begin
+            if (row_covers(mem, row, position, new_valid, new_target)) hidden = 1'b1;
+          end
+        end
+        if (!hidden) return 1'b0;
+      end
+    end
     return 1'b1;
   endfunction
 
-  // Brute force: every free spare unused or aimed at a row or bit of a stored cell
+  // Brute force: every free spare unused or aimed at a row or bit of a stored cell, or at a
+  // position that a spare of the other kind recorded. Any other target covers nothing.
   int choices[S][$];
+
+  function automatic void add_choice(input int spare, input int value);
+    foreach (choices[spare][index]) begin
+      if (choices[spare][index] == value) return;
+    end
+    choices[spare].push_back(value);
+  endfunction
 
   function automatic bit cover_exists(input int mem);
     bit new_valid[S];
@@ -264,16 +357,16 @@ module tb_bira_alloc;
     for (int spare = 0; spare < S; spare++) begin
       choices[spare].delete();
       choices[spare].push_back(-1);
-      if (old_valid[mem][spare] || online(mem, spare)) continue;
+      if (old_valid[mem][spare] || online(mem, spare) || rec_full(mem, spare)) continue;
       for (int entry = 0; entry < E; entry++) begin
-        int value;
-        bit seen = 1'b0;
         if (!cell_valid[mem][entry]) continue;
-        value = is_row(spare) ? cell_row[mem][entry] : cell_bit[mem][entry];
-        for (int index = 0; index < choices[spare].size(); index++) begin
-          if (choices[spare][index] == value) seen = 1'b1;
+        add_choice(spare, is_row(spare) ? cell_row[mem][entry] : cell_bit[mem][entry]);
+      end
+      for (int other = 0; other < S; other++) begin
+        if (is_row(other) == is_row(spare)) continue;
+        for (int place = 0; place < rec_places(mem, other); place++) begin
+          add_choice(spare, rec_pos[mem][other][place]);
         end
-        if (!seen) choices[spare].push_back(value);
       end
       total *= choices[spare].size();
     end
@@ -326,7 +419,9 @@ module tb_bira_alloc;
     write_mem.delete();
     write_spare.delete();
     write_target.delete();
-    repeat (2) @(posedge clk);
+    @(posedge clk);
+    table_clear <= 1'b0;
+    @(posedge clk);
     done_count = 0;
     sched_alloc_mask <= mask;
     sched_alloc_start_p <= 1'b1;
@@ -412,9 +507,11 @@ module tb_bira_alloc;
     $display("    fail %0b unrep %0b", mem_fail[mem], mem_unrep[mem]);
     for (int spare = 0; spare < S; spare++) begin
       string kind = is_row(spare) ? "row" : "col";
-      $display("    spare %0d (%s): old %0b %0d, online %0b %0d", spare, kind,
-               old_valid[mem][spare], old_target[mem][spare], online_valid[mem][spare],
-               online_target[mem][spare]);
+      $display("    spare %0d (%s): old %0b %0d, online %0b %0d, record %0b %0d (%0d %0d) more %0b",
+               spare, kind, old_valid[mem][spare], old_target[mem][spare],
+               online_valid[mem][spare], online_target[mem][spare], rec_tested[mem][spare],
+               rec_count[mem][spare], rec_pos[mem][spare][0], rec_pos[mem][spare][1],
+               rec_more[mem][spare]);
     end
     for (int entry = 0; entry < E; entry++) begin
       int row = cell_row[mem][entry];
@@ -427,9 +524,20 @@ module tb_bira_alloc;
     end
   endfunction
 
+  // Writes of one memory in the order they came, as " spare:target" pairs
+  function automatic string writes_of(input int mem);
+    string text = "";
+    foreach (write_mem[index]) begin
+      if (write_mem[index] == mem)
+        text = {text, $sformatf(" %0d:%0d", write_spare[index], write_target[index])};
+    end
+    return text;
+  endfunction
+
   // Random memories: rows and bits from small pools, so cells share targets with each other
-  // and with old and online spares
-  function automatic void random_memory(input int mem, input int fail_percent);
+  // and with old and online spares, and records land on them too
+  function automatic void random_memory(input int mem, input int fail_percent,
+                                        input bit records = 1'b0);
     int rows  [3];
     int bits  [3];
     int cells;
@@ -470,7 +578,175 @@ module tb_bira_alloc;
       add_cell(mem, row, bit_index);
       cells--;
     end
+    if (records) random_records(mem, rows, bits);
   endfunction
+
+  // Every spare that was free at the spare test (online ones included) is tested. A spare
+  // row records up to SC bits and a spare column up to SR rows. A few untested spares carry
+  // stray fields, which must be ignored.
+  function automatic void random_records(input int mem, input int rows[3], input int bits[3]);
+    for (int spare = 0; spare < S; spare++) begin
+      int capacity = is_row(spare) ? SC : SR;
+      if (old_valid[mem][spare] || $urandom_range(99, 0) < 5) begin
+        if ($urandom_range(99, 0) < 30) begin
+          rec_count[mem][spare] = $urandom_range(2, 1);
+          rec_more[mem][spare]  = $urandom_range(1, 0);
+          rec_pos[mem][spare][0] = $urandom_range(15, 0);
+        end
+        continue;
+      end
+      rec_tested[mem][spare] = 1'b1;
+      if ($urandom_range(99, 0) < 8) begin
+        rec_more[mem][spare]  = 1'b1;
+        rec_count[mem][spare] = capacity;
+      end else if (capacity > 0 && $urandom_range(99, 0) < 40) begin
+        rec_count[mem][spare] = $urandom_range(capacity, 1);
+      end
+      for (int place = 0; place < rec_count[mem][spare]; place++) begin
+        int value;
+        do begin
+          if ($urandom_range(4, 0) == 0) value = is_row(spare) ? $urandom_range(71, 0) :
+              $urandom_range((1 << TW) - 1, 0);
+          else value = is_row(spare) ? bits[$urandom_range(2, 0)] : rows[$urandom_range(2, 0)];
+        end while (place == 1 && value == rec_pos[mem][spare][0]);
+        rec_pos[mem][spare][place] = value;
+      end
+    end
+  endfunction
+
+  // Directed maps with spare-test records (large build, spare columns are SR and SR + 1).
+  // Each expected cover was worked out by hand from the cover rule, and run_pass checks it
+  // against the brute force as well.
+  task automatic ar3_cases();
+    int cycles;
+    int column0 = SR;
+    int column1 = SR + 1;
+    string expect_writes[NM];
+    bit expect_unrep[NM];
+    clear_all();
+    for (int mem = 0; mem < NM; mem++) begin
+      expect_writes[mem] = "";
+      expect_unrep[mem]  = 1'b0;
+    end
+
+    // Dead row 5 reaching into both spare columns, with bit 3 failing in rows 10 and 20. Row 5
+    // takes a row either way, because columns on bits 0 and 7 would bring (5, 0) and (5, 7) back,
+    // and the column on bit 3 then has its recorded row 5 hidden by that row.
+    add_cell(0, 5, 0);
+    add_cell(0, 5, 7);
+    add_cell(0, 10, 3);
+    add_cell(0, 20, 3);
+    set_record(0, 0, 0, 0, 0, 1'b0);
+    set_record(0, 1, 0, 0, 0, 1'b0);
+    set_record(0, column0, 1, 5, 0, 1'b0);
+    set_record(0, column1, 1, 5, 0, 1'b0);
+    expect_writes[0] = $sformatf(" 0:5 %0d:3", column0);
+
+    // The same dead row taken online with a must-repair column on bit 3. The online column's
+    // recorded row 5 is hidden by the online row, so the lane's two spares are the cover.
+    mem_fail[1] = 1'b1;
+    online_valid[1][0] = 1'b1;
+    online_target[1][0] = 5;
+    online_valid[1][column0] = 1'b1;
+    online_target[1][column0] = 3;
+    set_record(1, column0, 1, 5, 0, 1'b0);
+    set_record(1, column1, 1, 5, 0, 1'b0);
+    expect_writes[1] = $sformatf(" 0:5 %0d:3", column0);
+
+    // Online column on bit 3 with recorded row 5 and no online row, cells (8, 1) and (9, 2).
+    // (5, 3) needs a new row on row 5 and the cells a row and a column. R C R C gives row 8,
+    // column 1 on bit 2, then row 5.
+    add_cell(2, 8, 1);
+    add_cell(2, 9, 2);
+    online_valid[2][column0] = 1'b1;
+    online_target[2][column0] = 3;
+    set_record(2, column0, 1, 5, 0, 1'b0);
+    expect_writes[2] = $sformatf(" 0:8 1:5 %0d:3 %0d:2", column0, column1);
+
+    // Spare row 0 fails only at bit 3, under the column that the cover puts on bit 3, and spare
+    // row 1 at bits 4 and 5. Row 7 and bit 3 are needed (two cells each), and row 0 is the row
+    // whose recorded bit is then hidden.
+    add_cell(3, 7, 1);
+    add_cell(3, 7, 2);
+    add_cell(3, 10, 3);
+    add_cell(3, 20, 3);
+    set_record(3, 0, 1, 3, 0, 1'b0);
+    set_record(3, 1, 2, 4, 5, 1'b0);
+    expect_writes[3] = $sformatf(" 0:7 %0d:3", column0);
+
+    // The same cells with spare row 0 failing at bit 6, which no column of a two-spare cover
+    // hides, so spare row 1 takes row 7 (found in the round with rows in descending order)
+    add_cell(4, 7, 1);
+    add_cell(4, 7, 2);
+    add_cell(4, 10, 3);
+    add_cell(4, 20, 3);
+    set_record(4, 0, 1, 6, 0, 1'b0);
+    set_record(4, 1, 0, 0, 0, 1'b0);
+    expect_writes[4] = $sformatf(" 1:7 %0d:3", column0);
+
+    // Bitline 3 fails in both spare rows and takes the must-repair column online, which hides
+    // both recorded bits. R C R C then gives row 8 and spare column 1 on bit 2.
+    add_cell(5, 8, 1);
+    add_cell(5, 9, 2);
+    online_valid[5][column0] = 1'b1;
+    online_target[5][column0] = 3;
+    set_record(5, 0, 1, 3, 0, 1'b0);
+    set_record(5, 1, 1, 3, 0, 1'b0);
+    expect_writes[5] = $sformatf(" 0:8 %0d:3 %0d:2", column0, column1);
+
+    // Spare column 0 has MORE. The cover is a column on bit 3 and rows 30 and 40, so spare
+    // column 1 takes bit 3.
+    add_cell(6, 10, 3);
+    add_cell(6, 20, 3);
+    add_cell(6, 30, 4);
+    add_cell(6, 40, 5);
+    set_record(6, column0, SR, 50, 51, 1'b1);
+    expect_writes[6] = $sformatf(" 0:30 1:40 %0d:3", column1);
+
+    // Spare column 0 fails at rows 11 and 12. A column on bit 4 and row 9 cover the cells, and
+    // column 0 there would bring two more cells for the one row left, so spare column 1 takes
+    // bit 4 (found in the round with columns in descending order).
+    add_cell(7, 9, 0);
+    add_cell(7, 9, 6);
+    add_cell(7, 15, 4);
+    add_cell(7, 25, 4);
+    set_record(7, column0, 2, 11, 12, 1'b0);
+    expect_writes[7] = $sformatf(" 0:9 %0d:4", column1);
+
+    // Both spare rows have MORE. Row 7's two cells and bit 3 would need three columns.
+    add_cell(8, 7, 1);
+    add_cell(8, 7, 2);
+    add_cell(8, 10, 3);
+    add_cell(8, 20, 3);
+    set_record(8, 0, SC, 60, 61, 1'b1);
+    set_record(8, 1, SC, 62, 63, 1'b1);
+    expect_unrep[8] = 1'b1;
+
+    // An online row with MORE can never be hidden, so the memory gets nothing
+    mem_fail[9] = 1'b1;
+    online_valid[9][0] = 1'b1;
+    online_target[9][0] = 4;
+    set_record(9, 0, SC, 1, 2, 1'b1);
+    expect_unrep[9] = 1'b1;
+
+    // A valid spare column 0 on bit 3 hides spare row 0's recorded bit 3, and row 1 would bring
+    // (7, 6), so spare row 0 alone takes row 7
+    old_valid[10][column0] = 1'b1;
+    old_target[10][column0] = 3;
+    add_cell(10, 7, 1);
+    add_cell(10, 7, 2);
+    set_record(10, 0, 1, 3, 0, 1'b0);
+    set_record(10, 1, 1, 6, 0, 1'b0);
+    expect_writes[10] = " 0:7";
+
+    run_pass('1, "spare-test records", cycles);
+    for (int mem = 0; mem <= 10; mem++) begin
+      check(writes_of(mem) == expect_writes[mem] && alloc_unrep[mem] == expect_unrep[mem],
+            $sformatf("spare-test records: memory %0d wrote \"%s\" unrep %0b, \"%s\" unrep %0b expected",
+                      mem, writes_of(mem), alloc_unrep[mem], expect_writes[mem],
+                      expect_unrep[mem]));
+    end
+  endtask
 
   function automatic void clear_all();
     for (int mem = 0; mem < NM; mem++) clear_memory(mem);
@@ -498,6 +774,10 @@ module tb_bira_alloc;
     lane_bira_store_valid = '0;
     lane_bira_store_row = '0;
     lane_bira_store_bit = '0;
+    lane_spare_tested = '0;
+    lane_spare_count = '0;
+    lane_spare_more = '0;
+    lane_spare_pos = '0;
     apply_reset();
     check(!alloc_busy && !alloc_done_p && !alloc_wr_p && alloc_new == '0 && alloc_unrep == '0,
           "idle after reset");
@@ -569,7 +849,7 @@ module tb_bira_alloc;
             write_spare[1] == 1 && write_target[1] == 50 && write_spare[2] == 2 &&
             write_target[2] == 3 && write_spare[3] == 3 && write_target[3] == 1,
           "design example: rows 5 and 50, columns on bits 3 and 1");
-      check(cycles == (S + 1) + 5 + 4, $sformatf("design example: %0d cycles", cycles));
+      check(cycles == (S + 2) + 5 + 4, $sformatf("design example: %0d cycles", cycles));
 
       // An online spare reported on a valid entry is never written
       clear_all();
@@ -656,8 +936,17 @@ module tb_bira_alloc;
       run_pass(all_mems, "every memory full", cycles);
       $display("every memory full: %0d memories, %0d writes, %0d cycles from start to done", NM,
                write_mem.size(), cycles);
-      check(cycles == (S + 1) * NM + 5 + S, $sformatf(
-            "every memory full: %0d cycles, (S+1)*NM+5+S expected", cycles));
+      check(cycles == (S + 2) * NM + 5 + S, $sformatf(
+            "every memory full: %0d cycles, (S+2)*NM+5+S expected", cycles));
+
+      // The same with a record on a free spare of every memory: each memory takes every round.
+      // Spare row 1 records bit 3, which the column of the only cover hides.
+      for (int mem = 0; mem < NM; mem++) set_record(mem, 1, 1, 3, 0, 1'b0);
+      run_pass(all_mems, "every memory full, with records", cycles);
+      check(cycles == ROUNDS * (S + 2) * NM + 5 + S, $sformatf(
+            "every memory full, with records: %0d cycles, ROUNDS*(S+2)*NM+5+S expected", cycles));
+
+      ar3_cases();
     end else begin
       // Small shape: one spare row per memory, no store
       clear_all();
@@ -677,13 +966,29 @@ module tb_bira_alloc;
           "small: rows written except where unrepairable");
       $display("small: online rows: %0d memories, %0d writes, %0d cycles from start to done", NM,
                write_mem.size(), cycles);
-      check(cycles == (S + 1) * NM + 5 + 1, $sformatf(
-            "small: %0d cycles, (S+1)*NM+6 expected", cycles));
+      check(cycles == (S + 2) * NM + 5 + 1, $sformatf(
+            "small: %0d cycles, (S+2)*NM+6 expected", cycles));
+
+      // A spare row with MORE is never given: memory 1 is unrepairable with its online row
+      // there, and memory 2 keeps its row, whose stray count without TESTED is ignored
+      clear_all();
+      mem_fail[1] = 1'b1;
+      online_valid[1][0] = 1'b1;
+      online_target[1][0] = 4;
+      set_record(1, 0, 0, 0, 0, 1'b1);
+      mem_fail[2] = 1'b1;
+      online_valid[2][0] = 1'b1;
+      online_target[2][0] = 6;
+      rec_count[2][0] = 1;
+      rec_more[2][0] = 1'b1;
+      run_pass(all_mems, "small: spare row with MORE", cycles);
+      check(alloc_unrep == (NM'(1) << 1) && writes_of(2) == " 0:6",
+            "small: spare row with MORE: memory 1 unrepairable, memory 2 gets row 6");
     end
 
-    // Random passes
-    for (int pass = 0; pass < 400; pass++) begin
-      for (int mem = 0; mem < NM; mem++) random_memory(mem, 70);
+    // Random passes, two of every three with records
+    for (int pass = 0; pass < 600; pass++) begin
+      for (int mem = 0; mem < NM; mem++) random_memory(mem, 70, pass % 3 != 0);
       run_pass((pass % 4 == 0) ? all_mems : NM'($urandom()), $sformatf("random pass %0d", pass),
                cycles);
     end
@@ -691,6 +996,8 @@ module tb_bira_alloc;
     // Reset in the middle of a pass leaves the allocator idle, and the next pass is whole
     for (int mem = 0; mem < NM; mem++) random_memory(mem, 100);
     drive_lanes();
+    @(posedge clk);
+    table_clear <= 1'b0;
     @(posedge clk);
     sched_alloc_mask <= '1;
     sched_alloc_start_p <= 1'b1;
