@@ -664,23 +664,60 @@ Redundancy analysis, allocator
 ``sched_alloc_start_p`` it takes the memories that are both in ``sched_alloc_mask`` and
 failing (``lane_bira_fail``) and handles them one after another in index order, so a memory
 outside the mask or without a fail costs no cycle. For each memory we copy the lane's state
-(online spares, stored fail cells, unrepairable flag) and the memory's table entries into
-the allocator, search for a cover, and then write every new entry through ``alloc_wr_*``,
-one per cycle. The online spares that the lane took during the pass are written with the
-search's spares, and they count as new spares when we check coverage.
+(online spares, stored fail cells, unrepairable flag), the memory's table entries and the
+spare-test record of each spare into the allocator, search for a cover, and then write every
+new entry through ``alloc_wr_*``, one per cycle. The online spares that the lane took during
+the pass are written with the search's spares, and they count as new spares when we check
+coverage.
+
+The spare-test records arrive packed per lane, like the other lane buses (spare s of lane i
+at index ``S * i + s``, and position p of that spare at ``2 * (S * i + s) + p``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - input
+     - bits per lane
+     - meaning
+   * - ``lane_spare_tested``
+     - S
+     - the spare test gave this spare a test target
+   * - ``lane_spare_count``
+     - 2 S
+     - recorded positions (0 to the other kind's spare count)
+   * - ``lane_spare_more``
+     - S
+     - a further failing position was seen with the count at its maximum
+   * - ``lane_spare_pos``
+     - 2 S ``HB_TARGET_W``
+     - the positions, bit indices for a spare row and row indices for a spare column
+
+We read COUNT and MORE only where TESTED is set, because the spare test clears and writes the
+three together. Only the low 7 bits of a spare row's positions are carried, since they are
+bit indices. In ``hb_top`` these inputs are tied to zero until the lanes drive them, and with
+no record the allocator gives exactly the covers it gave before the records existed.
 
 Search
 ~~~~~~
 
-The search is complete because it tries every ordering of the spare kinds, and in each
-ordering it gives the next spare to the first stored cell (lowest store index) that is still
-open. A row spare takes the cell's row and a column spare its bit. The orderings are the
-arrangements of the build's ``R`` rows and ``C`` columns, ranked as below. Of the orderings
-that cover every cell, the one that uses the fewest spares wins, and the lower rank breaks a
-tie. Both rules are there for the retest: a spare left free can still replace a new spare
-that turns out faulty, and an ordering that starts with one spare of each kind leaves the
-higher-numbered spare of both kinds free, which is the one that can override a faulty spare
-on its target.
+The search works on cells. The stored fail cells come first, then two slots per spare for its
+recorded positions, rows first (16 cells in the large build). A slot is live when its spare
+gets a new entry, online or from the search, and its position is below the count. A live
+slot of spare row k with target r is the cell (r, b) for its recorded bit b, and only a
+spare column on b hides it, valid, online or new. A live slot of spare column j with target b
+is the cell (r, b) for its recorded row r, and only a new spare row on r that wins over the
+valid rows there hides it. The slots of online spares are live from the start, and a spare
+with MORE is never given.
+
+An ordering is a sequence of the spare kinds together with an order within each kind. The
+kind sequences are the arrangements of the build's ``R`` rows and ``C`` columns, ranked as
+below, and all of them run at once, one step per cycle. The order within a kind comes from
+the round: round 0 takes both kinds in ascending spare order, round 1 takes the columns in
+descending order, round 2 the rows and round 3 both. With at most two spares per kind that
+gives every order, so the large build has 6 kind sequences in 4 rounds, 24 orderings in all.
+A memory runs the later rounds only when a free spare without MORE carries a record, because
+otherwise the spares of one kind are interchangeable and round 0 already finds every cover
+the others would.
 
 .. list-table::
    :header-rows: 1
@@ -707,45 +744,56 @@ on its target.
      - C C R R
      -
 
-We always run every ordering of the build, also when some spares are already valid. An
-ordering fails at a step that has an open cell but no spare to give it, and since every
-sequence of at most ``R`` rows and ``C`` columns is the start of one of the orderings,
-nothing is lost. The spare
-given to a target is the lowest-numbered spare of that kind that is free (not valid in the
-table, not taken online, not used earlier in the ordering) and above every valid spare of
-that kind with the same target. The coverage rules of the specification then reduce to
-three facts per stored cell, which we compute once per memory:
+Each step looks at the first open cell (lowest index) of its ordering. A row step takes the
+next row in the round's order that is free (not valid in the table, not taken online, not used
+earlier in the ordering, no MORE) and above every valid spare row with the cell's row, and
+aims it at that row. A column step does the same with the cell's bit. The new spare covers
+every cell it reaches: a column every stored cell on its bit and every live or later slot of
+a spare row with that bit, a row every stored cell on its row that no valid or online column
+blocks and every slot of a spare column with that row. Its own slots become live. A step
+ends its ordering when it has an open cell but no spare for it, or when it would spend a
+spare on nothing, which is a row for a cell whose bit has a valid or online column, a row
+for a spare row's slot and a column for a spare column's slot.
 
-* which spares fit the cell's row or bit (no valid spare of the same kind at or above them
-  holds that target),
-* whether a valid or online column holds the cell's bit, which keeps every row spare from
-  covering the cell,
-* whether an online spare already covers the cell.
+Coverage only grows during an ordering, so an ordering covers when no open cell is left at
+the end. Of the orderings that cover, the one with the fewest spares wins, then the lower
+round and then the lower rank in the table. Both rules are there for the retest: a spare left
+free can still replace a new spare that turns out faulty, and an ordering that starts with
+one spare of each kind leaves the higher-numbered spare of both kinds free, which is the one
+that can override a faulty spare on its target. Because round 0 wins every tie, a memory
+without records gets the cover of the earlier six-ordering search.
 
-A new column is always above the valid columns on its bit, so it covers every cell on that
-bit, and a new row covers every cell on its row that no column blocks. Coverage only grows
-during an ordering, and each step is a priority encode over the open cells and a few OR
-gates. A row step whose open cell has a valid or online column on its bit also ends the
-ordering, because the row would cover nothing there. Every spare that the search gives
-therefore covers at least its own cell, and no two new spares of one kind get the same
-target. A memory is unrepairable (``alloc_unrep``) when ``lane_bira_unrep`` is set or no
-ordering covers its cells, and it then gets no write at all, online spares included. An
-online spare that the lane reports on an entry that is already valid is ignored.
+The search is complete. Take any cover allowed by the rules and follow it through the
+search. The start state already holds what the valid and online spares cover, so the first
+open cell c is covered in the cover by a free spare s that the search has not given yet (a
+spare given earlier has the same target in both, and c would be covered already). s has no
+MORE, fits c's row or bit, and is of the kind that can cover c, since a spare row's slot needs
+a column and a spare column's slot a row. The ordering that puts s next therefore gives s the
+same target, and every slot it makes live is a cell of the cover, which the cover hides. After
+at most S steps no cell is open. Every sequence of at most R rows and C columns is the start of
+one of the kind sequences, and the rounds give every order within a kind, so that ordering is
+one of the 24. A build with three spares of one kind would need more rounds.
 
-For example, take a memory of the large build with no valid entry and the stored cells
-(5, 3), (12, 3), (20, 3), (5, 9), (40, 1), (41, 1), (42, 1) and (50, 6), written as (row,
-bit). Ordering 0 (R C R C) spends a row on row 40 and ends with (50, 6) open. Ordering 1
-(R C C R) takes row 5, a column on bit 3, a column on bit 1 and finally row 50, which covers
-everything with four spares. Ordering 3 (C R C R) finds the same four, and no ordering covers
-with fewer, so the rank picks ordering 1. The writes are spare 0 to row 5, spare 1 to row 50,
-spare 2 to bit 3 and spare 3 to bit 1.
+For example, take a memory of the large build with no valid entry, the stored cells (7, 1),
+(7, 2), (10, 3) and (20, 3), written as (row, bit), spare row 0 recorded failing at bit 6 and
+spare row 1 clean. Any cover with two spares is a row on row 7 and a column on bit 3. In round 0
+every ordering gives row 7 to spare row 0, which brings (7, 6), and the best needs a third
+spare. Round 2 gives row 7 to spare row 1 and covers with two, so the writes are spare 1 to
+row 7 and spare 2 to bit 3. Had spare row 0 failed at bit 3 instead, the column on bit 3 would
+hide it and round 0 would win with spare 0 on row 7.
+
+A memory is unrepairable (``alloc_unrep``) when ``lane_bira_unrep`` is set, when an online
+spare has MORE, or when no ordering covers its cells, and it then gets no write at all, online
+spares included. An online spare that the lane reports on an entry that is already valid is
+ignored.
 
 Pipeline
 ~~~~~~~~
 
-A new memory is issued every ``S + 1`` cycles (``S = R + C``), which is exactly the time one
-memory spends in the search and leaves the writer enough slots for its at most ``S``
-writes. The stages, counted from the issue cycle of a memory:
+A new memory is issued every ``S + 2`` cycles (``S = R + C``), or every ``4 (S + 2)`` cycles
+when it runs all four rounds. That is the time one memory spends in the search and leaves the
+writer enough slots for its at most ``S`` writes. The stages, counted from the issue cycle of
+a memory with one round:
 
 .. list-table::
    :header-rows: 1
@@ -758,39 +806,46 @@ writes. The stages, counted from the issue cycle of a memory:
      - lowest pending memory from the pending set (a 32-bit priority encode), registered as a one-hot select
    * - 1
      - select
-     - 32-way AND-OR select of the memory's lane state and table entries (281 bits in the large build), registered
+     - 32-way AND-OR select of the memory's lane state, table entries and records (377 bits in the large build), registered
    * - 2
      - compare
-     - row and bit compares between stored cells, and against the valid and online targets, registered
+     - row and bit compares between cells, and against the valid and online targets, registered, and the start state of every ordering
    * - 3 to 2 + S
      - search
      - one step of every ordering per cycle, with the ordering state in registers
    * - 3 + S
+     - round end
+     - covering ordering with the fewest spares, registered
+   * - 4 + S
      - pick
-     - first covering ordering, targets, ``alloc_new`` and ``alloc_unrep`` bits, writer loaded
-   * - 5 + S on
+     - its spares merged with the best of the earlier rounds, targets, ``alloc_new`` and ``alloc_unrep`` bits, writer loaded
+   * - 6 + S on
      - write
      - one ``alloc_wr_p`` per cycle, in spare order
 
-The compare stage holds its memory until the pick, because the next memory reaches it only
-``S + 1`` cycles later, so the search needs no copy of the cells. ``alloc_busy`` is high
-from the cycle after the start pulse through the cycle of ``alloc_done_p``, and
-``alloc_done_p`` comes at least one cycle after the last ``alloc_wr_p``. ``alloc_new`` and
-``alloc_unrep`` are cleared by the start pulse and set at each memory's pick. A start pulse
-while ``alloc_busy`` is high is ignored.
+A further round restarts in the cycle after its round end, from the start state kept in the
+compare stage, and the pick moves ``S + 2`` cycles later per round. The orderings load their
+start state in the cycle before their first step, so no step waits on a select. The compare
+stage holds its memory until the pick, because the next memory reaches it only in the pick
+cycle, so the search needs no copy of the cells. ``alloc_busy`` is high from the cycle after the
+start pulse through the cycle of ``alloc_done_p``, and ``alloc_done_p`` comes at least one
+cycle after the last ``alloc_wr_p``. ``alloc_new`` and ``alloc_unrep`` are cleared by the start
+pulse and set at each memory's pick. A start pulse while ``alloc_busy`` is high is ignored.
 
-With N failing memories in the mask (N of 1 or more), ``alloc_done_p`` comes
-``(S + 1) * N + 5 + W`` cycles after the start pulse, where W is the number of writes of the
-last memory. In the large
-build that is 5 cycles per memory, so 32 memories that all need four spares take 169
-cycles, and a single one takes 14. With no failing memory the pulse comes 2 cycles after
-the start. The small build has one spare row and no fail store, so the search is empty and a
-memory with an online spare only gets it written, at 2 cycles per memory.
+With N failing memories in the mask (N of 1 or more) and no records, ``alloc_done_p`` comes
+``(S + 2) * N + 5 + W`` cycles after the start pulse, where W is the number of writes of the
+last memory. In the large build that is 6 cycles per memory, so 32 memories that all need four
+spares take 201 cycles, and a single one takes 15. With records on every memory the same 32
+take 777 cycles. With no failing memory the pulse comes 2 cycles after the start. The small
+build has one spare row and no fail store, so the search is empty and a memory with an online
+spare only gets it written, at 3 cycles per memory.
 
-Synthesized alone for the large build at 80 MHz and the slow corner, the unit has about
-15,700 cells, 1,057 of them registers, and 2.6 ns of setup slack. The worst path is a search
-step, from the stage valid bit that selects the first step's input to the ordering state.
-The 32-way select is the largest part of the area.
+Synthesized alone for the large build at 80 MHz and the slow corner, with the unit
+constraints of ``syn/hb_unit.sdc``, the unit has 23,247 cells, 1,451 of them registers, and
+3.31 ns of setup slack, on the issue encoder from the pending set to the memory index. The
+search steps have 3.45 ns. Without the records, on the same flow, it had 15,810 cells and
+3.09 ns on the same issue path. The 32-way select is the largest part of the area, and the
+96 record bits per lane account for about half of the growth.
 
 Diagnosis log
 -------------
