@@ -638,6 +638,13 @@ needed changing for Verilator 5.052. They are best avoided in every testbench:
 - A task inside a generate block cannot reach an instance of that block by name. The memory
   model of ``tb_safe_lane`` now keeps its own copy of the contents and counts the changed
   words itself.
+- A reset that is low from time zero has no falling edge, so under Verilator the
+  asynchronous resets act only at the first rising clock edge, and a monitor that samples
+  that edge sees the random start state. ``tb_log`` failed this way with "lane N access with
+  no element", because the chip enable of a lane without output stages comes straight from a
+  random address generator flop. The simulator starts from unknown values, and an unknown
+  chip enable is not an access there, so the test passed. The reset of ``tb_log`` now falls
+  at 1 ns, before the first clock edge, as in the top-level testbench.
 
 The figures below are those of the coverage step of the landing's ``.ci/run`` from a clean
 clone, which ran beside the other steps and took 814 s and 2,262 CPU seconds. The build and

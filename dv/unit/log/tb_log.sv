@@ -171,7 +171,7 @@ module tb_log;
   localparam int DEPTH = HB_LOG_DEPTH;
 
   logic clk = 0;
-  logic rst_n = 0;
+  logic rst_n = 1;
   logic seq_bc_start = 0;
   logic seq_bc_tag = 0;
   logic seq_bc_run = 0;
@@ -703,6 +703,10 @@ module tb_log;
     $display("tb_log: lanes %0d (L2, 2 stages), %0d, %0d and %0d, %0d entries", slow_lane,
              mid_lane, fast_lane, other_lane, DEPTH);
 
+    // Reset falls after time zero so that it has an edge. Held low from the start, it would
+    // act only at the first clock edge, where the pin monitors still see the lanes' random
+    // start state as an access.
+    #1 rst_n = 0;
     repeat (4) @(negedge clk);
     rst_n = 1;
     repeat (4) @(negedge clk);
