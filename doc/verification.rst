@@ -626,8 +626,9 @@ counters that pass took 390 of the 415 s of its conversion, and without it the c
 takes 12 CPU seconds and the run gives the same points and counts (both checked on one
 seed). The runner prints a ``BUILT`` line with the wall and CPU seconds of every build.
 
-The in-field unit testbenches first ran under the simulator only, and three habits of theirs
-needed changing for Verilator 5.052. They are best avoided in every testbench:
+The in-field unit testbenches and ``tb_log`` first ran under the simulator only, and four
+habits of theirs needed changing for Verilator 5.052. They are best avoided in every
+testbench:
 
 - Two non-blocking assignments to one signal in the same time step, made from tasks that
   wait on the clock, were committed in the wrong order, so a word sent right after another
