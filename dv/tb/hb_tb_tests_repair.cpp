@@ -849,6 +849,14 @@ build_picks picks(hb_tb_env& env) {
   return b;
 }
 
+// Some tests name large-build memories up to 29 by number, which large8 does not have
+bool has_large_numbers(hb_tb_env& env) {
+  if (env.build.spare_cols == 0 || env.nmem >= 32) return true;
+  env.error("the test names memories of the large build by number, and build %s has %d",
+            HB_TB_BUILD_NAME, env.nmem);
+  return false;
+}
+
 // A bit of the memory that no valid spare column serves
 int free_bit(hb_tb_env& env, int mem, const entries& list, int from) {
   for (int n = 0; n < env.mems[mem].width; n++) {
@@ -869,6 +877,7 @@ HB_TB_TEST(por_repair) {
   env.watchdog_cycles = 80000000;
   watch_ready(env);
   build_picks b = picks(env);
+  if (!has_large_numbers(env)) return;
   auto late = new_late(env);
   env.fuse->blank();
 
@@ -986,6 +995,7 @@ HB_TB_TEST(por_fused_only) {
   env.watchdog_cycles = 30000000;
   watch_ready(env);
   build_picks b = picks(env);
+  if (!has_large_numbers(env)) return;
   env.fuse->blank();
   env.fuse->preload_record(0, b.other, 0, 4);
   fault_cell(env, b.other, 4, 2, 1);
@@ -1007,6 +1017,7 @@ bool bring_up_loaded(hb_tb_env& env, const char* label) {
 HB_TB_TEST(dr10_spare) {
   env.watchdog_cycles = 40000000;
   build_picks b = picks(env);
+  if (!has_large_numbers(env)) return;
   auto late = new_late(env);
   env.fuse->blank();
   if (!bring_up_loaded(env, "load of blank fuses")) return;
@@ -1041,6 +1052,7 @@ HB_TB_TEST(dr10_spare) {
 HB_TB_TEST(bira_many_fails) {
   env.watchdog_cycles = 40000000;
   build_picks b = picks(env);
+  if (!has_large_numbers(env)) return;
   auto late = new_late(env);
   env.fuse->blank();
   if (!bring_up_loaded(env, "load of blank fuses")) return;
@@ -1090,6 +1102,7 @@ HB_TB_TEST(bira_many_fails) {
 HB_TB_TEST(fuse_append) {
   env.watchdog_cycles = 60000000;
   build_picks b = picks(env);
+  if (!has_large_numbers(env)) return;
   auto late = new_late(env);
   env.fuse->blank();
   env.fuse->preload_record(0, 2, 0, 3);
@@ -1225,6 +1238,7 @@ struct chain_event {
 HB_TB_TEST(chain_readback) {
   env.watchdog_cycles = 40000000;
   build_picks b = picks(env);
+  if (!has_large_numbers(env)) return;
   env.fuse->blank();
   env.fuse->preload_record(0, 0, 0, 5);
   env.fuse->preload_record(1, env.nmem - 1, spare_count(env) - 1, 1);
@@ -1554,6 +1568,7 @@ HB_TB_TEST(repair_ownership) {
 HB_TB_TEST(repair_cmds) {
   env.watchdog_cycles = 40000000;
   build_picks b = picks(env);
+  if (!has_large_numbers(env)) return;
   env.fuse->blank();
   if (!env.power_up(false)) return;
   auto nothing_started = [&](const char* label) {
@@ -1648,6 +1663,7 @@ HB_TB_TEST(repair_cmds) {
 HB_TB_TEST(repair_abort) {
   env.watchdog_cycles = 40000000;
   build_picks b = picks(env);
+  if (!has_large_numbers(env)) return;
   env.fuse->blank();
   if (!bring_up_loaded(env, "load of blank fuses")) return;
 

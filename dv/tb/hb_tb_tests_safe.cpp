@@ -1332,7 +1332,10 @@ HB_TB_TEST(safe_resets) {
 HB_TB_TEST(safe_claim) {
   env.watchdog_cycles = 8000000;
   if (!env.power_up(false)) return;
+  // Three memories are drawn, and large8 has only two of at most 128 words
   std::vector<int> pool = small_memories(env, 128);
+  for (int limit = 256; pool.size() < 3 && limit <= 8192; limit *= 2)
+    pool = small_memories(env, limit);
   std::shuffle(pool.begin(), pool.end(), env.rng);
   int infield = pool[0];
   int tested = pool[1];

@@ -27,6 +27,7 @@ const uint32_t param_entries = 16;
 const build_facts known_builds[] = {
     {"large", 1, 32, 4, 2, 2, 32},
     {"small", 2, 8, 1, 1, 0, 8},
+    {"large8", 3, 8, 4, 2, 2, 32},
 };
 
 enum class access_type { hole, read_only, read_write, write_only, clear_on_one, command };
