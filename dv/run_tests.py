@@ -20,7 +20,7 @@ MODEL_DIR = os.path.join(ROOT, "dv", "model")
 SVA_DIR = os.path.join(ROOT, "dv", "sva")
 CASES_DIR = os.path.join(ROOT, "dv", "tests", "cases")
 COVERAGE_DIR = os.path.join(ROOT, "dv", "coverage")
-BUILD_DEFINES = {"large": "HB_BUILD_LARGE", "small": "HB_BUILD_SMALL"}
+BUILD_DEFINES = {"large": "HB_BUILD_LARGE", "large8": "HB_BUILD_LARGE8", "small": "HB_BUILD_SMALL"}
 print_lock = threading.Lock()
 
 # Coverage runs add counters to every build and keep one data file per test
@@ -53,6 +53,27 @@ def coverage_args(run_dir):
 def coverage_missing(outcome, run_dir):
     return (coverage["on"] and outcome[0] == "pass"
             and not os.path.exists(os.path.join(run_dir, "coverage.dat")))
+
+
+# Coverage figures are kept per memory table. The large8 build takes the large build's
+# lanes, so its tests count with the large one. A unit test that includes no table counts
+# with both.
+COVERAGE_CONFIGURATIONS = {"large": "large", "large8": "large", "small": "small"}
+
+
+def coverage_configuration(test):
+    if test.kind == "top":
+        return [COVERAGE_CONFIGURATIONS[test.target]]
+    with open(os.path.join(ROOT, test.target)) as handle:
+        tables = re.findall(r"\+incdir\+rtl/cfg/(\w+)", handle.read())
+    found = {COVERAGE_CONFIGURATIONS[table] for table in tables if table in COVERAGE_CONFIGURATIONS}
+    return sorted(found or set(COVERAGE_CONFIGURATIONS.values()))
+
+
+def coverage_mark(test, outcome, run_dir):
+    if coverage["on"] and outcome[0] == "pass":
+        with open(os.path.join(run_dir, "configuration"), "w") as handle:
+            handle.write(" ".join(coverage_configuration(test)) + "\n")
 
 
 def say(text):
@@ -597,6 +618,7 @@ def main():
             outcome = run_top(test, binary, run_dir, options.timeout)
             if coverage_missing(outcome, run_dir):
                 return test, "crash", "no coverage data", outcome[2], outcome[3]
+            coverage_mark(test, outcome, run_dir)
             return (test,) + outcome
         if test.kind == "cpp":
             return (test,) + run_cpp(test, run_dir, options.timeout)
@@ -605,6 +627,7 @@ def main():
         outcome = run_unit(test, tool, sim_run, verilate, run_dir, options.timeout, 2, random_init)
         if coverage_missing(outcome, run_dir):
             return test, "crash", "no coverage data", outcome[2], outcome[3]
+        coverage_mark(test, outcome, run_dir)
         return (test,) + outcome
 
     def startable(test):
