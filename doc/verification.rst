@@ -579,11 +579,18 @@ Coverage
 simulator counts neither. The runner builds the tests named in ``dv/coverage/tests.txt``
 with Verilator's line and cover property counters (``run_tests.py --coverage``), runs them
 on eight workers and keeps one ``coverage.dat`` per test. ``dv/coverage/report.py`` then
-merges the files with ``verilator_coverage``, writes annotated sources to
-``build/coverage/annotated`` and prints the figures of every RTL file and of the whole RTL.
-The target fails below 90% of the lines or of the branches, when a cover property of the
-bound checkers is never reached, when a test fails or writes no data, and when an
-exclusion no longer matches the source.
+merges the files with ``verilator_coverage``, writes annotated sources and prints the
+figures of every RTL file and of the whole RTL. The figures are kept per memory table, because the two tables elaborate different RTL
+(spare columns and four power groups only in the large one). A test counts toward the
+small figures or the large ones: a top-level test by its build, large8 with the large
+build, and a unit test by the table its file list includes. The runner writes that name
+into a ``configuration`` file beside each ``coverage.dat``, and the report merges and
+annotates each configuration on its own (``build/coverage/small/annotated`` and
+``build/coverage/large/annotated``) and prints one row per RTL file with both pairs of
+figures.
+The target fails when either configuration is below 90% of its lines or of its branches,
+when a cover property of the bound checkers is never reached in either, when a test fails
+or writes no data, and when an exclusion no longer matches the source.
 
 Verilator places a point on every statement block and case item and one on each arm of an
 ``if`` and of a ``?:``. We count a source line as covered when a point that spans it was hit
@@ -601,24 +608,29 @@ until the exclusion is updated. The only exclusions are the constant functions o
 ``hb_bira_alloc`` and ``hb_sched_pack``, which size parameters at elaboration, so no
 simulation runs their lines.
 
-The test set holds every top-level test of the small build and eleven unit tests. The
-small-build tests share one build and take seconds each under Verilator. The unit tests are
-those that reach what the small build cannot: ``tb_bira_lane``, ``tb_bira_alloc`` and
+The test set holds every top-level test of the small build, 45 top-level tests of the
+large8 build and thirteen unit tests. The top-level tests of each build share one build
+and take seconds to a few minutes each under Verilator. The large build's own top-level
+tests are left out, because its coverage build of 32 lanes did not finish within the
+runner's one-hour build limit on the shared machine. The large8 build has the same lanes,
+spares and groups with eight memories, and its coverage build took 150 to 195 s. Its
+tests are those of the small set that take the memories from the build's table. Eight
+repair tests name memories by their large-build numbers (up to 29), so on large8 they stop
+with an error before the first run and are listed in ``dv/known_issues.txt``. The unit
+tests are those that reach what the top-level tests do not: ``tb_bira_lane``, ``tb_bira_alloc`` and
 ``tb_bira_alloc_small`` for the spare columns and the allocator, ``tb_fuse``, ``tb_rchain``,
 ``tb_sched`` and ``tb_seq`` for the large configuration of their units, ``tb_tap`` for
-refused register accesses, and ``tb_safe``, ``tb_safe_large`` and ``tb_safe_lane`` for the
+refused register accesses, ``tb_safe``, ``tb_safe_large`` and ``tb_safe_lane`` for the
 in-field manager's alarms and grant faults on both builds and the lane's restore after a
-release. The large build's top-level tests are left out, because its coverage build of 32
-lanes did not finish within the runner's one-hour build limit on the shared machine, while
-the unit tests cover its spare columns and group packing.
+release, and ``tb_log`` and ``tb_log_large`` for the log behind the real lanes.
 
 Compiling the counted C++ takes most of the run, so the coverage builds use their own
 optimization. Everything is compiled with -O1, except the set-up code (constructors and the
 registration of every coverage point), which runs once and is compiled with -O0. That code
 sits in a few very large functions. With everything at -O2 the small top-level build took
 2,739 s on the loaded machine, most of it in two files of such functions, and with the
-split it took 417 s (251 CPU seconds). A unit test may also ask for -O0
-after its name in ``dv/coverage/tests.txt``. The seven that do run for about a second, and
+split it took 417 s (251 CPU seconds) there. A unit test may also ask for -O0
+after its name in ``dv/coverage/tests.txt``. The nine that do run for a few seconds, and
 -O0 roughly halves their builds (``tb_sched`` from 548 to 214 CPU seconds) while their runs
 stay within a few seconds. Optimization changes no counter, so the figures do not depend on
 it. ``tb_tap`` carries ``-fno-gate``, which turns off Verilator's gate pass. With the
@@ -647,69 +659,122 @@ testbench:
   chip enable is not an access there, so the test passed. The reset of ``tb_log`` now falls
   at 1 ns, before the first clock edge, as in the top-level testbench.
 
-The figures below are those of the coverage step of the landing's ``.ci/run`` from a clean
-clone, which ran beside the other steps and took 814 s and 2,262 CPU seconds. The build and
-run times that follow are from an earlier run of the same set, which took 851 s and 2,430
-CPU seconds.
-The builds took 1,921 of those CPU seconds and the 86 runs 499. The longest builds are
-``tb_tap`` (334 CPU seconds, 823 s) and ``tb_bira_lane`` (315, 785 s). Before ``tb_tap``
-was given ``-fno-gate`` it took 583 CPU seconds and 1,365 s, and the same step with the old
-set of 54 tests and -O2 builds had taken 2,850 s on the same machine. With the in-field
-tests in the set, ``hb_safe`` rose from 64.5% to 99.2% of its lines and ``hb_safe_lane``
-from 50.8% to 99.2%.
+The figures below are those of one ``make coverage COVERAGE_JOBS=2`` from empty build
+folders, run on two workers because the machine was shared. It took 1,511 s and 2,964 CPU
+seconds: 1,386 in the 15 builds and 1,569 in the 133 runs, of which the 45 large8 runs took
+1,275. The large8 top-level build took 195 s (155 CPU seconds) and the small one 127 s
+(111). The longest runs are ``log_repair_large8`` (186 CPU seconds) and the two
+``fault_campaign_large8`` shards (about 135 each). On eight workers the step is bound by
+the longest build and the longest large8 runs that follow it rather than by the CPU total,
+but it was not timed there.
 
 .. list-table::
    :header-rows: 1
 
    * - file
-     - lines
-     - branches
+     - small lines
+     - small branches
+     - large lines
+     - large branches
    * - ``rtl/acc/hb_tap.v``
-     - 100 of 101 (99.0%)
-     - 77 of 82 (93.9%)
+     - 98 of 101 (97.0%)
+     - 75 of 82 (91.5%)
+     - 101 of 101 (100.0%)
+     - 79 of 82 (96.3%)
    * - ``rtl/acc/hb_xing_rx.v``
      - 27 of 27 (100.0%)
      - 23 of 24 (95.8%)
+     - 27 of 27 (100.0%)
+     - 23 of 24 (95.8%)
+   * - ``rtl/bira/hb_bira_alloc.v``
+     - 217 of 221 (98.2%)
+     - 75 of 80 (93.8%)
+     - 221 of 221 (100.0%)
+     - 80 of 80 (100.0%)
    * - ``rtl/bira/hb_bira_lane.v``
+     - 159 of 260 (61.2%)
+     - 23 of 78 (29.5%)
      - 269 of 269 (100.0%)
      - 77 of 78 (98.7%)
+   * - ``rtl/bira/hb_bira_word.v``
+     - 20 of 37 (54.1%)
+     - 0 of 10 (0.0%)
+     - 49 of 49 (100.0%)
+     - 16 of 16 (100.0%)
    * - ``rtl/hb_top.v``
      - 10 of 12 (83.3%)
      - 5 of 8 (62.5%)
+     - 10 of 12 (83.3%)
+     - 4 of 8 (50.0%)
    * - ``rtl/lane/hb_cmp_lane.v``
+     - 22 of 22 (100.0%)
+     - 7 of 8 (87.5%)
      - 22 of 22 (100.0%)
      - 7 of 8 (87.5%)
    * - ``rtl/lane/hb_safe_lane.v``
      - 129 of 130 (99.2%)
      - 71 of 72 (98.6%)
+     - 129 of 130 (99.2%)
+     - 71 of 72 (98.6%)
    * - ``rtl/repair/hb_fuse.v``
-     - 230 of 232 (99.1%)
-     - 63 of 64 (98.4%)
+     - 216 of 229 (94.3%)
+     - 59 of 62 (95.2%)
+     - 227 of 229 (99.1%)
+     - 61 of 62 (98.4%)
    * - ``rtl/repair/hb_rchain.v``
+     - 110 of 115 (95.7%)
+     - 28 of 29 (96.6%)
      - 113 of 115 (98.3%)
      - 28 of 29 (96.6%)
    * - ``rtl/safe/hb_safe.v``
      - 249 of 251 (99.2%)
      - 99 of 102 (97.1%)
+     - 249 of 251 (99.2%)
+     - 99 of 102 (97.1%)
    * - ``rtl/sched/hb_sched.v``
+     - 225 of 229 (98.3%)
+     - 89 of 92 (96.7%)
      - 228 of 229 (99.6%)
      - 91 of 92 (98.9%)
+   * - ``rtl/sched/hb_sched_pack.v``
+     - 55 of 55 (100.0%)
+     - 11 of 12 (91.7%)
+     - 55 of 55 (100.0%)
+     - 12 of 12 (100.0%)
+   * - ``rtl/seq/hb_seq.v``
+     - 282 of 289 (97.6%)
+     - 108 of 116 (93.1%)
+     - 289 of 289 (100.0%)
+     - 116 of 116 (100.0%)
    * - all RTL
-     - 2,590 of 2,601 (99.6%)
-     - 1,090 of 1,108 (98.4%)
+     - 2,418 of 2,577 (93.8%)
+     - 998 of 1,100 (90.7%)
+     - 2,588 of 2,598 (99.6%)
+     - 1,089 of 1,106 (98.5%)
 
-Files not listed are at 100% of both. The bound checkers hold three cover properties
-(``c_held_then_served`` and ``c_error_response`` in ``hb_apb_chk``, ``c_request_withdrawn``
-in ``hb_xing_chk``), and all three are reached. What stays uncovered is the ``default`` arm
-of the state machines of ``hb_fuse``, ``hb_rchain``, ``hb_sched`` and ``hb_safe_lane``,
-which no state encoding of theirs reaches, the ERR_INFO capture of a port error in
-``hb_top``, which only a test access in functional mode would raise, and a few arms of
-``if`` and ``?:``. These are Exit2-IR and some TMS choices of the TAP's next-state table,
-the saturation of the fail count in ``hb_cmp_lane`` and of a count sum in ``hb_bira_lane``,
-one return to idle in ``hb_xing_rx``, and in ``hb_safe`` the grant that finds SAFE_MASK
-cleared in its own cycle, the period counter's high half and its hold while the scheduler
-is not ready, and the saturation of the grant timeout and self-check wait counters. They
-stay in the count and are not excluded.
+Files not listed are at 100% of both in both configurations. The bound checkers hold three
+cover properties (``c_held_then_served`` and ``c_error_response`` in ``hb_apb_chk``,
+``c_request_withdrawn`` in ``hb_xing_chk``), and all three are reached in each
+configuration.
+
+Most of what the small configuration misses is the spare-column logic of ``hb_bira_lane``,
+``hb_bira_word`` and ``hb_bira_alloc``. Its statements are elaborated, but the small table
+has no spare column, so their loops never iterate and their arms are never taken. The rest
+is reached only by unit tests that include the large table, so it counts toward the large
+figures alone. Examples are the fuse busy time-out and the walk over a second spare in
+``hb_fuse``, the inner loop counters and an abort case of ``hb_seq``, an abort case of
+``hb_sched`` and the refused access of ``hb_tap``.
+
+In the large configuration what stays uncovered is the ``default`` arm of the state
+machines of ``hb_fuse``, ``hb_rchain``, ``hb_sched`` and ``hb_safe_lane``, which no state
+encoding of theirs reaches, the ERR_INFO capture of a port error in ``hb_top``, which only a
+test access in functional mode would raise, and a few arms of ``if`` and ``?:``. These are
+Exit2-IR and some TMS choices of the TAP's next-state table, the saturation of the fail
+count in ``hb_cmp_lane`` and of a count sum in ``hb_bira_lane``, one return to idle in
+``hb_xing_rx``, and in ``hb_safe`` the grant that finds SAFE_MASK cleared in its own cycle,
+the period counter's high half and its hold while the scheduler is not ready, and the
+saturation of the grant timeout and self-check wait counters. They stay in the count and
+are not excluded, and so does everything the small configuration cannot reach.
 
 Mutation table
 --------------

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Merges the coverage data of a coverage run and prints line, branch and cover point figures."""
+"""Merges the coverage data of a coverage run per configuration and prints line, branch and cover
+property figures."""
 
 import argparse
 import glob
@@ -95,65 +96,52 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--runs", required=True, help="folder with one coverage.dat per test")
-    parser.add_argument("--out", required=True)
-    parser.add_argument("--exclusions", required=True)
-    parser.add_argument("--target", type=float, default=90.0)
-    options = parser.parse_args()
+# The small build has its own memory table, and the large and large8 builds share the
+# large one, so their tests are counted together
+CONFIGURATIONS = ("small", "large")
 
-    failures = []
-    files = sorted(glob.glob(os.path.join(options.runs, "*", "coverage.dat")))
-    if not files:
-        print(f"coverage: no coverage.dat under {options.runs}")
-        return 1
+
+def merge(files, out_dir):
+    """Merges coverage files and writes annotated sources; returns the merged file or raises."""
     tool = shutil.which("verilator_coverage")
     if tool is None:
-        print("coverage: verilator_coverage is not installed")
-        return 1
-    os.makedirs(options.out, exist_ok=True)
-    merged = os.path.join(options.out, "merged.dat")
+        raise ValueError("verilator_coverage is not installed")
+    os.makedirs(out_dir, exist_ok=True)
+    merged = os.path.join(out_dir, "merged.dat")
     for command in ([tool, "--write", merged] + files,
-                    [tool, "--annotate", os.path.join(options.out, "annotated"),
+                    [tool, "--annotate", os.path.join(out_dir, "annotated"),
                      "--annotate-min", "1", merged]):
         result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
         if result.returncode != 0:
-            print(f"coverage: {' '.join(command[:2])} failed\n{result.stdout}{result.stderr}")
-            return 1
+            raise ValueError(f"{' '.join(command[:2])} failed\n{result.stdout}{result.stderr}")
+    return merged
 
-    try:
-        skip = excluded_lines(read_exclusions(options.exclusions))
-    except (OSError, ValueError) as failure:
-        print(f"coverage: {failure}")
-        return 1
 
-    # Points of one source line or branch arm are added up over instances and tests
+def measure(merged, skip):
+    """Returns ({file: [lines hit, lines, branches hit, branches]}, cover counts, excluded points)."""
     line_hits, branch_hits, covers = {}, {}, {}
     dropped = 0
-    try:
-        for fields, count in points(merged):
-            name = relative(fields.get("f", ""))
-            kind = fields.get("t")
-            if kind == "user":
-                key = (name, fields.get("l"), fields.get("o"))
-                covers[key] = covers.get(key, 0) + count
-                continue
-            if not name.startswith("rtl" + os.sep) or kind not in ("line", "branch"):
-                continue
-            excluded = skip.get(name, set())
-            lines = span(fields)
-            if excluded is None or (lines and lines <= excluded) or int(fields.get("l", 0)) in excluded:
-                dropped += 1
-                continue
-            for line in lines:
-                line_hits[(name, line)] = line_hits.get((name, line), 0) + count
-            if kind == "branch" or fields.get("o") == "case":
-                key = (name, fields.get("l"), fields.get("n"), fields.get("o"))
-                branch_hits[key] = branch_hits.get(key, 0) + count
-    except (OSError, ValueError) as failure:
-        print(f"coverage: {failure}")
-        return 1
+
+    # Points of one source line or branch arm are added up over instances and tests
+    for fields, count in points(merged):
+        name = relative(fields.get("f", ""))
+        kind = fields.get("t")
+        if kind == "user":
+            key = (name, fields.get("l"), fields.get("o"))
+            covers[key] = covers.get(key, 0) + count
+            continue
+        if not name.startswith("rtl" + os.sep) or kind not in ("line", "branch"):
+            continue
+        excluded = skip.get(name, set())
+        lines = span(fields)
+        if excluded is None or (lines and lines <= excluded) or int(fields.get("l", 0)) in excluded:
+            dropped += 1
+            continue
+        for line in lines:
+            line_hits[(name, line)] = line_hits.get((name, line), 0) + count
+        if kind == "branch" or fields.get("o") == "case":
+            key = (name, fields.get("l"), fields.get("n"), fields.get("o"))
+            branch_hits[key] = branch_hits.get(key, 0) + count
 
     table = {}
     for (name, _), count in line_hits.items():
@@ -164,36 +152,101 @@ def main():
         entry = table.setdefault(name, [0, 0, 0, 0])
         entry[2] += count > 0
         entry[3] += 1
-    if not table:
-        print("coverage: the data holds no RTL line")
+    return table, covers, dropped
+
+
+def figure(hit, total):
+    return f"{hit:>5}/{total:<5} {percent(hit, total):5.1f}%"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--runs", required=True,
+                        help="folder with one coverage.dat and one configuration file per test")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--target", type=float, default=90.0)
+    options = parser.parse_args()
+
+    # Runs by configuration
+    groups = {name: [] for name in CONFIGURATIONS}
+    runs = sorted(glob.glob(os.path.join(options.runs, "*", "coverage.dat")))
+    if not runs:
+        print(f"coverage: no coverage.dat under {options.runs}")
+        return 1
+    for path in runs:
+        try:
+            with open(os.path.join(os.path.dirname(path), "configuration")) as handle:
+                wanted = handle.read().split()
+        except OSError:
+            wanted = []
+        if not wanted or any(name not in groups for name in wanted):
+            print(f"coverage: {os.path.dirname(path)} names no configuration of "
+                  + ", ".join(CONFIGURATIONS))
+            return 1
+        for name in wanted:
+            groups[name].append(path)
+
+    try:
+        skip = excluded_lines(read_exclusions(options.exclusions))
+    except (OSError, ValueError) as failure:
+        print(f"coverage: {failure}")
         return 1
 
-    width = max(len(name) for name in table)
-    print(f"{'file':<{width}}  {'lines':>17}  {'branches':>17}")
-    totals = [0, 0, 0, 0]
-    for name in sorted(table):
-        entry = table[name]
-        totals = [total + value for total, value in zip(totals, entry)]
-        print(f"{name:<{width}}  {entry[0]:>5}/{entry[1]:<5} {percent(entry[0], entry[1]):5.1f}%"
-              f"  {entry[2]:>5}/{entry[3]:<5} {percent(entry[2], entry[3]):5.1f}%")
-    line_percent = percent(totals[0], totals[1])
-    branch_percent = percent(totals[2], totals[3])
-    print(f"{'total':<{width}}  {totals[0]:>5}/{totals[1]:<5} {line_percent:5.1f}%"
-          f"  {totals[2]:>5}/{totals[3]:<5} {branch_percent:5.1f}%")
-    print(f"{len(files)} tests, {dropped} excluded points, target {options.target:.0f}%")
+    results = {}
+    for name in CONFIGURATIONS:
+        if not groups[name]:
+            print(f"coverage: no test of the {name} configuration wrote data")
+            return 1
+        try:
+            merged = merge(groups[name], os.path.join(options.out, name))
+            results[name] = measure(merged, skip)
+        except (OSError, ValueError) as failure:
+            print(f"coverage: {failure}")
+            return 1
+        if not results[name][0]:
+            print(f"coverage: the data of the {name} configuration holds no RTL line")
+            return 1
 
-    missed = sorted(key for key, count in covers.items() if count == 0)
-    print(f"cover properties: {len(covers) - len(missed)} of {len(covers)} reached")
-    for name, line, label in missed:
-        print(f"  never reached: {label} ({name}:{line})")
+    # One row per RTL file, each configuration's lines and branches side by side
+    names = sorted(set().union(*(results[name][0] for name in CONFIGURATIONS)))
+    width = max(len(name) for name in names + ["total"])
+    print(f"{'file':<{width}}" + "".join(f"  {name + ' lines':>17}  {name + ' branches':>17}"
+                                     for name in CONFIGURATIONS))
+    totals = {name: [0, 0, 0, 0] for name in CONFIGURATIONS}
+    for file_name in names:
+        row = f"{file_name:<{width}}"
+        for name in CONFIGURATIONS:
+            entry = results[name][0].get(file_name)
+            if entry is None:
+                row += f"  {'-':>17}  {'-':>17}"
+                continue
+            totals[name] = [total + value for total, value in zip(totals[name], entry)]
+            row += f"  {figure(entry[0], entry[1])}  {figure(entry[2], entry[3])}"
+        print(row)
+    print(f"{'total':<{width}}" + "".join(
+        f"  {figure(totals[name][0], totals[name][1])}  {figure(totals[name][2], totals[name][3])}"
+        for name in CONFIGURATIONS))
 
-    if line_percent < options.target:
-        failures.append(f"lines {line_percent:.1f}%")
-    if branch_percent < options.target:
-        failures.append(f"branches {branch_percent:.1f}%")
-    if missed:
-        failures.append(f"{len(missed)} cover properties never reached")
-    print(f"annotated sources in {os.path.join(options.out, 'annotated')}")
+    failures = []
+    for name in CONFIGURATIONS:
+        table, covers, dropped = results[name]
+        line_percent = percent(totals[name][0], totals[name][1])
+        branch_percent = percent(totals[name][2], totals[name][3])
+        missed = sorted(key for key, count in covers.items() if count == 0)
+        print(f"{name}: {len(groups[name])} tests, lines {line_percent:.1f}%, branches "
+              f"{branch_percent:.1f}%, {dropped} excluded points, cover properties "
+              f"{len(covers) - len(missed)} of {len(covers)} reached, target {options.target:.0f}%")
+        for file_name, line, label in missed:
+            print(f"  never reached: {label} ({file_name}:{line})")
+        if line_percent < options.target:
+            failures.append(f"{name} lines {line_percent:.1f}%")
+        if branch_percent < options.target:
+            failures.append(f"{name} branches {branch_percent:.1f}%")
+        if missed:
+            failures.append(f"{name}: {len(missed)} cover properties never reached")
+        print(f"  annotated sources in {os.path.join(options.out, name, 'annotated')}")
+
     if failures:
         print("coverage: below target: " + ", ".join(failures))
         return 1
