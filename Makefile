@@ -199,7 +199,7 @@ $(addprefix pnr-,$(PNR_BUILDS)): pnr-%:
 # They need no layout, so they also run alone after the synthesis step.
 PNR_GATE_TEST_small := regs_reset_small
 PNR_GATE_DEFINE_small := HB_BUILD_SMALL
-PNR_GATE_TEST_large8 := regs_reset_large
+PNR_GATE_TEST_large8 := regs_reset_large8
 PNR_GATE_DEFINE_large8 := HB_BUILD_LARGE8
 
 .PHONY: $(addprefix gate-,$(PNR_BUILDS))
