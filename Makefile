@@ -211,7 +211,7 @@ $(addprefix pnr-,$(PNR_BUILDS)): pnr-%:
 # named by its job and task (fv_fuse.large) and its job file is found under dv/unit.
 FORMAL_TASKS := fv_fuse.small fv_fuse.large fv_fuse.large_counts fv_rchain.small fv_rchain.large \
   fv_log.tiny fv_xing.steady fv_xing.resets fv_xing.hold fv_sched.small fv_safe.tiny \
-  fv_port.direct fv_port.staged
+  fv_port.direct fv_port.staged fv_bira_lane.tiny
 FORMAL_PARALLEL ?= 8
 # Each process of a task may use 900 CPU seconds, so a machine loaded by the other CI steps
 # does not turn a slow proof into a failure. The wall-clock limit only stops a hang.

@@ -547,8 +547,10 @@ Redundancy analysis, lane part
 Each lane has an ``hb_bira_lane`` that watches its own compare record during an analysis
 pass. It does the online half of the analysis: it takes the spares that the fails force
 (must-repair) as soon as they are forced, and keeps the other open fail cells in a small fail
-store for the shared allocator, which searches the rest after the pass. A lane never stalls,
-so the unit takes one failing read per cycle, every cycle, with up to 72 failing bits.
+store for the shared allocator, which searches the rest after the pass. A failing read goes
+through a word split, a filter, a queue and a two-stage update step. The filter and the step's
+re-check drop the words that change nothing, so the step is only ever busy for the few words
+that do, and the lane holds a read only when the queue could fill up.
 
 .. list-table::
    :header-rows: 1
@@ -558,19 +560,28 @@ so the unit takes one failing read per cycle, every cycle, with up to 72 failing
      - meaning
    * - ``sched_bira_clr_p``
      - in
-     - starts a pass, which empties the store and clears the new spares and flags
+     - starts a pass, which empties the queue and the store and clears the new spares and flags
    * - ``bira_en``
      - in
-     - turns the analysis on for this pass (with it low the record is ignored)
+     - turns the analysis on for this pass (with it low the record is ignored and the lane never holds)
    * - ``tab_valid``, ``tab_target``
      - in
      - this memory's repair table entries (the old spares), stable from the clear until ``bira_busy`` falls after the pass
+   * - ``spare_flag``, ``spare_more``
+     - in
+     - per spare, the spare test recorded fails in it, and it recorded more than it can hold (tied low for now)
+   * - ``lane_read_p``, ``lane_credit_clean``, ``lane_credit_drop``
+     - in
+     - a read issues, a read compares clean, a read is dropped at the port
    * - ``lane_cmp_fail_s1``, ``lane_cmp_bits_s1``, ``lane_cmp_addr_s1``
      - in
      - the compare record
+   * - ``bira_hold``
+     - out
+     - no credit is left, so the address generator holds before its next read
    * - ``bira_busy``
      - out
-     - a fail or a re-check is still in the unit
+     - a word, a queue entry, a step or a re-check is still in the unit
    * - ``bira_fail``, ``bira_unrep``
      - out
      - the pass saw a fail, and the lane found that no cover exists
@@ -585,7 +596,7 @@ Word split
 ~~~~~~~~~~
 
 ``hb_bira_word`` looks at the failing word in the compare cycle and registers what the
-update step needs, so the step never touches the 72-bit word itself:
+rest needs, so nothing after it touches the 72-bit word itself:
 
 * The row part of the address and the spare rows it may use (free, and above every old row
   on that row).
@@ -596,66 +607,97 @@ update step needs, so the step never touches the 72-bit word itself:
   whatever happens to the rest, because the new columns can cover at most C of them, so the
   step never needs more cells than that.
 
+Filter and queue
+~~~~~~~~~~~~~~~~
+
+The filter looks at the registered word and the registered state only. A cell is covered
+when a new spare row sits on its row, a new spare column on its bit, or the store already
+holds it, and a cell on an old column is covered only by a new column on that bit. A word
+whose cells are all covered, and whose "more" flag is covered by a new row, is dropped, and
+once the lane is unrepairable every word is. Coverage never goes away within a pass (spares
+are never given back, and a stored cell leaves the store only under a new spare), so the
+filter also clears the covered cells of the words it passes, and the queue entry holds the
+row, its usable spare rows, the open old-column hits, up to 2C cells and the flag. The small
+build has no columns, so its entries hold the row alone.
+
+The queue is a shift register whose head is register 0, so the step reads a plain register.
+Its depth is the lane's credit loop, 5 + 2 STAGES + L entries: the issue register, the port
+stages both ways, the read latency, the compare register, the word register and the
+registered filter drop. Each read takes a credit when it issues and gives it back on a clean
+compare, on a drop at the port, one cycle after a filter drop, or when its word leaves the
+queue. With no credit left ``bira_hold`` rises and ``hb_agen`` holds before its next read,
+exactly as it does for log credits, so the held operation is the next one to issue and only
+this lane waits. A run whose fails all pass the filter at one per cycle never runs out,
+because every credit comes back within the loop, so only a backlog in the queue can hold the
+lane.
+
 Update step
 ~~~~~~~~~~~
 
 The state is plain registers: the new spare rows and columns of the pass, and E store
-entries, each with its row, its bit and the spare rows that its row may use. One step per
-cycle works on the registered word together with the store, at the free counts of that
-cycle, in this order:
+entries, each with its row, its bit and the spare rows that its row may use. Only the second
+stage writes it, so it is still through both stages and nothing is forwarded.
 
-1. Rows. The word row takes a spare row when its open cells (new cells, cells already stored
-   in that row, and cells on old columns) outnumber the free columns. Any stored row with more
-   cells than free columns does the same.
-2. Columns, counted after the rows of the same step. A stored bit with more cells left than
-   free rows takes a spare column, and so does a new cell whose bit would then have more
-   cells than free rows. A cell whose row has no usable spare row left, and every new cell
-   on an old column, takes a column at once.
-3. Every request gets the lowest free spare of its kind that it may use. The usable sets of
-   one kind are all of the form "above some index", so taking the requests in a fixed order
-   finds an assignment whenever one exists.
-4. Stored cells that the new spares cover are dropped in the same step. We chose to drop
-   them rather than leave them for the allocator, so the store only ever holds open cells
-   and a full store is a real overflow. New cells that are still open and not yet stored
-   take the lowest free entries.
+1. Stage 1 takes the queue head, or runs without a word when the last step took a spare. It
+   checks the word again against the current state, works out the word's relations to the
+   new spares and the store, the store's relations among themselves, and the row requests.
+   The word row takes a spare row when its open cells (new cells, cells already stored in
+   that row, and cells on old columns) outnumber the free columns, and any stored row with
+   more cells than free columns does the same. The row picks follow in the same stage, and
+   for each stored bit and new cell we count the cells left after those rows against every
+   possible number of free rows.
+2. When nothing changes (the word is covered and no stored row asks for a spare), the word
+   is discarded and stage 1 takes the next one in the next cycle. Otherwise everything goes
+   into the stage 2 registers.
+3. Stage 2 picks the count that matches the rows left and raises the column requests. A
+   stored bit with more cells left than free rows takes a spare column, and so does a new
+   cell whose bit would then have more cells than free rows. A cell whose row has no usable
+   spare row left, and every new cell on an old column, takes a column at once.
+4. Every request gets the lowest free spare of its kind that it may use, preferring one
+   without recorded spare-test fails and never taking one with MORE set. The usable sets of
+   one kind are all of the form "above some index", so serving the requests in a fixed order
+   finds an assignment whenever one exists. The picks are built from the requests' ranks, so
+   there is one round per spare, not one per request.
+5. Stored cells that the new spares cover are dropped in the same step, and new cells that
+   are still open take the lowest free entries. The store therefore only ever holds open
+   cells and a full store is a real overflow.
 
 A step that runs out of spares, or finds no entry for an open cell, sets ``bira_unrep``.
-The open cells it counts are those left after its own must-repair, and no row or bit in the
-store ever holds more cells than the free counts allowed when they came in. A cover then has
-room for at most 2RC open cells, and for fewer once any spare has been taken, so E+1 open
-cells mean that no cover exists and the overflow is exact.
-After ``bira_unrep`` the unit holds its state for the rest of the pass and only
-``bira_fail`` still follows the record.
+We let that step write its state anyway and freeze the state from the next cycle, because
+gating every state register by the late unrepairable result was the worst path of the
+design, and the allocator ignores the state of an unrepairable lane. The open cells a step
+counts are those left after its own must-repair, and no row or bit in the store ever holds
+more cells than the free counts allowed when they came in. A cover then has room for at most
+2RC open cells, and for fewer once any spare has been taken, so E+1 open cells mean that no
+cover exists and the overflow is exact.
 
-Each allocation lowers a free count, which can force more spares. The step in the next cycle
-re-checks the store at the new counts while it already takes the next word. Taking the rows
-before the columns lets one step follow a row with the columns it forces, so with two rows
-and two columns the longest chain after the last fail is three steps, and the outputs are
-final four cycles after the last compare. ``bira_busy`` is high while a fail is in the
-compare cycle or in the step, and for one cycle after any step that took a spare. Only
-those steps may change the state. The allocator writes new spares into the table soon after
-the pass, and the free counts seen by the lane then drop, so a step running on its own
-would start taking spares again and move the results under the allocator's feet.
-
-For example, take the large build with no old spares and single-bit fails at the cells
-(row, bit) (1,0), (2,0), (3,1), (3,2), (6,4), (7,4) and (4,3), in that order. Every row and bit holds at most two cells, so
-all seven are stored. Then (5,0) arrives. Bit 0 now has three cells for two free rows, so
-it takes spare column 0 and (1,0) and (2,0) leave the store. In the next step row 3 has two
-cells for one free column and takes spare row 0. That leaves one free row for the two cells
-of bit 4, so the same step gives bit 4 spare column 1. In the third step (4,3) has no free
-column left and takes spare row 1, and the store is empty.
+Each allocation lowers a free count, which can force more spares. Columns taken in a step
+can only force stored rows, because the step already counted its columns against the rows
+it took, so a step that took a spare leaves ``bira_recheck_q`` set and the next stage 1
+checks the stored rows, together with the next word if one is waiting. For example, take
+the large build with no old spares and single-bit fails at the cells (row, bit) (1,0),
+(2,0), (3,1), (3,2), (6,4), (7,4) and (4,3), in that order. Every row and bit holds at most
+two cells, so all seven are stored. Then (5,0) arrives. Bit 0 now has three cells for two
+free rows, so it takes spare column 0 and (1,0) and (2,0) leave the store. In the next step
+row 3 has two cells for one free column and takes spare row 0. That leaves one free row for
+the two cells of bit 4, so the same step gives bit 4 spare column 1. In the third step (4,3)
+has no free column left and takes spare row 1, and the store is empty.
 
 Timing and size
 ~~~~~~~~~~~~~~~
 
-The update step reads its own registers and the word registers only, and the row and bit
-compares over the eight entries are shared by every rule. Each lane was synthesized alone at
-the slow corner with the unit constraints of ``syn/hb_unit.sdc``, and every one met 80 MHz
-by the synthesis tool's estimate. The 32 lanes of the large build come to 138,138 cells,
-from 2,786 for the 16-bit lane 9 to 5,721 for the 72-bit lane 1, and the 8 lanes of the
-small build to 912. Most of a large-build lane is the update step, whose size does not
-depend on the width. Synthesized for speed, lane 1 reaches a period of 8.84 ns, on a path
-from ``tab_target`` through the word split into the word registers.
+A step that changes the state takes two cycles and any other word one, and the steps that
+change the state in one pass are bounded as the specification states (21 in the large
+build, 2 in the small). ``bira_busy`` covers the word register, the queue, stage 2 and the
+re-check, and the scheduler's settle wait reads it, so the results are final when it falls.
+The bound checker ``hb_bira_lane_chk`` counts the credits against the reads in flight, the
+word in the filter, the filter drop and the queue, asserts that the lane only holds with a
+backlog, that every accepted word is dropped with a cover for each failing bit or reaches the
+step once, and that the steps of a pass stay within the bound. The formal task
+``fv_bira_lane`` states the same properties of one lane with one spare row, one spare column
+and a 4-bit memory for an unbounded proof. It does not reach a result yet, because the proof
+flow stops while it converts the asynchronous resets of the queue registers, so it fails in
+``make formal``.
 
 Redundancy analysis, allocator
 ------------------------------

@@ -696,6 +696,8 @@ module hb_top (
           .sched_bira_clr_p(sched_bira_clr_p),
           .lane_tab_valid(fuse_tab_valid[SPARES*lane_index+:SPARES]),
           .lane_tab_target(fuse_tab_target[SPARES*HB_TARGET_W*lane_index+:SPARES*HB_TARGET_W]),
+          .lane_spare_flag({SPARES{1'b0}}),
+          .lane_spare_more({SPARES{1'b0}}),
           .log_credit_free(log_credit_free),
           .log_credit_ret_p(log_credit_ret_p),
           .fn_ce(fn_ce[lane_index]),

@@ -5,12 +5,26 @@ module hb_bira_lane_chk (
     sched_bira_clr_p,
     bira_en,
     tab_valid,
+    tab_target,
+    lane_read_p,
+    lane_credit_clean,
+    lane_credit_drop,
     lane_cmp_fail_s1,
+    lane_cmp_bits_s1,
+    bira_row_s1,
     bira_accept_s1,
     bira_valid_s2,
+    filter_push,
+    filter_drop,
+    bira_drop_q,
+    queue_pop,
+    queue_count_q,
+    bira_credit_q,
+    step_s2_q,
     cell_left,
     slot_fill,
     step_unrep,
+    bira_hold,
     bira_busy,
     bira_fail,
     bira_unrep,
@@ -26,20 +40,41 @@ module hb_bira_lane_chk (
   parameter int KV = 1;
   parameter int TW = 13;
   parameter int SBW = 7;
+  parameter int DW = 8;
+  parameter int RAW = 6;
+  parameter int DEPTH = 6;
+  parameter int CRW = 4;
   localparam int S = SR + SC;
   localparam int E = 2 * SR * SC;
+  // Steps that may change the state in one pass: the store, the cells new spares free in
+  // it, the spares, and the step that finds no cover
+  localparam int STEP_BOUND = E + 2 * SR * SC + S + 1;
 
   input wire clk;
   input wire rst_n;
   input wire sched_bira_clr_p;
   input wire bira_en;
   input wire [S-1:0] tab_valid;
+  input wire [S*TW-1:0] tab_target;
+  input wire lane_read_p;
+  input wire lane_credit_clean;
+  input wire lane_credit_drop;
   input wire lane_cmp_fail_s1;
+  input wire [DW-1:0] lane_cmp_bits_s1;
+  input wire [RAW-1:0] bira_row_s1;
   input wire bira_accept_s1;
   input wire bira_valid_s2;
+  input wire filter_push;
+  input wire filter_drop;
+  input wire bira_drop_q;
+  input wire queue_pop;
+  input wire [CRW-1:0] queue_count_q;
+  input wire [CRW-1:0] bira_credit_q;
+  input wire step_s2_q;
   input wire [KV-1:0] cell_left;
   input wire [EV-1:0] slot_fill;
   input wire step_unrep;
+  input wire bira_hold;
   input wire bira_busy;
   input wire bira_fail;
   input wire bira_unrep;
@@ -70,7 +105,7 @@ module hb_bira_lane_chk (
   // Every cell left open by a step gets a slot, unless the step gives up
   a_no_loss :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bira_valid_s2 && !bira_unrep && !sched_bira_clr_p |-> step_unrep || ($countones(
+      step_s2_q && !bira_unrep && !sched_bira_clr_p |-> step_unrep || ($countones(
       slot_fill
   ) == $countones(
       cell_left
@@ -161,15 +196,100 @@ module hb_bira_lane_chk (
       results
   ));
 
-  a_four_cycles :
-  assert property (@(posedge clk) disable iff (!rst_n) !bira_accept_s1 && !$past(
-      bira_accept_s1
-  ) && !$past(
-      bira_accept_s1, 2
-  ) && !$past(
-      bira_accept_s1, 3
-  ) && !sched_bira_clr_p |=> $stable(
-      results
-  ));
+  // Reads in flight, counted from the lane's own events
+  logic [CRW:0] in_flight;
+  logic live;
+
+  assign live = bira_en && !sched_bira_clr_p;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) in_flight <= '0;
+    else if (!live) in_flight <= '0;
+    else in_flight <= in_flight + lane_read_p - lane_credit_clean - lane_credit_drop - lane_cmp_fail_s1;
+  end
+
+  // Every credit is a read in flight, a word in the filter or a queue entry, so the queue
+  // never overflows while the lane holds at zero credits
+  logic past_live_credit;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) past_live_credit <= 1'b0;
+    else past_live_credit <= live;
+  end
+
+  a_credit_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_live_credit && live |-> int'(bira_credit_q) + int'(in_flight) + int'(bira_valid_s2) +
+      int'(bira_drop_q) + int'(queue_count_q) == DEPTH);
+
+  a_hold_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n) bira_hold |-> !lane_read_p);
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      filter_push && !queue_pop |-> int'(queue_count_q) < DEPTH);
+
+  // A hold needs a backlog, so a run without fails never holds
+  a_hold_backlog :
+  assert property (@(posedge clk) disable iff (!rst_n) bira_hold |-> queue_count_q != '0);
+
+  // Every accepted word is dropped by the filter or leaves the queue to the step, once
+  a_word_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !sched_bira_clr_p && bira_valid_s2 |-> filter_push != filter_drop);
+
+  a_pop_head :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_count_q != '0);
+
+  // A dropped word has a cover for each failing bit
+  logic [DW-1:0] word_bits;
+  logic [RAW-1:0] word_row;
+  logic [DW-1:0] word_open;
+
+  always_ff @(posedge clk) begin
+    if (bira_accept_s1) begin
+      word_bits <= lane_cmp_bits_s1;
+      word_row  <= bira_row_s1;
+    end
+  end
+
+  always_comb begin
+    for (int data_bit = 0; data_bit < DW; data_bit++) begin
+      logic under_old;
+      logic covered;
+      under_old = 1'b0;
+      covered = 1'b0;
+      for (int spare = SR; spare < S; spare++) begin
+        if (tab_valid[spare] && tab_target[spare*TW+:TW] == TW'(data_bit)) under_old = 1'b1;
+        if (bira_new_valid[spare] && bira_new_target[spare*TW+:TW] == TW'(data_bit)) covered = 1'b1;
+      end
+      if (!under_old) begin
+        for (int spare = 0; spare < SR; spare++) begin
+          if (bira_new_valid[spare] && bira_new_target[spare*TW+:TW] == TW'(word_row)) covered = 1'b1;
+        end
+        for (int entry = 0; entry < E; entry++) begin
+          if (bira_store_valid[entry] && bira_store_row[entry*TW+:TW] == TW'(word_row) &&
+              bira_store_bit[entry*SBW+:SBW] == SBW'(data_bit))
+            covered = 1'b1;
+        end
+      end
+      word_open[data_bit] = word_bits[data_bit] && !covered;
+    end
+  end
+
+  a_drop_covered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      filter_drop && !bira_unrep && !sched_bira_clr_p |-> word_open == '0);
+
+  // Steps that change the state stay within the bound of the specification
+  int steps;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) steps <= 0;
+    else if (sched_bira_clr_p) steps <= 0;
+    else if (step_s2_q) steps <= steps + 1;
+  end
+
+  a_step_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) steps <= STEP_BOUND);
 
 endmodule

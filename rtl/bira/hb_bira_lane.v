@@ -1,9 +1,10 @@
-// Lane part of the redundancy analysis. Each failing read is split against the old spares
-// and registered, and one update step per cycle then works on it together with the fail
-// store. The step takes every spare that the word and the stored cells force at the current
-// free counts, drops the stored cells those spares cover and stores the open cells that are
-// left. Any re-check that an allocation causes is finished by the following steps while the
-// next words are already being taken.
+// Lane part of the redundancy analysis. A failing read is split against the old spares and
+// registered, and a filter on the registered state drops it when the spares of the pass or
+// the fail store already hold each of its failing bits. Passed words wait in a queue for a
+// two-stage update step: the first stage checks the word again and works out the row
+// requests and row picks, the second the column requests, column picks and store update.
+// The lane holds a read while the queue could not take the fails of that read and of every
+// read still in flight.
 module hb_bira_lane (
     clk,
     rst_n,
@@ -11,9 +12,15 @@ module hb_bira_lane (
     bira_en,
     tab_valid,
     tab_target,
+    spare_flag,
+    spare_more,
+    lane_read_p,
+    lane_credit_clean,
+    lane_credit_drop,
     lane_cmp_fail_s1,
     lane_cmp_bits_s1,
     lane_cmp_addr_s1,
+    bira_hold,
     bira_busy,
     bira_fail,
     bira_unrep,
@@ -31,8 +38,13 @@ module hb_bira_lane (
   parameter integer AW = HB_MEM_AW[16*LANE+:16];
   parameter integer DW = HB_MEM_WIDTH[16*LANE+:16];
   parameter integer BW = HB_MEM_BW[16*LANE+:16];
+  parameter integer STAGES = HB_MEM_STAGES[16*LANE+:16];
+  parameter integer RLAT = HB_MEM_RLAT[16*LANE+:16];
   parameter integer SPARE_ROWS = HB_SPARE_ROWS;
   parameter integer SPARE_COLS = HB_SPARE_COLS;
+  // A read returns its credit at the latest two cycles after its compare (the word register
+  // and the registered filter drop), so this covers every read the lane has in flight.
+  parameter integer DEPTH = 5 + 2 * STAGES + RLAT;
 
   localparam integer SR = SPARE_ROWS;
   localparam integer SC = SPARE_COLS;
@@ -44,8 +56,11 @@ module hb_bira_lane (
   localparam integer KV = (K > 0) ? K : 1;
   localparam integer TW = HB_TARGET_W;
   localparam integer SBW = 7;
-  localparam integer MOST = (SR > SC) ? SR : SC;
-  localparam integer CW = (MOST < 3) ? 2 : 4;
+  localparam integer NW = 5;
+  localparam integer CRW = (DEPTH < 16) ? 4 : 6;
+  localparam integer RQ = 1 + EV;
+  localparam integer CQ = SCV + KV + EV;
+  localparam integer QW = RAW + SR + SCV + KV + KV * BW + 1;
 
   input wire clk;
   input wire rst_n;
@@ -53,9 +68,15 @@ module hb_bira_lane (
   input wire bira_en;
   input wire [S-1:0] tab_valid;
   input wire [S*TW-1:0] tab_target;
+  input wire [S-1:0] spare_flag;
+  input wire [S-1:0] spare_more;
+  input wire lane_read_p;
+  input wire lane_credit_clean;
+  input wire lane_credit_drop;
   input wire lane_cmp_fail_s1;
   input wire [DW-1:0] lane_cmp_bits_s1;
   input wire [AW-1:0] lane_cmp_addr_s1;
+  output wire bira_hold;
   output wire bira_busy;
   output wire bira_fail;
   output wire bira_unrep;
@@ -65,11 +86,113 @@ module hb_bira_lane (
   output wire [EV*TW-1:0] bira_store_row;
   output wire [EV*SBW-1:0] bira_store_bit;
 
-  integer spare;
-  integer other;
-  integer entry;
-  integer peer;
-  integer item;
+  // Counts are adder trees over up to 16 flags
+  function [NW-1:0] count_ones;
+    input [15:0] flags;
+    reg [15:0] pairs;
+    reg [11:0] quads;
+    reg [7:0] octets;
+    integer index;
+    begin
+      for (index = 0; index < 8; index = index + 1) begin
+        pairs[2*index+:2] = {1'b0, flags[2*index]} + {1'b0, flags[2*index+1]};
+      end
+      for (index = 0; index < 4; index = index + 1) begin
+        quads[3*index+:3] = {1'b0, pairs[4*index+:2]} + {1'b0, pairs[4*index+2+:2]};
+      end
+      for (index = 0; index < 2; index = index + 1) begin
+        octets[4*index+:4] = {1'b0, quads[6*index+:3]} + {1'b0, quads[6*index+3+:3]};
+      end
+      count_ones = {1'b0, octets[3:0]} + {1'b0, octets[7:4]};
+    end
+  endfunction
+
+  function col_taken;
+    input [SCV-1:0] valid;
+    input [SCV*BW-1:0] bits;
+    input [BW-1:0] target;
+    integer index;
+    begin
+      col_taken = 1'b0;
+      for (index = 0; index < SC; index = index + 1) begin
+        if (valid[index] && bits[index*BW+:BW] == target) col_taken = 1'b1;
+      end
+    end
+  endfunction
+
+  // Spare choice: the lowest usable spare without recorded fails, else the lowest one
+  // without MORE
+  function [SR-1:0] pick_row;
+    input [SR-1:0] usable;
+    input [SR-1:0] flag;
+    input [SR-1:0] more;
+    reg [SR-1:0] clean;
+    reg [SR-1:0] plain;
+    begin
+      clean = usable & ~flag & ~more;
+      plain = usable & ~more;
+      pick_row = (clean != {SR{1'b0}}) ? (clean & (~clean + 1'b1)) : (plain & (~plain + 1'b1));
+    end
+  endfunction
+
+  function [SCV-1:0] pick_col;
+    input [SCV-1:0] usable;
+    input [SCV-1:0] flag;
+    input [SCV-1:0] more;
+    reg [SCV-1:0] clean;
+    reg [SCV-1:0] plain;
+    begin
+      clean = usable & ~flag & ~more;
+      plain = usable & ~more;
+      pick_col = (clean != {SCV{1'b0}}) ? (clean & (~clean + 1'b1)) : (plain & (~plain + 1'b1));
+    end
+  endfunction
+
+  // Analysis state
+  reg [SR-1:0] bira_nr_valid_q;
+  reg [SR*RAW-1:0] bira_nr_row_q;
+  reg [SCV-1:0] bira_nc_valid_q;
+  reg [SCV*BW-1:0] bira_nc_bit_q;
+  reg [EV-1:0] bira_st_valid_q;
+  reg [EV*RAW-1:0] bira_st_row_q;
+  reg [EV*BW-1:0] bira_st_bit_q;
+  reg [EV*SR-1:0] bira_st_elig_q;
+  reg bira_unrep_q;
+  reg bira_fail_q;
+  reg bira_recheck_q;
+
+  // Spares of each kind
+  wire [SR-1:0] flag_row = spare_flag[SR-1:0];
+  wire [SR-1:0] more_row = spare_more[SR-1:0];
+  wire [SCV-1:0] flag_col;
+  wire [SCV-1:0] more_col;
+  wire [SCV*BW-1:0] old_col_bit;
+
+  genvar spare_index;
+  generate
+    if (SC > 0) begin : g_col_spares
+      assign flag_col = spare_flag[S-1:SR];
+      assign more_col = spare_more[S-1:SR];
+      for (spare_index = 0; spare_index < SC; spare_index = spare_index + 1) begin : g_old
+        assign old_col_bit[spare_index*BW+:BW] = tab_target[(SR+spare_index)*TW+:BW];
+      end
+    end else begin : g_no_col_spares
+      assign flag_col = 1'b0;
+      assign more_col = 1'b0;
+      assign old_col_bit = {BW{1'b0}};
+    end
+  endgenerate
+
+  wire [SR-1:0] free_row = ~tab_valid[SR-1:0] & ~bira_nr_valid_q;
+  wire [SCV-1:0] free_col;
+  generate
+    if (SC > 0) begin : g_free_col
+      assign free_col = ~tab_valid[S-1:SR] & ~bira_nc_valid_q;
+    end else begin : g_no_free_col
+      assign free_col = 1'b0;
+    end
+  endgenerate
+  wire [NW-1:0] free_cols = count_ones({{(16 - SCV) {1'b0}}, free_col});
 
   // Word split
   wire bira_accept_s1 = bira_en && lane_cmp_fail_s1 && !sched_bira_clr_p;
@@ -138,182 +261,211 @@ module hb_bira_lane (
     end
   end
 
-  // Analysis state
-  reg [SR-1:0] bira_nr_valid_q;
-  reg [SR*RAW-1:0] bira_nr_row_q;
-  reg [SCV-1:0] bira_nc_valid_q;
-  reg [SCV*BW-1:0] bira_nc_bit_q;
-  reg [EV-1:0] bira_st_valid_q;
-  reg [EV*RAW-1:0] bira_st_row_q;
-  reg [EV*BW-1:0] bira_st_bit_q;
-  reg [EV*SR-1:0] bira_st_elig_q;
-  reg bira_unrep_q;
-  reg bira_fail_q;
-  reg bira_alloc_q;
+  // Filter
+  // Cells that are covered here stay covered, since spares are never given back and a
+  // stored cell leaves the store only under a new spare, so the queue keeps only the rest.
+  reg filter_row_new;
+  reg [SCV-1:0] filter_ahit;
+  reg [KV-1:0] filter_cell;
+  reg filter_many;
+  wire filter_push;
+  wire filter_drop;
 
-  // Counts saturate just above the largest spare count, which is all any rule compares with
-  function [CW-1:0] count_up;
-    input [CW-1:0] count;
-    input one;
-    begin
-      count_up = (one && count != {CW{1'b1}}) ? count + 1'b1 : count;
-    end
-  endfunction
-
-  function [CW-1:0] count_sum;
-    input [CW-1:0] first;
-    input [CW-1:0] second;
-    reg [CW:0] total;
-    begin
-      total = {1'b0, first} + {1'b0, second};
-      count_sum = total[CW] ? {CW{1'b1}} : total[CW-1:0];
-    end
-  endfunction
-
-  // Free spares
-  reg [ SR-1:0] free_row;
-  reg [SCV-1:0] free_col;
-  reg [ CW-1:0] free_rows;
-  reg [ CW-1:0] free_cols;
-
-  always @(*) begin
-    free_rows = {CW{1'b0}};
-    free_cols = {CW{1'b0}};
-    free_col  = {SCV{1'b0}};
+  always @(*) begin : b_filter
+    integer spare;
+    integer item;
+    integer entry;
+    filter_row_new = 1'b0;
     for (spare = 0; spare < SR; spare = spare + 1) begin
-      free_row[spare] = !tab_valid[spare] && !bira_nr_valid_q[spare];
-      free_rows = count_up(free_rows, free_row[spare]);
+      if (bira_nr_valid_q[spare] && bira_nr_row_q[spare*RAW+:RAW] == bira_row_s2)
+        filter_row_new = 1'b1;
     end
+    filter_ahit = {SCV{1'b0}};
     for (spare = 0; spare < SC; spare = spare + 1) begin
-      free_col[spare] = !tab_valid[SR+spare] && !bira_nc_valid_q[spare];
-      free_cols = count_up(free_cols, free_col[spare]);
+      filter_ahit[spare] = bira_ahit_s2[spare] &&
+          !col_taken(bira_nc_valid_q, bira_nc_bit_q, old_col_bit[spare*BW+:BW]);
+    end
+    filter_cell = {KV{1'b0}};
+    for (item = 0; item < K; item = item + 1) begin
+      filter_cell[item] = bira_cell_valid_s2[item] && !filter_row_new &&
+          !col_taken(bira_nc_valid_q, bira_nc_bit_q, bira_cell_bit_s2[item*BW+:BW]);
+      for (entry = 0; entry < E; entry = entry + 1) begin
+        if (bira_st_valid_q[entry] && bira_st_row_q[entry*RAW+:RAW] == bira_row_s2 &&
+            bira_st_bit_q[entry*BW+:BW] == bira_cell_bit_s2[item*BW+:BW])
+          filter_cell[item] = 1'b0;
+      end
+    end
+    filter_many = bira_many_s2 && !filter_row_new;
+  end
+
+  assign filter_push = bira_valid_s2 && !bira_unrep_q && !sched_bira_clr_p &&
+      ((filter_ahit != {SCV{1'b0}}) || (filter_cell != {KV{1'b0}}) || filter_many);
+  assign filter_drop = bira_valid_s2 && !filter_push;
+
+  // Queue
+  // Entries shift toward the head, so the first stage always reads register 0.
+  wire [QW-1:0] queue_in = {
+    bira_row_s2, bira_elig_s2, filter_ahit, filter_cell, bira_cell_bit_s2, filter_many
+  };
+  reg [DEPTH*QW-1:0] queue_q;
+  reg [CRW-1:0] queue_count_q;
+  wire queue_head_valid = (queue_count_q != {CRW{1'b0}});
+  reg step_s2_q;
+  wire queue_pop = queue_head_valid && !step_s2_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_count_q <= {CRW{1'b0}};
+    end else if (sched_bira_clr_p) begin
+      queue_count_q <= {CRW{1'b0}};
+    end else begin
+      queue_count_q <= queue_count_q + {{(CRW - 1) {1'b0}}, filter_push} -
+          {{(CRW - 1) {1'b0}}, queue_pop};
     end
   end
 
-  // Word against the new spares and the store
-  reg row_new;
-  reg [EV-1:0] row_match;
-  reg [CW-1:0] stored_in_row;
-  reg [SCV-1:0] a_open;
-  reg [CW-1:0] a_count;
-  reg [KV-1:0] b_open;
-  reg [KV-1:0] b_fresh;
-  reg [CW-1:0] b_count;
-  reg [EV*KV-1:0] bit_match;
-  reg [BW-1:0] old_col_bit[0:SCV-1];
+  genvar slot;
+  generate
+    for (slot = 0; slot < DEPTH; slot = slot + 1) begin : g_queue
+      wire [QW-1:0] behind;
+      if (slot + 1 < DEPTH) begin : g_shift
+        assign behind = queue_q[(slot+1)*QW+:QW];
+      end else begin : g_last
+        assign behind = queue_q[slot*QW+:QW];
+      end
 
-  function col_taken;
-    input [SCV-1:0] valid;
-    input [SCV*BW-1:0] bits;
-    input [BW-1:0] target;
-    integer index;
-    begin
-      col_taken = 1'b0;
-      for (index = 0; index < SC; index = index + 1) begin
-        if (valid[index] && bits[index*BW+:BW] == target) col_taken = 1'b1;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          queue_q[slot*QW+:QW] <= {QW{1'b0}};
+        end else if (queue_pop) begin
+          queue_q[slot*QW+:QW] <= (filter_push && queue_count_q == slot + 1) ? queue_in : behind;
+        end else if (filter_push && queue_count_q == slot) begin
+          queue_q[slot*QW+:QW] <= queue_in;
+        end
       end
     end
-  endfunction
+  endgenerate
 
-  always @(*) begin
+  // Credits
+  // Every read of the lane takes one at issue and gives it back on a clean compare, a drop
+  // at the port, a filter drop (registered) or when its word leaves the queue.
+  reg [CRW-1:0] bira_credit_q;
+  reg bira_drop_q;
+  wire [CRW-1:0] credit_back = {{(CRW - 1) {1'b0}}, lane_credit_clean} +
+      {{(CRW - 1) {1'b0}}, lane_credit_drop} + {{(CRW - 1) {1'b0}}, bira_drop_q} +
+      {{(CRW - 1) {1'b0}}, queue_pop};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bira_credit_q <= DEPTH[CRW-1:0];
+      bira_drop_q <= 1'b0;
+    end else begin
+      bira_drop_q <= filter_drop && !sched_bira_clr_p;
+      if (!bira_en || sched_bira_clr_p) bira_credit_q <= DEPTH[CRW-1:0];
+      else bira_credit_q <= bira_credit_q + credit_back - {{(CRW - 1) {1'b0}}, lane_read_p};
+    end
+  end
+
+  assign bira_hold = bira_en && (bira_credit_q == {CRW{1'b0}});
+
+  // First stage: the head word against the state
+  wire [RAW-1:0] head_row;
+  wire [SR-1:0] head_elig;
+  wire [SCV-1:0] head_ahit;
+  wire [KV-1:0] head_cell;
+  wire [KV*BW-1:0] head_cell_bit;
+  wire head_many;
+  assign head_many = queue_q[0];
+  assign head_cell_bit = queue_q[1+:KV*BW];
+  assign head_cell = queue_q[1+KV*BW+:KV];
+  assign head_ahit = queue_q[1+KV*BW+KV+:SCV];
+  assign head_elig = queue_q[1+KV*BW+KV+SCV+:SR];
+  assign head_row = queue_q[1+KV*BW+KV+SCV+SR+:RAW];
+
+  wire step_go = !step_s2_q && !bira_unrep_q && (queue_head_valid || bira_recheck_q);
+  wire word_live = queue_head_valid && !step_s2_q && !bira_unrep_q;
+
+  reg row_new;
+  reg [EV-1:0] row_match;
+  reg [SCV-1:0] a_open;
+  reg [KV-1:0] b_fresh;
+  reg [EV*KV-1:0] bit_match;
+  reg [NW-1:0] row_cells;
+  reg row_want;
+
+  always @(*) begin : b_word
+    integer spare;
+    integer item;
+    integer entry;
+    reg [KV-1:0] b_open;
     row_new = 1'b0;
     for (spare = 0; spare < SR; spare = spare + 1) begin
-      if (bira_nr_valid_q[spare] && bira_nr_row_q[spare*RAW+:RAW] == bira_row_s2) row_new = 1'b1;
+      if (bira_nr_valid_q[spare] && bira_nr_row_q[spare*RAW+:RAW] == head_row) row_new = 1'b1;
     end
+    row_new = row_new && word_live;
 
-    stored_in_row = {CW{1'b0}};
     row_match = {EV{1'b0}};
     for (entry = 0; entry < E; entry = entry + 1) begin
-      row_match[entry] = bira_st_valid_q[entry] && bira_st_row_q[entry*RAW+:RAW] == bira_row_s2;
-      stored_in_row = count_up(stored_in_row, row_match[entry]);
+      row_match[entry] = word_live && bira_st_valid_q[entry] &&
+          bira_st_row_q[entry*RAW+:RAW] == head_row;
     end
 
-    a_count = {CW{1'b0}};
-    a_open  = {SCV{1'b0}};
-    for (spare = 0; spare < SCV; spare = spare + 1) begin
-      old_col_bit[spare] = {BW{1'b0}};
-    end
+    a_open = {SCV{1'b0}};
     for (spare = 0; spare < SC; spare = spare + 1) begin
-      old_col_bit[spare] = tab_target[(SR+spare)*TW+:BW];
-      a_open[spare] = bira_valid_s2 && bira_ahit_s2[spare] &&
-          !col_taken(bira_nc_valid_q, bira_nc_bit_q, old_col_bit[spare]);
-      a_count = count_up(a_count, a_open[spare]);
+      a_open[spare] = word_live && head_ahit[spare] &&
+          !col_taken(bira_nc_valid_q, bira_nc_bit_q, old_col_bit[spare*BW+:BW]);
     end
 
-    b_count = {CW{1'b0}};
     b_open = {KV{1'b0}};
     b_fresh = {KV{1'b0}};
     bit_match = {EV * KV{1'b0}};
     for (item = 0; item < K; item = item + 1) begin
-      b_open[item] = bira_valid_s2 && bira_cell_valid_s2[item] && !row_new &&
-          !col_taken(bira_nc_valid_q, bira_nc_bit_q, bira_cell_bit_s2[item*BW+:BW]);
+      b_open[item] = word_live && head_cell[item] && !row_new &&
+          !col_taken(bira_nc_valid_q, bira_nc_bit_q, head_cell_bit[item*BW+:BW]);
       b_fresh[item] = b_open[item];
       for (entry = 0; entry < E; entry = entry + 1) begin
         bit_match[entry*KV+item] = bira_st_valid_q[entry] &&
-            bira_st_bit_q[entry*BW+:BW] == bira_cell_bit_s2[item*BW+:BW];
+            bira_st_bit_q[entry*BW+:BW] == head_cell_bit[item*BW+:BW];
         if (row_match[entry] && bit_match[entry*KV+item]) b_fresh[item] = 1'b0;
       end
-      b_count = count_up(b_count, b_fresh[item]);
     end
+
+    row_cells = count_ones({{(16 - EV) {1'b0}}, row_match}) +
+        count_ones({{(16 - KV) {1'b0}}, b_fresh}) + count_ones({{(16 - SCV) {1'b0}}, a_open});
+    row_want = word_live && !row_new && (head_many || (row_cells > free_cols));
   end
 
   // Stored cells among themselves
-  wire [EV*EV-1:0] same_row;
-  wire [EV*EV-1:0] same_bit;
-  wire [EV*CW-1:0] row_count;
+  reg [EV*EV-1:0] same_row;
+  reg [EV*EV-1:0] same_bit;
 
-  generate
-    if (E > 0) begin : g_pairs
-      reg [EV*EV-1:0] row_equal;
-      reg [EV*EV-1:0] bit_equal;
-      reg [EV*CW-1:0] count;
-
-      always @(*) begin
-        row_equal = {EV * EV{1'b0}};
-        bit_equal = {EV * EV{1'b0}};
-        count = {EV * CW{1'b0}};
-        for (entry = 0; entry < E; entry = entry + 1) begin
-          for (peer = 0; peer < E; peer = peer + 1) begin
-            row_equal[entry*EV+peer] = bira_st_valid_q[entry] && bira_st_valid_q[peer] &&
-                bira_st_row_q[entry*RAW+:RAW] == bira_st_row_q[peer*RAW+:RAW];
-            bit_equal[entry*EV+peer] = bira_st_valid_q[entry] && bira_st_valid_q[peer] &&
-                bira_st_bit_q[entry*BW+:BW] == bira_st_bit_q[peer*BW+:BW];
-            count[entry*CW+:CW] = count_up(count[entry*CW+:CW], row_equal[entry*EV+peer]);
-          end
-        end
+  always @(*) begin : b_pairs
+    integer entry;
+    integer peer;
+    for (entry = 0; entry < EV; entry = entry + 1) begin
+      for (peer = 0; peer < EV; peer = peer + 1) begin
+        same_row[entry*EV+peer] = (entry < E) && bira_st_valid_q[entry] && bira_st_valid_q[peer] &&
+            bira_st_row_q[entry*RAW+:RAW] == bira_st_row_q[peer*RAW+:RAW];
+        same_bit[entry*EV+peer] = (entry < E) && bira_st_valid_q[entry] && bira_st_valid_q[peer] &&
+            bira_st_bit_q[entry*BW+:BW] == bira_st_bit_q[peer*BW+:BW];
       end
-
-      assign same_row  = row_equal;
-      assign same_bit  = bit_equal;
-      assign row_count = count;
-    end else begin : g_no_pairs
-      assign same_row  = 1'b0;
-      assign same_bit  = 1'b0;
-      assign row_count = {CW{1'b0}};
     end
-  endgenerate
+  end
 
   // Row requests
   // The word row counts its cells on old columns too. Those take columns of their own, so
   // the row needs a spare row once the rest of its cells cannot fit in the columns left.
-  // With no other cell in the row the request is harmless, because the old-column cells
-  // alone then need more columns than are free and the step gives up anyway.
-  reg row_want;
   reg [EV-1:0] entry_row_want;
   reg [EV-1:0] entry_row_first;
-  reg [CW-1:0] row_cells;
 
-  always @(*) begin
-    row_cells = count_sum(b_count, stored_in_row);
-    row_want = bira_valid_s2 && !row_new &&
-        (bira_many_s2 || (count_sum(a_count, row_cells) > free_cols));
-
+  always @(*) begin : b_row_requests
+    integer entry;
+    integer peer;
     entry_row_want = {EV{1'b0}};
     for (entry = 0; entry < E; entry = entry + 1) begin
-      entry_row_want[entry] = bira_st_valid_q[entry] && !(bira_valid_s2 && row_match[entry]) &&
-          (row_count[entry*CW+:CW] > free_cols);
+      entry_row_want[entry] = !bira_unrep_q && bira_st_valid_q[entry] && !row_match[entry] &&
+          (count_ones({{(16 - EV) {1'b0}}, same_row[entry*EV+:EV]}) > free_cols);
     end
-
     entry_row_first = entry_row_want;
     for (entry = 0; entry < E; entry = entry + 1) begin
       for (peer = 0; peer < entry; peer = peer + 1) begin
@@ -322,260 +474,314 @@ module hb_bira_lane (
     end
   end
 
-  // Spare assignment
-  // Each request takes the lowest free spare of its kind that it may use. The usable sets
-  // are nested (everything above some index), so taking the requests in a fixed order
-  // finds an assignment whenever one exists.
-  reg [SR-1:0] row_left;
-  reg [SCV-1:0] col_left;
+  // Row picks
+  // Requests are served in a fixed order, the word row first, each from the spares above
+  // the old rows on its target. The usable sets are nested, so the fixed order finds an
+  // assignment whenever one exists.
   reg [SR-1:0] row_grant;
   reg [SR*RAW-1:0] row_grant_target;
-  reg [SCV-1:0] col_grant;
-  reg [SCV*BW-1:0] col_grant_target;
-  reg [SR-1:0] row_pick;
-  reg [SCV-1:0] col_pick;
-  reg [SCV-1:0] col_usable;
+  reg [SR-1:0] row_left;
   reg short_rows;
-  reg short_cols;
 
-  function [SR-1:0] lowest_row;
-    input [SR-1:0] usable;
-    integer index;
-    begin
-      lowest_row = {SR{1'b0}};
-      for (index = SR - 1; index >= 0; index = index - 1) begin
-        if (usable[index]) begin
-          lowest_row = {SR{1'b0}};
-          lowest_row[index] = 1'b1;
-        end
-      end
-    end
-  endfunction
-
-  function [SCV-1:0] lowest_col;
-    input [SCV-1:0] usable;
-    integer index;
-    begin
-      lowest_col = {SCV{1'b0}};
-      for (index = SC - 1; index >= 0; index = index - 1) begin
-        if (usable[index]) begin
-          lowest_col = {SCV{1'b0}};
-          lowest_col[index] = 1'b1;
-        end
-      end
-    end
-  endfunction
-
-  always @(*) begin
+  always @(*) begin : b_row_picks
+    integer request;
+    integer round;
+    integer spare;
+    reg [RQ-1:0] pending;
+    reg [RQ-1:0] chosen;
+    reg [SR-1:0] usable;
+    reg [RAW-1:0] target;
+    reg [SR-1:0] pick;
+    pending = {entry_row_first, row_want};
     row_left = free_row;
-    row_pick = {SR{1'b0}};
     row_grant = {SR{1'b0}};
     row_grant_target = {SR * RAW{1'b0}};
     short_rows = 1'b0;
-
-    if (row_want) begin
-      row_pick = lowest_row(bira_elig_s2 & row_left);
-      if (row_pick == {SR{1'b0}}) short_rows = 1'b1;
-      for (spare = 0; spare < SR; spare = spare + 1) begin
-        if (row_pick[spare]) row_grant_target[spare*RAW+:RAW] = bira_row_s2;
-      end
-      row_grant = row_grant | row_pick;
-      row_left  = row_left & ~row_pick;
-    end
-    for (entry = 0; entry < E; entry = entry + 1) begin
-      if (entry_row_first[entry]) begin
-        row_pick = lowest_row(bira_st_elig_q[entry*SR+:SR] & row_left);
-        if (row_pick == {SR{1'b0}}) short_rows = 1'b1;
-        for (spare = 0; spare < SR; spare = spare + 1) begin
-          if (row_pick[spare]) row_grant_target[spare*RAW+:RAW] = bira_st_row_q[entry*RAW+:RAW];
+    for (round = 0; round < SR; round = round + 1) begin
+      chosen = pending & (~pending + 1'b1);
+      usable = chosen[0] ? head_elig : {SR{1'b0}};
+      target = chosen[0] ? head_row : {RAW{1'b0}};
+      for (request = 1; request < RQ; request = request + 1) begin
+        if (chosen[request]) begin
+          usable = usable | bira_st_elig_q[(request-1)*SR+:SR];
+          target = target | bira_st_row_q[(request-1)*RAW+:RAW];
         end
-        row_grant = row_grant | row_pick;
-        row_left  = row_left & ~row_pick;
       end
+      pick = pick_row(usable & row_left, flag_row, more_row);
+      if (chosen != {RQ{1'b0}} && pick == {SR{1'b0}}) short_rows = 1'b1;
+      for (spare = 0; spare < SR; spare = spare + 1) begin
+        if (pick[spare]) row_grant_target[spare*RAW+:RAW] = target;
+      end
+      row_grant = row_grant | pick;
+      row_left = row_left & ~pick;
+      pending = pending & ~chosen;
+    end
+    if (pending != {RQ{1'b0}}) short_rows = 1'b1;
+  end
+
+  reg [EV-1:0] row_drop;
+
+  always @(*) begin : b_row_drop
+    integer entry;
+    for (entry = 0; entry < EV; entry = entry + 1) begin
+      row_drop[entry] = (entry < E) && bira_st_valid_q[entry] &&
+          (entry_row_want[entry] || (row_want && row_match[entry]));
     end
   end
 
-  // Column requests, counted after this step's spare rows
-  // Taking the rows first lets one step follow a row with the columns it forces, which
-  // keeps the longest chain of re-checks after the last fail to three steps.
-  reg [EV-1:0] row_drop;
-  reg [CW-1:0] rows_after;
-  reg [CW-1:0] bit_count[0:EV-1];
-  reg [CW-1:0] stored_on_bit[0:KV-1];
+  // Column counts against every possible number of rows left, so the second stage only
+  // selects by the count that the row picks leave
+  localparam integer RC = SR + 1;
+  reg [EV*RC-1:0] bit_over;
+  reg [KV*RC-1:0] cell_over;
+
+  always @(*) begin : b_col_counts
+    integer entry;
+    integer item;
+    integer rows;
+    reg [NW-1:0] cells;
+    reg [EV-1:0] on_bit;
+    bit_over = {EV * RC{1'b0}};
+    for (entry = 0; entry < E; entry = entry + 1) begin
+      cells = count_ones({{(16 - EV) {1'b0}}, same_bit[entry*EV+:EV] & ~row_drop});
+      for (rows = 0; rows < RC; rows = rows + 1) bit_over[entry*RC+rows] = (cells > rows[NW-1:0]);
+    end
+    cell_over = {KV * RC{1'b0}};
+    for (item = 0; item < K; item = item + 1) begin
+      for (entry = 0; entry < EV; entry = entry + 1) begin
+        on_bit[entry] = bit_match[entry*KV+item] && !row_drop[entry];
+      end
+      cells = count_ones({{(16 - EV) {1'b0}}, on_bit});
+      for (rows = 0; rows < RC; rows = rows + 1) cell_over[item*RC+rows] = (cells >= rows[NW-1:0]);
+    end
+  end
+
+  // A step changes nothing when its word is covered and no stored row asks for a spare
+  wire step_change = row_want || (a_open != {SCV{1'b0}}) || (b_fresh != {KV{1'b0}}) ||
+      (entry_row_want != {EV{1'b0}});
+
+  // Second stage registers
+  reg [RAW-1:0] step_row_q;
+  reg [SR-1:0] step_elig_q;
+  reg [KV*BW-1:0] step_cell_bit_q;
+  reg [KV-1:0] step_fresh_q;
+  reg [SCV-1:0] step_a_open_q;
+  reg step_row_want_q;
+  reg [EV*KV-1:0] step_bit_match_q;
+  reg [EV*EV-1:0] step_same_bit_q;
+  reg [EV*RC-1:0] step_bit_over_q;
+  reg [KV*RC-1:0] step_cell_over_q;
+  reg [EV-1:0] step_row_drop_q;
+  reg [SR-1:0] step_row_grant_q;
+  reg [SR*RAW-1:0] step_row_target_q;
+  reg [SR-1:0] step_row_left_q;
+  reg step_short_rows_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_s2_q <= 1'b0;
+    end else begin
+      step_s2_q <= step_go && step_change && !sched_bira_clr_p;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_row_q <= {RAW{1'b0}};
+      step_elig_q <= {SR{1'b0}};
+      step_cell_bit_q <= {KV * BW{1'b0}};
+      step_fresh_q <= {KV{1'b0}};
+      step_a_open_q <= {SCV{1'b0}};
+      step_row_want_q <= 1'b0;
+      step_bit_match_q <= {EV * KV{1'b0}};
+      step_same_bit_q <= {EV * EV{1'b0}};
+      step_bit_over_q <= {EV * RC{1'b0}};
+      step_cell_over_q <= {KV * RC{1'b0}};
+      step_row_drop_q <= {EV{1'b0}};
+      step_row_grant_q <= {SR{1'b0}};
+      step_row_target_q <= {SR * RAW{1'b0}};
+      step_row_left_q <= {SR{1'b0}};
+      step_short_rows_q <= 1'b0;
+    end else if (step_go && step_change) begin
+      step_row_q <= head_row;
+      step_elig_q <= head_elig;
+      step_cell_bit_q <= head_cell_bit;
+      step_fresh_q <= b_fresh;
+      step_a_open_q <= a_open;
+      step_row_want_q <= row_want;
+      step_bit_match_q <= bit_match;
+      step_same_bit_q <= same_bit;
+      step_bit_over_q <= bit_over;
+      step_cell_over_q <= cell_over;
+      step_row_drop_q <= row_drop;
+      step_row_grant_q <= row_grant;
+      step_row_target_q <= row_grant_target;
+      step_row_left_q <= row_left;
+      step_short_rows_q <= short_rows;
+    end
+  end
+
+  // Column requests, counted after the rows of the same step
+  reg [NW-1:0] rows_after;
+  reg word_row_open;
   reg [EV-1:0] entry_col_want;
   reg [EV-1:0] entry_col_first;
   reg [KV-1:0] cell_col_want;
-  reg word_row_open;
 
-  always @(*) begin
-    rows_after = {CW{1'b0}};
-    for (spare = 0; spare < SR; spare = spare + 1) begin
-      rows_after = count_up(rows_after, row_left[spare]);
-    end
-    word_row_open = |(bira_elig_s2 & row_left);
-
-    row_drop = {EV{1'b0}};
-    for (entry = 0; entry < E; entry = entry + 1) begin
-      row_drop[entry] = bira_st_valid_q[entry] &&
-          (entry_row_want[entry] || (row_want && row_match[entry]));
-    end
+  always @(*) begin : b_col_requests
+    integer entry;
+    integer peer;
+    integer item;
+    rows_after = count_ones({{(16 - SR) {1'b0}}, step_row_left_q});
+    word_row_open = |(step_elig_q & step_row_left_q);
 
     entry_col_want = {EV{1'b0}};
-    for (entry = 0; entry < EV; entry = entry + 1) begin
-      bit_count[entry] = {CW{1'b0}};
-    end
     for (entry = 0; entry < E; entry = entry + 1) begin
-      for (peer = 0; peer < E; peer = peer + 1) begin
-        bit_count[entry] = count_up(bit_count[entry], same_bit[entry*EV+peer] && !row_drop[peer]);
-      end
-      entry_col_want[entry] = bira_st_valid_q[entry] && !row_drop[entry] &&
-          ((bit_count[entry] > rows_after) ||
-           !(|(bira_st_elig_q[entry*SR+:SR] & row_left)));
+      entry_col_want[entry] = bira_st_valid_q[entry] && !step_row_drop_q[entry] &&
+          (step_bit_over_q[entry*RC+{27'd0, rows_after}] || !(|(bira_st_elig_q[entry*SR+:SR] & step_row_left_q)));
     end
 
     cell_col_want = {KV{1'b0}};
-    for (item = 0; item < KV; item = item + 1) begin
-      stored_on_bit[item] = {CW{1'b0}};
-    end
     for (item = 0; item < K; item = item + 1) begin
-      for (entry = 0; entry < E; entry = entry + 1) begin
-        stored_on_bit[item] =
-            count_up(stored_on_bit[item], bit_match[entry*KV+item] && !row_drop[entry]);
-      end
-      cell_col_want[item] = b_fresh[item] && !row_want &&
-          ((count_up(stored_on_bit[item], 1'b1) > rows_after) || !word_row_open);
+      cell_col_want[item] = step_fresh_q[item] && !step_row_want_q &&
+          (step_cell_over_q[item*RC+{27'd0, rows_after}] || !word_row_open);
     end
 
     entry_col_first = entry_col_want;
     for (entry = 0; entry < E; entry = entry + 1) begin
       for (peer = 0; peer < entry; peer = peer + 1) begin
-        if (entry_col_want[peer] && same_bit[entry*EV+peer]) entry_col_first[entry] = 1'b0;
+        if (entry_col_want[peer] && step_same_bit_q[entry*EV+peer]) entry_col_first[entry] = 1'b0;
       end
       for (item = 0; item < K; item = item + 1) begin
-        if (cell_col_want[item] && bit_match[entry*KV+item]) entry_col_first[entry] = 1'b0;
+        if (cell_col_want[item] && step_bit_match_q[entry*KV+item]) entry_col_first[entry] = 1'b0;
       end
     end
   end
 
-  always @(*) begin
-    col_left = free_col;
-    col_pick = {SCV{1'b0}};
-    col_usable = {SCV{1'b0}};
+  // Column picks
+  // Cells on old columns come first and may only use the columns above theirs. Every other
+  // request may use any free column.
+  reg [SCV-1:0] col_grant;
+  reg [SCV*BW-1:0] col_grant_target;
+  reg short_cols;
+
+  always @(*) begin : b_col_picks
+    integer request;
+    integer round;
+    integer spare;
+    reg [CQ-1:0] pending;
+    reg [CQ-1:0] chosen;
+    reg [SCV-1:0] usable;
+    reg [SCV-1:0] left;
+    reg [BW-1:0] target;
+    reg [SCV-1:0] pick;
+    pending = {entry_col_first, cell_col_want, step_a_open_q};
+    left = free_col;
     col_grant = {SCV{1'b0}};
     col_grant_target = {SCV * BW{1'b0}};
     short_cols = 1'b0;
-
-    // Cells on old columns may only use the columns above them
-    for (spare = 0; spare < SC; spare = spare + 1) begin
-      if (a_open[spare]) begin
-        col_usable = col_left;
-        for (other = 0; other <= spare; other = other + 1) col_usable[other] = 1'b0;
-        col_pick = lowest_col(col_usable);
-        if (col_pick == {SCV{1'b0}}) short_cols = 1'b1;
-        for (other = 0; other < SC; other = other + 1) begin
-          if (col_pick[other]) col_grant_target[other*BW+:BW] = old_col_bit[spare];
+    for (round = 0; round < SC; round = round + 1) begin
+      chosen = pending & (~pending + 1'b1);
+      usable = {SCV{1'b0}};
+      target = {BW{1'b0}};
+      for (request = 0; request < CQ; request = request + 1) begin
+        if (chosen[request]) begin
+          if (request < SCV) begin
+            for (spare = 0; spare < SCV; spare = spare + 1) usable[spare] = (spare > request);
+            target = old_col_bit[request*BW+:BW];
+          end else if (request < SCV + KV) begin
+            usable = {SCV{1'b1}};
+            target = step_cell_bit_q[(request-SCV)*BW+:BW];
+          end else begin
+            usable = {SCV{1'b1}};
+            target = bira_st_bit_q[(request-SCV-KV)*BW+:BW];
+          end
         end
-        col_grant = col_grant | col_pick;
-        col_left  = col_left & ~col_pick;
       end
-    end
-    for (item = 0; item < K; item = item + 1) begin
-      if (cell_col_want[item]) begin
-        col_pick = lowest_col(col_left);
-        if (col_pick == {SCV{1'b0}}) short_cols = 1'b1;
-        for (other = 0; other < SC; other = other + 1) begin
-          if (col_pick[other]) col_grant_target[other*BW+:BW] = bira_cell_bit_s2[item*BW+:BW];
-        end
-        col_grant = col_grant | col_pick;
-        col_left  = col_left & ~col_pick;
+      pick = pick_col(usable & left, flag_col, more_col);
+      if (chosen != {CQ{1'b0}} && pick == {SCV{1'b0}}) short_cols = 1'b1;
+      for (spare = 0; spare < SC; spare = spare + 1) begin
+        if (pick[spare]) col_grant_target[spare*BW+:BW] = target;
       end
+      col_grant = col_grant | pick;
+      left = left & ~pick;
+      pending = pending & ~chosen;
     end
-    for (entry = 0; entry < E; entry = entry + 1) begin
-      if (entry_col_first[entry]) begin
-        col_pick = lowest_col(col_left);
-        if (col_pick == {SCV{1'b0}}) short_cols = 1'b1;
-        for (other = 0; other < SC; other = other + 1) begin
-          if (col_pick[other]) col_grant_target[other*BW+:BW] = bira_st_bit_q[entry*BW+:BW];
-        end
-        col_grant = col_grant | col_pick;
-        col_left  = col_left & ~col_pick;
-      end
-    end
+    if (pending != {CQ{1'b0}}) short_cols = 1'b1;
   end
 
   // Store update
   // Covered cells leave the store in the same step, so the store holds only open cells and
   // a full store means a real overflow.
   reg [EV-1:0] drop;
-  reg [KV-1:0] cell_col_covered;
   reg [KV-1:0] cell_left;
-  reg [EV-1:0] slot_free;
   reg [EV-1:0] slot_fill;
   reg [EV*BW-1:0] slot_bit;
-  reg [EV-1:0] slot_pick;
   reg overflow;
 
-  function [EV-1:0] lowest_slot;
-    input [EV-1:0] usable;
-    integer index;
-    begin
-      lowest_slot = {EV{1'b0}};
-      for (index = E - 1; index >= 0; index = index - 1) begin
-        if (usable[index]) begin
-          lowest_slot = {EV{1'b0}};
-          lowest_slot[index] = 1'b1;
-        end
-      end
-    end
-  endfunction
-
-  always @(*) begin
+  always @(*) begin : b_store
+    integer entry;
+    integer peer;
+    integer item;
+    integer round;
+    reg [KV-1:0] covered;
+    reg [KV-1:0] pending;
+    reg [KV-1:0] chosen;
+    reg [EV-1:0] slot_free;
+    reg [EV-1:0] slot_pick;
+    reg [BW-1:0] cell_bit;
     drop = {EV{1'b0}};
     for (entry = 0; entry < E; entry = entry + 1) begin
-      drop[entry] = row_drop[entry];
+      drop[entry] = step_row_drop_q[entry];
       for (peer = 0; peer < E; peer = peer + 1) begin
-        if (entry_col_want[peer] && same_bit[entry*EV+peer]) drop[entry] = 1'b1;
+        if (entry_col_want[peer] && step_same_bit_q[entry*EV+peer]) drop[entry] = 1'b1;
       end
       for (item = 0; item < K; item = item + 1) begin
-        if (cell_col_want[item] && bit_match[entry*KV+item]) drop[entry] = 1'b1;
+        if (cell_col_want[item] && step_bit_match_q[entry*KV+item]) drop[entry] = 1'b1;
       end
       drop[entry] = drop[entry] && bira_st_valid_q[entry];
     end
 
-    cell_col_covered = cell_col_want;
+    covered = cell_col_want;
     cell_left = {KV{1'b0}};
     for (item = 0; item < K; item = item + 1) begin
       for (entry = 0; entry < E; entry = entry + 1) begin
-        if (entry_col_want[entry] && bit_match[entry*KV+item]) cell_col_covered[item] = 1'b1;
+        if (entry_col_want[entry] && step_bit_match_q[entry*KV+item]) covered[item] = 1'b1;
       end
-      cell_left[item] = b_fresh[item] && !row_want && !cell_col_covered[item];
+      cell_left[item] = step_fresh_q[item] && !step_row_want_q && !covered[item];
     end
 
     slot_free = ~bira_st_valid_q | drop;
     slot_fill = {EV{1'b0}};
-    slot_pick = {EV{1'b0}};
-    slot_bit  = {EV * BW{1'b0}};
-    overflow  = 1'b0;
-    for (item = 0; item < K; item = item + 1) begin
-      if (cell_left[item]) begin
-        slot_pick = lowest_slot(slot_free);
-        if (slot_pick == {EV{1'b0}}) overflow = 1'b1;
-        for (entry = 0; entry < E; entry = entry + 1) begin
-          if (slot_pick[entry]) slot_bit[entry*BW+:BW] = bira_cell_bit_s2[item*BW+:BW];
-        end
-        slot_fill = slot_fill | slot_pick;
-        slot_free = slot_free & ~slot_pick;
+    slot_bit = {EV * BW{1'b0}};
+    overflow = 1'b0;
+    pending = cell_left;
+    for (round = 0; round < K; round = round + 1) begin
+      chosen = pending & (~pending + 1'b1);
+      cell_bit = {BW{1'b0}};
+      for (item = 0; item < K; item = item + 1) begin
+        if (chosen[item]) cell_bit = step_cell_bit_q[item*BW+:BW];
       end
+      slot_pick = (chosen != {KV{1'b0}}) ? (slot_free & (~slot_free + 1'b1)) : {EV{1'b0}};
+      if (chosen != {KV{1'b0}} && slot_pick == {EV{1'b0}}) overflow = 1'b1;
+      for (entry = 0; entry < E; entry = entry + 1) begin
+        if (slot_pick[entry]) slot_bit[entry*BW+:BW] = cell_bit;
+      end
+      slot_fill = slot_fill | slot_pick;
+      slot_free = slot_free & ~slot_pick;
+      pending = pending & ~chosen;
     end
   end
 
   // State
-  // Only a word or the re-check after an allocation can change the state. Holding it
-  // otherwise keeps the results still after the pass, when the allocator starts writing the
-  // new spares into the table and the free counts seen here drop.
-  wire step_live = bira_valid_s2 || bira_alloc_q;
-  wire step_unrep = short_rows || short_cols || overflow;
-  wire step_alloc = (row_grant != {SR{1'b0}}) || (col_grant != {SCV{1'b0}});
+  // Only the second stage writes it, and it holds otherwise. After the pass the allocator
+  // writes the new spares into the table and the free counts seen here drop, so a step
+  // running on its own then would start taking spares again.
+  wire step_unrep = step_short_rows_q || short_cols || overflow;
+  wire step_alloc = (step_row_grant_q != {SR{1'b0}}) || (col_grant != {SCV{1'b0}});
+
+  integer state_spare;
+  integer state_entry;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -588,35 +794,41 @@ module hb_bira_lane (
       bira_st_bit_q <= {EV * BW{1'b0}};
       bira_st_elig_q <= {EV * SR{1'b0}};
       bira_unrep_q <= 1'b0;
-      bira_alloc_q <= 1'b0;
+      bira_recheck_q <= 1'b0;
     end else if (sched_bira_clr_p) begin
       bira_nr_valid_q <= {SR{1'b0}};
       bira_nc_valid_q <= {SCV{1'b0}};
       bira_st_valid_q <= {EV{1'b0}};
       bira_unrep_q <= 1'b0;
-      bira_alloc_q <= 1'b0;
-    end else if (bira_unrep_q || (step_live && step_unrep)) begin
-      // The state holds from the step that found no cover
-      bira_unrep_q <= 1'b1;
-      bira_alloc_q <= 1'b0;
-    end else if (step_live) begin
-      bira_alloc_q <= step_alloc;
-      bira_nr_valid_q <= bira_nr_valid_q | row_grant;
-      for (spare = 0; spare < SR; spare = spare + 1) begin
-        if (row_grant[spare]) bira_nr_row_q[spare*RAW+:RAW] <= row_grant_target[spare*RAW+:RAW];
+      bira_recheck_q <= 1'b0;
+    end else if (bira_unrep_q) begin
+      bira_recheck_q <= 1'b0;
+    end else if (step_s2_q) begin
+      // The step that finds no cover still writes, so its late result only sets the flag
+      // and does not gate every state register. The allocator ignores the state of an
+      // unrepairable lane, and the state holds from the next cycle on.
+      bira_unrep_q <= step_unrep;
+      // Each allocation lowers a free count, which can force a stored row in the next step
+      bira_recheck_q <= step_alloc && !step_unrep;
+      bira_nr_valid_q <= bira_nr_valid_q | step_row_grant_q;
+      for (state_spare = 0; state_spare < SR; state_spare = state_spare + 1) begin
+        if (step_row_grant_q[state_spare])
+          bira_nr_row_q[state_spare*RAW+:RAW] <= step_row_target_q[state_spare*RAW+:RAW];
       end
       bira_nc_valid_q <= bira_nc_valid_q | col_grant;
-      for (spare = 0; spare < SC; spare = spare + 1) begin
-        if (col_grant[spare]) bira_nc_bit_q[spare*BW+:BW] <= col_grant_target[spare*BW+:BW];
+      for (state_spare = 0; state_spare < SC; state_spare = state_spare + 1) begin
+        if (col_grant[state_spare]) bira_nc_bit_q[state_spare*BW+:BW] <= col_grant_target[state_spare*BW+:BW];
       end
       bira_st_valid_q <= (bira_st_valid_q & ~drop) | slot_fill;
-      for (entry = 0; entry < E; entry = entry + 1) begin
-        if (slot_fill[entry]) begin
-          bira_st_row_q[entry*RAW+:RAW] <= bira_row_s2;
-          bira_st_bit_q[entry*BW+:BW]   <= slot_bit[entry*BW+:BW];
-          bira_st_elig_q[entry*SR+:SR]  <= bira_elig_s2;
+      for (state_entry = 0; state_entry < E; state_entry = state_entry + 1) begin
+        if (slot_fill[state_entry]) begin
+          bira_st_row_q[state_entry*RAW+:RAW] <= step_row_q;
+          bira_st_bit_q[state_entry*BW+:BW]   <= slot_bit[state_entry*BW+:BW];
+          bira_st_elig_q[state_entry*SR+:SR]  <= step_elig_q;
         end
       end
+    end else if (step_go) begin
+      bira_recheck_q <= 1'b0;
     end
   end
 
@@ -631,8 +843,9 @@ module hb_bira_lane (
   end
 
   // Outputs
-  assign bira_busy  = bira_accept_s1 || bira_valid_s2 || bira_alloc_q;
-  assign bira_fail  = bira_fail_q;
+  assign bira_busy = bira_accept_s1 || bira_valid_s2 || queue_head_valid || step_s2_q ||
+      bira_recheck_q;
+  assign bira_fail = bira_fail_q;
   assign bira_unrep = bira_unrep_q;
 
   genvar out_index;

@@ -27,6 +27,7 @@ module hb_agen (
     lane_credit_ret_s0,
     lane_credit_clean,
     lane_credit_drop,
+    lane_bira_hold,
     agen_valid_s1,
     agen_rd_s1,
     agen_wr_s1,
@@ -43,6 +44,7 @@ module hb_agen (
     agen_busy,
     agen_tag,
     agen_hold,
+    agen_read_p,
     agen_begin_p,
     agen_end_p,
     agen_stop_p,
@@ -93,6 +95,7 @@ module hb_agen (
   input wire lane_credit_ret_s0;
   input wire lane_credit_clean;
   input wire lane_credit_drop;
+  input wire lane_bira_hold;
   output reg agen_valid_s1;
   output reg agen_rd_s1;
   output reg agen_wr_s1;
@@ -109,6 +112,7 @@ module hb_agen (
   output reg agen_busy;
   output reg agen_tag;
   output reg agen_hold;
+  output wire agen_read_p;
   output wire agen_begin_p;
   output wire agen_end_p;
   output wire agen_stop_p;
@@ -189,7 +193,8 @@ module hb_agen (
   wire op_reads = (op_kind != HB_OPK_W);
   wire op_boundary = elem_live && (agen_phase == PH_OP) && !lane_bc_abort_s0;
   wire credit_out = lane_log_live_s0 && (agen_credit_q == {CREDIT_W{1'b0}});
-  wire credit_hold = op_boundary && op_reads && credit_out;
+  wire log_hold = op_boundary && op_reads && credit_out;
+  wire credit_hold = op_boundary && op_reads && (credit_out || lane_bira_hold);
   wire op_slot = op_boundary && !credit_hold;
   wire abort_stop = agen_busy && (agen_phase == PH_OP) && lane_bc_abort_s0;
   wire issue_rwc = op_slot && (op_kind == HB_OPK_RWC);
@@ -286,6 +291,7 @@ module hb_agen (
   // first read. Inside, a read spends one at issue and gets it back on a clean compare, on a
   // drop at the port, or when software frees its entry.
   wire credit_spend = op_slot && op_reads;
+  assign agen_read_p = credit_spend;
   wire [CREDIT_W-1:0] credit_back = {{(CREDIT_W - 1) {1'b0}}, lane_credit_ret_s0} +
       {{(CREDIT_W - 1) {1'b0}}, lane_credit_clean} + {{(CREDIT_W - 1) {1'b0}}, lane_credit_drop};
 
@@ -296,7 +302,7 @@ module hb_agen (
     end else begin
       if (!lane_log_live_s0) agen_credit_q <= lane_credit_free_s0;
       else agen_credit_q <= agen_credit_q + credit_back - {{(CREDIT_W - 1) {1'b0}}, credit_spend};
-      agen_hold <= credit_hold;
+      agen_hold <= log_hold;
     end
   end
 

@@ -30,6 +30,8 @@ module hb_lane (
     sched_bira_clr_p,
     lane_tab_valid,
     lane_tab_target,
+    lane_spare_flag,
+    lane_spare_more,
     log_credit_free,
     log_credit_ret_p,
     fn_ce,
@@ -109,6 +111,8 @@ module hb_lane (
   input wire sched_bira_clr_p;
   input wire [SPARES-1:0] lane_tab_valid;
   input wire [SPARES*HB_TARGET_W-1:0] lane_tab_target;
+  input wire [SPARES-1:0] lane_spare_flag;
+  input wire [SPARES-1:0] lane_spare_more;
   input wire [HB_LS_COUNT_W-1:0] log_credit_free;
   input wire log_credit_ret_p;
   input wire fn_ce;
@@ -313,6 +317,8 @@ module hb_lane (
   wire agen_busy;
   wire agen_tag;
   wire agen_hold;
+  wire agen_read_p;
+  wire lane_bira_hold;
   wire lane_credit_clean;
   wire lane_credit_drop;
   wire agen_begin_p;
@@ -353,6 +359,7 @@ module hb_lane (
       .lane_credit_ret_s0(lane_credit_ret_s0),
       .lane_credit_clean(lane_credit_clean),
       .lane_credit_drop(lane_credit_drop),
+      .lane_bira_hold(lane_bira_hold),
       .agen_valid_s1(agen_valid_s1),
       .agen_rd_s1(agen_rd_s1),
       .agen_wr_s1(agen_wr_s1),
@@ -369,6 +376,7 @@ module hb_lane (
       .agen_busy(agen_busy),
       .agen_tag(agen_tag),
       .agen_hold(agen_hold),
+      .agen_read_p(agen_read_p),
       .agen_begin_p(agen_begin_p),
       .agen_end_p(agen_end_p),
       .agen_stop_p(agen_stop_p),
@@ -555,9 +563,15 @@ module hb_lane (
       .bira_en(lane_bira_en_s0),
       .tab_valid(lane_tab_valid),
       .tab_target(lane_tab_target),
+      .spare_flag(lane_spare_flag),
+      .spare_more(lane_spare_more),
+      .lane_read_p(agen_read_p),
+      .lane_credit_clean(lane_credit_clean),
+      .lane_credit_drop(lane_credit_drop),
       .lane_cmp_fail_s1(lane_cmp_fail_s1),
       .lane_cmp_bits_s1(lane_cmp_bits_s1),
       .lane_cmp_addr_s1(lane_cmp_addr_s1),
+      .bira_hold(lane_bira_hold),
       .bira_busy(lane_bira_busy),
       .bira_fail(lane_bira_fail),
       .bira_unrep(lane_bira_unrep),
@@ -568,7 +582,7 @@ module hb_lane (
       .bira_store_bit(lane_bira_store_bit)
   );
 
-  // Clean reads return their log credit
+  // Clean reads return their log and analysis credits
   // With return stages we take the compare one cycle early from the return registers,
   // because the small log's eight credits cover the longest read loop only that way.
   generate

@@ -55,6 +55,8 @@ module tb_bira_shape #(
   localparam int SBW = 7;
   localparam int ROWS = 1 << RAW;
   localparam int DIRECTED = 20;
+  // The queue, one extra cycle per step that may change the state, and the pipeline
+  localparam int DRAIN_LIMIT = 11 + (2 * E + S + 1) + 4;
 
   logic sched_bira_clr_p = 1'b0;
   logic bira_en = 1'b0;
@@ -63,6 +65,9 @@ module tb_bira_shape #(
   logic lane_cmp_fail_s1 = 1'b0;
   logic [DW-1:0] lane_cmp_bits_s1 = '0;
   logic [AW-1:0] lane_cmp_addr_s1 = '0;
+  logic lane_read_p = 1'b0;
+  logic lane_credit_clean = 1'b0;
+  wire bira_hold;
   wire bira_busy;
   wire bira_fail;
   wire bira_unrep;
@@ -84,9 +89,15 @@ module tb_bira_shape #(
           .bira_en(bira_en),
           .tab_valid(tab_valid),
           .tab_target(tab_target),
+          .spare_flag({S{1'b0}}),
+          .spare_more({S{1'b0}}),
+          .lane_read_p(lane_read_p),
+          .lane_credit_clean(lane_credit_clean),
+          .lane_credit_drop(1'b0),
           .lane_cmp_fail_s1(lane_cmp_fail_s1),
           .lane_cmp_bits_s1(lane_cmp_bits_s1),
           .lane_cmp_addr_s1(lane_cmp_addr_s1),
+          .bira_hold(bira_hold),
           .bira_busy(bira_busy),
           .bira_fail(bira_fail),
           .bira_unrep(bira_unrep),
@@ -112,9 +123,15 @@ module tb_bira_shape #(
           .bira_en(bira_en),
           .tab_valid(tab_valid),
           .tab_target(tab_target),
+          .spare_flag({S{1'b0}}),
+          .spare_more({S{1'b0}}),
+          .lane_read_p(lane_read_p),
+          .lane_credit_clean(lane_credit_clean),
+          .lane_credit_drop(1'b0),
           .lane_cmp_fail_s1(lane_cmp_fail_s1),
           .lane_cmp_bits_s1(lane_cmp_bits_s1),
           .lane_cmp_addr_s1(lane_cmp_addr_s1),
+          .bira_hold(bira_hold),
           .bira_busy(bira_busy),
           .bira_fail(bira_fail),
           .bira_unrep(bira_unrep),
@@ -149,6 +166,7 @@ module tb_bira_shape #(
   int new_spares_seen = 0;
   int stored_seen = 0;
   int max_settle = 0;
+  int holds = 0;
 
   function automatic bit same_cell(cell_t first, cell_t second);
     return first.row == second.row && first.data_bit == second.data_bit;
@@ -632,35 +650,53 @@ module tb_bira_shape #(
     @(negedge clk);
     sched_bira_clr_p = 1'b0;
 
-    // Fails at full rate with random gaps, and noise on the record between them
+    // Fails at full rate with random gaps of clean reads and noise on the record. Every read
+    // here compares in the cycle it issues, and none issues while the unit holds.
     foreach (words[index]) begin
       int gap = ($urandom_range(0, 2) == 0) ? $urandom_range(1, 3) : 0;
       repeat (gap) begin
         lane_cmp_fail_s1 = 1'b0;
+        lane_read_p = !bira_hold;
+        lane_credit_clean = !bira_hold;
         lane_cmp_bits_s1 = {$urandom(), $urandom(), $urandom()};
         lane_cmp_addr_s1 = $urandom();
         @(negedge clk);
       end
+      while (bira_hold) begin
+        lane_cmp_fail_s1 = 1'b0;
+        lane_read_p = 1'b0;
+        lane_credit_clean = 1'b0;
+        holds++;
+        @(negedge clk);
+      end
       lane_cmp_fail_s1 = 1'b1;
+      lane_read_p = 1'b1;
+      lane_credit_clean = 1'b0;
       lane_cmp_bits_s1 = words[index].bits[DW-1:0];
       lane_cmp_addr_s1 = AW'((words[index].row << CAW) | words[index].col);
       @(negedge clk);
     end
     lane_cmp_fail_s1 = 1'b0;
+    lane_read_p = 1'b0;
+    lane_credit_clean = 1'b0;
     lane_cmp_bits_s1 = '0;
 
-    // Results are final from the fourth cycle after the last fail
-    repeat (3) @(negedge clk);
+    // The unit drains its queue at one word per cycle and one more per step that changes
+    // the state, and the results are final once it is no longer busy
+    settle = 0;
+    while (bira_busy && settle < DRAIN_LIMIT) begin
+      @(negedge clk);
+      settle++;
+    end
+    check(!bira_busy, $sformatf("%s %s: busy for %0d cycles after the last fail", NAME, label,
+                                settle));
     snapshot = results;
-    settle   = 4;
     for (int wait_cycle = 0; wait_cycle < 10; wait_cycle++) begin
       @(negedge clk);
-      check(results == snapshot, $sformatf("%s %s: result changed %0d cycles after the last fail",
-                                           NAME, label, 5 + wait_cycle));
-      if (bira_busy) settle = 5 + wait_cycle + 1;
+      check(results == snapshot, $sformatf("%s %s: result changed %0d cycles after busy fell",
+                                           NAME, label, wait_cycle + 1));
+      check(!bira_busy, $sformatf("%s %s: busy again after it fell", NAME, label));
     end
-    check(settle <= 5, $sformatf("%s %s: busy for %0d cycles after the last fail", NAME, label,
-                                 settle));
 
     // The allocator then writes the new spares and others into the table, and the results
     // must still hold until the next pass
@@ -834,9 +870,9 @@ module tb_bira_shape #(
       make_random_pass();
       run_pass($urandom_range(0, 19) != 0);
     end
-    $display("tb_bira_lane: %s %0d passes, %0d unrepairable, %0d new spares, %0d stored cells, %0d full stores, busy at most %0d cycles",
+    $display("tb_bira_lane: %s %0d passes, %0d unrepairable, %0d new spares, %0d stored cells, %0d full stores, busy at most %0d cycles, %0d held cycles",
              NAME, PASSES * scale + DIRECTED, unrep_passes, new_spares_seen, stored_seen, overflow_like,
-             max_settle);
+             max_settle, holds);
     done = 1'b1;
   end
 endmodule

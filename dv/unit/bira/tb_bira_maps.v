@@ -1,4 +1,5 @@
-// Every analysis lane of a build and the shared allocator, wired as in hb_top
+// Every analysis lane of a build and the shared allocator, wired as in hb_top. Each read
+// compares in the cycle it is presented.
 module tb_bira_maps (
     clk,
     rst_n,
@@ -6,11 +7,13 @@ module tb_bira_maps (
     bira_en,
     fuse_tab_valid,
     fuse_tab_target,
+    lane_read_p,
     lane_cmp_fail_s1,
     lane_cmp_bits_s1,
     lane_cmp_addr_s1,
     sched_alloc_start_p,
     sched_alloc_mask,
+    lane_bira_hold,
     lane_bira_busy,
     lane_bira_fail,
     lane_bira_unrep,
@@ -36,11 +39,13 @@ module tb_bira_maps (
   input wire bira_en;
   input wire [HB_NMEM*SPARES-1:0] fuse_tab_valid;
   input wire [HB_NMEM*SPARES*HB_TARGET_W-1:0] fuse_tab_target;
+  input wire [HB_NMEM-1:0] lane_read_p;
   input wire [HB_NMEM-1:0] lane_cmp_fail_s1;
   input wire [HB_DW_SUM-1:0] lane_cmp_bits_s1;
   input wire [HB_AW_SUM-1:0] lane_cmp_addr_s1;
   input wire sched_alloc_start_p;
   input wire [HB_NMEM-1:0] sched_alloc_mask;
+  output wire [HB_NMEM-1:0] lane_bira_hold;
   output wire [HB_NMEM-1:0] lane_bira_busy;
   output wire [HB_NMEM-1:0] lane_bira_fail;
   output wire [HB_NMEM-1:0] lane_bira_unrep;
@@ -77,9 +82,15 @@ module tb_bira_maps (
           .bira_en(bira_en),
           .tab_valid(fuse_tab_valid[SPARES*lane_index+:SPARES]),
           .tab_target(fuse_tab_target[SPARES*HB_TARGET_W*lane_index+:SPARES*HB_TARGET_W]),
+          .spare_flag({SPARES{1'b0}}),
+          .spare_more({SPARES{1'b0}}),
+          .lane_read_p(lane_read_p[lane_index]),
+          .lane_credit_clean(lane_read_p[lane_index] && !lane_cmp_fail_s1[lane_index]),
+          .lane_credit_drop(1'b0),
           .lane_cmp_fail_s1(lane_cmp_fail_s1[lane_index]),
           .lane_cmp_bits_s1(lane_cmp_bits_s1[DOFF+:DW]),
           .lane_cmp_addr_s1(lane_cmp_addr_s1[AOFF+:AW]),
+          .bira_hold(lane_bira_hold[lane_index]),
           .bira_busy(lane_bira_busy[lane_index]),
           .bira_fail(lane_bira_fail[lane_index]),
           .bira_unrep(lane_bira_unrep[lane_index]),

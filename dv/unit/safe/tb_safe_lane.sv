@@ -199,6 +199,8 @@ module tb_safe_lane;
         .sched_bira_clr_p(1'b0),
         .lane_tab_valid('0),
         .lane_tab_target('0),
+        .lane_spare_flag('0),
+        .lane_spare_more('0),
         .log_credit_free('0),
         .log_credit_ret_p(1'b0),
         .fn_ce(!HB_MEM_CE_POL[16*lane]),
