@@ -607,6 +607,16 @@ rest needs, so nothing after it touches the 72-bit word itself:
   whatever happens to the rest, because the new columns can cover at most C of them, so the
   step never needs more cells than that.
 
+The bits are picked by trees rather than by priority chains across the word. Each node of a
+pick tree holds the first C set bits of its half of the word and their indices, and a node
+takes the ranks of its near child first and fills the rest from the far child. The lowest
+cells come from a tree whose near child is the lower half, the highest from one whose near
+child is the upper half. A third tree counts the open bits as a thermometer code (at least
+1, 2, up to 2C+1 bits), and that count alone decides the flags: low cell i is valid with at
+least i+1 open bits, high cell i with at least C+i+1, so it never repeats a low cell, and
+the "more" flag is set with 2C+1 or more. On the 72-bit memories every tree has seven
+levels, where the chains it replaces ran through the whole word twice.
+
 Filter and queue
 ~~~~~~~~~~~~~~~~
 
@@ -621,6 +631,9 @@ row, its usable spare rows, the open old-column hits, up to 2C cells and the fla
 build has no columns, so its entries hold the row alone.
 
 The queue is a shift register whose head is register 0, so the step reads a plain register.
+A separate flag register says that the head holds a word. It is loaded from the next count,
+because every term of stage 1 reads it and a compare of the count would sit on all of
+them.
 Its depth is the lane's credit loop, 5 + 2 STAGES + L entries: the issue register, the port
 stages both ways, the read latency, the compare register, the word register and the
 registered filter drop. Each read takes a credit when it issues and gives it back on a clean
@@ -662,6 +675,26 @@ stage writes it, so it is still through both stages and nothing is forwarded.
    are still open take the lowest free entries. The store therefore only ever holds open
    cells and a full store is a real overflow.
 
+Several choices keep both stages inside the clock on the large build:
+
+* Every count in the step is only ever compared with a spare count, so it is built as a
+  thermometer tree over the flags, saturating one above the larger spare count. A
+  comparison with a free count is then an AND with the inverted free thermometer, and stage
+  2 selects its column counts by the thermometer of the rows left.
+* The lowest pending request or free entry is found by an OR of the flags below each bit,
+  not by an increment's carry chain.
+* All entries of one stored row want a spare row or none does, so only the first entry of
+  each row raises the request, without looking at what the others want.
+* The word row's request is the last input to settle. Stage 1 makes the row picks both with
+  and without it and selects one set at the end, and it registers the picks and the chosen
+  requests. Stage 2 turns them into row targets and the shortage flag, from the same still
+  state.
+* Stage 1 terms are gated by the head flag alone. Their results count only when stage 1
+  runs, so ``step_s2_q`` and ``bira_unrep`` stay off those paths.
+* The stage 2 registers load in every cycle without an enable, and only ``step_s2_q``
+  says that they hold a step. An enable would put the late ``step_change`` on a few hundred
+  flops per lane.
+
 A step that runs out of spares, or finds no entry for an open cell, sets ``bira_unrep``.
 We let that step write its state anyway and freeze the state from the next cycle, because
 gating every state register by the late unrepairable result was the worst path of the
@@ -694,10 +727,17 @@ The bound checker ``hb_bira_lane_chk`` counts the credits against the reads in f
 word in the filter, the filter drop and the queue, asserts that the lane only holds with a
 backlog, that every accepted word is dropped with a cover for each failing bit or reaches the
 step once, and that the steps of a pass stay within the bound. The formal task
-``fv_bira_lane`` states the same properties of one lane with one spare row, one spare column
-and a 4-bit memory for an unbounded proof. It does not reach a result yet, because the proof
-flow stops while it converts the asynchronous resets of the queue registers, so it fails in
-``make formal``.
+``fv_bira_lane`` proves the same properties of one lane with one spare row, one spare column
+and a 4-bit memory without a bound, and also that a word leaves the queue only into stage 1
+or once the lane is unrepairable. Note that every function of the unit is declared
+automatic. The proof flow treats the variables of a static function as one signal for all
+its calls, which shorted the calls of the count function to each other and to the queue
+registers.
+
+With these changes the large build has 367,351 cells in synthesis, against 388,563 for the
+first version of this design, and the worst path of ``hb_bira_lane`` has +0.07 ns at 80 MHz
+and the slow corner. It runs in stage 2, from the rows left by the row picks through the
+column picks to the store.
 
 Redundancy analysis, allocator
 ------------------------------

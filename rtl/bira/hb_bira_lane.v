@@ -56,7 +56,7 @@ module hb_bira_lane (
   localparam integer KV = (K > 0) ? K : 1;
   localparam integer TW = HB_TARGET_W;
   localparam integer SBW = 7;
-  localparam integer NW = 5;
+  localparam integer CT = ((SC > SR) ? SC : SR) + 1;
   localparam integer CRW = (DEPTH < 16) ? 4 : 6;
   localparam integer RQ = 1 + EV;
   localparam integer CQ = SCV + KV + EV;
@@ -86,28 +86,52 @@ module hb_bira_lane (
   output wire [EV*TW-1:0] bira_store_row;
   output wire [EV*SBW-1:0] bira_store_bit;
 
-  // Counts are adder trees over up to 16 flags
-  function [NW-1:0] count_ones;
+  // Counts are thermometer trees over up to 16 flags. Bit k says that at least k + 1 flags
+  // are set, up to one more than the spares of either kind, which is all that a count is
+  // ever compared with.
+  function automatic [CT-1:0] count_floor;
     input [15:0] flags;
-    reg [15:0] pairs;
-    reg [11:0] quads;
-    reg [7:0] octets;
-    integer index;
+    reg [16*CT-1:0] nodes;
+    reg [CT-1:0] left;
+    reg [CT-1:0] right;
+    integer width;
+    integer node;
+    integer level;
+    integer part;
     begin
-      for (index = 0; index < 8; index = index + 1) begin
-        pairs[2*index+:2] = {1'b0, flags[2*index]} + {1'b0, flags[2*index+1]};
+      for (node = 0; node < 16; node = node + 1) begin
+        nodes[node*CT+:CT] = {{(CT - 1) {1'b0}}, flags[node]};
       end
-      for (index = 0; index < 4; index = index + 1) begin
-        quads[3*index+:3] = {1'b0, pairs[4*index+:2]} + {1'b0, pairs[4*index+2+:2]};
+      for (width = 8; width >= 1; width = width / 2) begin
+        for (node = 0; node < width; node = node + 1) begin
+          left  = nodes[2*node*CT+:CT];
+          right = nodes[(2*node+1)*CT+:CT];
+          for (level = 0; level < CT; level = level + 1) begin
+            nodes[node*CT+level] = left[level] | right[level];
+            for (part = 0; part < level; part = part + 1) begin
+              nodes[node*CT+level] = nodes[node*CT+level] | (left[part] & right[level-1-part]);
+            end
+          end
+        end
       end
-      for (index = 0; index < 2; index = index + 1) begin
-        octets[4*index+:4] = {1'b0, quads[6*index+:3]} + {1'b0, quads[6*index+3+:3]};
-      end
-      count_ones = {1'b0, octets[3:0]} + {1'b0, octets[7:4]};
+      count_floor = nodes[0+:CT];
     end
   endfunction
 
-  function col_taken;
+  // Entry n of a decreasing flag vector, n given as a thermometer code
+  function automatic at_rows;
+    input [SR:0] over;
+    input [CT-1:0] rows;
+    integer index;
+    begin
+      at_rows = over[0];
+      for (index = 1; index <= SR; index = index + 1) begin
+        at_rows = at_rows & (over[index] | !rows[index-1]);
+      end
+    end
+  endfunction
+
+  function automatic col_taken;
     input [SCV-1:0] valid;
     input [SCV*BW-1:0] bits;
     input [BW-1:0] target;
@@ -120,31 +144,47 @@ module hb_bira_lane (
     end
   endfunction
 
+  // Whether a flag is the lowest set one of up to 16, from an OR of the flags below it
+  // rather than from a carry chain
+  function automatic lowest_at;
+    input [15:0] flags;
+    input integer index;
+    begin
+      lowest_at = flags[index] && !(|(flags & ((16'd1 << index) - 16'd1)));
+    end
+  endfunction
+
   // Spare choice: the lowest usable spare without recorded fails, else the lowest one
   // without MORE
-  function [SR-1:0] pick_row;
+  function automatic [SR-1:0] pick_row;
     input [SR-1:0] usable;
     input [SR-1:0] flag;
     input [SR-1:0] more;
     reg [SR-1:0] clean;
     reg [SR-1:0] plain;
+    integer spare;
     begin
       clean = usable & ~flag & ~more;
-      plain = usable & ~more;
-      pick_row = (clean != {SR{1'b0}}) ? (clean & (~clean + 1'b1)) : (plain & (~plain + 1'b1));
+      plain = (clean != {SR{1'b0}}) ? clean : (usable & ~more);
+      for (spare = 0; spare < SR; spare = spare + 1) begin
+        pick_row[spare] = lowest_at({{(16 - SR) {1'b0}}, plain}, spare);
+      end
     end
   endfunction
 
-  function [SCV-1:0] pick_col;
+  function automatic [SCV-1:0] pick_col;
     input [SCV-1:0] usable;
     input [SCV-1:0] flag;
     input [SCV-1:0] more;
     reg [SCV-1:0] clean;
     reg [SCV-1:0] plain;
+    integer spare;
     begin
       clean = usable & ~flag & ~more;
-      plain = usable & ~more;
-      pick_col = (clean != {SCV{1'b0}}) ? (clean & (~clean + 1'b1)) : (plain & (~plain + 1'b1));
+      plain = (clean != {SCV{1'b0}}) ? clean : (usable & ~more);
+      for (spare = 0; spare < SCV; spare = spare + 1) begin
+        pick_col[spare] = lowest_at({{(16 - SCV) {1'b0}}, plain}, spare);
+      end
     end
   endfunction
 
@@ -183,7 +223,7 @@ module hb_bira_lane (
     end
   endgenerate
 
-  wire [SR-1:0] free_row = ~tab_valid[SR-1:0] & ~bira_nr_valid_q;
+  wire [ SR-1:0] free_row = ~tab_valid[SR-1:0] & ~bira_nr_valid_q;
   wire [SCV-1:0] free_col;
   generate
     if (SC > 0) begin : g_free_col
@@ -192,7 +232,7 @@ module hb_bira_lane (
       assign free_col = 1'b0;
     end
   endgenerate
-  wire [NW-1:0] free_cols = count_ones({{(16 - SCV) {1'b0}}, free_col});
+  wire [CT-1:0] free_cols = count_floor({{(16 - SCV) {1'b0}}, free_col});
 
   // Word split
   wire bira_accept_s1 = bira_en && lane_cmp_fail_s1 && !sched_bira_clr_p;
@@ -309,18 +349,23 @@ module hb_bira_lane (
   };
   reg [DEPTH*QW-1:0] queue_q;
   reg [CRW-1:0] queue_count_q;
-  wire queue_head_valid = (queue_count_q != {CRW{1'b0}});
+  reg queue_head_valid_q;
   reg step_s2_q;
-  wire queue_pop = queue_head_valid && !step_s2_q;
+  wire queue_pop = queue_head_valid_q && !step_s2_q;
+  wire [CRW-1:0] queue_count_next = queue_count_q + {{(CRW - 1) {1'b0}}, filter_push} -
+      {{(CRW - 1) {1'b0}}, queue_pop};
 
+  // The head flag is a register of its own because every stage 1 term reads it
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_count_q <= {CRW{1'b0}};
+      queue_head_valid_q <= 1'b0;
     end else if (sched_bira_clr_p) begin
       queue_count_q <= {CRW{1'b0}};
+      queue_head_valid_q <= 1'b0;
     end else begin
-      queue_count_q <= queue_count_q + {{(CRW - 1) {1'b0}}, filter_push} -
-          {{(CRW - 1) {1'b0}}, queue_pop};
+      queue_count_q <= queue_count_next;
+      queue_head_valid_q <= (queue_count_next != {CRW{1'b0}});
     end
   end
 
@@ -358,7 +403,7 @@ module hb_bira_lane (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bira_credit_q <= DEPTH[CRW-1:0];
-      bira_drop_q <= 1'b0;
+      bira_drop_q   <= 1'b0;
     end else begin
       bira_drop_q <= filter_drop && !sched_bira_clr_p;
       if (!bira_en || sched_bira_clr_p) bira_credit_q <= DEPTH[CRW-1:0];
@@ -382,15 +427,17 @@ module hb_bira_lane (
   assign head_elig = queue_q[1+KV*BW+KV+SCV+:SR];
   assign head_row = queue_q[1+KV*BW+KV+SCV+SR+:RAW];
 
-  wire step_go = !step_s2_q && !bira_unrep_q && (queue_head_valid || bira_recheck_q);
-  wire word_live = queue_head_valid && !step_s2_q && !bira_unrep_q;
+  // Stage 1 results count only when step_go is high, so the word terms are gated by the
+  // head flag alone and step_s2_q stays off their paths
+  wire step_go = !step_s2_q && !bira_unrep_q && (queue_head_valid_q || bira_recheck_q);
+  wire word_live = queue_head_valid_q;
 
   reg row_new;
   reg [EV-1:0] row_match;
   reg [SCV-1:0] a_open;
   reg [KV-1:0] b_fresh;
   reg [EV*KV-1:0] bit_match;
-  reg [NW-1:0] row_cells;
+  reg [CT-1:0] row_cells;
   reg row_want;
 
   always @(*) begin : b_word
@@ -402,7 +449,7 @@ module hb_bira_lane (
     for (spare = 0; spare < SR; spare = spare + 1) begin
       if (bira_nr_valid_q[spare] && bira_nr_row_q[spare*RAW+:RAW] == head_row) row_new = 1'b1;
     end
-    row_new = row_new && word_live;
+    row_new   = row_new && word_live;
 
     row_match = {EV{1'b0}};
     for (entry = 0; entry < E; entry = entry + 1) begin
@@ -430,9 +477,8 @@ module hb_bira_lane (
       end
     end
 
-    row_cells = count_ones({{(16 - EV) {1'b0}}, row_match}) +
-        count_ones({{(16 - KV) {1'b0}}, b_fresh}) + count_ones({{(16 - SCV) {1'b0}}, a_open});
-    row_want = word_live && !row_new && (head_many || (row_cells > free_cols));
+    row_cells = count_floor({{(16 - EV - KV - SCV) {1'b0}}, row_match, b_fresh, a_open});
+    row_want  = word_live && !row_new && (head_many || ((row_cells & ~free_cols) != {CT{1'b0}}));
   end
 
   // Stored cells among themselves
@@ -464,12 +510,14 @@ module hb_bira_lane (
     entry_row_want = {EV{1'b0}};
     for (entry = 0; entry < E; entry = entry + 1) begin
       entry_row_want[entry] = !bira_unrep_q && bira_st_valid_q[entry] && !row_match[entry] &&
-          (count_ones({{(16 - EV) {1'b0}}, same_row[entry*EV+:EV]}) > free_cols);
+          ((count_floor({{(16 - EV) {1'b0}}, same_row[entry*EV+:EV]}) & ~free_cols) != {CT{1'b0}});
     end
+    // Entries of one row all want or all do not, so the first entry of each row asks for
+    // it, whatever the others want
     entry_row_first = entry_row_want;
     for (entry = 0; entry < E; entry = entry + 1) begin
       for (peer = 0; peer < entry; peer = peer + 1) begin
-        if (entry_row_want[peer] && same_row[entry*EV+peer]) entry_row_first[entry] = 1'b0;
+        if (same_row[entry*EV+peer]) entry_row_first[entry] = 1'b0;
       end
     end
   end
@@ -477,46 +525,86 @@ module hb_bira_lane (
   // Row picks
   // Requests are served in a fixed order, the word row first, each from the spares above
   // the old rows on its target. The usable sets are nested, so the fixed order finds an
-  // assignment whenever one exists.
+  // assignment whenever one exists. The word row's request is the latest input, so the
+  // picks are made both with and without it and the request selects one set at the end.
+  // The targets and the shortage are left to stage 2, which reads the same state.
+  reg [SR*RQ-1:0] row_chosen;
+  reg [SR*SR-1:0] row_pick;
   reg [SR-1:0] row_grant;
-  reg [SR*RAW-1:0] row_grant_target;
   reg [SR-1:0] row_left;
-  reg short_rows;
+  reg row_extra;
 
   always @(*) begin : b_row_picks
-    integer request;
     integer round;
-    integer spare;
-    reg [RQ-1:0] pending;
+    integer request;
+    integer entry;
+    reg [EV-1:0] entries_left;
+    reg [EV-1:0] first;
+    reg [SR*EV-1:0] entry_rank;
+    reg [SR*RQ-1:0] chosen_with;
+    reg [SR*RQ-1:0] chosen_without;
+    reg [SR*SR-1:0] pick_with;
+    reg [SR*SR-1:0] pick_without;
+    reg [SR-1:0] left_with;
+    reg [SR-1:0] left_without;
+    reg extra_with;
+    reg extra_without;
     reg [RQ-1:0] chosen;
     reg [SR-1:0] usable;
-    reg [RAW-1:0] target;
     reg [SR-1:0] pick;
-    pending = {entry_row_first, row_want};
-    row_left = free_row;
-    row_grant = {SR{1'b0}};
-    row_grant_target = {SR * RAW{1'b0}};
-    short_rows = 1'b0;
+
+    // Stored rows in request order
+    entries_left = entry_row_first;
+    extra_with   = 1'b0;
     for (round = 0; round < SR; round = round + 1) begin
-      chosen = pending & (~pending + 1'b1);
-      usable = chosen[0] ? head_elig : {SR{1'b0}};
-      target = chosen[0] ? head_row : {RAW{1'b0}};
-      for (request = 1; request < RQ; request = request + 1) begin
-        if (chosen[request]) begin
-          usable = usable | bira_st_elig_q[(request-1)*SR+:SR];
-          target = target | bira_st_row_q[(request-1)*RAW+:RAW];
-        end
+      for (entry = 0; entry < EV; entry = entry + 1) begin
+        first[entry] = lowest_at({{(16 - EV) {1'b0}}, entries_left}, entry);
       end
-      pick = pick_row(usable & row_left, flag_row, more_row);
-      if (chosen != {RQ{1'b0}} && pick == {SR{1'b0}}) short_rows = 1'b1;
-      for (spare = 0; spare < SR; spare = spare + 1) begin
-        if (pick[spare]) row_grant_target[spare*RAW+:RAW] = target;
-      end
-      row_grant = row_grant | pick;
-      row_left = row_left & ~pick;
-      pending = pending & ~chosen;
+      entry_rank[round*EV+:EV] = first;
+      entries_left = entries_left & ~first;
+      if (round == SR - 1) extra_with = (first != {EV{1'b0}});
     end
-    if (pending != {RQ{1'b0}}) short_rows = 1'b1;
+    extra_without = (entries_left != {EV{1'b0}});
+    extra_with = extra_with || extra_without;
+
+    for (round = 0; round < SR; round = round + 1) begin
+      chosen_without[round*RQ+:RQ] = {entry_rank[round*EV+:EV], 1'b0};
+      if (round == 0) chosen_with[0+:RQ] = {{(RQ - 1) {1'b0}}, 1'b1};
+      else chosen_with[round*RQ+:RQ] = {entry_rank[(round-1)*EV+:EV], 1'b0};
+    end
+
+    // With the word row
+    left_with = free_row;
+    for (round = 0; round < SR; round = round + 1) begin
+      chosen = chosen_with[round*RQ+:RQ];
+      usable = chosen[0] ? head_elig : {SR{1'b0}};
+      for (request = 1; request < RQ; request = request + 1) begin
+        if (chosen[request]) usable = usable | bira_st_elig_q[(request-1)*SR+:SR];
+      end
+      pick = pick_row(usable & left_with, flag_row, more_row);
+      pick_with[round*SR+:SR] = pick;
+      left_with = left_with & ~pick;
+    end
+
+    // Without it
+    left_without = free_row;
+    for (round = 0; round < SR; round = round + 1) begin
+      chosen = chosen_without[round*RQ+:RQ];
+      usable = {SR{1'b0}};
+      for (request = 1; request < RQ; request = request + 1) begin
+        if (chosen[request]) usable = usable | bira_st_elig_q[(request-1)*SR+:SR];
+      end
+      pick = pick_row(usable & left_without, flag_row, more_row);
+      pick_without[round*SR+:SR] = pick;
+      left_without = left_without & ~pick;
+    end
+
+    row_chosen = row_want ? chosen_with : chosen_without;
+    row_pick   = row_want ? pick_with : pick_without;
+    row_left   = row_want ? left_with : left_without;
+    row_extra  = row_want ? extra_with : extra_without;
+    row_grant  = {SR{1'b0}};
+    for (round = 0; round < SR; round = round + 1) row_grant = row_grant | row_pick[round*SR+:SR];
   end
 
   reg [EV-1:0] row_drop;
@@ -539,20 +627,21 @@ module hb_bira_lane (
     integer entry;
     integer item;
     integer rows;
-    reg [NW-1:0] cells;
+    reg [CT-1:0] cells;
     reg [EV-1:0] on_bit;
     bit_over = {EV * RC{1'b0}};
     for (entry = 0; entry < E; entry = entry + 1) begin
-      cells = count_ones({{(16 - EV) {1'b0}}, same_bit[entry*EV+:EV] & ~row_drop});
-      for (rows = 0; rows < RC; rows = rows + 1) bit_over[entry*RC+rows] = (cells > rows[NW-1:0]);
+      cells = count_floor({{(16 - EV) {1'b0}}, same_bit[entry*EV+:EV] & ~row_drop});
+      for (rows = 0; rows < RC; rows = rows + 1) bit_over[entry*RC+rows] = cells[rows];
     end
     cell_over = {KV * RC{1'b0}};
     for (item = 0; item < K; item = item + 1) begin
       for (entry = 0; entry < EV; entry = entry + 1) begin
         on_bit[entry] = bit_match[entry*KV+item] && !row_drop[entry];
       end
-      cells = count_ones({{(16 - EV) {1'b0}}, on_bit});
-      for (rows = 0; rows < RC; rows = rows + 1) cell_over[item*RC+rows] = (cells >= rows[NW-1:0]);
+      cells = count_floor({{(16 - EV) {1'b0}}, on_bit});
+      cell_over[item*RC] = 1'b1;
+      for (rows = 1; rows < RC; rows = rows + 1) cell_over[item*RC+rows] = cells[rows-1];
     end
   end
 
@@ -561,6 +650,8 @@ module hb_bira_lane (
       (entry_row_want != {EV{1'b0}});
 
   // Second stage registers
+  // They load in every cycle and only step_s2_q says that they hold a step. An enable
+  // would put the late step_change on a few hundred flops.
   reg [RAW-1:0] step_row_q;
   reg [SR-1:0] step_elig_q;
   reg [KV*BW-1:0] step_cell_bit_q;
@@ -573,9 +664,10 @@ module hb_bira_lane (
   reg [KV*RC-1:0] step_cell_over_q;
   reg [EV-1:0] step_row_drop_q;
   reg [SR-1:0] step_row_grant_q;
-  reg [SR*RAW-1:0] step_row_target_q;
+  reg [SR*RQ-1:0] step_row_chosen_q;
+  reg [SR*SR-1:0] step_row_pick_q;
   reg [SR-1:0] step_row_left_q;
-  reg step_short_rows_q;
+  reg step_row_extra_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -599,10 +691,11 @@ module hb_bira_lane (
       step_cell_over_q <= {KV * RC{1'b0}};
       step_row_drop_q <= {EV{1'b0}};
       step_row_grant_q <= {SR{1'b0}};
-      step_row_target_q <= {SR * RAW{1'b0}};
+      step_row_chosen_q <= {SR * RQ{1'b0}};
+      step_row_pick_q <= {SR * SR{1'b0}};
       step_row_left_q <= {SR{1'b0}};
-      step_short_rows_q <= 1'b0;
-    end else if (step_go && step_change) begin
+      step_row_extra_q <= 1'b0;
+    end else begin
       step_row_q <= head_row;
       step_elig_q <= head_elig;
       step_cell_bit_q <= head_cell_bit;
@@ -615,14 +708,42 @@ module hb_bira_lane (
       step_cell_over_q <= cell_over;
       step_row_drop_q <= row_drop;
       step_row_grant_q <= row_grant;
-      step_row_target_q <= row_grant_target;
+      step_row_chosen_q <= row_chosen;
+      step_row_pick_q <= row_pick;
       step_row_left_q <= row_left;
-      step_short_rows_q <= short_rows;
+      step_row_extra_q <= row_extra;
+    end
+  end
+
+  // Row targets and shortage of the row picks
+  reg [SR*RAW-1:0] step_row_target;
+  reg step_short_rows;
+
+  always @(*) begin : b_row_targets
+    integer round;
+    integer request;
+    integer spare;
+    reg [RQ-1:0] chosen;
+    reg [SR-1:0] pick;
+    reg [RAW-1:0] target;
+    step_row_target = {SR * RAW{1'b0}};
+    step_short_rows = step_row_extra_q;
+    for (round = 0; round < SR; round = round + 1) begin
+      chosen = step_row_chosen_q[round*RQ+:RQ];
+      pick   = step_row_pick_q[round*SR+:SR];
+      target = chosen[0] ? step_row_q : {RAW{1'b0}};
+      for (request = 1; request < RQ; request = request + 1) begin
+        if (chosen[request]) target = target | bira_st_row_q[(request-1)*RAW+:RAW];
+      end
+      if (chosen != {RQ{1'b0}} && pick == {SR{1'b0}}) step_short_rows = 1'b1;
+      for (spare = 0; spare < SR; spare = spare + 1) begin
+        if (pick[spare]) step_row_target[spare*RAW+:RAW] = target;
+      end
     end
   end
 
   // Column requests, counted after the rows of the same step
-  reg [NW-1:0] rows_after;
+  reg [CT-1:0] rows_after;
   reg word_row_open;
   reg [EV-1:0] entry_col_want;
   reg [EV-1:0] entry_col_first;
@@ -632,19 +753,20 @@ module hb_bira_lane (
     integer entry;
     integer peer;
     integer item;
-    rows_after = count_ones({{(16 - SR) {1'b0}}, step_row_left_q});
+    rows_after = count_floor({{(16 - SR) {1'b0}}, step_row_left_q});
     word_row_open = |(step_elig_q & step_row_left_q);
 
     entry_col_want = {EV{1'b0}};
     for (entry = 0; entry < E; entry = entry + 1) begin
       entry_col_want[entry] = bira_st_valid_q[entry] && !step_row_drop_q[entry] &&
-          (step_bit_over_q[entry*RC+{27'd0, rows_after}] || !(|(bira_st_elig_q[entry*SR+:SR] & step_row_left_q)));
+          (at_rows(step_bit_over_q[entry*RC+:RC], rows_after) ||
+           !(|(bira_st_elig_q[entry*SR+:SR] & step_row_left_q)));
     end
 
     cell_col_want = {KV{1'b0}};
     for (item = 0; item < K; item = item + 1) begin
       cell_col_want[item] = step_fresh_q[item] && !step_row_want_q &&
-          (step_cell_over_q[item*RC+{27'd0, rows_after}] || !word_row_open);
+          (at_rows(step_cell_over_q[item*RC+:RC], rows_after) || !word_row_open);
     end
 
     entry_col_first = entry_col_want;
@@ -681,7 +803,9 @@ module hb_bira_lane (
     col_grant_target = {SCV * BW{1'b0}};
     short_cols = 1'b0;
     for (round = 0; round < SC; round = round + 1) begin
-      chosen = pending & (~pending + 1'b1);
+      for (request = 0; request < CQ; request = request + 1) begin
+        chosen[request] = lowest_at({{(16 - CQ) {1'b0}}, pending}, request);
+      end
       usable = {SCV{1'b0}};
       target = {BW{1'b0}};
       for (request = 0; request < CQ; request = request + 1) begin
@@ -742,7 +866,7 @@ module hb_bira_lane (
       drop[entry] = drop[entry] && bira_st_valid_q[entry];
     end
 
-    covered = cell_col_want;
+    covered   = cell_col_want;
     cell_left = {KV{1'b0}};
     for (item = 0; item < K; item = item + 1) begin
       for (entry = 0; entry < E; entry = entry + 1) begin
@@ -753,23 +877,28 @@ module hb_bira_lane (
 
     slot_free = ~bira_st_valid_q | drop;
     slot_fill = {EV{1'b0}};
-    slot_bit = {EV * BW{1'b0}};
-    overflow = 1'b0;
-    pending = cell_left;
+    slot_bit  = {EV * BW{1'b0}};
+    overflow  = 1'b0;
+    pending   = cell_left;
     for (round = 0; round < K; round = round + 1) begin
-      chosen = pending & (~pending + 1'b1);
+      for (item = 0; item < KV; item = item + 1) begin
+        chosen[item] = lowest_at({{(16 - KV) {1'b0}}, pending}, item);
+      end
       cell_bit = {BW{1'b0}};
       for (item = 0; item < K; item = item + 1) begin
         if (chosen[item]) cell_bit = step_cell_bit_q[item*BW+:BW];
       end
-      slot_pick = (chosen != {KV{1'b0}}) ? (slot_free & (~slot_free + 1'b1)) : {EV{1'b0}};
+      for (entry = 0; entry < EV; entry = entry + 1) begin
+        slot_pick[entry] = (chosen != {KV{1'b0}}) &&
+            lowest_at({{(16 - EV) {1'b0}}, slot_free}, entry);
+      end
       if (chosen != {KV{1'b0}} && slot_pick == {EV{1'b0}}) overflow = 1'b1;
       for (entry = 0; entry < E; entry = entry + 1) begin
         if (slot_pick[entry]) slot_bit[entry*BW+:BW] = cell_bit;
       end
       slot_fill = slot_fill | slot_pick;
       slot_free = slot_free & ~slot_pick;
-      pending = pending & ~chosen;
+      pending   = pending & ~chosen;
     end
   end
 
@@ -777,7 +906,7 @@ module hb_bira_lane (
   // Only the second stage writes it, and it holds otherwise. After the pass the allocator
   // writes the new spares into the table and the free counts seen here drop, so a step
   // running on its own then would start taking spares again.
-  wire step_unrep = step_short_rows_q || short_cols || overflow;
+  wire step_unrep = step_short_rows || short_cols || overflow;
   wire step_alloc = (step_row_grant_q != {SR{1'b0}}) || (col_grant != {SCV{1'b0}});
 
   integer state_spare;
@@ -813,11 +942,12 @@ module hb_bira_lane (
       bira_nr_valid_q <= bira_nr_valid_q | step_row_grant_q;
       for (state_spare = 0; state_spare < SR; state_spare = state_spare + 1) begin
         if (step_row_grant_q[state_spare])
-          bira_nr_row_q[state_spare*RAW+:RAW] <= step_row_target_q[state_spare*RAW+:RAW];
+          bira_nr_row_q[state_spare*RAW+:RAW] <= step_row_target[state_spare*RAW+:RAW];
       end
       bira_nc_valid_q <= bira_nc_valid_q | col_grant;
       for (state_spare = 0; state_spare < SC; state_spare = state_spare + 1) begin
-        if (col_grant[state_spare]) bira_nc_bit_q[state_spare*BW+:BW] <= col_grant_target[state_spare*BW+:BW];
+        if (col_grant[state_spare])
+          bira_nc_bit_q[state_spare*BW+:BW] <= col_grant_target[state_spare*BW+:BW];
       end
       bira_st_valid_q <= (bira_st_valid_q & ~drop) | slot_fill;
       for (state_entry = 0; state_entry < E; state_entry = state_entry + 1) begin
@@ -843,7 +973,7 @@ module hb_bira_lane (
   end
 
   // Outputs
-  assign bira_busy = bira_accept_s1 || bira_valid_s2 || queue_head_valid || step_s2_q ||
+  assign bira_busy = bira_accept_s1 || bira_valid_s2 || queue_head_valid_q || step_s2_q ||
       bira_recheck_q;
   assign bira_fail = bira_fail_q;
   assign bira_unrep = bira_unrep_q;

@@ -24,7 +24,13 @@ module hb_bira_word (
   localparam integer SCV = (SC > 0) ? SC : 1;
   localparam integer K = 2 * SC;
   localparam integer KV = (K > 0) ? K : 1;
-  localparam integer LAST = SCV - 1;
+  // Leaves of the bit trees, a power of two
+  localparam integer LG = (DW > 1) ? $clog2(DW) : 1;
+  localparam integer P = 1 << LG;
+  // Count levels: at least 1, 2, ... 2C+1 open bits
+  localparam integer M = K + 1;
+  // Pick node: SC rank flags, then SC bit indices
+  localparam integer PW = SCV + SCV * BW;
 
   input wire [S-1:0] tab_valid;
   input wire [S*TW-1:0] tab_target;
@@ -38,13 +44,60 @@ module hb_bira_word (
 
   wire [TW-1:0] row_target = {{(TW - RAW) {1'b0}}, word_row};
 
-  integer spare;
-  integer other;
-  integer data_bit;
-  integer item;
+  // Counts as thermometer codes: bit k says that at least k + 1 bits are set
+  function automatic [M-1:0] count_merge;
+    input [M-1:0] left;
+    input [M-1:0] right;
+    integer level;
+    integer part;
+    begin
+      for (level = 0; level < M; level = level + 1) begin
+        count_merge[level] = left[level] | right[level];
+        for (part = 0; part < level; part = part + 1) begin
+          count_merge[level] = count_merge[level] | (left[part] & right[level-1-part]);
+        end
+      end
+    end
+  endfunction
+
+  // The first SC set bits of two halves, the near half taking the first ranks. An index
+  // past the count is zero, so an empty rank reads as bit 0.
+  function automatic [PW-1:0] pick_merge;
+    input [PW-1:0] near;
+    input [PW-1:0] far;
+    reg [SCV-1:0] near_rank;
+    reg [SCV-1:0] far_rank;
+    reg [SCV-1:0] rank;
+    reg [SCV*BW-1:0] index;
+    reg near_count;
+    integer item;
+    integer shift;
+    begin
+      near_rank = near[SCV-1:0];
+      far_rank = far[SCV-1:0];
+      index = {SCV * BW{1'b0}};
+      for (item = 0; item < SCV; item = item + 1) begin
+        rank[item] = near_rank[item] | far_rank[item];
+        for (shift = 0; shift < item; shift = shift + 1) begin
+          rank[item] = rank[item] | (near_rank[shift] & far_rank[item-1-shift]);
+        end
+        if (near_rank[item]) begin
+          index[item*BW+:BW] = near[SCV+item*BW+:BW];
+        end else begin
+          for (shift = 0; shift <= item; shift = shift + 1) begin
+            near_count = (shift == 0) ? !near_rank[0] : (near_rank[shift-1] && !near_rank[shift]);
+            if (near_count) index[item*BW+:BW] = index[item*BW+:BW] | far[SCV+(item-shift)*BW+:BW];
+          end
+        end
+      end
+      pick_merge = {index, rank};
+    end
+  endfunction
 
   // Free spare rows above every old row of this row
-  always @(*) begin
+  always @(*) begin : b_elig
+    integer spare;
+    integer other;
     for (spare = 0; spare < SR; spare = spare + 1) begin
       word_elig[spare] = !tab_valid[spare];
       for (other = spare + 1; other < SR; other = other + 1) begin
@@ -61,7 +114,10 @@ module hb_bira_word (
       reg [DW-1:0] held;
       reg [SC-1:0] hit;
 
-      always @(*) begin
+      always @(*) begin : b_held
+        integer spare;
+        integer other;
+        integer data_bit;
         held = {DW{1'b0}};
         hit  = {SC{1'b0}};
         for (spare = 0; spare < SC; spare = spare + 1) begin
@@ -90,62 +146,88 @@ module hb_bira_word (
     end
   endgenerate
 
-  // Cells from both ends
-  // We take the SC lowest and the SC highest failing bits in parallel rather than 2*SC
-  // from one end, to keep the priority chains short. When more bits fail than that, the
-  // word row needs a spare row whatever the rest are.
   wire [DW-1:0] rest_bits = word_bits & ~oldcol_mask;
-  reg [DW-1:0] low_left;
-  reg [DW-1:0] high_left;
-  reg [DW-1:0] low_taken;
-  reg [DW-1:0] high_taken;
-  reg [BW-1:0] low_bit[0:SCV-1];
-  reg [BW-1:0] high_bit[0:SCV-1];
-  reg [SCV-1:0] low_ok;
-  reg [SCV-1:0] high_ok;
 
-  always @(*) begin
-    low_left   = rest_bits;
-    high_left  = rest_bits;
-    low_taken  = {DW{1'b0}};
-    high_taken = {DW{1'b0}};
-    low_ok     = {SCV{1'b0}};
-    high_ok    = {SCV{1'b0}};
-    for (item = 0; item < SCV; item = item + 1) begin
-      low_bit[item]  = {BW{1'b0}};
-      high_bit[item] = {BW{1'b0}};
-    end
-    for (item = 0; item < SC; item = item + 1) begin
-      for (data_bit = DW - 1; data_bit >= 0; data_bit = data_bit - 1) begin
-        if (low_left[data_bit]) low_bit[item] = data_bit[BW-1:0];
-      end
-      for (data_bit = 0; data_bit < DW; data_bit = data_bit + 1) begin
-        if (high_left[data_bit]) high_bit[item] = data_bit[BW-1:0];
-      end
-      low_ok[item]  = |low_left;
-      high_ok[item] = |high_left;
-      if (low_ok[item]) begin
-        low_taken[low_bit[item]] = 1'b1;
-        low_left[low_bit[item]]  = 1'b0;
-      end
-      if (high_ok[item]) begin
-        high_taken[high_bit[item]] = 1'b1;
-        high_left[high_bit[item]]  = 1'b0;
+  // Count tree
+  // Heap order: node n has the children 2n and 2n + 1, the leaves are P + bit, and node n
+  // is stored at n - 1.
+  wire [(2*P-1)*M-1:0] count_tree;
+
+  genvar node;
+  generate
+    for (node = 0; node < P; node = node + 1) begin : g_count_leaf
+      if (node < DW) begin : g_bit
+        assign count_tree[(P+node-1)*M+:M] = {{(M - 1) {1'b0}}, rest_bits[node]};
+      end else begin : g_pad
+        assign count_tree[(P+node-1)*M+:M] = {M{1'b0}};
       end
     end
-  end
+    for (node = 1; node < P; node = node + 1) begin : g_count_node
+      assign count_tree[(node-1)*M+:M] = count_merge(
+          count_tree[(2*node-1)*M+:M], count_tree[2*node*M+:M]
+      );
+    end
+  endgenerate
 
-  // A high cell counts only when it lies above every low one, which keeps the cells distinct
-  always @(*) begin
+  wire [M-1:0] open_count = count_tree[0+:M];
+
+  // Cells from both ends
+  // We take the C lowest and the C highest open bits from two pick trees rather than 2C
+  // from one end, to keep the depth at one tree. When more bits are open than that, the
+  // word row needs a spare row whatever the rest are.
+  wire [SCV*BW-1:0] low_bit;
+  wire [SCV*BW-1:0] high_bit;
+
+  generate
+    if (SC > 0) begin : g_pick
+      wire [(2*P-1)*PW-1:0] low_tree;
+      wire [(2*P-1)*PW-1:0] high_tree;
+
+      for (node = 0; node < P; node = node + 1) begin : g_pick_leaf
+        if (node < DW) begin : g_bit
+          localparam [BW-1:0] LEAF_INDEX = node;
+          wire [BW-1:0] leaf_index = rest_bits[node] ? LEAF_INDEX : {BW{1'b0}};
+          wire [PW-1:0] leaf = {{(PW - 1) {1'b0}}, rest_bits[node]} |
+              ({{(PW - BW) {1'b0}}, leaf_index} << SCV);
+          assign low_tree[(P+node-1)*PW+:PW]  = leaf;
+          assign high_tree[(P+node-1)*PW+:PW] = leaf;
+        end else begin : g_pad
+          assign low_tree[(P+node-1)*PW+:PW]  = {PW{1'b0}};
+          assign high_tree[(P+node-1)*PW+:PW] = {PW{1'b0}};
+        end
+      end
+
+      for (node = 1; node < P; node = node + 1) begin : g_pick_node
+        assign low_tree[(node-1)*PW+:PW] = pick_merge(
+            low_tree[(2*node-1)*PW+:PW], low_tree[2*node*PW+:PW]
+        );
+        assign high_tree[(node-1)*PW+:PW] = pick_merge(
+            high_tree[2*node*PW+:PW], high_tree[(2*node-1)*PW+:PW]
+        );
+      end
+
+      // The root ranks repeat the count tree
+      wire rank_unused = ^{low_tree[0+:SCV], high_tree[0+:SCV]};
+      assign low_bit  = low_tree[SCV+:SCV*BW];
+      assign high_bit = high_tree[SCV+:SCV*BW];
+    end else begin : g_no_pick
+      assign low_bit  = {BW{1'b0}};
+      assign high_bit = {BW{1'b0}};
+    end
+  endgenerate
+
+  // High cell i is distinct from the low ones when at least C + i + 1 bits are open
+  always @(*) begin : b_cells
+    integer item;
     word_cell_valid = {KV{1'b0}};
     word_cell_bit   = {KV * BW{1'b0}};
     for (item = 0; item < SC; item = item + 1) begin
-      word_cell_valid[item] = low_ok[item];
-      word_cell_bit[item*BW+:BW] = low_bit[item];
-      word_cell_valid[SC+item] = high_ok[item] && low_ok[LAST] && (high_bit[item] > low_bit[LAST]);
-      word_cell_bit[(SC+item)*BW+:BW] = high_bit[item];
+      word_cell_valid[item] = open_count[item];
+      word_cell_bit[item*BW+:BW] = low_bit[item*BW+:BW];
+      word_cell_valid[SC+item] = open_count[SC+item];
+      word_cell_bit[(SC+item)*BW+:BW] = high_bit[item*BW+:BW];
     end
-    word_many = |(rest_bits & ~low_taken & ~high_taken);
+    word_many = open_count[K];
   end
 
 endmodule
