@@ -375,6 +375,16 @@ state the proof must cover stays small. The other tasks take a shipped build's
      - ``hb_safe_chk``: a_req_one_hot, a_req_one_memory, a_req_after_gnt_low,
        a_req_held, a_commands_held, a_command_in_window, a_gnt_timeout_late,
        a_gnt_timeout_early
+   * - ``fv_bira_lane.tiny``
+     - one lane of 4 rows and 4 bits, one spare row and one spare column, no stages and
+       read latency 1 (a queue of 6 entries)
+     - the lane holds before the queue can overflow, the credits equal the queue depth less
+       the reads in flight, the word in the filter, the filter drop and the queue, a hold
+       only with a backlog, every accepted word is dropped or queued and every queued word
+       reaches the step once, a word leaves the queue only into stage 1 or once the lane is
+       unrepairable, and a dropped word has a cover for each failing bit
+     - ``hb_bira_lane_chk``: a_no_overflow, a_credit_sum, a_hold_backlog, a_word_once,
+       a_pop_to_step, a_drop_covered
 
 Each harness assumes what the neighbouring units guarantee, as listed here, besides the size
 limits of the table:
@@ -394,6 +404,9 @@ limits of the table:
 * ``fv_port``: the scheduler's power-on flag is low in reset.
 * ``fv_safe``: the scheduler grants a raised claim once, and a lane sets its window in the
   cycle after it saw the grant high over the request and keeps it until the request falls.
+* ``fv_bira_lane``: a read reaches the compare a fixed number of cycles after it issues, a
+  pass starts with no read in flight, the repair table holds still after the first cycle,
+  and a failing read has a failing bit.
 
 The count proofs of the fuse controller need facts about the load walk that the solver did
 not find on the large table within several minutes, so the harness states them as lemmas and
@@ -530,6 +543,22 @@ copy. Every run below ended FAIL with a counterexample on the property named.
    * - ``fv_fuse.small``
      - BAD steps by 2
      - BAD at most USED
+   * - ``fv_bira_lane.tiny``
+     - a clear gives the lane one credit more than the queue depth
+     - the credit sum
+   * - ``fv_bira_lane.tiny``
+     - the filter ignores the "more" flag of a word
+     - a dropped word has a cover for each failing bit
+   * - ``fv_bira_lane.tiny``
+     - the queue also pops while stage 2 holds a step
+     - a word leaves the queue only into stage 1
+   * - ``fv_bira_lane.tiny``
+     - the filter takes any stored cell of the word's row as the word's cell
+     - a dropped word has a cover for each failing bit
+
+The pop fault of ``fv_bira_lane`` first proved, because the harness counted every pop as a
+word taken by the step. We added the rule that a word leaves the queue only into stage 1,
+in the harness and as a_pop_to_step in the checker, and the fault now fails on it.
 
 Two of these faults say more about the property than about the design. Moving the skip
 of ``fv_safe`` one cycle early still proves, because the specification allows the request

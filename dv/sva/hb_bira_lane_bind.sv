@@ -29,6 +29,7 @@ bind hb_bira_lane hb_bira_lane_chk #(
     .filter_drop(filter_drop),
     .bira_drop_q(bira_drop_q),
     .queue_pop(queue_pop),
+    .step_go(step_go),
     .queue_count_q(queue_count_q),
     .bira_credit_q(bira_credit_q),
     .step_s2_q(step_s2_q),

@@ -18,6 +18,7 @@ module hb_bira_lane_chk (
     filter_drop,
     bira_drop_q,
     queue_pop,
+    step_go,
     queue_count_q,
     bira_credit_q,
     step_s2_q,
@@ -68,6 +69,7 @@ module hb_bira_lane_chk (
   input wire filter_drop;
   input wire bira_drop_q;
   input wire queue_pop;
+  input wire step_go;
   input wire [CRW-1:0] queue_count_q;
   input wire [CRW-1:0] bira_credit_q;
   input wire step_s2_q;
@@ -205,7 +207,8 @@ module hb_bira_lane_chk (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) in_flight <= '0;
     else if (!live) in_flight <= '0;
-    else in_flight <= in_flight + lane_read_p - lane_credit_clean - lane_credit_drop - lane_cmp_fail_s1;
+    else
+      in_flight <= in_flight + lane_read_p - lane_credit_clean - lane_credit_drop - lane_cmp_fail_s1;
   end
 
   // Every credit is a read in flight, a word in the filter or a queue entry, so the queue
@@ -240,10 +243,14 @@ module hb_bira_lane_chk (
   a_pop_head :
   assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_count_q != '0);
 
+  // A word leaves the queue only into stage 1, unless the lane is already unrepairable
+  a_pop_to_step :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> step_go || bira_unrep);
+
   // A dropped word has a cover for each failing bit
-  logic [DW-1:0] word_bits;
+  logic [ DW-1:0] word_bits;
   logic [RAW-1:0] word_row;
-  logic [DW-1:0] word_open;
+  logic [ DW-1:0] word_open;
 
   always_ff @(posedge clk) begin
     if (bira_accept_s1) begin
@@ -257,14 +264,15 @@ module hb_bira_lane_chk (
       logic under_old;
       logic covered;
       under_old = 1'b0;
-      covered = 1'b0;
+      covered   = 1'b0;
       for (int spare = SR; spare < S; spare++) begin
         if (tab_valid[spare] && tab_target[spare*TW+:TW] == TW'(data_bit)) under_old = 1'b1;
         if (bira_new_valid[spare] && bira_new_target[spare*TW+:TW] == TW'(data_bit)) covered = 1'b1;
       end
       if (!under_old) begin
         for (int spare = 0; spare < SR; spare++) begin
-          if (bira_new_valid[spare] && bira_new_target[spare*TW+:TW] == TW'(word_row)) covered = 1'b1;
+          if (bira_new_valid[spare] && bira_new_target[spare*TW+:TW] == TW'(word_row))
+            covered = 1'b1;
         end
         for (int entry = 0; entry < E; entry++) begin
           if (bira_store_valid[entry] && bira_store_row[entry*TW+:TW] == TW'(word_row) &&

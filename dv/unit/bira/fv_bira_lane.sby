@@ -12,12 +12,6 @@ abc pdr
 
 [script]
 read_slang -I . hb_bira_word.v hb_bira_lane.v fv_bira_lane.sv --top fv_bira_lane
-# The asynchronous resets become synchronous before any registers are merged, because the
-# later conversion fails on merged ones
-hierarchy -top fv_bira_lane
-proc
-flatten
-async2sync
 prep -top fv_bira_lane
 
 [files]

@@ -90,6 +90,11 @@ module fv_bira_lane (
       .bira_store_bit(bira_store_bit)
   );
 
+  // Reset in the first step, free after it
+  reg fv_first = 1'b1;
+  always @(posedge clk) fv_first <= 1'b0;
+  always @(*) if (fv_first) assume (!rst_n);
+
   // Environment: a pass starts with nothing in flight, the table holds still, and a
   // failing read has a failing bit
   reg started_q;
@@ -145,7 +150,7 @@ module fv_bira_lane (
   end
 
   // The failing bits of the word in the filter, and the cover of each
-  reg [DW-1:0] word_bits_q;
+  reg [ DW-1:0] word_bits_q;
   reg [RAW-1:0] word_row_q;
   always @(posedge clk) begin
     if (dut.bira_accept_s1) begin
@@ -163,7 +168,7 @@ module fv_bira_lane (
   always @(*) begin
     for (data_bit = 0; data_bit < DW; data_bit = data_bit + 1) begin
       under_old = 1'b0;
-      covered = 1'b0;
+      covered   = 1'b0;
       for (spare = SR; spare < S; spare = spare + 1) begin
         if (tab_valid[spare] && tab_target[spare*TW+:TW] == data_bit) under_old = 1'b1;
         if (bira_new_valid[spare] && bira_new_target[spare*TW+:TW] == data_bit) covered = 1'b1;
@@ -192,6 +197,7 @@ module fv_bira_lane (
       // Each word is dropped or queued, and each queued word reaches the step once
       assert (!dut.bira_valid_s2 || (dut.filter_push != dut.filter_drop));
       assert (accepted_q == dropped_q + taken_q + dut.bira_valid_s2 + dut.queue_count_q);
+      assert (!dut.queue_pop || dut.step_go || bira_unrep);
       assert (!dut.filter_drop || bira_unrep || word_open == {DW{1'b0}});
     end
   end
