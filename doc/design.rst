@@ -631,9 +631,6 @@ row, its usable spare rows, the open old-column hits, up to 2C cells and the fla
 build has no columns, so its entries hold the row alone.
 
 The queue is a shift register whose head is register 0, so the step reads a plain register.
-A separate flag register says that the head holds a word. It is loaded from the next count,
-because every term of stage 1 reads it and a compare of the count would sit on all of
-them.
 Its depth is the lane's credit loop, 5 + 2 STAGES + L entries: the issue register, the port
 stages both ways, the read latency, the compare register, the word register and the
 registered filter drop. Each read takes a credit when it issues and gives it back on a clean
@@ -643,6 +640,10 @@ exactly as it does for log credits, so the held operation is the next one to iss
 this lane waits. A run whose fails all pass the filter at one per cycle never runs out,
 because every credit comes back within the loop, so only a backlog in the queue can hold the
 lane.
+
+A separate flag register says that the head holds a word. It is loaded from the next count,
+because every term of stage 1 reads it and a compare of the count would sit on all of
+them.
 
 Update step
 ~~~~~~~~~~~
@@ -726,10 +727,10 @@ re-check, and the scheduler's settle wait reads it, so the results are final whe
 The bound checker ``hb_bira_lane_chk`` counts the credits against the reads in flight, the
 word in the filter, the filter drop and the queue, asserts that the lane only holds with a
 backlog, that every accepted word is dropped with a cover for each failing bit or reaches the
-step once, and that the steps of a pass stay within the bound. The formal task
-``fv_bira_lane`` proves the same properties of one lane with one spare row, one spare column
-and a 4-bit memory without a bound, and also that a word leaves the queue only into stage 1
-or once the lane is unrepairable. Note that every function of the unit is declared
+step once, that a word leaves the queue only into stage 1 or once the lane is unrepairable,
+and that the steps of a pass stay within the bound. The formal task ``fv_bira_lane`` proves
+the same properties, apart from the step bound, on one lane with one spare row, one spare
+column and a 4-bit memory, without a bound on the depth. Note that every function of the unit is declared
 automatic. The proof flow treats the variables of a static function as one signal for all
 its calls, which shorted the calls of the count function to each other and to the queue
 registers.
