@@ -130,6 +130,10 @@ counts.
      - the last depth+1 reads of March C- fail, so the last read of the last element meets a full log: one stop before that read, and every entry after one free
    * - ``log_watchdog``
      - stops of 3 to 7 times a WDOG of 100 cycles, with no ERR.WDOG and every entry equal to the model's
+   * - ``ar1_clean_cycles``
+     - AR-1: March C- with ``BIRA_EN``, and with ``REPAIR_EN`` as well, and no fail on the deepest memory and on the smallest one with L = 2 and two stages, against 10N+64 from the START write, with the same cycles from ``own_req`` to ``irq`` and from the first to the last access as the run without ``BIRA_EN`` (see Cycle cost of analysis)
+   * - ``ar5_fail_cycles``
+     - AR-5: a hammered stuck cell, a stuck bitline, two dead rows and a fail on every read on one memory, each with ``BIRA_EN`` and again with ``REPAIR_EN``: every pass within the specification's bound of the run without ``BIRA_EN``, and the results, the table and every repair register against a replay on the model (see Cycle cost of analysis)
    * - ``log_empty``
      - a logged run with GROUP_EN 0 and one with MEM_EN 0, right after a run of several memories without LOG_EN: each ends at once with DONE and PASS, no request and an empty log
    * - ``log_repair``
@@ -2050,6 +2054,78 @@ All 32 memories of that test are now repaired. The misses that remain need a cov
 avoids a faulty spare from the start, which takes a test of the spare rows and columns before
 they are given out. The small build has a single spare row, so a faulty one leaves the
 exhaustive allocator no other choice either, and the two agree on every small-build map.
+
+Cycle cost of analysis
+~~~~~~~~~~~~~~~~~~~~~~
+
+Analysis must cost nothing on a run without fails, and on a run with fails at most one
+cycle per step that changes the analysis state, with at most 2RC + 2RC + R + C + 1 such steps in
+a pass (21 on the large build, 2 on the small). ``ar1_clean_cycles`` and ``ar5_fail_cycles``
+run one memory with its master quiet and its grant at once, first without ``BIRA_EN`` and
+then with it, each with blank fuses loaded by ``CMD.REPAIR_APPLY``. The START write crosses
+from ``pclk`` with a latency that varies by a cycle or two, so runs are compared from the
+rise of ``own_req``. Passes are told apart by their access count, which the model gives for
+the program, and a pass costs the cycles from its first to its last access at the memory.
+The test prints one ``AR1`` or ``AR5`` line per run with every figure as ``name=value``.
+
+The fault cases are placed on physical cells once the table has been broadcast:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - program
+     - faults
+   * - ``hammer``
+     - wordline disturb with ``PARAM[2]`` reads a word (32, or 24 on 8,192 words)
+     - one cell stuck at 1, so each hammered read of its word fails
+   * - ``bitline``
+     - March C-
+     - every cell of one bitline stuck at 0
+   * - ``rows``
+     - March C-
+     - every word of two wordlines with its even bits stuck at 0 and its odd bits at 1
+   * - ``every``
+     - March C-
+     - bits 0 and 1 of every word stuck at 0 and 1
+
+The repair results of every run with ``BIRA_EN`` are replayed on the model as in the repair
+tests, and with ``REPAIR_EN`` the March C- cases are also judged by the model's exhaustive
+allocator. STATUS, ERR, ``MEM_FAIL``, ``MEM_UNREP``, ``MEM_REPAIRED``, ``MEM_STAT``, the number of
+accesses, the REPAIR window and the repair register of every memory must all agree, so a fail
+that the analysis lost or took twice shows up here.
+
+The table gives the figures of the current step, which takes no extra cycle inside a pass.
+It adds 9 cycles after the last access of a clean run with ``BIRA_EN``, so AR-1 fails on
+both builds and both tests are listed in ``dv/known_issues.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build, memory
+     - case
+     - extra cycles in each pass (bound)
+     - last access to the broadcast or ``irq``, with and without ``BIRA_EN``
+   * - large, 8,192 words
+     - clean
+     - 0 (0)
+     - 22 and 13
+   * - large, 128 words, L = 2, two stages
+     - clean
+     - 0 (0)
+     - 22 and 13
+   * - small, 8,192 and 2,048 words
+     - clean
+     - 0 (0)
+     - 22 and 13
+   * - large, 1,024 and 8,192 words
+     - every fault case
+     - 0 (21)
+     - 29 to 31 and 12 to 13
+   * - small, 1,000 and 8,192 words
+     - every fault case
+     - 0 (2)
+     - 26 to 27 and 12 to 13
 
 Static neighborhood pattern test
 --------------------------------
