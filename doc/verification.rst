@@ -134,6 +134,18 @@ counts.
      - AR-1: March C- with ``BIRA_EN``, and with ``REPAIR_EN`` as well, and no fail on the deepest memory and on the smallest one with L = 2 and two stages, against 10N+64 from the START write, with the same cycles from ``own_req`` to ``irq`` and from the first to the last access as the run without ``BIRA_EN`` (see Cycle cost of analysis)
    * - ``ar5_fail_cycles``
      - AR-5: a hammered stuck cell, a stuck bitline, two dead rows and a fail on every read on one memory, each with ``BIRA_EN`` and again with ``REPAIR_EN``: every pass within the specification's bound of the run without ``BIRA_EN``, and the results, the table and every repair register against a replay on the model (see Cycle cost of analysis)
+   * - ``spare_traffic``
+     - AR-2: a run with ``BIRA_EN`` and ``REPAIR_EN`` after ``ready`` on one memory with a stuck cell while every other master keeps its traffic: their data and modes, and at every ``rep_update`` each memory outside its window gets exactly its table entries
+   * - ``spare_maps``
+     - AR-3: a dead wordline whose spare column cells fail too, a stuck bitline that reaches into the spare rows, and a spare row that fails only under the bit of a column that the cover needs, each against the complete search under the spare rules, with a clean March C- on the chosen repair
+   * - ``spare_resets``
+     - AR-4: ``rst_n`` alone during each image with ``por_en`` high and fused records, then the REPAIR window and every repair register equal to the fused table after ``ready``
+   * - ``spare_faulty``
+     - spare row 0 and spare column 0 failing at more positions than they record, on a memory whose row and bitline faults then need the other spares, and spare row 1 tested on row 1 next to a fused spare row 0 on row 0
+   * - ``spare_abort``
+     - CMD.ABORT through the TAP during each image: ABORTED, ``MEM_DONE`` clear, the table in the memory when its request falls and in every memory afterwards
+   * - ``spare_por``
+     - power-on with ``por_repair_en``, on a clean set and with a faulty spare row, every memory replayed through its spare test and passes, and the time to ``ready`` printed as a ``SPARE_POR`` line
    * - ``log_empty``
      - a logged run with GROUP_EN 0 and one with MEM_EN 0, right after a run of several memories without LOG_EN: each ends at once with DONE and PASS, no request and an empty log
    * - ``log_repair``
@@ -2126,6 +2138,20 @@ both builds and both tests are listed in ``dv/known_issues.txt``.
      - every fault case
      - 0 (2)
      - 26 to 27 and 12 to 13
+
+Spare test
+~~~~~~~~~~
+
+The spare tests replay each memory of a session in the same way as the repair tests, with
+the spare test in front. From the memory's table entries the testbench computes the test
+targets and both images, and the memory's repair register must take exactly those values,
+then its table entries again, before pass 1. Each image's pass is run on a copy of the
+memory, and its fails give the expected records by the rules of the specification, which
+``SPARE[i][s]`` must show for every memory. Every cover that the block broadcasts must keep
+the old entries, cover the pass's fail cells and hide each recorded position of a new
+spare. The testbench's own complete search under these rules decides whether a memory may be
+reported unrepairable. The expected values here do not come from the design branches, which
+were not yet available, so these tests fail until the design has a spare test.
 
 Static neighborhood pattern test
 --------------------------------
