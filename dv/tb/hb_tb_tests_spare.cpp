@@ -827,23 +827,29 @@ HB_TB_TEST(spare_resets) {
   int count = (images & 1) + ((images >> 1) & 1);
   if (!env.check(count > 0, "mem %d has no free spare, so no image to reset in", mem)) return;
 
-  for (int image = 1; image <= count; image++) {
+  int first = static_cast<int>(env.plusarg_int("image", 1));
+  int last = static_cast<int>(env.plusarg_int("image", count));
+  if (!env.check(first >= 1 && last <= count, "+image=%d: mem %d has %d images", last, mem, count))
+    return;
+
+  // The reset in one image leads into the power-on sequence, which the next image starts from
+  if (!env.power_up(true)) return;
+  for (int image = first; image <= last; image++) {
     char label[64];
     std::snprintf(label, sizeof label, "reset in image %d", image);
-    if (!env.power_up(true)) return;
     quiet(env, mem);
-    check_table(env, expected, "after the first power-on");
+    check_table(env, expected, "before the run");
     hb_run_cfg run_cfg = march_cfg(env, 1u << env.mems[mem].group, 1u << mem);
     run_cfg.bira_en = true;
     run_cfg.repair_en = true;
     size_t mark = env.srams[mem]->update_values.size();
     if (!start_run(env, run_cfg, false)) {
       env.error("%s: CMD.START refused", label);
-      continue;
+      return;
     }
     if (!wait_image(env, mem, expected[mem], mark, image, session_bound(env, run_cfg))) {
       env.error("%s: mem %d never got image %d", label, mem, image);
-      continue;
+      return;
     }
 
     // Into the image's pass, then rst_n alone
@@ -853,9 +859,12 @@ HB_TB_TEST(spare_resets) {
     env.set_rst_n(true);
     if (!env.wait_ready(env.por_cycle_bound() * 3)) {
       env.error("%s: ready did not rise after the reset", label);
-      continue;
+      return;
     }
     check_table(env, expected, label);
+
+    // rst_n clears every record, and a power-on without analysis tests no spare
+    check_records(env, std::vector<records>(env.nmem, records(spare_count(env))), label);
   }
 }
 
@@ -973,7 +982,9 @@ HB_TB_TEST(spare_abort) {
 HB_TB_TEST(spare_por) {
   env.watchdog_cycles = 200000000;
   int mem = directed_mem(env);
-  for (int faulty = 0; faulty < 2; faulty++) {
+  int first = static_cast<int>(env.plusarg_int("faulty", 0));
+  int last = static_cast<int>(env.plusarg_int("faulty", 1));
+  for (int faulty = first; faulty <= last; faulty++) {
     const char* label = faulty ? "power-on, faulty spare" : "power-on, clean";
     clear_faults(env);
     env.fuse->blank();
@@ -994,6 +1005,7 @@ HB_TB_TEST(spare_por) {
     session_replay replay(env, HB_ALG_MARCHCM);
     table empty(env.nmem, entries(spare_count(env)));
     table expected = empty;
+    std::vector<records> recs(env.nmem, records(spare_count(env)));
     bool pass = true;
     for (int i = 0; i < env.nmem; i++) {
       const hb_mem_model* snapshot = env.srams[i]->snapshot();
@@ -1001,6 +1013,7 @@ HB_TB_TEST(spare_por) {
       outcome out = replay.replay(i, *snapshot, empty[i], marks[i], true, true, label);
       if (!out.judged) continue;
       expected[i] = out.final_entries;
+      recs[i] = out.recs;
       pass &= (!out.fail || out.repaired) && !out.unrep;
       bool small = env.build.spare_cols == 0;
       if (i == mem && faulty)
@@ -1012,5 +1025,6 @@ HB_TB_TEST(spare_por) {
     env.check(!!env.top->ready_pass == pass, "%s: ready_pass %d, %d expected", label,
               env.top->ready_pass, pass);
     check_table(env, expected, label);
+    check_records(env, recs, label);
   }
 }
