@@ -164,6 +164,13 @@ diagnosis log (``tb_log``, ``tb_log_large``). Each computes its expected values 
 specification, prints one "N passed, M failed" line and starts its design under test from a
 random state.
 
+``tb_lane``, ``tb_lane_npsf`` and ``tb_safe_lane`` share one include,
+``dv/unit/lane/tb_lane_env.svh``. It holds the check counters, the memory model (a cell array
+behind the pin scramble, bit layout and twist, with the stuck-at cell, the static NPSF and
+the neighborhood record) and the sequencer stand-in that broadcasts an element and waits at
+the barrier. ``tb_safe_lane`` uses the model with one row per word and no scramble, so its
+memory is indexed by the pin address.
+
 ``tb_sched`` drives the scheduler with behavioral models of the sequencer, the lanes, the
 memory owners, the fuse controller, the repair chain and the spare allocator. In a run with
 analysis each memory follows a script: it fails its first k passes, and the allocator finds
@@ -284,9 +291,10 @@ afterwards unless the task says otherwise, and every input is free apart from th
 assumptions below.
 
 Every proof is unbounded. Most tasks use the property-directed reachability engine of ABC
-(``abc pdr``), and ``fv_fuse.large_counts`` uses 4-induction with Yices. No task is a
-bounded model check, so no task has a depth. The response times of the table ("within 3
-edges") are bounds proved for every trace, not proof depths.
+(``abc pdr``). ``fv_fuse.large_counts`` uses 4-induction with Yices, and the two
+``fv_rchain`` tasks and ``fv_fuse.small_due`` and ``fv_fuse.large_due`` use 3-induction with
+Yices. No task is a bounded model check, so no task has a depth. The response times of the
+table ("within 3 edges") are bounds proved for every trace, not proof depths.
 
 The target runs the tasks of ``FORMAL_TASKS`` as parallel make jobs (``FORMAL_PARALLEL``,
 8 by default), each under a time-out of ``FORMAL_TIMEOUT`` seconds (900). It prints one
@@ -299,6 +307,9 @@ running on it. With ``FORMAL_PARALLEL=2`` it took 521 s, and one task at a time 
 483 s, of which ``fv_fuse.small`` took 186 s and ``fv_fuse.large`` 172 s. Every other task
 took under a minute. With eight jobs in parallel the target should therefore take about as
 long as ``fv_fuse.small``, near 3 minutes, but a run on eight idle cores was not made.
+With the wait and chain count tasks added, the whole target took 291 s with
+``FORMAL_PARALLEL=3`` on the loaded machine (196 CPU seconds). The four induction tasks
+take 1 to 7 CPU seconds each.
 
 The tasks called ``tiny`` replace the build's memory table by a short table in the job file
 (the ``[file hb_cfg.vh]`` section), so the unit elaborates with two memories and every
@@ -331,11 +342,22 @@ state the proof must cover stays small. The other tasks take a shipped build's
      - large build
      - USED at most the record count, BAD at most USED
      - ``hb_fuse_chk``: STATUS_USED, STATUS_BAD
-   * - ``fv_rchain.small``, ``fv_rchain.large``
+   * - ``fv_fuse.small_due``, ``fv_fuse.large_due``
      - small and large builds
+     - a bit that is due (the controller holds a 1 bit of the record it has not pulsed)
+       waits at most 256 cycles after its first for a low ``fuse_busy``, and the wait ends
+       with its pulse, or with ERR.FUSE exactly when ``fuse_busy`` was still high 256 cycles
+       after the bit fell due
+     - ``hb_fuse_chk``: DUE_TIMEOUT, DUE_ENDS
+   * - ``fv_rchain.small``, ``fv_rchain.large``
+     - small and large builds (sum(LEN) 64 and 904)
      - at most one of ``rep_shift``, ``rep_update`` and ``rep_capture``, controls only
-       while busy, serial data only with a shift, busy low with the done pulse
-     - ``hb_rchain_chk``: CONTROLS_ONEHOT, CONTROLS_BUSY, SDI_WITH_SHIFT, DONE_IDLE
+       while busy, serial data only with a shift, busy low with the done pulse, exactly
+       sum(LEN) shifts before ``rep_update``, ``rep_capture`` in the cycle after it, exactly
+       sum(LEN) shifts again before the done pulse, and busy for at most 2 sum(LEN)+16
+       cycles from the start
+     - ``hb_rchain_chk``: CONTROLS_ONEHOT, CONTROLS_BUSY, SDI_WITH_SHIFT, DONE_IDLE,
+       UPDATE_AFTER_SHIFT, CAPTURE_AFTER_UPDATE, DONE_COUNTS, DONE_IN_TIME, BUSY_IN_TIME
    * - ``fv_log.tiny``
      - 2 memories (3 and 5 bits wide), 4 log entries
      - a record taken under a credit is written exactly once (a write for every accepted
@@ -421,11 +443,45 @@ internal registers and have no checker rule. With them 4-induction closes the la
 in under a minute, and the table rules of the large build are proved by
 ``fv_fuse.large`` on their own.
 
-Some rules of the bound checkers have no proof yet. The repair chain's shift counts and
-cycle bound (DONE_COUNTS, DONE_IN_TIME) did not close in several minutes at the small size,
-because the walk counts memories, spares and bit positions rather than shifts. The wait
-for a low ``fuse_busy`` before a pulse, the in-field release bound (a_release_bound) and
-the LOG_WAIT timing are checked in simulation only.
+The repair chain's counts did not close by themselves in several minutes at the small size,
+because the walk counts memories, spares and bit positions rather than shifts. The harness
+therefore computes how many chain bits the walk has passed from its memory, spare and
+position registers and the memory table, and states for every phase where the pin counts
+and the cycle count stand against that number. In the first shift, for example, the shifts
+seen at the pins are the bits walked less the one or two still in the two register stages,
+and the cycle count is the bits walked plus one. With these lemmas the whole harness is
+3-inductive, and the large build's 904-bit chain closes in a few seconds. The scheduler
+is assumed to start a broadcast only while the chain is idle (START_IDLE).
+
+The wait before a pulse closes the same way with one lemma: while the controller is in its
+bit state, its own wait count equals the number of cycles the bit has been due. Because the
+rule needs nothing from the table, the large build proves it as quickly as the small one.
+
+The LOG_WAIT timing is checked in simulation only.
+
+The in-field release bound (a_release_bound) has a harness but no proof yet. ``fv_release``
+joins ``hb_safe``, ``hb_seq`` and the lane of one memory of 64 words, the smallest depth
+the block takes, as 16 rows of 4 columns at read latency 2 with two stages each way. At
+that size the bound is 2N+64 = 192 cycles. A full restore took 2N+23 cycles at 8,192
+words, so a restore at three slots per word would most likely break it. The owner's grant,
+the read data, the SAFE registers (period below 4, SAFE_GNT_TO below 16) and the grant of
+the claim are free, apart from these assumptions:
+
+* the scheduler grants a raised claim once, only while the sequencer is idle, and while the
+  manager holds the engine it passes on the manager's memory and transparent March C-;
+* the program store returns any value on its read ports, which only widens the proof,
+  because in-field tests run from the ROM.
+
+A bounded search on a copy of the harness reached a release cut inside element 1 whose
+restore completed (step 94), so the assumptions leave the release reachable. ``abc pdr``
+had not closed the task after 7 minutes, nor a copy with an 8-word memory after
+3 minutes, and a bounded check of the 8-word copy reached 97 steps in 150 s, too few for a
+release late in the test. The bound depends on how far the cut test had walked, because
+the restore runs over up to N addresses, so a proof will most likely need lemmas that
+relate the restore's position to the cycles spent, as the repair chain's do. The task
+``fv_release.rlat2`` is therefore in ``FORMAL_OPEN_TASKS``. ``make formal`` leaves it out,
+and ``make formal-fv_release.rlat2`` runs it alone and fails while it stays undecided. The
+bound is checked in simulation by ``hb_safe_chk`` and ``safe_targets_*``.
 
 Every new property was shown able to fail. For each, one line of the RTL was changed in a
 copy of the tree under ``build/faults``, never in the project, and the task was run on the
@@ -546,6 +602,40 @@ copy. Every run below ended FAIL with a counterexample on the property named.
    * - ``fv_fuse.small``
      - BAD steps by 2
      - BAD at most USED
+   * - ``fv_fuse.small_due``
+     - the wait before a pulse times out one cycle later
+     - a due bit waits at most 256 cycles
+   * - ``fv_fuse.small_due``
+     - the wait before a pulse times out one cycle earlier
+     - the wait ends with its pulse or with ERR.FUSE at the time-out
+   * - ``fv_fuse.small_due``
+     - the wait before a pulse never times out
+     - a due bit waits at most 256 cycles
+   * - ``fv_fuse.small_due``
+     - the wait count is not cleared when the next bit is taken after a pulse
+     - the wait ends with its pulse or with ERR.FUSE at the time-out
+   * - ``fv_rchain.small``
+     - every row field is one bit short
+     - exactly sum(LEN) shifts before ``rep_update``
+   * - ``fv_rchain.small``
+     - the update state goes straight to the second shift
+     - ``rep_capture`` in the cycle after ``rep_update``
+   * - ``fv_rchain.small``
+     - the second shift starts at bit 1 of the first field
+     - exactly sum(LEN) shifts before the done pulse
+   * - ``fv_rchain.small``
+     - the drain counter never advances
+     - busy for at most 2 sum(LEN)+16 cycles
+
+In the induction tasks themselves these faults end undecided (UNKNOWN), because the base
+case of 3 steps is too short to reach them and the induction step then fails on a lemma.
+``make formal`` counts that as a failure. To see the property itself fail, each fault was
+also run as a bounded check on a copy of the harness without its lemmas, and each ended
+FAIL with a counterexample from reset on the property named. For the repair chain this
+took a depth of 140 to 150 steps on the small build. For the fuse wait the copy also
+shortened ``HB_FUSE_PGM_TIMEOUT`` to 16 in ``hb_defs.vh``, which the controller and the
+harness both take, so that a depth of 60 reaches the time-out, and the same copy without a
+fault passed that depth.
 
 Two of these faults say more about the property than about the design. Moving the skip
 of ``fv_safe`` one cycle early still proves, because the specification allows the request
@@ -588,6 +678,60 @@ the same way. Written as an immediate assertion in a copy of the harness, with t
 harness's own done assertion taken out, it failed on the sender from before the fix and
 was proved on the fixed one, in ``resets`` and in ``hold``.
 
+Gate-level runs
+---------------
+
+``make pnr`` runs the synthesized netlist of each laid-out build (small and large8) in the
+simulator with the PDK's cell models. The same runs are the target ``make gate-<build>``,
+which needs only the synthesis step, so they can be repeated without a layout. Each
+result line is added to ``build/pnr/<build>/summary.txt``.
+
+One top-level test of the C++ testbench runs on each netlist: ``regs_reset_small`` on the
+small build, and on large8 the test of ``regs_reset_large`` with that line's seed, built
+against the large8 memory table (``dv/tb/hb_cfg_large8.h``, selected by
+``HB_BUILD_LARGE8``). The testbench checks the table against its own facts of each build,
+which for large8 are 8 memories, 4 groups, 2 spare rows, 2 spare columns and 32 log
+entries.
+
+``dv/gate/hb_gate_xreset_tb.sv`` then takes the netlist out of reset from an unknown state,
+four-state and without timing. It holds every input idle, ties the memories, repair ports
+and fuse macro to zero, and checks that every control output (``tdo_en``, ``pready``,
+``pslverr``, ``ready``, ``ready_pass``, ``irq``, ``alarm``, ``rep_shift``, ``rep_update``,
+``rep_capture``, ``fuse_rd``, ``fuse_pgm``, ``mem_ce``, ``mem_we``, ``own_req`` and
+``own_intact``) is known on every cycle from the fourth cycle of reset on. It runs twice:
+
+* with ``por_en`` low, for 200 cycles after the release;
+* with ``+por_en``, which drives ``por_en`` high, until ``ready`` rises and for 200 cycles
+  after. The power-on sequence must read the fuses, pulse ``rep_update`` once, run its
+  self-test on the memories and raise ``ready`` within a limit worked out from the memory
+  table (10N+64+320 cycles for the deepest memory of each group, four cycles per fuse word,
+  the broadcast and 1,024 cycles more). The limit only catches a hang. Because every memory
+  reads zero, the self-test fails and ``ready_pass`` ends low, which the run reports but does
+  not check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - small
+     - large8
+   * - top-level test on the netlist
+     - ``regs_reset_small`` passes
+     - ``regs_reset`` (seed amber) passes
+   * - reset from X, ``por_en`` low
+     - 46 control outputs known from cycle 4 to 215
+     - 46 control outputs known from cycle 4 to 215
+   * - reset from X, ``por_en`` high
+     - 46 known from cycle 4 to 82,323, ``ready`` 82,107 cycles after the release (limit
+       83,600)
+     - 46 known from cycle 4 to 154,193, ``ready`` 153,977 cycles after the release (limit
+       156,644)
+
+These figures were taken on netlists of the present RTL from the synthesis step alone
+(``make gate-small`` and ``make gate-large8``), with no layout. The RTL of both builds
+reaches ``ready`` on the same cycles in the same testbench. The routed netlists are not
+simulated.
+
 Coverage
 --------
 
@@ -595,11 +739,18 @@ Coverage
 simulator counts neither. The runner builds the tests named in ``dv/coverage/tests.txt``
 with Verilator's line and cover property counters (``run_tests.py --coverage``), runs them
 on eight workers and keeps one ``coverage.dat`` per test. ``dv/coverage/report.py`` then
-merges the files with ``verilator_coverage``, writes annotated sources to
-``build/coverage/annotated`` and prints the figures of every RTL file and of the whole RTL.
-The target fails below 90% of the lines or of the branches, when a cover property of the
-bound checkers is never reached, when a test fails or writes no data, and when an
-exclusion no longer matches the source.
+merges the files with ``verilator_coverage``, writes annotated sources and prints the
+figures of every RTL file and of the whole RTL. The figures are kept per memory table, because the two tables elaborate different RTL
+(spare columns and four power groups only in the large one). A test counts toward the
+small figures or the large ones: a top-level test by its build, large8 with the large
+build, and a unit test by the table its file list includes. The runner writes that name
+into a ``configuration`` file beside each ``coverage.dat``, and the report merges and
+annotates each configuration on its own (``build/coverage/small/annotated`` and
+``build/coverage/large/annotated``) and prints one row per RTL file with both pairs of
+figures.
+The target fails when either configuration is below 90% of its lines or of its branches,
+when a cover property of the bound checkers is never reached in either, when a test fails
+or writes no data, and when an exclusion no longer matches the source.
 
 Verilator places a point on every statement block and case item and one on each arm of an
 ``if`` and of a ``?:``. We count a source line as covered when a point that spans it was hit
@@ -617,24 +768,29 @@ until the exclusion is updated. The only exclusions are the constant functions o
 ``hb_bira_alloc`` and ``hb_sched_pack``, which size parameters at elaboration, so no
 simulation runs their lines.
 
-The test set holds every top-level test of the small build and eleven unit tests. The
-small-build tests share one build and take seconds each under Verilator. The unit tests are
-those that reach what the small build cannot: ``tb_bira_lane``, ``tb_bira_alloc`` and
+The test set holds every top-level test of the small build, 45 top-level tests of the
+large8 build and thirteen unit tests. The top-level tests of each build share one build
+and take seconds to a few minutes each under Verilator. The large build's own top-level
+tests are left out, because its coverage build of 32 lanes did not finish within the
+runner's one-hour build limit on the shared machine. The large8 build has the same lanes,
+spares and groups with eight memories, and its coverage build took 150 to 195 s. Its
+tests are those of the small set that take the memories from the build's table. Eight
+repair tests name memories by their large-build numbers (up to 29), so on large8 they stop
+with an error before the first run and are listed in ``dv/known_issues.txt``. The unit
+tests are those that reach what the top-level tests do not: ``tb_bira_lane``, ``tb_bira_alloc`` and
 ``tb_bira_alloc_small`` for the spare columns and the allocator, ``tb_fuse``, ``tb_rchain``,
 ``tb_sched`` and ``tb_seq`` for the large configuration of their units, ``tb_tap`` for
-refused register accesses, and ``tb_safe``, ``tb_safe_large`` and ``tb_safe_lane`` for the
+refused register accesses, ``tb_safe``, ``tb_safe_large`` and ``tb_safe_lane`` for the
 in-field manager's alarms and grant faults on both builds and the lane's restore after a
-release. The large build's top-level tests are left out, because its coverage build of 32
-lanes did not finish within the runner's one-hour build limit on the shared machine, while
-the unit tests cover its spare columns and group packing.
+release, and ``tb_log`` and ``tb_log_large`` for the log behind the real lanes.
 
 Compiling the counted C++ takes most of the run, so the coverage builds use their own
 optimization. Everything is compiled with -O1, except the set-up code (constructors and the
 registration of every coverage point), which runs once and is compiled with -O0. That code
 sits in a few very large functions. With everything at -O2 the small top-level build took
 2,739 s on the loaded machine, most of it in two files of such functions, and with the
-split it took 417 s (251 CPU seconds). A unit test may also ask for -O0
-after its name in ``dv/coverage/tests.txt``. The seven that do run for about a second, and
+split it took 417 s (251 CPU seconds) there. A unit test may also ask for -O0
+after its name in ``dv/coverage/tests.txt``. The nine that do run for a few seconds, and
 -O0 roughly halves their builds (``tb_sched`` from 548 to 214 CPU seconds) while their runs
 stay within a few seconds. Optimization changes no counter, so the figures do not depend on
 it. ``tb_tap`` carries ``-fno-gate``, which turns off Verilator's gate pass. With the
@@ -642,8 +798,9 @@ counters that pass took 390 of the 415 s of its conversion, and without it the c
 takes 12 CPU seconds and the run gives the same points and counts (both checked on one
 seed). The runner prints a ``BUILT`` line with the wall and CPU seconds of every build.
 
-The in-field unit testbenches first ran under the simulator only, and three habits of theirs
-needed changing for Verilator 5.052. They are best avoided in every testbench:
+The in-field unit testbenches and ``tb_log`` first ran under the simulator only, and four
+habits of theirs needed changing for Verilator 5.052. They are best avoided in every
+testbench:
 
 - Two non-blocking assignments to one signal in the same time step, made from tasks that
   wait on the clock, were committed in the wrong order, so a word sent right after another
@@ -654,70 +811,130 @@ needed changing for Verilator 5.052. They are best avoided in every testbench:
 - A task inside a generate block cannot reach an instance of that block by name. The memory
   model of ``tb_safe_lane`` now keeps its own copy of the contents and counts the changed
   words itself.
+- A reset that is low from time zero has no falling edge, so under Verilator the
+  asynchronous resets act only at the first rising clock edge, and a monitor that samples
+  that edge sees the random start state. ``tb_log`` failed this way with "lane N access with
+  no element", because the chip enable of a lane without output stages comes straight from a
+  random address generator flop. The simulator starts from unknown values, and an unknown
+  chip enable is not an access there, so the test passed. The reset of ``tb_log`` now falls
+  at 1 ns, before the first clock edge, as in the top-level testbench.
 
-The figures below are those of the coverage step of the landing's ``.ci/run`` from a clean
-clone, which ran beside the other steps and took 814 s and 2,262 CPU seconds. The build and
-run times that follow are from an earlier run of the same set, which took 851 s and 2,430
-CPU seconds.
-The builds took 1,921 of those CPU seconds and the 86 runs 499. The longest builds are
-``tb_tap`` (334 CPU seconds, 823 s) and ``tb_bira_lane`` (315, 785 s). Before ``tb_tap``
-was given ``-fno-gate`` it took 583 CPU seconds and 1,365 s, and the same step with the old
-set of 54 tests and -O2 builds had taken 2,850 s on the same machine. With the in-field
-tests in the set, ``hb_safe`` rose from 64.5% to 99.2% of its lines and ``hb_safe_lane``
-from 50.8% to 99.2%.
+The figures below are those of one ``make coverage COVERAGE_JOBS=2`` from empty build
+folders, run on two workers because the machine was shared. It took 1,511 s and 2,964 CPU
+seconds: 1,386 in the 15 builds and 1,569 in the 133 runs, of which the 45 large8 runs took
+1,275. The large8 top-level build took 195 s (155 CPU seconds) and the small one 127 s
+(111). The longest runs are ``log_repair_large8`` (186 CPU seconds) and the two
+``fault_campaign_large8`` shards (about 135 each). On eight workers the step is bound by
+the longest build and the longest large8 runs that follow it rather than by the CPU total,
+but it was not timed there.
 
 .. list-table::
    :header-rows: 1
 
    * - file
-     - lines
-     - branches
+     - small lines
+     - small branches
+     - large lines
+     - large branches
    * - ``rtl/acc/hb_tap.v``
-     - 100 of 101 (99.0%)
-     - 77 of 82 (93.9%)
+     - 98 of 101 (97.0%)
+     - 75 of 82 (91.5%)
+     - 101 of 101 (100.0%)
+     - 79 of 82 (96.3%)
    * - ``rtl/acc/hb_xing_rx.v``
      - 27 of 27 (100.0%)
      - 23 of 24 (95.8%)
+     - 27 of 27 (100.0%)
+     - 23 of 24 (95.8%)
+   * - ``rtl/bira/hb_bira_alloc.v``
+     - 217 of 221 (98.2%)
+     - 75 of 80 (93.8%)
+     - 221 of 221 (100.0%)
+     - 80 of 80 (100.0%)
    * - ``rtl/bira/hb_bira_lane.v``
+     - 159 of 260 (61.2%)
+     - 23 of 78 (29.5%)
      - 269 of 269 (100.0%)
      - 77 of 78 (98.7%)
+   * - ``rtl/bira/hb_bira_word.v``
+     - 20 of 37 (54.1%)
+     - 0 of 10 (0.0%)
+     - 49 of 49 (100.0%)
+     - 16 of 16 (100.0%)
    * - ``rtl/hb_top.v``
      - 10 of 12 (83.3%)
      - 5 of 8 (62.5%)
+     - 10 of 12 (83.3%)
+     - 4 of 8 (50.0%)
    * - ``rtl/lane/hb_cmp_lane.v``
+     - 22 of 22 (100.0%)
+     - 7 of 8 (87.5%)
      - 22 of 22 (100.0%)
      - 7 of 8 (87.5%)
    * - ``rtl/lane/hb_safe_lane.v``
      - 129 of 130 (99.2%)
      - 71 of 72 (98.6%)
+     - 129 of 130 (99.2%)
+     - 71 of 72 (98.6%)
    * - ``rtl/repair/hb_fuse.v``
-     - 230 of 232 (99.1%)
-     - 63 of 64 (98.4%)
+     - 216 of 229 (94.3%)
+     - 59 of 62 (95.2%)
+     - 227 of 229 (99.1%)
+     - 61 of 62 (98.4%)
    * - ``rtl/repair/hb_rchain.v``
+     - 110 of 115 (95.7%)
+     - 28 of 29 (96.6%)
      - 113 of 115 (98.3%)
      - 28 of 29 (96.6%)
    * - ``rtl/safe/hb_safe.v``
      - 249 of 251 (99.2%)
      - 99 of 102 (97.1%)
+     - 249 of 251 (99.2%)
+     - 99 of 102 (97.1%)
    * - ``rtl/sched/hb_sched.v``
+     - 225 of 229 (98.3%)
+     - 89 of 92 (96.7%)
      - 228 of 229 (99.6%)
      - 91 of 92 (98.9%)
+   * - ``rtl/sched/hb_sched_pack.v``
+     - 55 of 55 (100.0%)
+     - 11 of 12 (91.7%)
+     - 55 of 55 (100.0%)
+     - 12 of 12 (100.0%)
+   * - ``rtl/seq/hb_seq.v``
+     - 282 of 289 (97.6%)
+     - 108 of 116 (93.1%)
+     - 289 of 289 (100.0%)
+     - 116 of 116 (100.0%)
    * - all RTL
-     - 2,590 of 2,601 (99.6%)
-     - 1,090 of 1,108 (98.4%)
+     - 2,418 of 2,577 (93.8%)
+     - 998 of 1,100 (90.7%)
+     - 2,588 of 2,598 (99.6%)
+     - 1,089 of 1,106 (98.5%)
 
-Files not listed are at 100% of both. The bound checkers hold three cover properties
-(``c_held_then_served`` and ``c_error_response`` in ``hb_apb_chk``, ``c_request_withdrawn``
-in ``hb_xing_chk``), and all three are reached. What stays uncovered is the ``default`` arm
-of the state machines of ``hb_fuse``, ``hb_rchain``, ``hb_sched`` and ``hb_safe_lane``,
-which no state encoding of theirs reaches, the ERR_INFO capture of a port error in
-``hb_top``, which only a test access in functional mode would raise, and a few arms of
-``if`` and ``?:``. These are Exit2-IR and some TMS choices of the TAP's next-state table,
-the saturation of the fail count in ``hb_cmp_lane`` and of a count sum in ``hb_bira_lane``,
-one return to idle in ``hb_xing_rx``, and in ``hb_safe`` the grant that finds SAFE_MASK
-cleared in its own cycle, the period counter's high half and its hold while the scheduler
-is not ready, and the saturation of the grant timeout and self-check wait counters. They
-stay in the count and are not excluded.
+Files not listed are at 100% of both in both configurations. The bound checkers hold three
+cover properties (``c_held_then_served`` and ``c_error_response`` in ``hb_apb_chk``,
+``c_request_withdrawn`` in ``hb_xing_chk``), and all three are reached in each
+configuration.
+
+Most of what the small configuration misses is the spare-column logic of ``hb_bira_lane``,
+``hb_bira_word`` and ``hb_bira_alloc``. Its statements are elaborated, but the small table
+has no spare column, so their loops never iterate and their arms are never taken. The rest
+is reached only by unit tests that include the large table, so it counts toward the large
+figures alone. Examples are the fuse busy time-out and the walk over a second spare in
+``hb_fuse``, the inner loop counters and an abort case of ``hb_seq``, an abort case of
+``hb_sched`` and the refused access of ``hb_tap``.
+
+In the large configuration what stays uncovered is the ``default`` arm of the state
+machines of ``hb_fuse``, ``hb_rchain``, ``hb_sched`` and ``hb_safe_lane``, which no state
+encoding of theirs reaches, the ERR_INFO capture of a port error in ``hb_top``, which only a
+test access in functional mode would raise, and a few arms of ``if`` and ``?:``. These are
+Exit2-IR and some TMS choices of the TAP's next-state table, the saturation of the fail
+count in ``hb_cmp_lane`` and of a count sum in ``hb_bira_lane``, one return to idle in
+``hb_xing_rx``, and in ``hb_safe`` the grant that finds SAFE_MASK cleared in its own cycle,
+the period counter's high half and its hold while the scheduler is not ready, and the
+saturation of the grant timeout and self-check wait counters. They stay in the count and
+are not excluded, and so does everything the small configuration cannot reach.
 
 Mutation table
 --------------
@@ -748,7 +965,7 @@ are taken by largest remainder:
      - 1
      - 1
    * - agen
-     - ``hb_agen.v``
+     - ``hb_agen.v``, ``hb_addr_map.v``, ``hb_addr_scramble.v``
      - 1
      - 0
      - 1
