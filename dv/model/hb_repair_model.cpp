@@ -288,6 +288,178 @@ bool hb_covered(const hb_spare_set& entries, const std::vector<bool>& is_new, in
   return top_row >= 0 && is_new[top_row];
 }
 
+// Spare test records
+
+uint32_t hb_spare_record::reg() const {
+  uint32_t mask = (1u << HB_SPARE_POS_W) - 1;
+  return (static_cast<uint32_t>(pos[0]) & mask) | (tested ? 1u << HB_SPARE_TESTED_BIT : 0) |
+         ((static_cast<uint32_t>(pos[1]) & mask) << HB_SPARE_POS1_LSB) |
+         ((static_cast<uint32_t>(count) & 3) << HB_SPARE_COUNT_LSB) | (more ? 1u << HB_SPARE_MORE_BIT : 0);
+}
+
+hb_spare_record hb_spare_record::from_reg(uint32_t value) {
+  uint32_t mask = (1u << HB_SPARE_POS_W) - 1;
+  hb_spare_record record;
+  record.pos[0] = static_cast<int>(value & mask);
+  record.tested = (value >> HB_SPARE_TESTED_BIT) & 1;
+  record.pos[1] = static_cast<int>((value >> HB_SPARE_POS1_LSB) & mask);
+  record.count = static_cast<int>((value >> HB_SPARE_COUNT_LSB) & 3);
+  record.more = (value >> HB_SPARE_MORE_BIT) & 1;
+  return record;
+}
+
+bool hb_spare_record::operator==(const hb_spare_record& other) const { return reg() == other.reg(); }
+
+std::string hb_record_text(const hb_spare_records& records, int spare_rows) {
+  std::string text;
+  for (int s = 0; s < static_cast<int>(records.size()); ++s) {
+    const hb_spare_record& record = records[s];
+    bool row = s < spare_rows;
+    std::string item = (row ? "R" : "C") + std::to_string(row ? s : s - spare_rows);
+    if (!record.tested) {
+      item += " untested";
+    } else if (record.clean()) {
+      item += " clean";
+    } else {
+      for (int k = 0; k < record.count; ++k) item += (row ? " b" : " r") + std::to_string(record.pos[k]);
+      if (record.more) item += " more";
+    }
+    text += (s ? ", " : "") + item;
+  }
+  return text;
+}
+
+hb_spare_test::hb_spare_test(const hb_mem_cfg& cfg, int spare_rows, int spare_cols,
+                             const hb_spare_set& table)
+    : cfg_(cfg),
+      spare_rows_(spare_rows),
+      spare_cols_(spare_cols),
+      table_(table),
+      targets_(spare_rows + spare_cols, -1),
+      records_(spare_rows + spare_cols) {
+  table_.resize(spare_rows + spare_cols);
+  for (int kind = 0; kind < 2; ++kind) {
+    int first = kind == 0 ? 0 : spare_rows;
+    int last = kind == 0 ? spare_rows : spare_rows + spare_cols;
+    std::set<int> used;
+    for (int s = first; s < last; ++s)
+      if (table_[s].valid) used.insert(table_[s].target);
+    int next = 0;
+    for (int s = first; s < last; ++s) {
+      if (table_[s].valid) continue;
+      while (used.count(next)) ++next;
+      targets_[s] = next++;
+      records_[s].tested = true;
+    }
+  }
+}
+
+bool hb_spare_test::has_image(int image) const {
+  int first = image == 1 ? 0 : spare_rows_;
+  int last = image == 1 ? spare_rows_ : spare_rows_ + spare_cols_;
+  for (int s = first; s < last; ++s)
+    if (targets_[s] >= 0) return true;
+  return false;
+}
+
+hb_spare_set hb_spare_test::image(int image) const {
+  hb_spare_set entries = table_;
+  int first = image == 1 ? 0 : spare_rows_;
+  int last = image == 1 ? spare_rows_ : spare_rows_ + spare_cols_;
+  for (int s = first; s < last; ++s) {
+    if (targets_[s] < 0) continue;
+    entries[s].valid = true;
+    entries[s].target = targets_[s];
+    entries[s].fused = false;
+  }
+  return entries;
+}
+
+void hb_spare_test::note(hb_spare_record& record, int position, int capacity) {
+  for (int k = 0; k < record.count; ++k)
+    if (record.pos[k] == position) return;
+  if (record.count < capacity)
+    record.pos[record.count++] = position;
+  else
+    record.more = true;
+}
+
+void hb_spare_test::fail(int image, uint32_t addr, const hb_word& bits) {
+  int row = static_cast<int>(addr >> cfg_.caw);
+  if (image == 1) {
+    for (int k = 0; k < spare_rows_; ++k) {
+      if (targets_[k] != row) continue;
+      for (int b = 0; b < cfg_.width; ++b) {
+        if (!bits.bit(b)) continue;
+        bool under_column = false;
+        for (int j = 0; j < spare_cols_; ++j)
+          under_column = under_column || (table_[spare_rows_ + j].valid && table_[spare_rows_ + j].target == b);
+        if (!under_column) note(records_[k], b, spare_cols_);
+      }
+    }
+    return;
+  }
+  for (int j = 0; j < spare_cols_; ++j) {
+    int s = spare_rows_ + j;
+    if (targets_[s] >= 0 && bits.bit(targets_[s])) note(records_[s], row, spare_rows_);
+  }
+}
+
+// Spare rules of the spare test
+
+namespace {
+
+// A recorded bit of a spare row is hidden by any spare column on that bit. A recorded row of
+// a spare column is hidden when the winning spare row on that row is new, because the access
+// then goes to another wordline than at test time.
+bool position_hidden(const hb_spare_set& entries, const std::vector<bool>& is_new, int spare_rows,
+                     int spare, int position) {
+  int spares = static_cast<int>(entries.size());
+  if (spare < spare_rows) {
+    for (int s = spare_rows; s < spares; ++s)
+      if (entries[s].valid && entries[s].target == position) return true;
+    return false;
+  }
+  int top = -1;
+  for (int s = 0; s < spare_rows; ++s)
+    if (entries[s].valid && entries[s].target == position) top = s;
+  return top >= 0 && is_new[top];
+}
+
+}  // namespace
+
+bool hb_spare_hidden(const hb_spare_set& entries, const std::vector<bool>& is_new, int spare_rows,
+                     const hb_spare_records& records, int spare) {
+  if (spare >= static_cast<int>(records.size())) return true;
+  const hb_spare_record& record = records[spare];
+  if (record.more) return false;
+  for (int k = 0; k < record.count; ++k)
+    if (!position_hidden(entries, is_new, spare_rows, spare, record.pos[k])) return false;
+  return true;
+}
+
+bool hb_cover_allowed(const hb_spare_set& entries, const std::vector<bool>& is_new, int spare_rows,
+                      const hb_spare_records& records) {
+  for (int s = 0; s < static_cast<int>(entries.size()); ++s)
+    if (is_new[s] && !hb_spare_hidden(entries, is_new, spare_rows, records, s)) return false;
+  return true;
+}
+
+int hb_must_repair_pick(const hb_spare_set& entries, const hb_spare_records& records, int spare_rows,
+                        bool row) {
+  int first = row ? 0 : spare_rows;
+  int last = row ? spare_rows : static_cast<int>(entries.size());
+  hb_spare_record none;
+  auto record_of = [&](int s) -> const hb_spare_record& {
+    return s < static_cast<int>(records.size()) ? records[s] : none;
+  };
+  for (int s = first; s < last; ++s)
+    if (!entries[s].valid && record_of(s).clean()) return s;
+  for (int s = first; s < last; ++s)
+    if (!entries[s].valid && !record_of(s).more) return s;
+  return -1;
+}
+
 // Allocator
 
 hb_repair_alloc::hb_repair_alloc(const hb_ref_model& model, int mem)
@@ -350,6 +522,18 @@ struct pass_runner {
   }
 
   std::vector<hb_fail_cell> run(hb_mem_model& work, const hb_spare_set& entries) const {
+    std::set<hb_fail_cell> cells;
+    sweep(work, entries, true, [&](const hb_op& op, const hb_word& bits) {
+      int row = static_cast<int>(op.addr >> cfg.caw);
+      for (int b = 0; b < cfg.width; ++b)
+        if (bits.bit(b)) cells.insert({row, b});
+    });
+    return std::vector<hb_fail_cell>(cells.begin(), cells.end());
+  }
+
+  // Every failing read in operation order
+  void sweep(hb_mem_model& work, const hb_spare_set& entries, bool clear,
+             const std::function<void(const hb_op&, const hb_word&)>& failing) const {
     hb_apply_spares(entries, spare_rows, work);
     std::vector<uint8_t> rows = fault_rows;
     for (int s = 0; s < static_cast<int>(entries.size()); ++s) {
@@ -373,10 +557,10 @@ struct pass_runner {
         wordlines.insert(static_cast<int>(hb_unscramble(cfg, pin) >> cfg.caw));
       }
     }
-    for (int wordline : wordlines)
-      for (int col = 0; col < work.grid_cols(); ++col) work.poke({wordline, col}, 0);
+    if (clear)
+      for (int wordline : wordlines)
+        for (int col = 0; col < work.grid_cols(); ++col) work.poke({wordline, col}, 0);
 
-    std::set<hb_fail_cell> cells;
     hb_word ones = hb_word::ones(cfg.width);
     for (const hb_op& op : stream) {
       if (!rows[op.addr >> cfg.caw]) continue;
@@ -386,14 +570,9 @@ struct pass_runner {
       }
       hb_word actual = work.read(op.addr);
       hb_word bits = (actual ^ op.data) & ones;
-      if (bits.any()) {
-        int row = static_cast<int>(op.addr >> cfg.caw);
-        for (int b = 0; b < cfg.width; ++b)
-          if (bits.bit(b)) cells.insert({row, b});
-      }
+      if (bits.any()) failing(op, bits);
       if (op.kind == hb_op_kind::rwc) work.write(op.addr, ~actual & ones);
     }
-    return std::vector<hb_fail_cell>(cells.begin(), cells.end());
   }
 };
 
@@ -412,9 +591,29 @@ std::vector<hb_fail_cell> hb_repair_alloc::fail_cells(const hb_mem_model& memory
   return runner.run(work, entries);
 }
 
+hb_spare_records hb_repair_alloc::spare_test(const hb_mem_model& memory, const hb_spare_set& old,
+                                             bool keep_contents) const {
+  hb_spare_test test(cfg_, spare_rows_, spare_cols_, old);
+  hb_mem_model work(memory);
+  pass_runner runner(cfg_, stream_, spare_rows_, spare_cols_, memory);
+  for (int image = 1; image <= 2; ++image) {
+    if (!test.has_image(image)) continue;
+    runner.sweep(work, test.image(image), !keep_contents,
+                 [&](const hb_op& op, const hb_word& bits) { test.fail(image, op.addr, bits); });
+  }
+  return test.records();
+}
+
 hb_alloc_result hb_repair_alloc::solve(const hb_mem_model& memory, const hb_spare_set& old) const {
+  return solve(memory, old, spare_test(memory, old));
+}
+
+hb_alloc_result hb_repair_alloc::solve(const hb_mem_model& memory, const hb_spare_set& old,
+                                       const hb_spare_records& records) const {
   int spares = spare_rows_ + spare_cols_;
   hb_alloc_result result;
+  result.records = records;
+  result.records.resize(spares);
   hb_spare_set start(spares);
   for (int s = 0; s < spares && s < static_cast<int>(old.size()); ++s)
     if (old[s].valid) start[s] = old[s];
@@ -455,6 +654,30 @@ hb_alloc_result hb_repair_alloc::solve(const hb_mem_model& memory, const hb_spar
         break;
       }
     if (!open) {
+      // A new spare with a recorded position that the cover does not hide yet needs a
+      // further spare on exactly that position
+      for (int s = 0; s < spares; ++s) {
+        if (!fresh[s] || hb_spare_hidden(entries, fresh, spare_rows_, result.records, s)) continue;
+        const hb_spare_record& record = result.records[s];
+        if (record.more) return false;
+        bool row = s < spare_rows_;
+        int position = -1;
+        for (int k = 0; k < record.count && position < 0; ++k)
+          if (!position_hidden(entries, fresh, spare_rows_, s, record.pos[k])) position = record.pos[k];
+        int first = row ? spare_rows_ : 0;
+        int last = row ? spares : spare_rows_;
+        for (int other = first; other < last; ++other) {
+          if (entries[other].valid || result.records[other].more) continue;
+          entries[other].valid = true;
+          entries[other].target = position;
+          fresh[other] = true;
+          if (position_hidden(entries, fresh, spare_rows_, s, position) && cover(entries, fresh, cells, pass))
+            return true;
+          entries[other] = hb_repair_entry();
+          fresh[other] = false;
+        }
+        return false;
+      }
       if (!tried.insert(std::to_string(pass) + ":" + spare_key(entries)).second) return false;
       const std::vector<hb_fail_cell>& after = cells_of(entries);
       if (after.empty()) {
@@ -466,7 +689,7 @@ hb_alloc_result hb_repair_alloc::solve(const hb_mem_model& memory, const hb_spar
     }
     hb_fail_cell cell = *open;
     for (int s = 0; s < spares; ++s) {
-      if (entries[s].valid) continue;
+      if (entries[s].valid || result.records[s].more) continue;
       entries[s].valid = true;
       entries[s].target = s < spare_rows_ ? cell.row : cell.bit;
       fresh[s] = true;

@@ -136,6 +136,76 @@ struct hb_fail_cell {
 bool hb_covered(const hb_spare_set& entries, const std::vector<bool>& is_new, int spare_rows,
                 const hb_fail_cell& cell);
 
+// Spare test
+
+constexpr int HB_SPARE_POS_W = 13;
+constexpr int HB_SPARE_TESTED_BIT = 13;
+constexpr int HB_SPARE_POS1_LSB = 16;
+constexpr int HB_SPARE_COUNT_LSB = 29;
+constexpr int HB_SPARE_MORE_BIT = 31;
+
+// Record of one spare, as SPARE[i][s] shows it. Positions are bit indices for a spare row
+// and row indices for a spare column, in the order first seen.
+struct hb_spare_record {
+  bool tested = false;
+  int count = 0;
+  int pos[2] = {0, 0};
+  bool more = false;
+
+  bool clean() const { return count == 0 && !more; }
+  uint32_t reg() const;
+  static hb_spare_record from_reg(uint32_t value);
+  bool operator==(const hb_spare_record& other) const;
+  bool operator!=(const hb_spare_record& other) const { return !(*this == other); }
+};
+
+// Records of one memory, spare rows first
+using hb_spare_records = std::vector<hb_spare_record>;
+
+std::string hb_record_text(const hb_spare_records& records, int spare_rows);
+
+// Spare test of one memory of a session, given its table entries. Image 1 puts the free
+// spare rows on test targets and image 2 the free spare columns, each on the lowest
+// targets that no valid entry of that kind uses. Failing reads of each image's pass are
+// fed to fail() in operation order.
+class hb_spare_test {
+ public:
+  hb_spare_test(const hb_mem_cfg& cfg, int spare_rows, int spare_cols, const hb_spare_set& table);
+
+  // Image 1 or 2 runs only when the memory has a free spare of that kind
+  bool has_image(int image) const;
+  hb_spare_set image(int image) const;
+  int test_target(int spare) const { return targets_.at(spare); }
+
+  void fail(int image, uint32_t addr, const hb_word& bits);
+  const hb_spare_records& records() const { return records_; }
+
+ private:
+  void note(hb_spare_record& record, int position, int capacity);
+
+  hb_mem_cfg cfg_;
+  int spare_rows_;
+  int spare_cols_;
+  hb_spare_set table_;
+  std::vector<int> targets_;
+  hb_spare_records records_;
+};
+
+// The spare rules of the spare test for spare s with a new entry: each recorded position
+// is hidden by the final entries (valid ones and the pass's new ones, is_new)
+bool hb_spare_hidden(const hb_spare_set& entries, const std::vector<bool>& is_new, int spare_rows,
+                     const hb_spare_records& records, int spare);
+
+// Every new spare has MORE clear and each recorded position hidden
+bool hb_cover_allowed(const hb_spare_set& entries, const std::vector<bool>& is_new, int spare_rows,
+                      const hb_spare_records& records);
+
+// The spare of one kind that online must-repair takes next: the lowest free spare without
+// recorded fails, else the lowest free one with MORE clear, else -1. A spare is free when
+// its entry is not valid.
+int hb_must_repair_pick(const hb_spare_set& entries, const hb_spare_records& records, int spare_rows,
+                        bool row);
+
 struct hb_alloc_result {
   bool failing = false;
   bool repairable = false;
@@ -144,6 +214,7 @@ struct hb_alloc_result {
   int evaluated = 0;
   std::vector<hb_fail_cell> first_cells;
   hb_spare_set entries;
+  hb_spare_records records;
 };
 
 struct hb_repair_check {
@@ -165,9 +236,19 @@ class hb_repair_alloc {
   // or a spare touches are run, which gives the same cells as the whole memory.
   std::vector<hb_fail_cell> fail_cells(const hb_mem_model& memory, const hb_spare_set& entries) const;
 
-  // Tries every cover of each pass's fail cells by the free spares, retests, and repeats
-  // until a pass is clean or no spare is left. old holds the entries valid before the run.
+  // Spare test of the memory with the table entries old, with March C- in both images.
+  // By default every wordline that the passes reach starts at 0, as in fail_cells. With
+  // keep_contents the memory's own contents are the start state, which gives the order of
+  // first fails that a block run on the same memory sees.
+  hb_spare_records spare_test(const hb_mem_model& memory, const hb_spare_set& old,
+                              bool keep_contents = false) const;
+
+  // Tries every cover of each pass's fail cells by the free spares under the spare rules,
+  // retests, and repeats until a pass is clean or no spare is left. old holds the entries
+  // valid before the run. The first form runs the spare test itself.
   hb_alloc_result solve(const hb_mem_model& memory, const hb_spare_set& old) const;
+  hb_alloc_result solve(const hb_mem_model& memory, const hb_spare_set& old,
+                        const hb_spare_records& records) const;
 
   // Whole-memory March C- of a copy of memory with the entries applied
   hb_repair_check check(const hb_mem_model& memory, const hb_spare_set& entries) const;
