@@ -1782,6 +1782,7 @@ struct brute_search {
   int spare_rows;
   bool too_big = false;
   std::map<std::string, bool> seen;
+  hb_spare_records records;
 
   bool solve(const hb_spare_set& entries, int pass) {
     std::string key = std::to_string(pass) + ":";
@@ -1820,6 +1821,11 @@ struct brute_search {
       if (rows_in_bit[cell.bit] <= free_rows) rows.insert(cell.row);
       if (bits_in_row[cell.row] <= free_cols) bits.insert(cell.bit);
     }
+    // Spares that hide the recorded positions of others
+    for (int s = 0; s < spares; ++s) {
+      if (s >= static_cast<int>(records.size())) break;
+      for (int k = 0; k < records[s].count; ++k) (s < spare_rows ? bits : rows).insert(records[s].pos[k]);
+    }
     if (rows.size() > 8 || bits.size() > 8) {
       too_big = true;
       return false;
@@ -1845,7 +1851,7 @@ struct brute_search {
       bool covered = true;
       for (const hb_fail_cell& cell : cells)
         covered = covered && hb_covered(trial, fresh, spare_rows, cell);
-      if (covered && solve(trial, pass + 1)) return true;
+      if (covered && hb_cover_allowed(trial, fresh, spare_rows, records) && solve(trial, pass + 1)) return true;
     }
     return false;
   }
@@ -1934,6 +1940,7 @@ static void test_allocation() {
   int compared = 0;
   int brute_runs = 0;
   int brute_agree = 0;
+  int brute_recorded = 0;
   for (const build_entry& entry : builds()) {
     if (std::string(entry.name) == "large8") continue;
     hb_ref_model build_model(entry.build, entry.mems);
@@ -1960,9 +1967,15 @@ static void test_allocation() {
         }
 
         brute_search brute{build_alloc, target, spares, entry.build.spare_rows};
+        brute.records = build_alloc.spare_test(target, hb_spare_set(spares));
         bool found = brute.solve(hb_spare_set(spares), 1);
         if (brute.too_big) continue;
         brute_runs++;
+        for (const hb_spare_record& record : brute.records)
+          if (!record.clean()) {
+            brute_recorded++;
+            break;
+          }
         brute_agree += found == result.repairable;
         if (found != result.repairable)
           std::printf("FAIL allocator says %d, every choice says %d on %s (%s)\n", result.repairable,
@@ -1973,11 +1986,303 @@ static void test_allocation() {
   check(compared > 300 && agree == compared,
         "restricted passes give the whole memory's fail cells, and solutions pass (" +
             std::to_string(agree) + " of " + std::to_string(compared) + ")");
-  std::printf("INFO  allocator against every choice of spares on %d maps, against whole-memory runs "
-              "on %d passes\n", brute_runs, compared);
+  std::printf("INFO  allocator against every choice of spares on %d maps (%d with recorded spare "
+              "fails), against whole-memory runs on %d passes\n", brute_runs, brute_recorded, compared);
   check(brute_runs > 100 && brute_agree == brute_runs,
         "allocator agrees with trying every choice of spares (" + std::to_string(brute_agree) +
             " of " + std::to_string(brute_runs) + ")");
+}
+
+// Spare test
+
+namespace {
+
+hb_spare_record record_of(std::initializer_list<int> positions, bool more = false) {
+  hb_spare_record record;
+  record.tested = true;
+  for (int position : positions) record.pos[record.count++] = position;
+  record.more = more;
+  return record;
+}
+
+bool holds(const hb_spare_set& entries, int spare, int target) {
+  return entries[spare].valid && entries[spare].target == target;
+}
+
+// The spare test through a whole-memory March C- of the reference model, for comparison
+// with the allocator's restricted passes
+hb_spare_records full_spare_test(const hb_ref_model& model, int mem, const hb_mem_model& memory,
+                                 const hb_spare_set& table) {
+  const hb_build_cfg& build = model.build();
+  hb_spare_test test(model.mem(mem), build.spare_rows, build.spare_cols, table);
+  hb_mem_model work(memory);
+  for (int image = 1; image <= 2; ++image) {
+    if (!test.has_image(image)) continue;
+    hb_apply_spares(test.image(image), build.spare_rows, work);
+    hb_run_cfg run_cfg = model.default_run_cfg();
+    run_cfg.alg = HB_ALG_MARCHCM;
+    run_cfg.mem_en = 1u << mem;
+    run_cfg.max_fails = 1u << 20;
+    std::vector<hb_mem_model*> memories(model.memories(), nullptr);
+    memories[mem] = &work;
+    hb_run_result run = model.run(run_cfg, memories);
+    for (const hb_fail& fail : run.mems[mem].fails) test.fail(image, fail.addr, fail.bits);
+  }
+  return test.records();
+}
+
+}  // namespace
+
+static void test_spare_test() {
+  hb_ref_model model(hb_cfg_large::build, table(hb_cfg_large::mems));
+  const int m = 0;
+  const hb_mem_cfg& cfg = hb_cfg_large::mems[m];
+  hb_repair_alloc alloc(model, m);
+  hb_spare_set none(4);
+  int main_cols = cfg.width * cfg.cmux;
+
+  // Register fields
+  hb_spare_record sample = record_of({0x1ABC, 0x0123}, true);
+  check(sample.reg() == 0xC1233ABCu && hb_spare_record::from_reg(sample.reg()) == sample &&
+            hb_spare_record().reg() == 0 && record_of({}).reg() == 1u << 13,
+        "SPARE register fields: POS0, TESTED, POS1, COUNT, MORE");
+
+  // Test targets skip the targets of valid entries of the same kind
+  hb_spare_set fused(4);
+  fused[1] = {true, 0, true};
+  fused[2] = {true, 1, true};
+  hb_spare_test targets(cfg, 2, 2, fused);
+  hb_spare_set first = targets.image(1);
+  hb_spare_set second = targets.image(2);
+  check(targets.has_image(1) && targets.has_image(2) && targets.test_target(0) == 1 &&
+            targets.test_target(3) == 0 && holds(first, 0, 1) && holds(first, 1, 0) &&
+            holds(first, 2, 1) && !first[3].valid && !second[0].valid && holds(second, 1, 0) &&
+            holds(second, 2, 1) && holds(second, 3, 0),
+        "test targets: lowest free targets of each kind, valid entries kept, one kind per image");
+  check(!targets.records()[1].tested && !targets.records()[2].tested && targets.records()[0].tested &&
+            targets.records()[3].tested,
+        "only free spares are tested");
+  hb_spare_set full(4);
+  for (int s = 0; s < 4; ++s) full[s] = {true, s, true};
+  hb_spare_test no_image(cfg, 2, 2, full);
+  check(!no_image.has_image(1) && !no_image.has_image(2), "a memory without free spares has no image");
+  hb_spare_set rows_only(4);
+  rows_only[2] = {true, 4, true};
+  rows_only[3] = {true, 5, true};
+  hb_spare_test only_rows(cfg, 2, 2, rows_only);
+  check(only_rows.has_image(1) && !only_rows.has_image(2), "no image 2 without a free spare column");
+
+  // Recording: order first seen, each position once, capacity the other kind's count
+  hb_spare_test record(cfg, 2, 2, rows_only);
+  hb_word bits;
+  bits.set_bit(6, true);
+  bits.set_bit(4, true);
+  bits.set_bit(2, true);
+  record.fail(1, 1u << cfg.caw, bits);
+  hb_word one;
+  one.set_bit(7, true);
+  record.fail(1, 0, one);
+  record.fail(1, 0, one);
+  record.fail(1, 9u << cfg.caw, one);
+  check(record.records()[0] == record_of({7}) && record.records()[1] == record_of({2, 6}),
+        "spare row records: bits under a valid column skipped, ascending in a word");
+  hb_word zero;
+  zero.set_bit(0, true);
+  record.fail(1, 1u << cfg.caw, zero);
+  record.fail(1, 1u << cfg.caw, bits);
+  check(record.records()[0] == record_of({7}) && record.records()[1] == record_of({2, 6}, true),
+        "spare row records: MORE at a third bit");
+  hb_spare_test columns(cfg, 2, 2, none);
+  for (int row : {9, 3, 9, 12}) columns.fail(2, static_cast<uint32_t>(row) << cfg.caw, one);
+  hb_word low;
+  low.set_bit(0, true);
+  columns.fail(2, 30u << cfg.caw, low);
+  columns.fail(2, 30u << cfg.caw, low);
+  columns.fail(1, 9u << cfg.caw, low);
+  check(columns.records()[2] == record_of({30}) && columns.records()[3].clean() &&
+            columns.records()[0].clean(),
+        "spare column records: only the column's test bit, each row once, image 1 fails elsewhere");
+  columns.fail(2, 31u << cfg.caw, low);
+  columns.fail(2, 32u << cfg.caw, low);
+  check(columns.records()[2] == record_of({30, 31}, true), "spare column records: MORE past two rows");
+  const hb_mem_cfg& narrow = hb_cfg_small::mems[0];
+  hb_spare_test small(narrow, 1, 0, hb_spare_set(1));
+  small.fail(1, 0, one);
+  check(!small.has_image(2) && small.records()[0] == record_of({}, true),
+        "small build: any fail of the spare row sets MORE");
+
+  // Cover rule by hand
+  hb_spare_records recorded(4);
+  recorded[0] = record_of({3});
+  recorded[2] = record_of({5});
+  hb_spare_set cover(4);
+  cover[0] = {true, 9, false};
+  check(!hb_cover_allowed(cover, {true, false, false, false}, 2, recorded),
+        "spare row with recorded bit 3 needs a column on bit 3");
+  cover[3] = {true, 3, false};
+  check(hb_cover_allowed(cover, {true, false, false, true}, 2, recorded) &&
+            hb_cover_allowed(cover, {true, false, false, false}, 2, recorded),
+        "a new or a valid column on bit 3 hides it");
+  hb_spare_set column(4);
+  column[2] = {true, 6, false};
+  check(!hb_cover_allowed(column, {false, false, true, false}, 2, recorded),
+        "spare column with recorded row 5 needs a new row on row 5");
+  column[1] = {true, 5, false};
+  check(hb_cover_allowed(column, {false, true, true, false}, 2, recorded),
+        "a new spare row on row 5 hides it");
+  check(!hb_cover_allowed(column, {false, false, true, false}, 2, recorded),
+        "a valid spare row on row 5 does not, the access reaches the tested wordline");
+  column[0] = {true, 5, false};
+  check(!hb_cover_allowed(column, {true, false, true, false}, 2, recorded) &&
+            hb_cover_allowed(column, {false, true, true, false}, 2, recorded),
+        "a new spare row below a valid one on row 5 does not hide it");
+  hb_spare_records blocked(4);
+  blocked[3] = record_of({1, 2}, true);
+  hb_spare_set wide(4);
+  wide[3] = {true, 4, false};
+  wide[0] = {true, 1, false};
+  wide[1] = {true, 2, false};
+  check(!hb_cover_allowed(wide, {true, true, false, true}, 2, blocked) &&
+            hb_cover_allowed(wide, {true, true, false, false}, 2, blocked),
+        "a spare with MORE is never given");
+
+  // Must-repair picks
+  hb_spare_records picks(4);
+  picks[0] = record_of({3});
+  picks[1] = record_of({});
+  picks[2] = record_of({1, 2}, true);
+  picks[3] = record_of({4});
+  hb_spare_set taken(4);
+  check(hb_must_repair_pick(taken, picks, 2, true) == 1 && hb_must_repair_pick(taken, picks, 2, false) == 3,
+        "must-repair takes the lowest clean spare, else the lowest without MORE");
+  taken[1] = {true, 8, false};
+  check(hb_must_repair_pick(taken, picks, 2, true) == 0, "then the recorded one");
+  taken[3] = {true, 2, false};
+  check(hb_must_repair_pick(taken, picks, 2, true) == 0 && hb_must_repair_pick(taken, picks, 2, false) == -1,
+        "no spare column left when the free one has MORE");
+
+  // AR-3: a dead wordline and a column. Image 2 sees both spare columns fail on the dead
+  // row, and a spare row on that row hides it for the column.
+  hb_mem_model decoder(cfg, 2, 2);
+  decoder.randomize(3);
+  decoder.inject(dead_wordline(5));
+  for (int row : {10, 20, 30}) decoder.inject(stuck_cell(row, hb_bitline(cfg, 3, 0), 1));
+  hb_spare_records seen = alloc.spare_test(decoder, none);
+  check(seen[0] == record_of({}) && seen[1] == record_of({}) && seen[2] == record_of({5}) &&
+            seen[3] == record_of({5}),
+        "dead wordline: both spare columns record row 5, spare rows clean");
+  hb_alloc_result ar3 = alloc.solve(decoder, none);
+  check(ar3.repairable && ar3.passes == 2 && ar3.records == seen && alloc.check(decoder, ar3.entries).pass &&
+            (holds(ar3.entries, 0, 5) || holds(ar3.entries, 1, 5)) &&
+            (holds(ar3.entries, 2, 3) || holds(ar3.entries, 3, 3)),
+        "dead wordline: a spare row on row 5 and a spare column on bit 3 repair it");
+  hb_spare_set lone(4);
+  lone[2] = {true, 3, false};
+  lone[0] = {true, 5, false};
+  check(hb_cover_allowed(lone, {true, false, true, false}, 2, seen) &&
+            !hb_cover_allowed(lone, {false, false, true, false}, 2, seen),
+        "dead wordline: column 0 on bit 3 only with the new row on row 5");
+
+  // AR-3: a bitline fault through the spare rows, with a dead wordline that needs a row.
+  // Both spare rows record bit 3, so they can only go where a column takes bit 3.
+  hb_mem_model bitline(cfg, 2, 2);
+  for (int row = 0; row < cfg.rows + 2; ++row) bitline.inject(stuck_cell(row, hb_bitline(cfg, 3, 0), 1));
+  bitline.inject(dead_wordline(40));
+  hb_spare_records through = alloc.spare_test(bitline, none);
+  check(through[0] == record_of({3}) && through[1] == record_of({3}) && through[2] == record_of({40}) &&
+            through[3] == record_of({40}),
+        "bitline fault: both spare rows record bit 3, both columns the dead row");
+  hb_alloc_result reach = alloc.solve(bitline, none);
+  int rows_on_40 = holds(reach.entries, 0, 40) + holds(reach.entries, 1, 40);
+  check(reach.repairable && reach.passes == 2 && rows_on_40 == 1 &&
+            (holds(reach.entries, 2, 3) || holds(reach.entries, 3, 3)) && alloc.check(bitline, reach.entries).pass,
+        "bitline fault: one spare row on row 40 and one spare column on bit 3 in one pass");
+  bitline.inject(dead_wordline(41));
+  bitline.inject(dead_wordline(42));
+  check(!alloc.solve(bitline, none).repairable, "bitline fault with three dead rows has no cover");
+
+  // AR-3: a spare row cell that fails only under spare column 0. Neither image reaches it,
+  // so the first cover meets it in the retest and spare column 1 takes the bit.
+  hb_mem_model under(cfg, 2, 2);
+  under.inject(dead_wordline(20));
+  for (int row = 0; row < cfg.rows; ++row) under.inject(stuck_cell(row, hb_bitline(cfg, 6, 0), 0));
+  under.inject(stuck_cell(cfg.rows, main_cols, 1));
+  hb_spare_records hidden = alloc.spare_test(under, none);
+  check(hidden[0] == record_of({}) && hidden[1] == record_of({}) && hidden[2] == record_of({20}) &&
+            hidden[3] == record_of({20}),
+        "spare row under spare column 0: the test sees only the dead row");
+  hb_alloc_result retest = alloc.solve(under, none);
+  check(retest.repairable && alloc.check(under, retest.entries).pass && retest.added >= 2,
+        "spare row under spare column 0: repairable");
+  hb_spare_set pair(4);
+  pair[0] = {true, 20, false};
+  pair[2] = {true, 6, false};
+  std::vector<hb_fail_cell> left = alloc.fail_cells(under, pair);
+  check(hb_cover_allowed(pair, {true, false, true, false}, 2, hidden) &&
+            left == std::vector<hb_fail_cell>({{20, 6}}),
+        "spare row 0 on row 20 with spare column 0 on bit 6 leaves the cell under both");
+  pair[3] = {true, 6, false};
+  check(alloc.check(under, pair).pass, "spare column 1 on bit 6 clears it");
+
+  // Old entries: the spare test runs on the free spares only
+  hb_mem_model aged(cfg, 2, 2);
+  aged.inject(stuck_cell(cfg.rows + 1, hb_bitline(cfg, 2, 0), 1));
+  aged.inject(stuck_cell(cfg.rows + 1, hb_bitline(cfg, 5, 0), 0));
+  for (int bit : {0, 1, 6}) aged.inject(stuck_cell(33, hb_bitline(cfg, bit, 0), 1));
+  hb_spare_set old(4);
+  old[0] = {true, 7, true};
+  old[3] = {true, 5, true};
+  hb_alloc_result aged_result = alloc.solve(aged, old);
+  check(aged_result.records[1] == record_of({2}) && !aged_result.records[0].tested &&
+            !aged_result.records[3].tested && aged_result.records[2] == record_of({}),
+        "old entries: spare row 1 records bit 2, bit 5 lies under the old column");
+  check(aged_result.repairable && holds(aged_result.entries, 1, 33) && holds(aged_result.entries, 2, 2) &&
+            alloc.check(aged, aged_result.entries).pass,
+        "old entries: spare row 1 on row 33 takes spare column 0 on bit 2 with it");
+  hb_spare_set alone = old;
+  alone[1] = {true, 33, false};
+  check(!hb_cover_allowed(alone, {false, true, false, false}, 2, aged_result.records) &&
+            !alloc.check(aged, alone).pass,
+        "old entries: spare row 1 alone on row 33 is refused, and it would fail");
+
+  // Restricted spare test against whole-memory runs, from the memory's own contents
+  int agree = 0;
+  int compared = 0;
+  int recorded_maps = 0;
+  for (const build_entry& entry : builds()) {
+    if (std::string(entry.name) == "large8") continue;
+    hb_ref_model build_model(entry.build, entry.mems);
+    int spares = entry.build.spare_rows + entry.build.spare_cols;
+    for (int mem = 0; mem < static_cast<int>(entry.mems.size()); ++mem) {
+      if (entry.mems[mem].depth > 1024) continue;
+      hb_repair_alloc build_alloc(build_model, mem);
+      for (int k = 0; k < 6; ++k) {
+        std::string name = std::string(entry.name) + ".sparetest." + std::to_string(k) + ".m" + std::to_string(mem);
+        hb_fault_map map = hb_repair_map(entry.mems[mem], entry.build.spare_rows, entry.build.spare_cols, name);
+        hb_mem_model target(entry.mems[mem], entry.build.spare_rows, entry.build.spare_cols);
+        target.randomize(k + 29 * mem);
+        for (const hb_fault& fault : map.faults) target.inject(fault);
+        hb_spare_set start(spares);
+        if (k % 3 == 2) start[0] = {true, 1, true};
+        hb_spare_records quick = build_alloc.spare_test(target, start, true);
+        hb_spare_records whole = full_spare_test(build_model, mem, target, start);
+        compared++;
+        agree += quick == whole;
+        bool any = false;
+        for (const hb_spare_record& item : quick) any = any || !item.clean();
+        recorded_maps += any;
+        if (quick != whole)
+          std::printf("FAIL spare test on %s: restricted %s, whole memory %s\n", name.c_str(),
+                      hb_record_text(quick, entry.build.spare_rows).c_str(),
+                      hb_record_text(whole, entry.build.spare_rows).c_str());
+      }
+    }
+  }
+  std::printf("INFO  spare test against whole-memory runs on %d maps, %d with recorded fails\n", compared,
+              recorded_maps);
+  check(compared > 100 && agree == compared && recorded_maps > 10,
+        "restricted spare test gives the whole memory's records (" + std::to_string(agree) + " of " +
+            std::to_string(compared) + ")");
 }
 
 // Fault maps
@@ -2424,6 +2729,7 @@ int main() {
   test_repair();
   test_repair_table();
   test_allocation();
+  test_spare_test();
   test_fault_maps();
   test_campaign();
   test_safe_signature();
