@@ -460,6 +460,63 @@ int hb_must_repair_pick(const hb_spare_set& entries, const hb_spare_records& rec
   return -1;
 }
 
+bool hb_each_cover(hb_spare_set& entries, std::vector<bool>& is_new, int spare_rows,
+                   const std::vector<hb_fail_cell>& cells, const hb_spare_records& records, int budget,
+                   const std::function<bool(const hb_spare_set&, const std::vector<bool>&)>& visit) {
+  int spares = static_cast<int>(entries.size());
+  hb_spare_record none;
+  auto more = [&](int s) { return s < static_cast<int>(records.size()) && records[s].more; };
+  auto place = [&](int s, int target, const std::function<bool()>& keeps) -> bool {
+    entries[s].valid = true;
+    entries[s].target = target;
+    entries[s].fused = false;
+    is_new[s] = true;
+    if (keeps() && hb_each_cover(entries, is_new, spare_rows, cells, records, budget < 0 ? -1 : budget - 1, visit))
+      return true;
+    entries[s] = hb_repair_entry();
+    is_new[s] = false;
+    return false;
+  };
+
+  const hb_fail_cell* open = nullptr;
+  for (const hb_fail_cell& cell : cells)
+    if (!hb_covered(entries, is_new, spare_rows, cell)) {
+      open = &cell;
+      break;
+    }
+  if (open) {
+    if (budget == 0) return false;
+    hb_fail_cell cell = *open;
+    for (int s = 0; s < spares; ++s) {
+      if (entries[s].valid || more(s)) continue;
+      if (place(s, s < spare_rows ? cell.row : cell.bit,
+                [&] { return hb_covered(entries, is_new, spare_rows, cell); }))
+        return true;
+    }
+    return false;
+  }
+
+  // A new spare with a recorded position that the cover does not hide yet needs a further
+  // spare on exactly that position
+  for (int s = 0; s < spares; ++s) {
+    if (!is_new[s] || hb_spare_hidden(entries, is_new, spare_rows, records, s)) continue;
+    const hb_spare_record& record = s < static_cast<int>(records.size()) ? records[s] : none;
+    if (record.more || budget == 0) return false;
+    int position = -1;
+    for (int k = 0; k < record.count && position < 0; ++k)
+      if (!position_hidden(entries, is_new, spare_rows, s, record.pos[k])) position = record.pos[k];
+    int first = s < spare_rows ? spare_rows : 0;
+    int last = s < spare_rows ? spares : spare_rows;
+    for (int other = first; other < last; ++other) {
+      if (entries[other].valid || more(other)) continue;
+      if (place(other, position, [&] { return position_hidden(entries, is_new, spare_rows, s, position); }))
+        return true;
+    }
+    return false;
+  }
+  return visit(entries, is_new);
+}
+
 // Allocator
 
 hb_repair_alloc::hb_repair_alloc(const hb_ref_model& model, int mem)
@@ -642,71 +699,23 @@ hb_alloc_result hb_repair_alloc::solve(const hb_mem_model& memory, const hb_spar
   // retest of that cover gives the next pass's cells
   std::set<std::string> tried;
   std::function<bool(const hb_spare_set&, const std::vector<hb_fail_cell>&, int)> next_pass;
-  std::function<bool(hb_spare_set&, std::vector<bool>&, const std::vector<hb_fail_cell>&, int)>
-      cover;
-
-  cover = [&](hb_spare_set& entries, std::vector<bool>& fresh,
-              const std::vector<hb_fail_cell>& cells, int pass) -> bool {
-    const hb_fail_cell* open = nullptr;
-    for (const hb_fail_cell& cell : cells)
-      if (!hb_covered(entries, fresh, spare_rows_, cell)) {
-        open = &cell;
-        break;
-      }
-    if (!open) {
-      // A new spare with a recorded position that the cover does not hide yet needs a
-      // further spare on exactly that position
-      for (int s = 0; s < spares; ++s) {
-        if (!fresh[s] || hb_spare_hidden(entries, fresh, spare_rows_, result.records, s)) continue;
-        const hb_spare_record& record = result.records[s];
-        if (record.more) return false;
-        bool row = s < spare_rows_;
-        int position = -1;
-        for (int k = 0; k < record.count && position < 0; ++k)
-          if (!position_hidden(entries, fresh, spare_rows_, s, record.pos[k])) position = record.pos[k];
-        int first = row ? spare_rows_ : 0;
-        int last = row ? spares : spare_rows_;
-        for (int other = first; other < last; ++other) {
-          if (entries[other].valid || result.records[other].more) continue;
-          entries[other].valid = true;
-          entries[other].target = position;
-          fresh[other] = true;
-          if (position_hidden(entries, fresh, spare_rows_, s, position) && cover(entries, fresh, cells, pass))
-            return true;
-          entries[other] = hb_repair_entry();
-          fresh[other] = false;
-        }
-        return false;
-      }
-      if (!tried.insert(std::to_string(pass) + ":" + spare_key(entries)).second) return false;
-      const std::vector<hb_fail_cell>& after = cells_of(entries);
-      if (after.empty()) {
-        result.entries = entries;
-        result.passes = pass + 1;
-        return true;
-      }
-      return next_pass(entries, after, pass + 1);
-    }
-    hb_fail_cell cell = *open;
-    for (int s = 0; s < spares; ++s) {
-      if (entries[s].valid || result.records[s].more) continue;
-      entries[s].valid = true;
-      entries[s].target = s < spare_rows_ ? cell.row : cell.bit;
-      fresh[s] = true;
-      if (hb_covered(entries, fresh, spare_rows_, cell) && cover(entries, fresh, cells, pass))
-        return true;
-      entries[s] = hb_repair_entry();
-      fresh[s] = false;
-    }
-    return false;
-  };
-
   next_pass = [&](const hb_spare_set& entries, const std::vector<hb_fail_cell>& cells,
                   int pass) -> bool {
     if (pass > spares) return false;
     hb_spare_set trial = entries;
     std::vector<bool> fresh(spares, false);
-    return cover(trial, fresh, cells, pass);
+    return hb_each_cover(trial, fresh, spare_rows_, cells, result.records, -1,
+                         [&](const hb_spare_set& cover, const std::vector<bool>&) {
+                           if (!tried.insert(std::to_string(pass) + ":" + spare_key(cover)).second)
+                             return false;
+                           const std::vector<hb_fail_cell>& after = cells_of(cover);
+                           if (after.empty()) {
+                             result.entries = cover;
+                             result.passes = pass + 1;
+                             return true;
+                           }
+                           return next_pass(cover, after, pass + 1);
+                         });
   };
 
   result.repairable = next_pass(start, result.first_cells, 1);

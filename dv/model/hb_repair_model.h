@@ -3,6 +3,7 @@
 #define HB_REPAIR_MODEL_H
 
 #include <cstdint>
+#include <functional>
 #include <string>
 #include <vector>
 
@@ -205,6 +206,13 @@ bool hb_cover_allowed(const hb_spare_set& entries, const std::vector<bool>& is_n
 // its entry is not valid.
 int hb_must_repair_pick(const hb_spare_set& entries, const hb_spare_records& records, int spare_rows,
                         bool row);
+
+// Every cover of one pass's fail cells that the spare rules allow, found by giving free
+// spares new entries in entries and is_new, at most budget of them (no limit when negative).
+// visit sees each complete cover and ends the search by returning true.
+bool hb_each_cover(hb_spare_set& entries, std::vector<bool>& is_new, int spare_rows,
+                   const std::vector<hb_fail_cell>& cells, const hb_spare_records& records, int budget,
+                   const std::function<bool(const hb_spare_set&, const std::vector<bool>&)>& visit);
 
 struct hb_alloc_result {
   bool failing = false;
