@@ -21,6 +21,7 @@ constexpr uint32_t fuse_loaded_bit = 1u << 1;
 constexpr uint32_t err_fuse = 1u << HB_ERR_FUSE;
 constexpr uint32_t err_repair = 1u << HB_ERR_REPAIR;
 constexpr uint32_t err_unrep = 1u << HB_ERR_UNREP;
+constexpr uint32_t spare_window = 0xC00;
 
 int fuse_used(uint32_t status) { return static_cast<int>((status >> 8) & 0xFF); }
 int fuse_bad(uint32_t status) { return static_cast<int>((status >> 16) & 0xFF); }
@@ -54,11 +55,15 @@ bool same_mapping(const hb_spare_set& a, const hb_spare_set& b) {
 }
 
 // Every repair register update of every memory. Once a spare holds a target it must keep
-// it until the memory is powered down.
+// it until the memory is powered down. The spare test's images add the free spares of one
+// kind on their test targets for a while, and each is counted once per run until the
+// memory's first new entry.
 struct chain_watch {
   hb_tb_env& env;
   std::vector<uint64_t> updates;
   std::vector<hb_spare_set> held;
+  std::vector<bool> grown;
+  std::vector<int> images[2];
   int violations = 0;
 
   explicit chain_watch(hb_tb_env& env_ref) : env(env_ref) {
@@ -70,6 +75,12 @@ struct chain_watch {
     updates.assign(env.nmem, 0);
     held.assign(env.nmem, hb_spare_set(env.build.spare_rows + env.build.spare_cols));
     for (int i = 0; i < env.nmem; i++) updates[i] = env.srams[i]->updates;
+    start_run();
+  }
+
+  void start_run() {
+    grown.assign(env.nmem, false);
+    for (auto& count : images) count.assign(env.nmem, 0);
   }
 
   void sample() {
@@ -77,13 +88,26 @@ struct chain_watch {
       if (env.srams[i]->updates == updates[i]) continue;
       updates[i] = env.srams[i]->updates;
       hb_spare_set now = register_entries(*env.srams[i], env.build.spare_rows, env.build.spare_cols);
+      if (!grown[i]) {
+        hb_spare_test test(env.mems[i], env.build.spare_rows, env.build.spare_cols, held[i]);
+        bool image = false;
+        for (int k = 1; k <= 2 && !image; k++)
+          if (test.has_image(k) && same_mapping(now, test.image(k))) {
+            images[k - 1][i]++;
+            image = true;
+          }
+        if (image) continue;
+      }
       for (size_t s = 0; s < now.size(); s++) {
         if (held[i][s].valid && (!now[s].valid || now[s].target != held[i][s].target)) {
           violations++;
           env.error("mem %d spare %zu held target %d and the chain changed it to %s", i, s,
                     held[i][s].target, now[s].valid ? std::to_string(now[s].target).c_str() : "unused");
         }
-        if (!held[i][s].valid && now[s].valid) held[i][s] = now[s];
+        if (!held[i][s].valid && now[s].valid) {
+          held[i][s] = now[s];
+          grown[i] = true;
+        }
       }
     }
   }
@@ -115,6 +139,8 @@ struct totals {
   int second_misses = 0;
   int spare_fault_repairable = 0;
   int spare_fault_hits = 0;
+  int recorded_maps = 0;
+  int record_mismatches = 0;
 };
 
 class repair_maps {
@@ -147,6 +173,8 @@ class repair_maps {
  private:
   bool wait_fuse_idle(uint64_t max_cycles);
   std::vector<hb_spare_set> read_table();
+  void check_spare_test(const std::vector<hb_spare_records>& records, const std::vector<hb_spare_set>& old,
+                        const std::vector<hb_fault_map>& maps, const char* label);
   void fuse_round_trip(const std::vector<hb_spare_set>& table, const std::vector<hb_fault_map>& maps);
   void run_with_old_entries(const std::vector<hb_spare_set>& old, const std::vector<hb_fault_map>& maps);
 };
@@ -167,6 +195,32 @@ std::vector<hb_spare_set> repair_maps::read_table() {
     for (int s = 0; s < spares; s++)
       table[i].push_back(hb_repair_entry::from_reg(env.apb->read(hb_reg::repair + 16 * i + 4 * s)));
   return table;
+}
+
+// SPARE registers against the model's spare test, and one image of each kind per memory
+// with free spares of that kind
+void repair_maps::check_spare_test(const std::vector<hb_spare_records>& records,
+                                   const std::vector<hb_spare_set>& old, const std::vector<hb_fault_map>& maps,
+                                   const char* label) {
+  for (int i = 0; i < env.nmem; i++) {
+    hb_spare_records seen;
+    for (int s = 0; s < spares; s++)
+      seen.push_back(hb_spare_record::from_reg(env.apb->read(spare_window + 16 * i + 4 * s)));
+    bool any = false;
+    for (const hb_spare_record& record : records[i]) any = any || !record.clean();
+    sum.recorded_maps += any;
+    if (seen != records[i]) {
+      sum.record_mismatches++;
+      env.error("map %s %s: SPARE shows %s, the model's spare test gives %s", maps[i].name.c_str(), label,
+                hb_record_text(seen, spare_rows).c_str(), hb_record_text(records[i], spare_rows).c_str());
+    }
+    hb_spare_test test(env.mems[i], spare_rows, spare_cols, old[i]);
+    for (int k = 1; k <= 2; k++) {
+      int expected = test.has_image(k) ? 1 : 0;
+      env.check(chain.images[k - 1][i] == expected, "map %s %s: image %d reached the memory %d times, %d expected",
+                maps[i].name.c_str(), label, k, chain.images[k - 1][i], expected);
+    }
+  }
 }
 
 void repair_maps::run(int index, bool power_on, bool through_fuses) {
@@ -196,10 +250,14 @@ void repair_maps::run(int index, bool power_on, bool through_fuses) {
             "run %d: FUSE_STATUS 0x%08x after loading blank fuses, LOADED with USED and BAD 0 expected",
             index, fuse_status);
 
-  // The model's verdict on every map
+  // The model's verdict on every map, with the spare test from the memories' own contents
   std::vector<hb_alloc_result> verdicts;
-  for (int i = 0; i < env.nmem; i++)
-    verdicts.push_back(allocators[i]->solve(env.srams[i]->mem, hb_spare_set(spares)));
+  std::vector<hb_spare_records> records;
+  for (int i = 0; i < env.nmem; i++) {
+    records.push_back(allocators[i]->spare_test(env.srams[i]->mem, hb_spare_set(spares), true));
+    verdicts.push_back(allocators[i]->solve(env.srams[i]->mem, hb_spare_set(spares), records.back()));
+  }
+  chain.start_run();
 
   hb_run_cfg run_cfg = march_cfg(env, hb_reg::mem_mask(env.build.ngrp), hb_reg::mem_mask(env.nmem));
   run_cfg.bira_en = true;
@@ -208,7 +266,7 @@ void repair_maps::run(int index, bool power_on, bool through_fuses) {
     env.error("run %d: CMD.START with BIRA_EN and REPAIR_EN refused", index);
     return;
   }
-  uint64_t bound = run_cycle_bound(env, run_cfg) * (spares + 2) + 200000;
+  uint64_t bound = run_cycle_bound(env, run_cfg) * (spares + 4) + 200000;
   if (!wait_run_done(env, bound)) return;
 
   uint32_t status = env.apb->read(hb_reg::status);
@@ -219,6 +277,7 @@ void repair_maps::run(int index, bool power_on, bool through_fuses) {
   uint32_t mem_repaired = env.apb->read(hb_reg::mem_repaired);
   std::vector<hb_spare_set> table = read_table();
   uint32_t all = hb_reg::mem_mask(env.nmem);
+  check_spare_test(records, std::vector<hb_spare_set>(env.nmem, hb_spare_set(spares)), maps, "first run");
 
   env.check(mem_done == all, "run %d: MEM_DONE 0x%08x, every memory expected", index, mem_done);
   env.check(!(err & ~err_unrep), "run %d: ERR 0x%03x, only UNREP may be set", index, err);
@@ -284,9 +343,10 @@ void repair_maps::run(int index, bool power_on, bool through_fuses) {
       } else if (!repaired) {
         sum.misses++;
         env.info("miss: map %s (%s, %zu faults, %zu fail cells) not reported repaired, REPAIR shows %s, the "
-                 "model repairs it with %s", map.name.c_str(), map.recipe.c_str(), map.faults.size(),
+                 "model repairs it with %s, records %s", map.name.c_str(), map.recipe.c_str(), map.faults.size(),
                  verdict.first_cells.size(), reported.c_str(),
-                 hb_spare_text(verdict.entries, spare_rows).c_str());
+                 hb_spare_text(verdict.entries, spare_rows).c_str(),
+                 hb_record_text(records[i], spare_rows).c_str());
       }
     } else if (verdict.failing && unrep) {
       sum.rejected++;
@@ -404,7 +464,11 @@ void repair_maps::fuse_round_trip(const std::vector<hb_spare_set>& table,
 void repair_maps::run_with_old_entries(const std::vector<hb_spare_set>& old,
                                        const std::vector<hb_fault_map>& maps) {
   std::vector<hb_alloc_result> verdicts;
-  for (int i = 0; i < env.nmem; i++) verdicts.push_back(allocators[i]->solve(env.srams[i]->mem, old[i]));
+  std::vector<hb_spare_records> records;
+  for (int i = 0; i < env.nmem; i++) {
+    records.push_back(allocators[i]->spare_test(env.srams[i]->mem, old[i], true));
+    verdicts.push_back(allocators[i]->solve(env.srams[i]->mem, old[i], records.back()));
+  }
   chain.restart();
   for (int i = 0; i < env.nmem; i++) chain.held[i] = old[i];
 
@@ -415,12 +479,13 @@ void repair_maps::run_with_old_entries(const std::vector<hb_spare_set>& old,
     env.error("second run: CMD.START refused");
     return;
   }
-  if (!wait_run_done(env, run_cycle_bound(env, run_cfg) * (spares + 2) + 200000)) return;
+  if (!wait_run_done(env, run_cycle_bound(env, run_cfg) * (spares + 4) + 200000)) return;
   uint32_t err = env.apb->read(hb_reg::err);
   uint32_t mem_fail = env.apb->read(hb_reg::mem_fail);
   uint32_t mem_unrep = env.apb->read(hb_reg::mem_unrep);
   uint32_t mem_repaired = env.apb->read(hb_reg::mem_repaired);
   std::vector<hb_spare_set> table = read_table();
+  check_spare_test(records, old, maps, "second run");
   env.check(!(err & ~err_unrep) && !!(err & err_unrep) == (mem_unrep != 0),
             "second run: ERR 0x%03x with MEM_UNREP 0x%08x", err, mem_unrep);
 
@@ -487,6 +552,8 @@ HB_TB_TEST(repair_maps) {
   std::printf("INFO  maps with faults in spares: %d of %d repairable maps repaired; without: %d of %d\n",
               sum.spare_fault_hits, sum.spare_fault_repairable, sum.hits - sum.spare_fault_hits,
               sum.repairable - sum.spare_fault_repairable);
+  std::printf("INFO  spare test: %d maps with recorded spare fails, %d memories whose SPARE registers differ from "
+              "the model\n", sum.recorded_maps, sum.record_mismatches);
   if (sum.second_maps)
     std::printf("INFO  second runs with the fused entries: %d maps, %d misses\n", sum.second_maps,
                 sum.second_misses);

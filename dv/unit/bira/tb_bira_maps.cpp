@@ -43,6 +43,7 @@ struct pass_note {
   bool cover_existed = false;
   int fewest = -1;
   int taken = 0;
+  std::string must_repair;
 };
 
 struct map_outcome {
@@ -88,6 +89,9 @@ struct totals {
   int hits = 0;
   int misses = 0;
   int failures = 0;
+  int recorded_maps = 0;
+  int recorded_spares = 0;
+  int more_spares = 0;
 };
 
 class harness {
@@ -102,14 +106,19 @@ class harness {
   int errors = 0;
   uint64_t cycles = 0;
 
+  // Errors of the current run per memory, so a map with a failure in any pass is no hit
+  std::vector<int> map_errors;
+  int error_mem = -1;
+
  private:
   void tick();
   void reset();
   void drive_table();
+  void drive_records(const std::vector<hb_spare_records>& records);
   hb_spare_set entries(int mem) const;
-  bool cover_search(hb_spare_set& work, std::vector<bool>& fresh,
-                    const std::vector<hb_fail_cell>& cells, int budget) const;
-  int fewest_spares(const hb_spare_set& start, const std::vector<hb_fail_cell>& cells) const;
+  int fewest_spares(const hb_spare_set& start, const std::vector<hb_fail_cell>& cells,
+                    const hb_spare_records& records) const;
+  std::string check_must_repair(int mem, const hb_spare_records& records, const std::string& name, int pass);
   std::vector<slot> stream(int mem, const hb_mem_model& faulty, std::vector<hb_fail_cell>& cells) const;
   void error(const char* format, ...) __attribute__((format(printf, 2, 3)));
 
@@ -156,6 +165,7 @@ void harness::error(const char* format, ...) {
   va_end(args);
   std::printf("ERROR %s\n", text);
   errors++;
+  if (error_mem >= 0 && error_mem < static_cast<int>(map_errors.size())) map_errors[error_mem]++;
 }
 
 // Inputs change with the falling edge, so the checkers sample them in the time step before
@@ -178,8 +188,24 @@ void harness::drive_table() {
   }
 }
 
+// Spare-test records as the record store holds them for the session
+void harness::drive_records(const std::vector<hb_spare_records>& records) {
+  for (int i = 0; i < nmem; i++)
+    for (int s = 0; s < spares; s++) {
+      int k = i * spares + s;
+      hb_spare_record record = i < static_cast<int>(records.size()) ? records[i].at(s) : hb_spare_record();
+      set_bit(top->lane_spare_tested, k, record.tested);
+      set_bits(top->lane_spare_count, 2 * k, 2, static_cast<uint64_t>(record.count));
+      set_bit(top->lane_spare_more, k, record.more);
+      for (int n = 0; n < 2; n++)
+        set_bits(top->lane_spare_pos, (2 * k + n) * HB_REP_TARGET_W, HB_REP_TARGET_W,
+                 n < record.count ? static_cast<uint64_t>(record.pos[n]) : 0);
+    }
+}
+
 void harness::reset() {
   table.assign(nmem * spares, hb_repair_entry());
+  drive_records({});
   top->rst_n = 0;
   top->sched_bira_clr_p = 0;
   top->sched_alloc_start_p = 0;
@@ -235,42 +261,64 @@ std::vector<slot> harness::stream(int mem, const hb_mem_model& faulty,
   return slots;
 }
 
-bool harness::cover_search(hb_spare_set& work, std::vector<bool>& fresh,
-                           const std::vector<hb_fail_cell>& cells, int budget) const {
-  const hb_fail_cell* open = nullptr;
-  for (const hb_fail_cell& cell : cells)
-    if (!hb_covered(work, fresh, spare_rows, cell)) {
-      open = &cell;
-      break;
-    }
-  if (!open) return true;
-  if (budget == 0) return false;
-  for (int s = 0; s < spares; s++) {
-    if (work[s].valid) continue;
-    work[s].valid = true;
-    work[s].target = s < spare_rows ? open->row : open->bit;
-    fresh[s] = true;
-    if (hb_covered(work, fresh, spare_rows, *open) && cover_search(work, fresh, cells, budget - 1))
-      return true;
-    work[s] = hb_repair_entry();
-    fresh[s] = false;
-  }
-  return false;
-}
-
-// Fewest free spares that cover one pass's cells, or -1 when none do
-int harness::fewest_spares(const hb_spare_set& start, const std::vector<hb_fail_cell>& cells) const {
+// Fewest free spares that cover one pass's cells under the spare rules, or -1 when none do
+int harness::fewest_spares(const hb_spare_set& start, const std::vector<hb_fail_cell>& cells,
+                           const hb_spare_records& records) const {
   for (int budget = 0; budget <= spares; budget++) {
     hb_spare_set work = start;
     std::vector<bool> fresh(spares, false);
-    if (cover_search(work, fresh, cells, budget)) return budget;
+    if (hb_each_cover(work, fresh, spare_rows, cells, records, budget,
+                      [](const hb_spare_set&, const std::vector<bool>&) { return true; }))
+      return budget;
   }
   return -1;
+}
+
+// The lane's must-repair picks of a pass, before the allocator adds to them: for each kind,
+// the first picks in the order the pick rule gives
+std::string harness::check_must_repair(int mem, const hb_spare_records& records, const std::string& name,
+                                       int pass) {
+  std::string picks;
+  hb_spare_set held = entries(mem);
+  for (int kind = 0; kind < 2; kind++) {
+    bool row = kind == 0;
+    int first = row ? 0 : spare_rows;
+    int last = row ? spare_rows : spares;
+    std::vector<int> taken;
+    for (int s = first; s < last; s++)
+      if (get_bit(top->lane_bira_new_valid, mem * spares + s)) taken.push_back(s);
+    hb_spare_set work = held;
+    std::vector<int> order;
+    for (size_t n = 0; n < taken.size(); n++) {
+      int pick = hb_must_repair_pick(work, records, spare_rows, row);
+      if (pick < 0) break;
+      order.push_back(pick);
+      work[pick].valid = true;
+    }
+    std::vector<int> sorted = order;
+    std::sort(sorted.begin(), sorted.end());
+    std::string kind_picks;
+    for (int s : taken) {
+      if (held[s].valid) error("map %s pass %d: the lane took spare %d, which is already valid", name.c_str(), pass, s);
+      kind_picks += (kind_picks.empty() ? "" : " ") + std::string(row ? "R" : "C") + std::to_string(row ? s : s - spare_rows);
+    }
+    if (!kind_picks.empty()) picks += (picks.empty() ? "" : " ") + kind_picks;
+    if (sorted != taken) {
+      std::string expected;
+      for (int s : order)
+        expected += (expected.empty() ? "" : " ") + std::string(row ? "R" : "C") + std::to_string(row ? s : s - spare_rows);
+      error("map %s pass %d: must-repair took %s, the pick rule allows %s", name.c_str(), pass, kind_picks.c_str(),
+            expected.empty() ? "none of that kind" : expected.c_str());
+    }
+  }
+  return picks;
 }
 
 void harness::run(int index) {
   reset();
   int errors_before = errors;
+  map_errors.assign(nmem, 0);
+  error_mem = -1;
 
   // A new die
   std::vector<hb_fault_map> maps;
@@ -282,6 +330,20 @@ void harness::run(int index) {
     faulty.emplace_back(new hb_mem_model(mems[i], spare_rows, spare_cols));
     for (const hb_fault& fault : maps.back().faults) faulty.back()->inject(fault);
   }
+  // Spare test of every memory, which the model runs from the table at the session start
+  std::vector<hb_spare_records> records(nmem);
+  for (int i = 0; i < nmem; i++) records[i] = allocators[i]->spare_test(*faulty[i], entries(i));
+  drive_records(records);
+  for (int i = 0; i < nmem; i++) {
+    bool any = false;
+    for (const hb_spare_record& record : records[i]) {
+      any = any || !record.clean();
+      sum.recorded_spares += !record.clean();
+      sum.more_spares += record.more;
+    }
+    sum.recorded_maps += any;
+  }
+
   std::vector<map_outcome> outcome(nmem);
   std::vector<std::vector<hb_fail_cell>> first_cells(nmem);
   std::vector<bool> written(nmem * spares, false);
@@ -300,6 +362,7 @@ void harness::run(int index) {
     uint32_t mask = 0;
     for (int i = 0; i < nmem; i++) {
       if (!active[i]) continue;
+      error_mem = i;
       mask |= 1u << i;
       streams[i] = stream(i, *faulty[i], cells[i]);
       length = std::max(length, streams[i].size());
@@ -350,8 +413,11 @@ void harness::run(int index) {
       return;
     }
     std::vector<bool> lane_unrep(nmem);
+    std::vector<std::string> lane_picks(nmem);
     for (int i = 0; i < nmem; i++) {
       if (!active[i]) continue;
+      error_mem = i;
+      lane_picks[i] = check_must_repair(i, records[i], maps[i].name, pass);
       bool lane_fail = get_bit(top->lane_bira_fail, i);
       lane_unrep[i] = get_bit(top->lane_bira_unrep, i);
       if (lane_fail != !cells[i].empty())
@@ -379,6 +445,7 @@ void harness::run(int index) {
       top->eval();
       if (top->alloc_wr_p) {
         int mem = top->alloc_wr_mem;
+        error_mem = mem;
         int spare = top->alloc_wr_spare;
         int target = top->alloc_wr_target;
         if (mem >= nmem || spare >= spares || !(mask >> mem & 1)) {
@@ -416,6 +483,7 @@ void harness::run(int index) {
     std::vector<bool> next(nmem, false);
     for (int i = 0; i < nmem; i++) {
       if (!active[i]) continue;
+      error_mem = i;
       bool got_new = get_bit(top->alloc_new, i);
       bool unrep = get_bit(top->alloc_unrep, i);
       bool wrote = false;
@@ -426,6 +494,7 @@ void harness::run(int index) {
       note.lane_unrep = lane_unrep[i];
       note.got_new = got_new;
       note.unrep = unrep;
+      note.must_repair = lane_picks[i];
       if (got_new != wrote)
         error("map %s pass %d: alloc_new %d but %s written", maps[i].name.c_str(), pass, got_new,
               wrote ? "entries were" : "nothing was");
@@ -444,7 +513,7 @@ void harness::run(int index) {
         is_new[s] = fresh[i * spares + s];
         if (is_new[s]) before[s] = hb_repair_entry();
       }
-      note.fewest = fewest_spares(before, cells[i]);
+      note.fewest = fewest_spares(before, cells[i], records[i]);
       note.cover_existed = note.fewest >= 0;
       for (int s = 0; s < spares; s++) note.taken += is_new[s];
       outcome[i].passes.push_back(note);
@@ -460,6 +529,9 @@ void harness::run(int index) {
                   maps[i].name.c_str(), pass, hb_spare_text(after, spare_rows).c_str(), cell.row, cell.bit);
             break;
           }
+        if (!hb_cover_allowed(after, is_new, spare_rows, records[i]))
+          error("map %s pass %d: new entries %s break the spare rules, records %s", maps[i].name.c_str(), pass,
+                hb_spare_text(after, spare_rows).c_str(), hb_record_text(records[i], spare_rows).c_str());
         if (pass < last_pass)
           next[i] = true;
         else
@@ -475,10 +547,11 @@ void harness::run(int index) {
   }
 
   // Verdicts against the exhaustive allocator and the cover checker
+  error_mem = -1;
   for (int i = 0; i < nmem; i++) {
     const hb_fault_map& map = maps[i];
     int before = errors;
-    hb_alloc_result verdict = allocators[i]->solve(*faulty[i], hb_spare_set(spares));
+    hb_alloc_result verdict = allocators[i]->solve(*faulty[i], hb_spare_set(spares), records[i]);
     hb_spare_set held = entries(i);
     sum.maps++;
     if (verdict.failing != outcome[i].failing || verdict.first_cells != first_cells[i])
@@ -501,7 +574,7 @@ void harness::run(int index) {
     sum.repaired += outcome[i].repaired;
     if (!verdict.repairable) continue;
     sum.repairable++;
-    if (outcome[i].repaired && errors == before) {
+    if (outcome[i].repaired && errors == before && map_errors[i] == 0) {
       sum.hits++;
       continue;
     }
@@ -516,6 +589,7 @@ void harness::run(int index) {
         std::snprintf(text, sizeof text, " new (%d spares, fewest %d)", note.taken, note.fewest);
         history += text;
       }
+      if (!note.must_repair.empty()) history += " must-repair " + note.must_repair;
       if (note.unrep) history += " unrep";
       if (note.lane_unrep) history += " lane_unrep";
       if (note.cells && !note.cover_existed) history += " no cover";
@@ -530,9 +604,11 @@ void harness::run(int index) {
         break;
       }
     }
-    std::printf("miss: map %s (%s) %s, ends with %s, the model repairs it with %s in %d passes; faults: %s\n",
+    std::printf("miss: map %s (%s) %s, ends with %s, the model repairs it with %s in %d passes; records: %s; "
+                "faults: %s\n",
                 map.name.c_str(), map.recipe.c_str(), history.c_str(), hb_spare_text(held, spare_rows).c_str(),
-                hb_spare_text(verdict.entries, spare_rows).c_str(), verdict.passes, faults.c_str());
+                hb_spare_text(verdict.entries, spare_rows).c_str(), verdict.passes,
+                hb_record_text(records[i], spare_rows).c_str(), faults.c_str());
   }
   if (errors != errors_before) sum.failures += errors - errors_before;
 }
@@ -544,6 +620,8 @@ void harness::summary(const char* label, const totals& total) const {
   std::printf("%s: %d maps, %d failing, %d repairable, %d repaired, %d misses, %d failures, %llu cycles\n",
               label, total.maps, total.failing, total.repairable, total.repaired, total.misses, total.failures,
               static_cast<unsigned long long>(cycles));
+  std::printf("spare test: %d maps with recorded spare fails, %d spares recorded, %d of them with MORE\n",
+              total.recorded_maps, total.recorded_spares, total.more_spares);
 }
 
 }  // namespace

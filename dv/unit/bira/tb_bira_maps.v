@@ -9,11 +9,17 @@ module tb_bira_maps (
     lane_cmp_fail_s1,
     lane_cmp_bits_s1,
     lane_cmp_addr_s1,
+    lane_spare_tested,
+    lane_spare_count,
+    lane_spare_more,
+    lane_spare_pos,
     sched_alloc_start_p,
     sched_alloc_mask,
     lane_bira_busy,
     lane_bira_fail,
     lane_bira_unrep,
+    lane_bira_new_valid,
+    lane_bira_new_target,
     alloc_wr_p,
     alloc_wr_mem,
     alloc_wr_spare,
@@ -39,11 +45,17 @@ module tb_bira_maps (
   input wire [HB_NMEM-1:0] lane_cmp_fail_s1;
   input wire [HB_DW_SUM-1:0] lane_cmp_bits_s1;
   input wire [HB_AW_SUM-1:0] lane_cmp_addr_s1;
+  input wire [HB_NMEM*SPARES-1:0] lane_spare_tested;
+  input wire [HB_NMEM*SPARES*2-1:0] lane_spare_count;
+  input wire [HB_NMEM*SPARES-1:0] lane_spare_more;
+  input wire [HB_NMEM*SPARES*2*HB_TARGET_W-1:0] lane_spare_pos;
   input wire sched_alloc_start_p;
   input wire [HB_NMEM-1:0] sched_alloc_mask;
   output wire [HB_NMEM-1:0] lane_bira_busy;
   output wire [HB_NMEM-1:0] lane_bira_fail;
   output wire [HB_NMEM-1:0] lane_bira_unrep;
+  output wire [HB_NMEM*SPARES-1:0] lane_bira_new_valid;
+  output wire [HB_NMEM*SPARES*HB_TARGET_W-1:0] lane_bira_new_target;
   output wire alloc_wr_p;
   output wire [4:0] alloc_wr_mem;
   output wire [1:0] alloc_wr_spare;
@@ -53,8 +65,6 @@ module tb_bira_maps (
   output wire [HB_NMEM-1:0] alloc_new;
   output wire [HB_NMEM-1:0] alloc_unrep;
 
-  wire [HB_NMEM*SPARES-1:0] lane_bira_new_valid;
-  wire [HB_NMEM*SPARES*HB_TARGET_W-1:0] lane_bira_new_target;
   wire [HB_NMEM*STORE_V-1:0] lane_bira_store_valid;
   wire [HB_NMEM*STORE_V*HB_TARGET_W-1:0] lane_bira_store_row;
   wire [HB_NMEM*STORE_V*7-1:0] lane_bira_store_bit;
