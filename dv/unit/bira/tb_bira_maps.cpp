@@ -105,6 +105,7 @@ class harness {
   totals sum;
   int errors = 0;
   uint64_t cycles = 0;
+  uint64_t held_cycles = 0;
 
   // Errors of the current run per memory, so a map with a failure in any pass is no hit
   std::vector<int> map_errors;
@@ -211,6 +212,7 @@ void harness::reset() {
   top->sched_alloc_start_p = 0;
   top->sched_alloc_mask = 0;
   top->bira_en = 1;
+  top->lane_read_p = 0;
   top->lane_cmp_fail_s1 = 0;
   for (int i = 0; i < nmem; i++) {
     set_bits(top->lane_cmp_addr_s1, mems[i].aoff, mems[i].aw, 0);
@@ -379,23 +381,42 @@ void harness::run(int index) {
     top->sched_bira_clr_p = 0;
     tick();
     tick();
-    for (size_t k = 0; k < length; k++) {
+    // A lane that holds keeps its next read, as the address generator does, and the other
+    // lanes go on
+    std::vector<size_t> position(nmem, 0);
+    std::vector<bool> last_fail(nmem, false);
+    for (bool going = true; going;) {
+      going = false;
       uint32_t fail = 0;
+      uint32_t read = 0;
+      top->eval();
       for (int i = 0; i < nmem; i++) {
-        if (k >= streams[i].size() || !streams[i][k].read) continue;
-        const slot& record = streams[i][k];
+        if (position[i] >= streams[i].size()) continue;
+        const slot& record = streams[i][position[i]];
+        if (record.read && get_bit(top->lane_bira_hold, i)) {
+          held_cycles++;
+          going = true;
+          continue;
+        }
+        position[i]++;
+        going = true;
+        if (!record.read) continue;
         const hb_mem_cfg& cfg = mems[i];
         set_bits(top->lane_cmp_addr_s1, cfg.aoff, cfg.aw, record.addr);
-        bool was_fail = k > 0 && streams[i][k - 1].fail;
-        if (record.fail || was_fail) {
+        if (record.fail || last_fail[i]) {
           set_bits(top->lane_cmp_bits_s1, cfg.doff, std::min(64, cfg.width), record.bits.lo);
           if (cfg.width > 64) set_bits(top->lane_cmp_bits_s1, cfg.doff + 64, cfg.width - 64, record.bits.hi);
         }
+        last_fail[i] = record.fail;
+        read |= 1u << i;
         if (record.fail) fail |= 1u << i;
       }
+      if (!going) break;
+      top->lane_read_p = read;
       top->lane_cmp_fail_s1 = fail;
       tick();
     }
+    top->lane_read_p = 0;
     top->lane_cmp_fail_s1 = 0;
     for (int i = 0; i < nmem; i++)
       for (int b = 0; b < mems[i].width; b += 64)
@@ -617,9 +638,9 @@ void harness::summary(const char* label, const totals& total) const {
   double percent = total.repairable ? 100.0 * total.hits / total.repairable : 100.0;
   std::printf("repair target: %d of %d repairable maps repaired (%.1f%%)\n", total.hits,
               total.repairable, percent);
-  std::printf("%s: %d maps, %d failing, %d repairable, %d repaired, %d misses, %d failures, %llu cycles\n",
+  std::printf("%s: %d maps, %d failing, %d repairable, %d repaired, %d misses, %d failures, %llu cycles, %llu held\n",
               label, total.maps, total.failing, total.repairable, total.repaired, total.misses, total.failures,
-              static_cast<unsigned long long>(cycles));
+              static_cast<unsigned long long>(cycles), static_cast<unsigned long long>(held_cycles));
   std::printf("spare test: %d maps with recorded spare fails, %d spares recorded, %d of them with MORE\n",
               total.recorded_maps, total.recorded_spares, total.more_spares);
 }

@@ -1,4 +1,5 @@
-// Every analysis lane of a build and the shared allocator, wired as in hb_top
+// Every analysis lane of a build and the shared allocator, wired as in hb_top. Each read
+// compares in the cycle it is presented.
 module tb_bira_maps (
     clk,
     rst_n,
@@ -6,6 +7,7 @@ module tb_bira_maps (
     bira_en,
     fuse_tab_valid,
     fuse_tab_target,
+    lane_read_p,
     lane_cmp_fail_s1,
     lane_cmp_bits_s1,
     lane_cmp_addr_s1,
@@ -15,6 +17,7 @@ module tb_bira_maps (
     lane_spare_pos,
     sched_alloc_start_p,
     sched_alloc_mask,
+    lane_bira_hold,
     lane_bira_busy,
     lane_bira_fail,
     lane_bira_unrep,
@@ -42,6 +45,7 @@ module tb_bira_maps (
   input wire bira_en;
   input wire [HB_NMEM*SPARES-1:0] fuse_tab_valid;
   input wire [HB_NMEM*SPARES*HB_TARGET_W-1:0] fuse_tab_target;
+  input wire [HB_NMEM-1:0] lane_read_p;
   input wire [HB_NMEM-1:0] lane_cmp_fail_s1;
   input wire [HB_DW_SUM-1:0] lane_cmp_bits_s1;
   input wire [HB_AW_SUM-1:0] lane_cmp_addr_s1;
@@ -51,6 +55,7 @@ module tb_bira_maps (
   input wire [HB_NMEM*SPARES*2*HB_TARGET_W-1:0] lane_spare_pos;
   input wire sched_alloc_start_p;
   input wire [HB_NMEM-1:0] sched_alloc_mask;
+  output wire [HB_NMEM-1:0] lane_bira_hold;
   output wire [HB_NMEM-1:0] lane_bira_busy;
   output wire [HB_NMEM-1:0] lane_bira_fail;
   output wire [HB_NMEM-1:0] lane_bira_unrep;
@@ -68,6 +73,15 @@ module tb_bira_maps (
   wire [HB_NMEM*STORE_V-1:0] lane_bira_store_valid;
   wire [HB_NMEM*STORE_V*HB_TARGET_W-1:0] lane_bira_store_row;
   wire [HB_NMEM*STORE_V*7-1:0] lane_bira_store_bit;
+
+  // Must-repair inputs, a spare with recorded fails
+  wire [HB_NMEM*SPARES-1:0] lane_spare_flag;
+  genvar spare_index;
+  generate
+    for (spare_index = 0; spare_index < HB_NMEM * SPARES; spare_index = spare_index + 1) begin : g_flag
+      assign lane_spare_flag[spare_index] = |lane_spare_count[2*spare_index+:2];
+    end
+  endgenerate
 
   // Analysis lanes
   genvar lane_index;
@@ -87,9 +101,15 @@ module tb_bira_maps (
           .bira_en(bira_en),
           .tab_valid(fuse_tab_valid[SPARES*lane_index+:SPARES]),
           .tab_target(fuse_tab_target[SPARES*HB_TARGET_W*lane_index+:SPARES*HB_TARGET_W]),
+          .spare_flag(lane_spare_flag[SPARES*lane_index+:SPARES]),
+          .spare_more(lane_spare_more[SPARES*lane_index+:SPARES]),
+          .lane_read_p(lane_read_p[lane_index]),
+          .lane_credit_clean(lane_read_p[lane_index] && !lane_cmp_fail_s1[lane_index]),
+          .lane_credit_drop(1'b0),
           .lane_cmp_fail_s1(lane_cmp_fail_s1[lane_index]),
           .lane_cmp_bits_s1(lane_cmp_bits_s1[DOFF+:DW]),
           .lane_cmp_addr_s1(lane_cmp_addr_s1[AOFF+:AW]),
+          .bira_hold(lane_bira_hold[lane_index]),
           .bira_busy(lane_bira_busy[lane_index]),
           .bira_fail(lane_bira_fail[lane_index]),
           .bira_unrep(lane_bira_unrep[lane_index]),
@@ -115,6 +135,10 @@ module tb_bira_maps (
       .lane_bira_store_valid(lane_bira_store_valid),
       .lane_bira_store_row(lane_bira_store_row),
       .lane_bira_store_bit(lane_bira_store_bit),
+      .lane_spare_tested(lane_spare_tested),
+      .lane_spare_count(lane_spare_count),
+      .lane_spare_more(lane_spare_more),
+      .lane_spare_pos(lane_spare_pos),
       .fuse_tab_valid(fuse_tab_valid),
       .fuse_tab_target(fuse_tab_target),
       .alloc_wr_p(alloc_wr_p),
