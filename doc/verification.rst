@@ -1893,14 +1893,51 @@ testlist lines as in ``fault_campaign``. Map names are the seed, the run and the
 ``+fuse_busy_max`` narrow the fuse macro's programming time (16 to 40 cycles by default,
 within the specified 16 to 200) to keep appends short.
 
-A top-level run is slow, so the test list holds only 48 maps. One large-build run covers 32
-maps in 7 to 10 minutes of CPU time, and it runs without the initial power-on, the fuses
-and the second run (``+por=0 +fuses=0 +rerun=0``), because with them it passes the
-runner's 15-minute limit. Two small-build shards with everything on cover 8 maps each in
-about a minute. The 2,000 maps of the requirement would take several hours this way, so
-they run on the analysis harness below. The lines run with::
+A top-level run is slow, and the spare test doubles the cycles of a large-build run (about
+790,000), which then takes about four minutes. The large build therefore runs one run per
+line, in four lines of seed ``tarn`` (128 maps), without the initial power-on, the fuses and
+the second run (``+por=0 +fuses=0 +rerun=0``). Two small-build shards with everything on
+cover 8 maps each in under half a minute. The 2,000 maps of the requirement would take
+several hours this way, so they run on the analysis harness below. The lines run with::
 
    make test TEST_ARGS="-k repair_maps"
+
+The spare test also adds checks that hold whatever the passes were. No spare whose record
+has ``MORE`` may get a new entry, a new spare row needs a spare column on each of its
+recorded bits, and a new spare column needs a spare row given in the run as the winning
+spare row on each of its recorded rows.
+
+The last measurement was taken with the allocator and the scheduler's spare test in place,
+but before the lanes at the top level took the records into must-repair, so must-repair
+could still give out a spare with ``MORE``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - maps
+     - repairable
+     - hits
+     - misses
+     - maps with a failure
+   * - large
+     - 128
+     - 76
+     - 63
+     - 8
+     - 31
+   * - small
+     - 16
+     - 14
+     - 14
+     - 0
+     - 1
+
+Every failure is a broken spare rule, and every SPARE register and every count of test
+images matched the model. All 46 repairable large-build maps without a fault in the spares
+were repaired, and 17 of the 30 with one. The four large-build lines and
+``repair_maps_small_0`` are listed in ``dv/known_issues.txt`` until they pass with the lanes'
+pick rule.
 
 
 Analysis harness

@@ -175,6 +175,8 @@ class repair_maps {
   std::vector<hb_spare_set> read_table();
   void check_spare_test(const std::vector<hb_spare_records>& records, const std::vector<hb_spare_set>& old,
                         const std::vector<hb_fault_map>& maps, const char* label);
+  void check_spare_rules(const hb_spare_records& records, const hb_spare_set& old, const hb_spare_set& table,
+                         const hb_fault_map& map, const char* label);
   void fuse_round_trip(const std::vector<hb_spare_set>& table, const std::vector<hb_fault_map>& maps);
   void run_with_old_entries(const std::vector<hb_spare_set>& old, const std::vector<hb_fault_map>& maps);
 };
@@ -219,6 +221,40 @@ void repair_maps::check_spare_test(const std::vector<hb_spare_records>& records,
       int expected = test.has_image(k) ? 1 : 0;
       env.check(chain.images[k - 1][i] == expected, "map %s %s: image %d reached the memory %d times, %d expected",
                 maps[i].name.c_str(), label, k, chain.images[k - 1][i], expected);
+    }
+  }
+}
+
+// What the spare rules leave visible at the end of a run, whatever the passes were: no new
+// entry on a spare with MORE, a spare column on every recorded bit of a new spare row, and
+// on every recorded row of a new spare column a winning spare row that the run gave out
+void repair_maps::check_spare_rules(const hb_spare_records& records, const hb_spare_set& old,
+                                    const hb_spare_set& table, const hb_fault_map& map, const char* label) {
+  for (int s = 0; s < spares; s++) {
+    if (!table[s].valid || old[s].valid) continue;
+    const hb_spare_record& record = records[s];
+    bool row = s < spare_rows;
+    std::string spare = (row ? "R" : "C") + std::to_string(row ? s : s - spare_rows);
+    if (record.more) {
+      env.error("map %s %s: %s has MORE in its record but got target %d", map.name.c_str(), label, spare.c_str(),
+                table[s].target);
+      continue;
+    }
+    for (int k = 0; k < record.count; k++) {
+      int position = record.pos[k];
+      bool hidden = false;
+      if (row) {
+        for (int other = spare_rows; other < spares; other++)
+          hidden = hidden || (table[other].valid && table[other].target == position);
+      } else {
+        int top = -1;
+        for (int other = 0; other < spare_rows; other++)
+          if (table[other].valid && table[other].target == position) top = other;
+        hidden = top >= 0 && !old[top].valid;
+      }
+      env.check(hidden, "map %s %s: %s on %d leaves its recorded %s %d visible, table %s", map.name.c_str(), label,
+                spare.c_str(), table[s].target, row ? "bit" : "row", position,
+                hb_spare_text(table, spare_rows).c_str());
     }
   }
 }
@@ -300,6 +336,7 @@ void repair_maps::run(int index, bool power_on, bool through_fuses) {
     std::string reported = hb_spare_text(table[i], spare_rows);
     int before = env.errors;
     sum.maps++;
+    check_spare_rules(records[i], hb_spare_set(spares), table[i], map, "first run");
 
     env.check(fail == verdict.failing, "map %s (%s): MEM_FAIL %d, model says %d", map.name.c_str(),
               map.recipe.c_str(), fail, verdict.failing);
@@ -496,6 +533,7 @@ void repair_maps::run_with_old_entries(const std::vector<hb_spare_set>& old,
     bool unrep = mem_unrep >> i & 1;
     bool repaired = mem_repaired >> i & 1;
     sum.second_maps++;
+    check_spare_rules(records[i], old[i], table[i], map, "second run");
     env.check(fail == verdict.failing, "map %s second run: MEM_FAIL %d, model says %d",
               map.name.c_str(), fail, verdict.failing);
     env.check(verdict.failing ? unrep != repaired : !unrep && !repaired,
