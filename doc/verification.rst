@@ -1951,8 +1951,8 @@ the wrapper, and the allocator's writes and results are outputs. A C++ harness
 ``fuse_tab_target``, and plays the scheduler.
 
 Each run gives every memory its own map from ``hb_repair_map`` (``heron.r12.m5`` is run 12,
-memory 5). The spare test is not replayed through the lanes, because in the block its
-records are kept outside them. The model runs it on every faulty memory from the empty
+memory 5). The spare test is not replayed, because the block records it in a recorder beside
+each analysis lane, which the wrapper does not hold. The model runs it on every faulty memory from the empty
 table, and the harness drives the records onto the wrapper's ``lane_spare_tested``,
 ``lane_spare_count``, ``lane_spare_more`` and ``lane_spare_pos`` for the whole run. The
 wrapper passes them to the allocator and gives each lane its must-repair inputs,
