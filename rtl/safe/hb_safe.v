@@ -133,16 +133,25 @@ module hb_safe (
   wire [NM-1:0] mask_above = acc_safe_mask & above_last;
   wire [NM-1:0] pick_source = (first_test_q || (mask_above == {NM{1'b0}})) ? acc_safe_mask :
       mask_above;
-  wire [NM-1:0] pick_lowest = pick_source & (~pick_source + 1'b1);
+  reg [NM-1:0] pick_below;
+  reg [NM-1:0] pick_lowest;
   reg [INDEX_W-1:0] next_index;
   wire next_any = |acc_safe_mask;
 
+  // The lowest set bit comes from a prefix OR in log2(NM) steps, because an increment
+  // across the mask was a carry chain on the path from last_q back to itself.
   always @(*) begin : next_pick
     integer mem_index;
+    integer span;
     for (mem_index = 0; mem_index < NM; mem_index = mem_index + 1) begin
       above_last[mem_index] = (mem_index > last_q);
     end
-    next_index = {INDEX_W{1'b0}};
+    pick_below = pick_source << 1;
+    for (span = 1; span < NM; span = span * 2) begin
+      pick_below = pick_below | (pick_below << span);
+    end
+    pick_lowest = pick_source & ~pick_below;
+    next_index  = {INDEX_W{1'b0}};
     for (mem_index = 0; mem_index < NM; mem_index = mem_index + 1) begin
       if (pick_lowest[mem_index]) next_index = next_index | mem_index[INDEX_W-1:0];
     end
