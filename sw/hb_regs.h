@@ -39,6 +39,7 @@
 #define HB_PROG_HI(e) (0x404u + 8u * (uint32_t)(e))
 #define HB_PARAM(k) (0x600u + 4u * (uint32_t)(k))
 #define HB_LOG(e, w) (0x800u + 32u * (uint32_t)(e) + 4u * (uint32_t)(w))
+#define HB_SPARE(i, s) (0xC00u + 16u * (uint32_t)(i) + 4u * (uint32_t)(s))
 
 /* CMD */
 #define HB_CMD_START (1u << 0)
@@ -134,6 +135,13 @@
 #define HB_REPAIR_TARGET(r) ((r) & 0x1FFFu)
 #define HB_REPAIR_VALID (1u << 16)
 #define HB_REPAIR_FUSED (1u << 17)
+
+/* SPARE[i][s], positions are bit indices for a spare row and row indices for a spare column */
+#define HB_SPARE_POS0(r) ((r) & 0x1FFFu)
+#define HB_SPARE_TESTED (1u << 13)
+#define HB_SPARE_POS1(r) (((r) >> 16) & 0x1FFFu)
+#define HB_SPARE_COUNT(r) (((r) >> 29) & 0x3u)
+#define HB_SPARE_MORE (1u << 31)
 
 /* FUSE_STATUS */
 #define HB_FUSE_STATUS_BUSY (1u << 0)

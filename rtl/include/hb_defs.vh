@@ -120,6 +120,7 @@ localparam [11:0] HB_REG_REPAIR = 12'h200;
 localparam [11:0] HB_REG_PROG = 12'h400;
 localparam [11:0] HB_REG_PARAM = 12'h600;
 localparam [11:0] HB_REG_LOG = 12'h800;
+localparam [11:0] HB_REG_SPARE = 12'hC00;
 
 // CMD bits (write-only, read as zero)
 localparam integer HB_CMD_START = 0;
