@@ -147,7 +147,6 @@ module hb_top (
   wire [HB_NMEM-1:0] acc_mem_en;
   wire [15:0] acc_budget;
   wire [31:0] acc_wdog;
-  wire acc_safe_en;
   wire [31:0] acc_safe_ctrl;
   wire [31:0] acc_safe_period;
   wire [HB_NMEM-1:0] acc_safe_mask;
@@ -326,7 +325,7 @@ module hb_top (
   assign own_req = sched_req | safe_req;
 
   // Outputs that no unit reads
-  wire top_unused = ^{fuse_ctl_busy, fuse_tab_fused, acc_safe_en, lane_cmp_valid_s1};
+  wire top_unused = ^{fuse_ctl_busy, fuse_tab_fused, lane_cmp_valid_s1};
 
   // Port errors
   always @(posedge clk or negedge bist_rst_n) begin
@@ -399,7 +398,6 @@ module hb_top (
       .acc_mem_en(acc_mem_en),
       .acc_budget(acc_budget),
       .acc_wdog(acc_wdog),
-      .acc_safe_en(acc_safe_en),
       .acc_safe_ctrl(acc_safe_ctrl),
       .acc_safe_period(acc_safe_period),
       .acc_safe_mask(acc_safe_mask),

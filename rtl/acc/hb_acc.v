@@ -41,7 +41,6 @@ module hb_acc (
     acc_mem_en,
     acc_budget,
     acc_wdog,
-    acc_safe_en,
     acc_safe_ctrl,
     acc_safe_period,
     acc_safe_mask,
@@ -118,7 +117,6 @@ module hb_acc (
   output wire [HB_NMEM-1:0] acc_mem_en;
   output wire [15:0] acc_budget;
   output wire [31:0] acc_wdog;
-  output wire acc_safe_en;
   output wire [31:0] acc_safe_ctrl;
   output wire [31:0] acc_safe_period;
   output wire [HB_NMEM-1:0] acc_safe_mask;
@@ -403,7 +401,6 @@ module hb_acc (
       .acc_mem_en(acc_mem_en),
       .acc_budget(acc_budget),
       .acc_wdog(acc_wdog),
-      .acc_safe_en(acc_safe_en),
       .acc_safe_ctrl(acc_safe_ctrl),
       .acc_safe_period(acc_safe_period),
       .acc_safe_mask(acc_safe_mask),

@@ -32,7 +32,6 @@ module hb_regs (
     acc_mem_en,
     acc_budget,
     acc_wdog,
-    acc_safe_en,
     acc_safe_ctrl,
     acc_safe_period,
     acc_safe_mask,
@@ -100,7 +99,6 @@ module hb_regs (
   output wire [HB_NMEM-1:0] acc_mem_en;
   output wire [15:0] acc_budget;
   output wire [31:0] acc_wdog;
-  output wire acc_safe_en;
   output wire [31:0] acc_safe_ctrl;
   output wire [31:0] acc_safe_period;
   output wire [HB_NMEM-1:0] acc_safe_mask;
@@ -427,6 +425,39 @@ module hb_regs (
     13'd0, run_repair_en_q, run_bira_en_q, run_log_en_q, 2'd0, run_ustart_q, 3'd0, run_alg_q
   };
 
+  // Write-one-to-clear registers. A set pulse wins over a clear in the same cycle.
+  function automatic [31:0] w1c_next;
+    input [31:0] value;
+    input clear;
+    input [31:0] clear_bits;
+    input [31:0] set_bits;
+    begin
+      w1c_next = (value & ~(clear ? clear_bits : 32'd0)) | set_bits;
+    end
+  endfunction
+
+  wire err_clear = s1_commit & s1_sel_q[R_ERR];
+  wire failed_clear = s1_commit & s1_sel_q[R_SAFE_FAILED];
+  wire skipped_clear = s1_commit & s1_sel_q[R_SAFE_SKIPPED];
+  wire [31:0] err_wide = {{(32 - HB_ERR_W) {1'b0}}, err_q};
+  wire [31:0] err_set_wide = {{(32 - HB_ERR_W) {1'b0}}, err_set};
+  wire [31:0] failed_wide = widen_mem(safe_failed_q);
+  wire [31:0] failed_set_wide = widen_mem(safe_failed_set);
+  wire [31:0] skipped_wide = widen_mem(safe_skipped_q);
+  wire [31:0] skipped_set_wide = widen_mem(safe_skipped_set);
+  wire [31:0] err_next = w1c_next(err_wide, err_clear, s1_set_bits, err_set_wide);
+  wire [31:0] safe_failed_next = w1c_next(failed_wide, failed_clear, s1_set_bits, failed_set_wide);
+  wire [31:0] safe_skipped_next = w1c_next(
+      skipped_wide, skipped_clear, s1_set_bits, skipped_set_wide
+  );
+  wire err_next_unused = ^err_next[31:HB_ERR_W];
+
+  generate
+    if (HB_NMEM < 32) begin : g_w1c_pad
+      wire mem_next_unused = ^{safe_failed_next[31:HB_NMEM], safe_skipped_next[31:HB_NMEM]};
+    end
+  endgenerate
+
   // Writes and command pulses
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -479,14 +510,9 @@ module hb_regs (
       if (s1_commit & s1_sel_q[R_SAFE_MASK]) safe_mask_q <= safe_mask_next;
       if (s1_commit & s1_sel_q[R_SAFE_GNT_TO]) safe_gnt_to_q <= safe_gnt_to_next;
 
-      // A set pulse wins over a clear in the same cycle
-      err_q <= (err_q & ~((s1_commit & s1_sel_q[R_ERR]) ? s1_set_bits[HB_ERR_W-1:0] :
-          {HB_ERR_W{1'b0}})) | err_set;
-
-      safe_failed_q <= (safe_failed_q & ~((s1_commit & s1_sel_q[R_SAFE_FAILED]) ?
-          s1_set_bits[HB_NMEM-1:0] : {HB_NMEM{1'b0}})) | safe_failed_set;
-      safe_skipped_q <= (safe_skipped_q & ~((s1_commit & s1_sel_q[R_SAFE_SKIPPED]) ?
-          s1_set_bits[HB_NMEM-1:0] : {HB_NMEM{1'b0}})) | safe_skipped_set;
+      err_q <= err_next[HB_ERR_W-1:0];
+      safe_failed_q <= safe_failed_next[HB_NMEM-1:0];
+      safe_skipped_q <= safe_skipped_next[HB_NMEM-1:0];
 
       irq_q <= (sched_done & irq_en_q[HB_IRQ_DONE]) | (log_wait & irq_en_q[HB_IRQ_LOG]) |
           ((err_q[HB_ERR_SAFE] | err_q[HB_ERR_GNT]) & irq_en_q[HB_IRQ_SAFE]);
@@ -638,7 +664,6 @@ module hb_regs (
   assign acc_mem_en = mem_en_q;
   assign acc_budget = budget_q;
   assign acc_wdog = wdog_q;
-  assign acc_safe_en = safe_ctrl_q[0];
   assign acc_safe_ctrl = safe_ctrl_q;
   assign acc_safe_period = safe_period_q;
   assign acc_safe_mask = safe_mask_q;
