@@ -20,6 +20,7 @@ rtl/bira/hb_bira_word.v
 rtl/repair/hb_fuse.v
 rtl/repair/hb_rchain.v
 rtl/bira/hb_bira_lane.v
+rtl/bira/hb_bira_spare.v
 rtl/lane/hb_lane.v
 rtl/cmp/hb_log.v
 rtl/safe/hb_safe.v

@@ -189,6 +189,10 @@ module hb_top (
   wire sched_repair_busy;
   wire [HB_ERR_W-1:0] sched_err_set;
   wire sched_safe_grant_p;
+  wire [1:0] sched_image;
+  wire [HB_NMEM-1:0] sched_session;
+  wire [1:0] sched_spare_pass;
+  wire sched_spare_clr_p;
 
   // Sequencer and its broadcast
   wire seq_busy;
@@ -242,6 +246,14 @@ module hb_top (
   wire [HB_NMEM-1:0] lane_sig_valid;
   wire [HB_DW_SUM-1:0] lane_sig_data;
   wire [HB_NMEM-1:0] lane_restore_done_p;
+  wire [HB_NMEM*SPARES-1:0] lane_spare_tested;
+  wire [HB_NMEM*2*SPARES-1:0] lane_spare_count;
+  wire [HB_NMEM*SPARES-1:0] lane_spare_more;
+  wire [HB_NMEM*2*SPARES*HB_TARGET_W-1:0] lane_spare_pos;
+  wire [HB_NMEM*SPARES-1:0] lane_image1_valid;
+  wire [HB_NMEM*SPARES*HB_TARGET_W-1:0] lane_image1_target;
+  wire [HB_NMEM*SPARES-1:0] lane_image2_valid;
+  wire [HB_NMEM*SPARES*HB_TARGET_W-1:0] lane_image2_target;
 
   // Repair table, fuse controller, chain and allocator
   wire fuse_load_done_p;
@@ -267,6 +279,10 @@ module hb_top (
   wire [HB_NMEM-1:0] alloc_new;
   wire [HB_NMEM-1:0] alloc_unrep;
   wire [31:0] regs_fuse_status;
+  wire [HB_NMEM*SPARES-1:0] chain_tab_valid;
+  wire [HB_NMEM*SPARES*HB_TARGET_W-1:0] chain_tab_target;
+  wire [HB_NMEM-1:0] tab_free_row;
+  wire [HB_NMEM-1:0] tab_free_col;
 
   // Diagnosis log
   wire [31:0] log_win_rdata;
@@ -323,6 +339,31 @@ module hb_top (
   endgenerate
 
   assign own_req = sched_req | safe_req;
+
+  // Chain source and free spares per memory
+  // Memories of the session take the test image of the scheduler's step, every other memory
+  // its table entries.
+  genvar source_index;
+  generate
+    for (source_index = 0; source_index < HB_NMEM; source_index = source_index + 1) begin : g_source
+      localparam integer FIRST = SPARES * source_index;
+      localparam integer WIDE = SPARES * HB_TARGET_W;
+      wire take_image1 = sched_session[source_index] & (sched_image == 2'd1);
+      wire take_image2 = sched_session[source_index] & (sched_image == 2'd2);
+
+      assign chain_tab_valid[FIRST+:SPARES] = take_image1 ? lane_image1_valid[FIRST+:SPARES] :
+          take_image2 ? lane_image2_valid[FIRST+:SPARES] : fuse_tab_valid[FIRST+:SPARES];
+      assign chain_tab_target[WIDE*source_index+:WIDE] = take_image1 ?
+          lane_image1_target[WIDE*source_index+:WIDE] : take_image2 ?
+          lane_image2_target[WIDE*source_index+:WIDE] : fuse_tab_target[WIDE*source_index+:WIDE];
+      assign tab_free_row[source_index] = ~&fuse_tab_valid[FIRST+:HB_SPARE_ROWS];
+      if (HB_SPARE_COLS > 0) begin : g_cols
+        assign tab_free_col[source_index] = ~&fuse_tab_valid[FIRST+HB_SPARE_ROWS+:HB_SPARE_COLS];
+      end else begin : g_no_cols
+        assign tab_free_col[source_index] = 1'b0;
+      end
+    end
+  endgenerate
 
   // Outputs that no unit reads
   wire top_unused = ^{fuse_ctl_busy, fuse_tab_fused, lane_cmp_valid_s1};
@@ -432,7 +473,11 @@ module hb_top (
       .fuse_status(regs_fuse_status),
       .safe_status(safe_status),
       .safe_failed_set(safe_failed_set),
-      .safe_skipped_set(safe_skipped_set)
+      .safe_skipped_set(safe_skipped_set),
+      .spare_tested(lane_spare_tested),
+      .spare_count(lane_spare_count),
+      .spare_more(lane_spare_more),
+      .spare_pos(lane_spare_pos)
   );
 
   hb_sched u_sched (
@@ -475,6 +520,8 @@ module hb_top (
       .lane_bira_fail(lane_bira_fail),
       .lane_bira_busy(lane_bira_busy),
       .log_wait(log_wait),
+      .lane_free_row(tab_free_row),
+      .lane_free_col(tab_free_col),
       .sched_seq_start_p(sched_seq_start_p),
       .sched_seq_alg(sched_seq_alg),
       .sched_seq_ustart(sched_seq_ustart),
@@ -506,7 +553,11 @@ module hb_top (
       .sched_bira_clr_p(sched_bira_clr_p),
       .sched_repair_busy(sched_repair_busy),
       .sched_err_set(sched_err_set),
-      .sched_safe_grant_p(sched_safe_grant_p)
+      .sched_safe_grant_p(sched_safe_grant_p),
+      .sched_image(sched_image),
+      .sched_session(sched_session),
+      .sched_spare_pass(sched_spare_pass),
+      .sched_spare_clr_p(sched_spare_clr_p)
   );
 
   hb_safe u_safe (
@@ -574,8 +625,8 @@ module hb_top (
       .clk(clk),
       .rst_n(bist_rst_n),
       .sched_chain_start_p(sched_chain_start_p),
-      .fuse_tab_valid(fuse_tab_valid),
-      .fuse_tab_target(fuse_tab_target),
+      .fuse_tab_valid(chain_tab_valid),
+      .fuse_tab_target(chain_tab_target),
       .rep_shift(rep_shift),
       .rep_update(rep_update),
       .rep_capture(rep_capture),
@@ -737,7 +788,18 @@ module hb_top (
           .safe_check_mask(safe_check_mask[DW-1:0]),
           .lane_sig_valid(lane_sig_valid[lane_index]),
           .lane_sig_data(lane_sig_data[DOFF+:DW]),
-          .lane_restore_done_p(lane_restore_done_p[lane_index])
+          .lane_restore_done_p(lane_restore_done_p[lane_index]),
+          .sched_spare_pass(sched_spare_pass),
+          .sched_spare_clr_p(sched_spare_clr_p & sched_session[lane_index]),
+          .lane_spare_tested(lane_spare_tested[SPARES*lane_index+:SPARES]),
+          .lane_spare_count(lane_spare_count[2*SPARES*lane_index+:2*SPARES]),
+          .lane_spare_more(lane_spare_more[SPARES*lane_index+:SPARES]),
+          .lane_spare_pos(lane_spare_pos[2*SPARES*HB_TARGET_W*lane_index+:2*SPARES*HB_TARGET_W]),
+          .lane_image1_valid(lane_image1_valid[SPARES*lane_index+:SPARES]),
+          .lane_image1_target(
+              lane_image1_target[SPARES*HB_TARGET_W*lane_index+:SPARES*HB_TARGET_W]),
+          .lane_image2_valid(lane_image2_valid[SPARES*lane_index+:SPARES]),
+          .lane_image2_target(lane_image2_target[SPARES*HB_TARGET_W*lane_index+:SPARES*HB_TARGET_W])
       );
     end
   endgenerate

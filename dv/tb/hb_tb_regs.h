@@ -41,6 +41,7 @@ constexpr uint32_t repair = 0x200;
 constexpr uint32_t prog = 0x400;
 constexpr uint32_t param = 0x600;
 constexpr uint32_t log = 0x800;
+constexpr uint32_t spare = 0xC00;
 
 constexpr uint32_t cmd_start = 1u << 0;
 constexpr uint32_t cmd_abort = 1u << 1;
@@ -93,13 +94,18 @@ constexpr int log_op_lsb = 24;
 constexpr uint32_t log_valid = 1u << 31;
 constexpr int log_iter_lsb = 16;
 
-// FUSE_STATUS and REPAIR
+// FUSE_STATUS, REPAIR and SPARE
 constexpr uint32_t fs_busy = 1u << 0;
 constexpr uint32_t fs_loaded = 1u << 1;
 constexpr int fs_used_lsb = 8;
 constexpr int fs_bad_lsb = 16;
 constexpr uint32_t rep_valid = 1u << 16;
 constexpr uint32_t rep_fused = 1u << 17;
+constexpr uint32_t spare_pos_mask = 0x1FFF;
+constexpr uint32_t spare_tested = 1u << 13;
+constexpr int spare_pos1_lsb = 16;
+constexpr int spare_count_lsb = 29;
+constexpr uint32_t spare_more = 1u << 31;
 
 constexpr uint32_t ir_idcode = 0x1;
 constexpr uint32_t ir_regacc = 0x8;
@@ -142,6 +148,12 @@ inline info lookup(uint32_t addr, const hb_build_cfg& b) {
     int spare = ((addr - repair) % 16) / 4;
     if (spare < spares) set(access::ro, 0, 0, "REPAIR");
     r.index = (addr - repair) / 16;
+    return r;
+  }
+  if (addr >= spare && addr < spare + 16u * b.nmem) {
+    int spare_index = ((addr - spare) % 16) / 4;
+    if (spare_index < spares) set(access::ro, 0, 0, "SPARE");
+    r.index = (addr - spare) / 16;
     return r;
   }
   if (addr >= prog && addr < prog + 8u * 64) {

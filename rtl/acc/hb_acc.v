@@ -75,7 +75,11 @@ module hb_acc (
     fuse_status,
     safe_status,
     safe_failed_set,
-    safe_skipped_set
+    safe_skipped_set,
+    spare_tested,
+    spare_count,
+    spare_more,
+    spare_pos
 );
   `include "hb_defs.vh"
   `include "hb_cfg.vh"
@@ -152,6 +156,10 @@ module hb_acc (
   input wire [31:0] safe_status;
   input wire [HB_NMEM-1:0] safe_failed_set;
   input wire [HB_NMEM-1:0] safe_skipped_set;
+  input wire [HB_NMEM*(HB_SPARE_ROWS+HB_SPARE_COLS)-1:0] spare_tested;
+  input wire [HB_NMEM*2*(HB_SPARE_ROWS+HB_SPARE_COLS)-1:0] spare_count;
+  input wire [HB_NMEM*(HB_SPARE_ROWS+HB_SPARE_COLS)-1:0] spare_more;
+  input wire [HB_NMEM*2*(HB_SPARE_ROWS+HB_SPARE_COLS)*HB_TARGET_W-1:0] spare_pos;
 
   localparam integer WORD_AW = HB_REG_AW - 2;
   localparam integer PAYLOAD_W = 1 + WORD_AW + 4 + 32;
@@ -435,7 +443,11 @@ module hb_acc (
       .fuse_status(fuse_status),
       .safe_status(safe_status),
       .safe_failed_set(safe_failed_set),
-      .safe_skipped_set(safe_skipped_set)
+      .safe_skipped_set(safe_skipped_set),
+      .spare_tested(spare_tested),
+      .spare_count(spare_count),
+      .spare_more(spare_more),
+      .spare_pos(spare_pos)
   );
 
   assign regs_response = {regs_err, regs_rdata};

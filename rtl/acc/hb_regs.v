@@ -66,7 +66,11 @@ module hb_regs (
     fuse_status,
     safe_status,
     safe_failed_set,
-    safe_skipped_set
+    safe_skipped_set,
+    spare_tested,
+    spare_count,
+    spare_more,
+    spare_pos
 );
   `include "hb_defs.vh"
   `include "hb_cfg.vh"
@@ -134,6 +138,10 @@ module hb_regs (
   input wire [31:0] safe_status;
   input wire [HB_NMEM-1:0] safe_failed_set;
   input wire [HB_NMEM-1:0] safe_skipped_set;
+  input wire [HB_NMEM*(HB_SPARE_ROWS+HB_SPARE_COLS)-1:0] spare_tested;
+  input wire [HB_NMEM*2*(HB_SPARE_ROWS+HB_SPARE_COLS)-1:0] spare_count;
+  input wire [HB_NMEM*(HB_SPARE_ROWS+HB_SPARE_COLS)-1:0] spare_more;
+  input wire [HB_NMEM*2*(HB_SPARE_ROWS+HB_SPARE_COLS)*HB_TARGET_W-1:0] spare_pos;
 
   // Local register selects
   localparam integer R_ID = 0;
@@ -172,16 +180,21 @@ module hb_regs (
   localparam integer PROG_LSB = 9;
   localparam integer PARAM_LSB = 9;
   localparam integer LOG_LSB = 11;
+  localparam integer SPARE_LSB = 9;
   localparam integer MS_INDEX_W = MS_LSB - 2;
   localparam integer MS_SELECT_W = (HB_NMEM > 16) ? 5 : (HB_NMEM > 8) ? 4 : (HB_NMEM > 4) ? 3 : 2;
   localparam integer REPAIR_MEM_W = REPAIR_LSB - 4;
   localparam integer PARAM_INDEX_W = PARAM_LSB - 2;
   localparam integer LOG_ENTRY_W = LOG_LSB - 5;
+  localparam integer SPARE_MEM_W = SPARE_LSB - 4;
+  localparam integer SPARE_SELECT_W = MS_SELECT_W + 2;
   localparam integer SPARES = HB_SPARE_ROWS + HB_SPARE_COLS;
   localparam integer LOG_DEPTH_M1 = HB_LOG_DEPTH - 1;
   localparam integer NGRP_M1 = HB_NGRP - 1;
   localparam [MS_INDEX_W:0] MS_ENTRIES = HB_NMEM[MS_INDEX_W:0];
   localparam [REPAIR_MEM_W:0] REPAIR_MEMS = HB_NMEM[REPAIR_MEM_W:0];
+  localparam [SPARE_MEM_W:0] SPARE_MEMS = HB_NMEM[SPARE_MEM_W:0];
+  localparam integer TW = HB_TARGET_W;
   localparam [2:0] REPAIR_SPARES = SPARES[2:0];
   localparam [PARAM_INDEX_W:0] PARAM_ENTRIES = HB_PARAM_DEPTH[PARAM_INDEX_W:0];
   localparam [LOG_ENTRY_W:0] LOG_ENTRIES = HB_LOG_DEPTH[LOG_ENTRY_W:0];
@@ -219,12 +232,15 @@ module hb_regs (
   wire [1:0] dec_repair_spare = regs_addr[3:2];
   wire [PARAM_INDEX_W-1:0] dec_param_index = regs_addr[PARAM_LSB-1:2];
   wire [LOG_ENTRY_W-1:0] dec_log_entry = regs_addr[LOG_LSB-1:5];
+  wire [SPARE_MEM_W-1:0] dec_spare_mem = regs_addr[SPARE_LSB-1:4];
 
   wire dec_in_ms = (regs_addr[HB_REG_AW-1:MS_LSB] == HB_REG_MEM_STAT[HB_REG_AW-1:MS_LSB]) &
       ({1'b0, dec_ms_index} < MS_ENTRIES);
   wire dec_in_repair = (regs_addr[HB_REG_AW-1:REPAIR_LSB] ==
       HB_REG_REPAIR[HB_REG_AW-1:REPAIR_LSB]) & ({1'b0, dec_repair_mem} < REPAIR_MEMS) &
       ({1'b0, dec_repair_spare} < REPAIR_SPARES);
+  wire dec_in_spare = (regs_addr[HB_REG_AW-1:SPARE_LSB] == HB_REG_SPARE[HB_REG_AW-1:SPARE_LSB]) &
+      ({1'b0, dec_spare_mem} < SPARE_MEMS) & ({1'b0, dec_repair_spare} < REPAIR_SPARES);
   wire dec_in_prog = regs_addr[HB_REG_AW-1:PROG_LSB] == HB_REG_PROG[HB_REG_AW-1:PROG_LSB];
   wire dec_in_param = (regs_addr[HB_REG_AW-1:PARAM_LSB] == HB_REG_PARAM[HB_REG_AW-1:PARAM_LSB]) &
       ({1'b0, dec_param_index} < PARAM_ENTRIES);
@@ -285,6 +301,8 @@ module hb_regs (
   reg [R_COUNT-1:0] s1_sel_q;
   reg [MS_SELECT_W-1:0] s1_ms_index_q;
   reg s1_ms_q;
+  reg [SPARE_SELECT_W-1:0] s1_spare_index_q;
+  reg s1_spare_q;
   reg s1_window_q;
   reg s1_window_wr_q;
   reg s1_mapped_q;
@@ -302,6 +320,8 @@ module hb_regs (
       s1_sel_q <= {R_COUNT{1'b0}};
       s1_ms_index_q <= {MS_SELECT_W{1'b0}};
       s1_ms_q <= 1'b0;
+      s1_spare_index_q <= {SPARE_SELECT_W{1'b0}};
+      s1_spare_q <= 1'b0;
       s1_window_q <= 1'b0;
       s1_window_wr_q <= 1'b0;
       s1_mapped_q <= 1'b0;
@@ -318,10 +338,12 @@ module hb_regs (
         s1_sel_q <= dec_sel;
         s1_ms_index_q <= dec_ms_index[MS_SELECT_W-1:0];
         s1_ms_q <= dec_in_ms;
+        s1_spare_index_q <= {dec_spare_mem[MS_SELECT_W-1:0], dec_repair_spare};
+        s1_spare_q <= dec_in_spare;
         s1_window_q <= dec_window;
         s1_window_wr_q <= dec_in_prog | (dec_in_param & ~dec_param_fixed) | dec_sel[R_LOG_FREE];
-        s1_mapped_q <= (|dec_sel) | dec_in_ms | dec_window;
-        s1_read_only_q <= dec_local_ro | dec_in_ms | dec_in_repair | dec_in_log |
+        s1_mapped_q <= (|dec_sel) | dec_in_ms | dec_in_spare | dec_window;
+        s1_read_only_q <= dec_local_ro | dec_in_ms | dec_in_spare | dec_in_repair | dec_in_log |
             (dec_in_param & dec_param_fixed);
         s1_guarded_q <= dec_run_reg | dec_in_prog | dec_in_param;
       end
@@ -538,6 +560,7 @@ module hb_regs (
   };
 
   wire [HB_NMEM*32-1:0] ms_words;
+  wire [HB_NMEM*4*32-1:0] spare_words;
   wire [32*R_COUNT-1:0] local_values;
   reg [31:0] s1_local_rdata;
 
@@ -553,6 +576,29 @@ module hb_regs (
         mem_fail[mem_index],
         mem_fail_count[HB_MS_COUNT_W*mem_index+:HB_MS_COUNT_W]
       };
+    end
+  endgenerate
+
+  // SPARE words, four slots per memory as the address has them
+  genvar spare_mem;
+  genvar spare_slot;
+  generate
+    for (spare_mem = 0; spare_mem < HB_NMEM; spare_mem = spare_mem + 1) begin : g_spare_mem
+      for (spare_slot = 0; spare_slot < 4; spare_slot = spare_slot + 1) begin : g_spare_slot
+        localparam integer ENTRY = SPARES * spare_mem + spare_slot;
+        if (spare_slot < SPARES) begin : g_used
+          assign spare_words[32*(4*spare_mem+spare_slot)+:32] = {
+            spare_more[ENTRY],
+            spare_count[2*ENTRY+:2],
+            spare_pos[(2*ENTRY+1)*TW+:TW],
+            2'd0,
+            spare_tested[ENTRY],
+            spare_pos[2*ENTRY*TW+:TW]
+          };
+        end else begin : g_unused
+          assign spare_words[32*(4*spare_mem+spare_slot)+:32] = 32'd0;
+        end
+      end
     end
   endgenerate
 
@@ -605,6 +651,7 @@ module hb_regs (
   end
 
   wire [31:0] s1_ms_rdata = ms_words[32*s1_ms_index_q+:32];
+  wire [31:0] s1_spare_rdata = spare_words[32*s1_spare_index_q+:32];
   wire s1_reads = s1_valid_q & ~s1_write_q & ~s1_err;
 
   // Window bus
@@ -629,11 +676,12 @@ module hb_regs (
       s2_window_q <= 1'b0;
       s2_rdata_q  <= 32'd0;
     end else begin
-      s2_valid_q  <= s1_valid_q;
-      s2_src_q    <= s1_src_q;
-      s2_err_q    <= s1_err;
+      s2_valid_q <= s1_valid_q;
+      s2_src_q <= s1_src_q;
+      s2_err_q <= s1_err;
       s2_window_q <= acc_win_rd;
-      s2_rdata_q  <= s1_reads ? (s1_local_rdata | (s1_ms_q ? s1_ms_rdata : 32'd0)) : 32'd0;
+      s2_rdata_q  <= s1_reads ? (s1_local_rdata | (s1_ms_q ? s1_ms_rdata : 32'd0) |
+          (s1_spare_q ? s1_spare_rdata : 32'd0)) : 32'd0;
     end
   end
 

@@ -71,7 +71,17 @@ module hb_lane (
     safe_check_mask,
     lane_sig_valid,
     lane_sig_data,
-    lane_restore_done_p
+    lane_restore_done_p,
+    sched_spare_pass,
+    sched_spare_clr_p,
+    lane_spare_tested,
+    lane_spare_count,
+    lane_spare_more,
+    lane_spare_pos,
+    lane_image1_valid,
+    lane_image1_target,
+    lane_image2_valid,
+    lane_image2_target
 );
   parameter integer LANE = 0;
   `include "hb_defs.vh"
@@ -151,6 +161,16 @@ module hb_lane (
   output wire lane_sig_valid;
   output wire [DW-1:0] lane_sig_data;
   output wire lane_restore_done_p;
+  input wire [1:0] sched_spare_pass;
+  input wire sched_spare_clr_p;
+  output wire [SPARES-1:0] lane_spare_tested;
+  output wire [2*SPARES-1:0] lane_spare_count;
+  output wire [SPARES-1:0] lane_spare_more;
+  output wire [2*SPARES*HB_TARGET_W-1:0] lane_spare_pos;
+  output wire [SPARES-1:0] lane_image1_valid;
+  output wire [SPARES*HB_TARGET_W-1:0] lane_image1_target;
+  output wire [SPARES-1:0] lane_image2_valid;
+  output wire [SPARES*HB_TARGET_W-1:0] lane_image2_target;
 
   // This memory's row of the tables
   localparam integer ROWS = HB_MEM_ROWS[16*LANE+:16];
@@ -512,6 +532,7 @@ module hb_lane (
   // Compare. In transparent mode the expected word comes from the in-field part.
   wire cmp_busy;
   wire [RTAG_W-1:0] cmp_rtag_s1;
+  wire lane_spare_quiet;
   wire [DW-1:0] cmp_expect = lane_transparent_s0 ? safe_expect : port_ret_expect;
 
   hb_cmp_lane #(
@@ -521,7 +542,7 @@ module hb_lane (
       .clk(clk),
       .rst_n(rst_n),
       .sched_clr_p(sched_clr_p),
-      .cmp_quiet(lane_transparent_s0),
+      .cmp_quiet(lane_transparent_s0 | lane_spare_quiet),
       .port_ret_valid(port_ret_valid),
       .port_ret_rdata(port_ret_rdata),
       .port_ret_expect(cmp_expect),
@@ -567,6 +588,39 @@ module hb_lane (
       .bira_store_row(lane_bira_store_row),
       .bira_store_bit(lane_bira_store_bit)
   );
+
+  // Spare test. Its reads are quiet at the compare, so they never count, log or reach the
+  // analysis, and only the recorder sees their failing bits.
+  wire [SPARES-1:0] lane_spare_flag;
+
+  hb_bira_spare #(
+      .LANE(LANE)
+  ) u_spare (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sched_clr_p(sched_clr_p),
+      .spare_clr_p(sched_spare_clr_p),
+      .spare_pass(sched_spare_pass),
+      .lane_act(sched_lane_act),
+      .tab_valid(lane_tab_valid),
+      .tab_target(lane_tab_target),
+      .lane_cmp_valid_s1(lane_cmp_valid_s1),
+      .lane_cmp_bits_s1(lane_cmp_bits_s1),
+      .lane_cmp_addr_s1(lane_cmp_addr_s1),
+      .spare_quiet(lane_spare_quiet),
+      .spare_tested(lane_spare_tested),
+      .spare_count(lane_spare_count),
+      .spare_more(lane_spare_more),
+      .spare_pos(lane_spare_pos),
+      .spare_flag(lane_spare_flag),
+      .image1_valid(lane_image1_valid),
+      .image1_target(lane_image1_target),
+      .image2_valid(lane_image2_valid),
+      .image2_target(lane_image2_target)
+  );
+
+  // The analysis takes the flags and MORE bits once its record inputs are joined
+  wire lane_spare_unused = ^lane_spare_flag;
 
   // Clean reads return their log credit
   // With return stages we take the compare one cycle early from the return registers,

@@ -1,10 +1,11 @@
 // Scheduler of the engine. It gives the sequencer and lanes to one client at a time and runs
 // the power-on sequence, manufacturing runs and the repair commands itself. A run hands its
 // memories to hb_sched_pack, which works out the next session under the power budget while
-// the current one runs. For each session we raise the requests, start the sequencer once
-// every window is set, and with analysis on we then run the allocator, the broadcast and the
-// retests before the requests drop; aborts, early releases and the watchdog all end the run
-// through the same drain and report steps.
+// the current one runs. For each session we raise the requests and start the sequencer once
+// every window is set. With analysis on, the session first tests its free spares under two
+// test images and puts the table back, and after pass 1 we run the allocator, the broadcast
+// and the retests before the requests drop. Aborts, early releases and the watchdog all end
+// the run through the same drain and report steps, after the table is back in the memories.
 module hb_sched (
     clk,
     rst_n,
@@ -45,6 +46,8 @@ module hb_sched (
     lane_bira_fail,
     lane_bira_busy,
     log_wait,
+    lane_free_row,
+    lane_free_col,
     sched_seq_start_p,
     sched_seq_alg,
     sched_seq_ustart,
@@ -76,7 +79,11 @@ module hb_sched (
     sched_bira_clr_p,
     sched_repair_busy,
     sched_err_set,
-    sched_safe_grant_p
+    sched_safe_grant_p,
+    sched_image,
+    sched_session,
+    sched_spare_pass,
+    sched_spare_clr_p
 );
   `include "hb_defs.vh"
   `include "hb_cfg.vh"
@@ -93,9 +100,14 @@ module hb_sched (
   localparam [3:0] ST_SETTLE = 4'd9;
   localparam [3:0] ST_ALLOC = 4'd10;
   localparam [3:0] ST_TALLY = 4'd11;
-  localparam [1:0] CHAIN_POR = 2'd0;
-  localparam [1:0] CHAIN_APPLY = 2'd1;
-  localparam [1:0] CHAIN_SESSION = 2'd2;
+  localparam [2:0] CHAIN_POR = 3'd0;
+  localparam [2:0] CHAIN_APPLY = 3'd1;
+  localparam [2:0] CHAIN_SESSION = 3'd2;
+  localparam [2:0] CHAIN_IMAGE = 3'd3;
+  localparam [2:0] CHAIN_TABLE = 3'd4;
+  localparam [1:0] IMAGE_TABLE = 2'd0;
+  localparam [1:0] IMAGE_ROWS = 2'd1;
+  localparam [1:0] IMAGE_COLS = 2'd2;
   localparam [2:0] PASS_FIRST = 3'd1;
   localparam integer PASS_LIMIT_INT = HB_SPARE_ROWS + HB_SPARE_COLS + 1;
   localparam [2:0] PASS_LIMIT = PASS_LIMIT_INT[2:0];
@@ -143,6 +155,8 @@ module hb_sched (
   input wire [HB_NMEM-1:0] lane_bira_fail;
   input wire [HB_NMEM-1:0] lane_bira_busy;
   input wire log_wait;
+  input wire [HB_NMEM-1:0] lane_free_row;
+  input wire [HB_NMEM-1:0] lane_free_col;
   output wire sched_seq_start_p;
   output wire [HB_RUN_ALG_W-1:0] sched_seq_alg;
   output wire [HB_PROG_AW-1:0] sched_seq_ustart;
@@ -175,6 +189,10 @@ module hb_sched (
   output wire sched_repair_busy;
   output wire [HB_ERR_W-1:0] sched_err_set;
   output wire sched_safe_grant_p;
+  output wire [1:0] sched_image;
+  output wire [HB_NMEM-1:0] sched_session;
+  output wire [1:0] sched_spare_pass;
+  output wire sched_spare_clr_p;
 
   reg [3:0] state_q;
   reg [1:0] owner_q;
@@ -211,7 +229,7 @@ module hb_sched (
   reg wdog_expired_q;
 
   // Repair sequencing state
-  reg [1:0] chain_ctx_q;
+  reg [2:0] chain_ctx_q;
   reg fuse_load_q;
   reg chain_start_q;
   reg alloc_start_q;
@@ -228,6 +246,14 @@ module hb_sched (
   reg [HB_NMEM-1:0] mem_unrep_q;
   reg [HB_NMEM-1:0] mem_repaired_q;
   reg bira_busy_any_q;
+
+  // Spare test state
+  reg [1:0] image_q;
+  reg [1:0] spare_pass_q;
+  reg spare_clr_q;
+  reg spare_quit_q;
+  reg [HB_NMEM-1:0] spare_rows_q;
+  reg [HB_NMEM-1:0] spare_cols_q;
 
   wire [HB_NMEM-1:0] group_on;
   wire [HB_NMEM-1:0] heavy;
@@ -252,6 +278,11 @@ module hb_sched (
   wire tally_decide;
   wire retest_go;
   wire bira_end;
+  wire stopping;
+  wire session_go;
+  wire [HB_NMEM-1:0] begin_session;
+  wire [HB_NMEM-1:0] begin_rows;
+  wire [HB_NMEM-1:0] begin_cols;
 
   wire pack_init_p;
   wire [HB_NMEM-1:0] pack_init_mask;
@@ -282,8 +313,8 @@ module hb_sched (
   assign run_safe = owner_q == HB_OWN_SAFE;
   assign run_mfg = owner_q == HB_OWN_MFG;
   assign run_por = owner_q == HB_OWN_POR;
-  assign analyzing = (state_q == ST_SETTLE) | (state_q == ST_ALLOC) | (state_q == ST_TALLY) |
-      ((state_q == ST_CHAIN) & (chain_ctx_q == CHAIN_SESSION));
+  assign analyzing = (state_q == ST_SETTLE) | (state_q == ST_ALLOC) | (state_q == ST_TALLY) | ((state_q == ST_CHAIN) & ((chain_ctx_q == CHAIN_SESSION) |
+      (chain_ctx_q == CHAIN_IMAGE) | (chain_ctx_q == CHAIN_TABLE)));
   assign run_active = (state_q == ST_PACK) | (state_q == ST_WINDOW) | (state_q == ST_RUN) |
       analyzing;
 
@@ -293,11 +324,19 @@ module hb_sched (
   assign wdog_abort = wdog_expired_q;
   assign abort_now = run_active & (cmd_abort | release_abort | wdog_abort);
 
+  assign stopping = abort_now | run_abort_q;
+
+  // Session start, with the spare test first when analysis is on and a free spare exists
+  assign begin_session = (state_q == ST_PACK) ? pack_session : session_q;
+  assign begin_rows = begin_session & lane_free_row;
+  assign begin_cols = begin_session & lane_free_col;
+
   // Session end and issue
   assign session_end = (state_q == ST_RUN) & (seq_done_p | seq_err_prog_p);
   assign session_clean = ~seq_aborted & ~seq_err_prog_p;
   assign issue = (state_q == ST_PACK) & pack_valid & pack_found & ~seq_busy & ~abort_now &
       ~run_abort_q;
+  assign session_go = (issue & run_por) | ((state_q == ST_WINDOW) & ~abort_now & window_all_q);
 
   // Analysis passes
   assign last_pass = run_repair_q & (pass_count_q == PASS_LIMIT);
@@ -373,8 +412,15 @@ module hb_sched (
       tally_any_unrep_q <= 1'b0;
       mem_unrep_q <= MEM_NONE;
       mem_repaired_q <= MEM_NONE;
+      image_q <= IMAGE_TABLE;
+      spare_pass_q <= 2'd0;
+      spare_clr_q <= 1'b0;
+      spare_quit_q <= 1'b0;
+      spare_rows_q <= MEM_NONE;
+      spare_cols_q <= MEM_NONE;
     end else begin
       seq_start_q <= 1'b0;
+      spare_clr_q <= 1'b0;
       clr_q <= 1'b0;
       skip_check_q <= 1'b0;
       fuse_load_q <= 1'b0;
@@ -444,10 +490,7 @@ module hb_sched (
             session_q <= pack_session;
             pass_count_q <= PASS_FIRST;
             group_q <= pack_group;
-            if (run_por) begin
-              seq_start_q <= 1'b1;
-              state_q <= ST_RUN;
-            end else begin
+            if (!run_por) begin
               req_q   <= pack_session & ~own_gnt;
               state_q <= ST_WINDOW;
             end
@@ -461,15 +504,26 @@ module hb_sched (
             state_q <= ST_DRAIN;
           end else begin
             req_q <= req_q | (lane_act_q & ~own_gnt);
-            if (window_all_q) begin
-              seq_start_q <= 1'b1;
-              state_q <= ST_RUN;
-            end
           end
         end
 
         ST_RUN: begin
-          if (session_end & run_bira_q & session_clean) begin
+          if (session_end & (spare_pass_q != 2'd0)) begin
+            // A stopped or failed spare test still puts the table back before the requests
+            // fall
+            spare_pass_q <= 2'd0;
+            seq_abort_q <= 1'b0;
+            chain_start_q <= 1'b1;
+            chain_ctx_q <= CHAIN_TABLE;
+            image_q <= IMAGE_TABLE;
+            state_q <= ST_CHAIN;
+            if (seq_err_prog_p) run_err_q <= 1'b1;
+            if (~session_clean) spare_quit_q <= 1'b1;
+            if (~stopping & session_clean & (spare_pass_q == IMAGE_ROWS) & (|spare_cols_q)) begin
+              chain_ctx_q <= CHAIN_IMAGE;
+              image_q <= IMAGE_COLS;
+            end
+          end else if (session_end & run_bira_q & session_clean) begin
             // A finished pass is always analyzed, even when an abort has just arrived
             seq_abort_q <= 1'b0;
             settle_q <= 2'd0;
@@ -537,6 +591,28 @@ module hb_sched (
             case (chain_ctx_q)
               CHAIN_POR:   state_q <= ST_PACK;
               CHAIN_APPLY: state_q <= ST_IDLE;
+              CHAIN_IMAGE: begin
+                if (stopping) begin
+                  chain_ctx_q <= CHAIN_TABLE;
+                  image_q <= IMAGE_TABLE;
+                  chain_start_q <= 1'b1;
+                end else begin
+                  lane_act_q <= (image_q == IMAGE_ROWS) ? spare_rows_q : spare_cols_q;
+                  spare_pass_q <= image_q;
+                  seq_start_q <= 1'b1;
+                  state_q <= ST_RUN;
+                end
+              end
+              CHAIN_TABLE: begin
+                if (stopping | spare_quit_q) begin
+                  req_q   <= MEM_NONE;
+                  state_q <= ST_DRAIN;
+                end else begin
+                  lane_act_q <= session_q;
+                  seq_start_q <= 1'b1;
+                  state_q <= ST_RUN;
+                end
+              end
               default: begin
                 if (retest_go) begin
                   lane_act_q <= tally_new_q;
@@ -572,6 +648,23 @@ module hb_sched (
 
         default: state_q <= ST_IDLE;
       endcase
+
+      // Start of a session. The spare test needs an image only for a kind with a free spare.
+      if (session_go) begin
+        spare_quit_q <= 1'b0;
+        spare_rows_q <= begin_rows;
+        spare_cols_q <= begin_cols;
+        if (run_bira_q & (|(begin_rows | begin_cols))) begin
+          spare_clr_q <= 1'b1;
+          image_q <= (|begin_rows) ? IMAGE_ROWS : IMAGE_COLS;
+          chain_ctx_q <= CHAIN_IMAGE;
+          chain_start_q <= 1'b1;
+          state_q <= ST_CHAIN;
+        end else begin
+          seq_start_q <= 1'b1;
+          state_q <= ST_RUN;
+        end
+      end
 
       // End of a session with analysis
       if (bira_end) begin
@@ -634,8 +727,8 @@ module hb_sched (
   assign sched_seq_ustart = run_ustart_q;
   assign sched_seq_abort = seq_abort_q;
   assign sched_seq_transparent = run_safe;
-  assign sched_log_en = run_log_q & ~run_safe;
-  assign sched_bira_en = run_bira_q & ~run_safe;
+  assign sched_log_en = run_log_q & ~run_safe & (spare_pass_q == 2'd0);
+  assign sched_bira_en = run_bira_q & ~run_safe & (spare_pass_q == 2'd0);
   assign sched_lane_act = run_safe ? safe_lane_act : lane_act_q;
   assign sched_por_tm = por_tm_q;
   assign sched_req = req_q;
@@ -661,5 +754,9 @@ module hb_sched (
   assign sched_repair_busy = (state_q == ST_LOAD) | (state_q == ST_CHAIN);
   assign sched_err_set = err_set_q;
   assign sched_safe_grant_p = claim_ok;
+  assign sched_image = image_q;
+  assign sched_session = session_q;
+  assign sched_spare_pass = spare_pass_q;
+  assign sched_spare_clr_p = spare_clr_q;
 
 endmodule

@@ -298,7 +298,9 @@ module tb_lane_npsf;
         .lane_window(lane_window[lane]),
         .lane_port_err_p(lane_port_err_p[lane]),
         .lane_fail(lane_fail[lane]),
-        .lane_fail_count(lane_fail_count[HB_MS_COUNT_W*lane+:HB_MS_COUNT_W])
+        .lane_fail_count(lane_fail_count[HB_MS_COUNT_W*lane+:HB_MS_COUNT_W]),
+        .sched_spare_pass(2'd0),
+        .sched_spare_clr_p(1'b0)
     );
 
     tb_npsf_sram #(

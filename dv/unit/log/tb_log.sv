@@ -299,7 +299,9 @@ module tb_log;
         .safe_check_mask({DW{1'b0}}),
         .lane_sig_valid(),
         .lane_sig_data(),
-        .lane_restore_done_p()
+        .lane_restore_done_p(),
+        .sched_spare_pass(2'd0),
+        .sched_spare_clr_p(1'b0)
     );
 
     tb_log_sram #(

@@ -7,6 +7,7 @@ rtl/lane/hb_cmp_lane.v
 rtl/lane/hb_safe_lane.v
 rtl/bira/hb_bira_word.v
 rtl/bira/hb_bira_lane.v
+rtl/bira/hb_bira_spare.v
 rtl/lane/hb_lane.v
 dv/sva/hb_port_chk.sv
 dv/sva/hb_lane_chk.sv

@@ -240,7 +240,9 @@ module tb_safe_lane;
         .safe_check_mask(safe_check_mask[DW-1:0]),
         .lane_sig_valid(lane_sig_valid[lane]),
         .lane_sig_data(lane_sig_data[DOFF+:DW]),
-        .lane_restore_done_p(lane_restore_done_p[lane])
+        .lane_restore_done_p(lane_restore_done_p[lane]),
+        .sched_spare_pass(2'd0),
+        .sched_spare_clr_p(1'b0)
     );
 
     tb_safe_lane_sram #(

@@ -38,7 +38,9 @@ module fv_sched (
     alloc_unrep,
     lane_bira_fail,
     lane_bira_busy,
-    log_wait
+    log_wait,
+    lane_free_row,
+    lane_free_col
 );
   `include "hb_defs.vh"
   `include "hb_cfg.vh"
@@ -82,6 +84,8 @@ module fv_sched (
   input wire [HB_NMEM-1:0] lane_bira_fail;
   input wire [HB_NMEM-1:0] lane_bira_busy;
   input wire log_wait;
+  input wire [HB_NMEM-1:0] lane_free_row;
+  input wire [HB_NMEM-1:0] lane_free_col;
 
   wire sched_seq_start_p;
   wire [HB_RUN_ALG_W-1:0] sched_seq_alg;
@@ -115,6 +119,10 @@ module fv_sched (
   wire sched_repair_busy;
   wire [HB_ERR_W-1:0] sched_err_set;
   wire sched_safe_grant_p;
+  wire [1:0] sched_image;
+  wire [HB_NMEM-1:0] sched_session;
+  wire [1:0] sched_spare_pass;
+  wire sched_spare_clr_p;
 
   hb_sched dut (
       .clk(clk),
@@ -156,6 +164,8 @@ module fv_sched (
       .lane_bira_fail(lane_bira_fail),
       .lane_bira_busy(lane_bira_busy),
       .log_wait(log_wait),
+      .lane_free_row(lane_free_row),
+      .lane_free_col(lane_free_col),
       .sched_seq_start_p(sched_seq_start_p),
       .sched_seq_alg(sched_seq_alg),
       .sched_seq_ustart(sched_seq_ustart),
@@ -187,7 +197,11 @@ module fv_sched (
       .sched_bira_clr_p(sched_bira_clr_p),
       .sched_repair_busy(sched_repair_busy),
       .sched_err_set(sched_err_set),
-      .sched_safe_grant_p(sched_safe_grant_p)
+      .sched_safe_grant_p(sched_safe_grant_p),
+      .sched_image(sched_image),
+      .sched_session(sched_session),
+      .sched_spare_pass(sched_spare_pass),
+      .sched_spare_clr_p(sched_spare_clr_p)
   );
 
   // Reset in the first step, free after it
@@ -275,6 +289,20 @@ module fv_sched (
     end
   end
 
+  // A test image stays in the memories from the start of its broadcast to the start of the
+  // next table broadcast
+  reg fv_image_q;
+  reg fv_ready_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fv_image_q <= 1'b0;
+      fv_ready_q <= 1'b0;
+    end else begin
+      if (sched_chain_start_p) fv_image_q <= sched_image != 2'd0;
+      fv_ready_q <= sched_ready;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && !fv_first) begin
       // One client: the in-field claim is granted only to a free engine, never against a
@@ -295,6 +323,13 @@ module fv_sched (
         assert ((sched_lane_act & ~sched_req) == {HB_NMEM{1'b0}});
         assert ((fv_req_q & ~sched_req) == {HB_NMEM{1'b0}});
       end
+
+      // Spare-test passes run without the log and the analysis, on session memories only,
+      // and requests fall and ready rises only with the table in the memories
+      if (sched_spare_pass != 2'd0)
+        assert (!sched_log_en && !sched_bira_en && (sched_lane_act & ~sched_session) == 0);
+      if ((fv_req_q & ~sched_req) != {HB_NMEM{1'b0}}) assert (!fv_image_q);
+      if (sched_ready && !fv_ready_q) assert (!fv_image_q);
 
       // ERR.WDOG within 3 cycles of the count reaching WDOG
       if (fv_mfg) assert ({26'd0, fv_idle_q} <= acc_wdog + 32'd3);

@@ -86,6 +86,12 @@ module tb_sched;
   logic sched_bira_clr_p;
   logic sched_repair_busy;
   logic [HB_ERR_W-1:0] sched_err_set;
+  mask_t lane_free_row;
+  mask_t lane_free_col;
+  logic [1:0] sched_image;
+  mask_t sched_session;
+  logic [1:0] sched_spare_pass;
+  logic sched_spare_clr_p;
 
   hb_sched dut (
       .clk(clk),
@@ -127,6 +133,8 @@ module tb_sched;
       .lane_bira_fail(lane_bira_fail),
       .lane_bira_busy(lane_bira_busy),
       .log_wait(1'b0),
+      .lane_free_row(lane_free_row),
+      .lane_free_col(lane_free_col),
       .sched_seq_start_p(sched_seq_start_p),
       .sched_seq_alg(sched_seq_alg),
       .sched_seq_ustart(sched_seq_ustart),
@@ -158,7 +166,11 @@ module tb_sched;
       .sched_bira_clr_p(sched_bira_clr_p),
       .sched_repair_busy(sched_repair_busy),
       .sched_err_set(sched_err_set),
-      .sched_safe_grant_p(sched_safe_grant_p)
+      .sched_safe_grant_p(sched_safe_grant_p),
+      .sched_image(sched_image),
+      .sched_session(sched_session),
+      .sched_spare_pass(sched_spare_pass),
+      .sched_spare_clr_p(sched_spare_clr_p)
   );
 
   // Results
@@ -1095,6 +1107,8 @@ module tb_sched;
     mask_t members;
     int first;
 
+    lane_free_row = '0;
+    lane_free_col = '0;
     acc_cmd_start_p = 1'b0;
     acc_cmd_abort_p = 1'b0;
     acc_run_alg = HB_ALG_MARCHCM;
