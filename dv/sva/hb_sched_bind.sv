@@ -37,5 +37,7 @@ bind hb_sched hb_sched_chk u_hb_sched_chk (
     .log_wait(log_wait),
     .lane_bira_busy(lane_bira_busy),
     .sched_err_set(sched_err_set),
-    .sched_safe_grant_p(sched_safe_grant_p)
+    .sched_safe_grant_p(sched_safe_grant_p),
+    .sched_image(sched_image),
+    .sched_spare_pass(sched_spare_pass)
 );

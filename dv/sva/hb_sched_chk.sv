@@ -38,7 +38,9 @@ module hb_sched_chk (
     log_wait,
     lane_bira_busy,
     sched_err_set,
-    sched_safe_grant_p
+    sched_safe_grant_p,
+    sched_image,
+    sched_spare_pass
 );
   `include "hb_defs.vh"
   `include "hb_cfg.vh"
@@ -81,6 +83,8 @@ module hb_sched_chk (
   input wire [HB_NMEM-1:0] lane_bira_busy;
   input wire [HB_ERR_W-1:0] sched_err_set;
   input wire sched_safe_grant_p;
+  input wire [1:0] sched_image;
+  input wire [1:0] sched_spare_pass;
 
   wire owner_runs = (sched_owner == HB_OWN_POR) || (sched_owner == HB_OWN_MFG);
 
@@ -152,8 +156,25 @@ module hb_sched_chk (
     end
   end
 
+  // A test image is in the memories from the start of its broadcast until a table broadcast
+  // has ended
+  logic image_live_q;
+  logic ready_past;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      image_live_q <= 1'b0;
+      ready_past   <= 1'b0;
+    end else begin
+      if (sched_chain_start_p) image_live_q <= sched_image != 2'd0;
+      ready_past <= sched_ready;
+    end
+  end
+
+  wire image_out = image_live_q || rchain_busy || sched_chain_start_p;
+
   // Rules
-  localparam int RULES = 25;
+  localparam int RULES = 30;
   localparam int RULE_W = $clog2(RULES);
 
   typedef enum logic [RULE_W-1:0] {
@@ -181,7 +202,12 @@ module hb_sched_chk (
     GRANT_FREE,
     SAFE_QUIET,
     SESSION_HELD,
-    WDOG_BOUND
+    WDOG_BOUND,
+    SPARE_QUIET,
+    IMAGE_SESSION,
+    SPARE_HELD,
+    REQ_AFTER_TABLE,
+    READY_AFTER_TABLE
   } rule_e;
 
   logic [RULES-1:0] broken;
@@ -246,6 +272,20 @@ module hb_sched_chk (
 
     // ERR.WDOG within 3 cycles of the count reaching WDOG
     broken[WDOG_BOUND] = mfg && acc_wdog != '0 && idle_q > int'(acc_wdog) + 3;
+
+    // A spare-test pass runs without the log and the analysis, and only on memories of the
+    // session
+    broken[SPARE_QUIET] = sched_spare_pass != 2'd0 && (sched_log_en || sched_bira_en ||
+        (sched_lane_act & ~sched_session) != '0);
+
+    // Test images go out only for a running client's session, which keeps its requests up
+    // until the table is back, and ready rises only over the table
+    broken[IMAGE_SESSION] = sched_chain_start_p && sched_image != 2'd0 &&
+        !(owner_runs && sched_session != '0);
+    broken[SPARE_HELD] = sched_owner == HB_OWN_MFG && image_live_q &&
+        (sched_session & ~sched_req) != '0;
+    broken[REQ_AFTER_TABLE] = (req_past & ~sched_req) != '0 && image_out;
+    broken[READY_AFTER_TABLE] = sched_ready && !ready_past && image_out;
   end
 
   function automatic string rule_names(logic [RULES-1:0] rules);

@@ -19,3 +19,23 @@ bind hb_top hb_rst_chk #(
       u_log.rst_n
     })
 );
+
+// Binds the repair register and spare-test checker into the top level
+bind hb_top hb_sched_image_chk u_hb_sched_image_chk (
+    .clk(clk),
+    .rst_n(bist_rst_n),
+    .ready(ready),
+    .lane_window(lane_window),
+    .rep_shift(rep_shift),
+    .rep_update(rep_update),
+    .rep_sdi_first(rep_sdi_first),
+    .fuse_tab_valid(fuse_tab_valid),
+    .fuse_tab_target(fuse_tab_target),
+    .sched_image(sched_image),
+    .sched_session(sched_session),
+    .sched_spare_pass(sched_spare_pass),
+    .lane_cmp_fail_s1(lane_cmp_fail_s1),
+    .lane_fail(lane_fail),
+    .lane_fail_count(lane_fail_count),
+    .log_next(log_status[15:8])
+);
