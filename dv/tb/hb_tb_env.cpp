@@ -336,18 +336,22 @@ void hb_tb_env::set_trst_n(bool level) {
 uint64_t hb_tb_env::por_cycle_bound() const {
   // Every group runs as one session, so a pass lasts about 10 times the deepest memory of
   // the group. Power-on repair runs up to R+C+1 passes per group, each followed by an
-  // allocation and a broadcast, after the fuse load and the first broadcast.
+  // allocation and a broadcast, after the fuse load and the first broadcast. Before them
+  // the spare test of the group runs one pass per spare kind, each after its image
+  // broadcast, and broadcasts the table once more.
   uint64_t chain = 0;
   for (int i = 0; i < nmem; i++)
     chain += build.spare_rows * (1 + mems[i].raw) + build.spare_cols * (1 + mems[i].bw);
   uint64_t broadcast = 2 * chain + 16;
   uint64_t passes = top->por_repair_en ? build.spare_rows + build.spare_cols + 1 : 1;
+  uint64_t images = top->por_repair_en ? (build.spare_cols > 0 ? 2 : 1) : 0;
   uint64_t total = 20000 + 4ull * build.fuse_words + broadcast;
   for (int group = 0; group < build.ngrp; group++) {
     int deepest = 0;
     for (int i = 0; i < nmem; i++)
       if (mems[i].group == group && mems[i].depth > deepest) deepest = mems[i].depth;
-    total += passes * (12ull * deepest + 2000 + broadcast);
+    total += (passes + images) * (12ull * deepest + 2000 + broadcast);
+    if (images > 0) total += broadcast;
   }
   return total;
 }

@@ -78,6 +78,15 @@ uint64_t run_cycle_bound(hb_tb_env& env, const hb_run_cfg& run_cfg) {
   hb_ref_model model(env.build, env.mems, env.nmem);
   uint32_t skip = 0;
   uint64_t total = 2000;
+
+  // A session with analysis first runs its program once per spare kind under a test image
+  // and then broadcasts the table, so three broadcasts at most
+  uint64_t chain = 0;
+  for (int i = 0; i < env.nmem; i++)
+    chain += env.build.spare_rows * (1 + env.mems[i].raw) +
+             env.build.spare_cols * (1 + env.mems[i].bw);
+  uint64_t images = run_cfg.bira_en ? (env.build.spare_cols > 0 ? 2 : 1) : 0;
+  uint64_t image_broadcasts = images > 0 ? (images + 1) * (2 * chain + 16) : 0;
   for (const auto& session : model.sessions(run_cfg, skip)) {
     hb_bounds bounds = model.bounds(session);
     uint64_t longest = 0;
@@ -87,7 +96,7 @@ uint64_t run_cycle_bound(hb_tb_env& env, const hb_run_cfg& run_cfg) {
         slots += step;
       if (slots > longest) longest = slots;
     }
-    total += longest * 5 / 4 + 400;
+    total += (1 + images) * (longest * 5 / 4 + 400) + image_broadcasts;
   }
   return total;
 }
