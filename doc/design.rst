@@ -25,7 +25,7 @@ Units
      - program store and parameter table, built-in ROM, element fetch and check, loops, pauses, broadcast, barrier
    * - ``hb_lane``
      - per memory
-     - ``hb_agen``, ``hb_dgen``, ``hb_port``, the lane part of ``hb_cmp`` and the lane analysis ``hb_bira_lane``
+     - ``hb_agen``, ``hb_dgen``, ``hb_port``, the lane part of ``hb_cmp``, the lane analysis ``hb_bira_lane`` and the spare-test recorder ``hb_bira_spare``
    * - ``hb_bira_alloc``
      - 1
      - shared spare allocator
@@ -296,6 +296,54 @@ bits clear. An abort during a pass stops the sequencer as in any run, and that p
 analyzed. The watchdog counts none of the cycles in which the allocator or the chain is
 busy or a lane reports ``lane_bira_busy``, so in these states it counts only the few idle
 cycles of ``ST_SETTLE`` and ``ST_TALLY``.
+
+Spare test
+~~~~~~~~~~
+
+A session with analysis starts with its spare test in the cycle in which it would otherwise
+start pass 1: the cycle after its last window is set, or at power-on the cycle in which the
+packer hands it over. The scheduler looks at ``lane_free_row`` and ``lane_free_col``, which
+the top derives from the table, for the memories of the session. When none of them has a
+free spare, pass 1 starts at once and the session costs nothing extra. Otherwise we pulse
+``sched_spare_clr_p`` to clear the session's records, latch the memories with free rows and
+with free columns, and start the first image broadcast.
+
+The scheduler tells the top which image to send on ``sched_image`` (0 table, 1 spare rows,
+2 spare columns). The top feeds the chain from each session memory's image fields, which its
+recorder keeps ready, and from the table for every other memory. ``sched_image`` and
+``sched_session`` hold still through the whole broadcast, because the chain reads its
+fields live. A spare-test pass runs the normal program on the memories with free spares of
+that kind, with ``sched_spare_pass`` set to the image number. While it is set,
+``sched_log_en`` and ``sched_bira_en`` are low, and the lanes keep their compares quiet, so
+the pass never reaches MEM_FAIL, the fail count, the log or the analysis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - chain context
+     - next step
+   * - image 1 broadcast
+     - ``CHAIN_IMAGE``, ``sched_image`` 1
+     - spare-test pass 1 on the memories with a free row
+   * - spare-test pass 1
+     - none
+     - image 2 when a memory has a free column, otherwise the table broadcast
+   * - image 2 broadcast
+     - ``CHAIN_IMAGE``, ``sched_image`` 2
+     - spare-test pass 2 on the memories with a free column
+   * - table broadcast
+     - ``CHAIN_TABLE``
+     - pass 1 on the whole session
+
+Each step starts in the cycle after the done pulse of the one before, so the scheduler adds
+one cycle per step on top of the broadcasts and passes. An abort, an early release or the
+watchdog stops a spare-test pass at the next operation boundary as in any pass, and during
+a broadcast it is only recorded. Either way the next step is the table broadcast, and after
+it the session's requests drop and the run ends aborted. A program error in a spare-test
+pass also goes to the table broadcast and then ends the session as a program error does.
+The session's requests therefore never fall while an image is in the memories, and the
+power-on sequence never raises ``ready`` over one.
 
 Repair commands
 ~~~~~~~~~~~~~~~
@@ -656,6 +704,63 @@ from 2,786 for the 16-bit lane 9 to 5,721 for the 72-bit lane 1, and the 8 lanes
 small build to 912. Most of a large-build lane is the update step, whose size does not
 depend on the width. Synthesized for speed, lane 1 reaches a period of 8.84 ns, on a path
 from ``tab_target`` through the word split into the word registers.
+
+Spare-test recorder
+-------------------
+
+Each lane has an ``hb_bira_spare`` next to its analysis. It works out the test targets of
+its memory from the table, offers both images to the chain, and records what the spare-test
+passes see. Everything it computes from the table is registered, so the image fields and
+the targets lag the table by one cycle, which is harmless because the table never changes
+within a broadcast or a spare-test pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``sched_clr_p``, ``spare_clr_p``
+     - in
+     - clear every record (an accepted START, or the start of this memory's spare test)
+   * - ``spare_pass``, ``lane_act``
+     - in
+     - the spare-test pass under way (1 rows, 2 columns) and whether this lane takes part
+   * - ``tab_valid``, ``tab_target``
+     - in
+     - this memory's table entries
+   * - ``lane_cmp_valid_s1``, ``lane_cmp_bits_s1``, ``lane_cmp_addr_s1``
+     - in
+     - the compare record, read whether or not the compare is quiet
+   * - ``spare_quiet``
+     - out
+     - a spare-test pass is under way, which keeps the lane's compare from failing
+   * - ``spare_tested``, ``spare_count``, ``spare_more``, ``spare_pos``
+     - out
+     - the records, position p of spare s at ``[(2s+p)*13 +: 13]``
+   * - ``spare_flag``
+     - out
+     - ``COUNT`` is not zero, for the must-repair pick of the lane analysis
+   * - ``image1_*``, ``image2_*``
+     - out
+     - valid bit and target of every spare in the two images
+
+The test targets need no search over the rows. With at most SR valid spare rows in the way,
+the SR lowest free row indices always lie in 0 to 2SR-1, so we only compare the valid
+targets with those 2SR values. For example, with spare row 1 valid on row 0 the free spare
+row 0 gets row 1, and the columns work the same way over bit indices.
+
+A spare-row pass sends a failing read that hits a test row down a short pipeline. The first
+stage masks the bits that valid spare columns hold, and three stages then take the lowest
+failing bit each, so a stage holds one priority chain over at most 72 bits. Three bits are
+enough for a capacity of two: when more bits fail, at least one of them is new whatever the
+record already holds, so ``MORE`` is set anyway. The update stage checks each of the three
+against the record as it was, since the bits of one word are distinct, appends the new ones
+in ascending order while there is room and sets ``MORE`` for the rest. A spare-column pass
+only needs the failing bit at the test column and the row, so it updates one stage after the
+compare. Consecutive words never wait for each other, because the record is read and
+written in the update stage alone. The last word of a pass reaches the records six cycles
+after its compare, long before the table broadcast that follows the pass has ended.
 
 Redundancy analysis, allocator
 ------------------------------
