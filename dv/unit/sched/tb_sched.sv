@@ -640,9 +640,10 @@ module tb_sched;
       if (rchain_done_p && chain_first_done < 0) chain_first_done <= cycle;
       if (sched_seq_start_p && seq_first_cycle < 0) seq_first_cycle <= cycle;
     end
+    // A test image goes out before the session's first pass, so only table broadcasts count
     if (sched_owner == HB_OWN_MFG && sched_bira_en &&
-        (sched_alloc_start_p || sched_chain_start_p || (sched_seq_start_p && is_retest)) &&
-        sched_req != cur_session)
+        (sched_alloc_start_p || (sched_chain_start_p && sched_image == 2'd0) ||
+         (sched_seq_start_p && is_retest)) && sched_req != cur_session)
       req_hold_bad <= req_hold_bad + 1;
     if (req_prev != '0 && sched_req == '0 && sched_bira_en && (alloc_busy || rchain_busy))
       req_drop_bad <= req_drop_bad + 1;
@@ -696,6 +697,41 @@ module tb_sched;
       end
     end
   endtask
+
+  // Spare test monitor: the image of every broadcast and the settings of every pass, in
+  // order, and requests or ready over a test image
+  int spare_images[$];
+  int spare_kinds[$];
+  mask_t spare_acts[$];
+  bit spare_quiet[$];
+  bit spare_image_live;
+  bit spare_ready_prev;
+  int spare_req_bad = 0;
+  int spare_ready_bad = 0;
+  int spare_clr_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      spare_image_live <= 1'b0;
+      spare_ready_prev <= 1'b0;
+    end else begin
+      if (sched_chain_start_p) begin
+        spare_images.push_back(int'(sched_image));
+        spare_image_live <= sched_image != 2'd0;
+      end
+      if (sched_seq_start_p) begin
+        spare_kinds.push_back(int'(sched_spare_pass));
+        spare_acts.push_back(sched_lane_act);
+        spare_quiet.push_back(!sched_log_en && !sched_bira_en);
+      end
+      if ((req_prev & ~sched_req) != '0 && (spare_image_live || rchain_busy))
+        spare_req_bad <= spare_req_bad + 1;
+      if (sched_ready && !spare_ready_prev && (spare_image_live || rchain_busy))
+        spare_ready_bad <= spare_ready_bad + 1;
+      if (sched_spare_clr_p) spare_clr_count <= spare_clr_count + 1;
+      spare_ready_prev <= sched_ready;
+    end
+  end
 
   // Independent repair plan: passes, broadcasts, retests and results of every session, from
   // the sessions of the plan and the knobs of the behavioral lanes and allocator
@@ -1034,6 +1070,119 @@ module tb_sched;
     alloc_len_max = 12;
     bira_busy_max = 5;
     bira_mode = 2;
+  endtask
+
+  // Expected broadcasts and passes of a clean run with analysis on the plan's sessions
+  task automatic spare_expect(input mask_t rows, input mask_t cols, output int images[$],
+                              output int kinds[$], output mask_t acts[$], output int tests);
+    tests = 0;
+    images.delete();
+    kinds.delete();
+    acts.delete();
+    foreach (plan[session]) begin
+      mask_t with_rows = plan[session] & rows;
+      mask_t with_cols = plan[session] & cols;
+      if (with_rows != '0) begin
+        images.push_back(1);
+        kinds.push_back(1);
+        acts.push_back(with_rows);
+      end
+      if (with_cols != '0) begin
+        images.push_back(2);
+        kinds.push_back(2);
+        acts.push_back(with_cols);
+      end
+      if (with_rows != '0 || with_cols != '0) begin
+        images.push_back(0);
+        tests++;
+      end
+      kinds.push_back(0);
+      acts.push_back(plan[session]);
+    end
+  endtask
+
+  task automatic spare_test_run(input mask_t rows, input mask_t cols, input string name);
+    bit timed_out;
+    int images[$];
+    int kinds[$];
+    mask_t acts[$];
+    int image_base;
+    int kind_base;
+    int req_bad_base;
+    int clr_base;
+    int tests;
+    bit match;
+    reset_knobs();
+    bira_mode = 1;
+    lane_free_row = rows;
+    lane_free_col = cols;
+    setup_run('1, '1, 65535, 1'b0, 0);
+    acc_run_repair_en <= 1'b1;
+    spare_expect(rows, cols, images, kinds, acts, tests);
+    image_base = spare_images.size();
+    kind_base = spare_kinds.size();
+    req_bad_base = spare_req_bad;
+    clr_base = spare_clr_count;
+    pulse_start();
+    wait_for_done(timed_out);
+    check(!timed_out && sched_pass && !sched_aborted, {name, ": run ends and passes"});
+    check(sched_mem_done == union_of_plan(plan.size()), {name, ": every session done"});
+    match = (spare_images.size() - image_base) == images.size() &&
+        (spare_kinds.size() - kind_base) == kinds.size();
+    for (int index = 0; match && index < images.size(); index++)
+      match = spare_images[image_base+index] == images[index];
+    for (int index = 0; match && index < kinds.size(); index++)
+      match = spare_kinds[kind_base+index] == kinds[index] &&
+          spare_acts[kind_base+index] == acts[index] &&
+          spare_quiet[kind_base+index] == (kinds[index] != 0);
+    check(match, $sformatf("%s: broadcasts %p and passes %p in order", name, images, kinds));
+    check(spare_req_bad == req_bad_base, {name, ": requests fall only with the table back"});
+    check(spare_clr_count - clr_base == tests, {name, ": records cleared once per spare test"});
+  endtask
+
+  task automatic spare_abort_run(input string name);
+    bit timed_out;
+    int image_base;
+    int waited = 0;
+    reset_knobs();
+    bira_mode = 1;
+    lane_free_row = '1;
+    lane_free_col = '0;
+    setup_run('1, '1, 65535, 1'b0, 0);
+    image_base = spare_images.size();
+    pulse_start();
+    while (!(sched_spare_pass == 2'd1 && seq_busy) && waited < TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(sched_spare_pass == 2'd1 && seq_busy, {name, ": spare-test pass under way"});
+    acc_cmd_abort_p <= 1'b1;
+    @(posedge clk);
+    acc_cmd_abort_p <= 1'b0;
+    wait_for_done(timed_out);
+    check(!timed_out && sched_aborted && !sched_pass, {name, ": run ends aborted"});
+    check(spare_images.size() - image_base == 2 && spare_images[$] == 0,
+          {name, ": the image, then the table, and no further broadcast"});
+    check(sched_mem_done == '0, {name, ": the session is not done"});
+    check(spare_req_bad == 0, {name, ": requests fall only with the table back"});
+  endtask
+
+  task automatic spare_por_run(input string name);
+    int waited = 0;
+    int image_base = spare_images.size();
+    reset_knobs();
+    lane_free_row = '1;
+    lane_free_col = (SPARES > HB_SPARE_ROWS) ? '1 : '0;
+    do_reset(1'b1, 1'b1);
+    while (!sched_ready && waited < TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(sched_ready && sched_ready_pass, {name, ": ready rises with ready_pass"});
+    check(spare_images.size() - image_base == 1 + NG * ((SPARES > HB_SPARE_ROWS) ? 3 : 2),
+          {name, ": the fuse broadcast and the spare test of every group"});
+    check(spare_images[$] == 0, {name, ": the last broadcast before ready is the table"});
+    check(spare_ready_bad == 0, {name, ": ready rises only with the table in the memories"});
   endtask
 
   // Random repair scripts on a few memories
@@ -1451,6 +1600,19 @@ module tb_sched;
     check(fuse_loads - waited == 1 && chain_starts - run_chain_base == 1,
           "second repair apply: broadcast only");
     clean_run('1, '1, 65535, 1'b0, "run after repair apply");
+
+    // Spare test: the images, the table and pass 1 in order, quiet spare-test passes, an abort
+    // in a spare-test pass, and a power-on with free spares
+    spare_test_run('1, (SPARES > HB_SPARE_ROWS) ? mask_t'({NM / 2{2'b01}}) : '0,
+                   "spare test with free rows and some free columns");
+    spare_test_run('0, (SPARES > HB_SPARE_ROWS) ? mask_t'('1) : '0,
+                   "spare test with free columns only");
+    spare_test_run('0, '0, "session without free spares");
+    spare_abort_run("abort in a spare-test pass");
+    spare_por_run("power-on with free spares");
+    lane_free_row = '0;
+    lane_free_col = '0;
+    clean_run('1, '1, 65535, 1'b0, "run after the spare tests");
 
     check(chain_bad == 0, "no broadcast over another broadcast or a load");
     check(alloc_bad == 0, "allocation only on the pass's memories, lanes idle and settled");
