@@ -619,7 +619,7 @@ module hb_lane (
       .image2_target(lane_image2_target)
   );
 
-  // The analysis takes the flags and MORE bits once its record inputs are joined
+  // Must-repair flags of the records, for the lane analysis
   wire lane_spare_unused = ^lane_spare_flag;
 
   // Clean reads return their log credit
