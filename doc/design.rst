@@ -752,14 +752,16 @@ row 0 gets row 1, and the columns work the same way over bit indices.
 
 A spare-row pass sends a failing read that hits a test row down a short pipeline. The first
 stage masks the bits that valid spare columns hold, and three stages then take the lowest
-failing bit each, so a stage holds one priority chain over at most 72 bits. Three bits are
+failing bit each. A stage encodes the lowest bit from its one-hot form and passes on the bits
+that have a set bit below them, so it holds one OR prefix over at most 72 bits and no
+priority mux chain. Three bits are
 enough for a capacity of two: when more bits fail, at least one of them is new whatever the
 record already holds, so ``MORE`` is set anyway. The update stage checks each of the three
 against the record as it was, since the bits of one word are distinct, appends the new ones
 in ascending order while there is room and sets ``MORE`` for the rest. A spare-column pass
 only needs the failing bit at the test column and the row, so it updates one stage after the
 compare. Consecutive words never wait for each other, because the record is read and
-written in the update stage alone. The last word of a pass reaches the records six cycles
+written in the update stage alone. The last word of a pass reaches the records five cycles
 after its compare, long before the table broadcast that follows the pass has ended.
 
 Redundancy analysis, allocator
