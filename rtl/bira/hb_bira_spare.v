@@ -223,22 +223,16 @@ module hb_bira_spare (
     end
   end
 
-  reg [ SR-1:0] row_hit_s2;
-  reg [ DW-1:0] row_bits_s2;
   reg [SCV-1:0] col_hit_s2;
   reg [ TW-1:0] col_row_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_hit_s2  <= {SR{1'b0}};
-      row_bits_s2 <= {DW{1'b0}};
-      col_hit_s2  <= {SCV{1'b0}};
-      col_row_s2  <= {TW{1'b0}};
+      col_hit_s2 <= {SCV{1'b0}};
+      col_row_s2 <= {TW{1'b0}};
     end else begin
-      row_hit_s2  <= row_hit_s1 & {SR{|(lane_cmp_bits_s1 & ~held_bits_q)}};
-      row_bits_s2 <= lane_cmp_bits_s1 & ~held_bits_q;
-      col_hit_s2  <= col_hit_s1;
-      col_row_s2  <= cmp_row_wide_s1;
+      col_hit_s2 <= col_hit_s1;
+      col_row_s2 <= cmp_row_wide_s1;
     end
   end
 
@@ -251,23 +245,32 @@ module hb_bira_spare (
   reg [FOUND*BW-1:0] find_bit_q[0:FOUND];
   reg [FOUND-1:0] find_ok_q[0:FOUND];
   reg [BW-1:0] find_lowest[0:FOUND-1];
+  reg [DW-1:0] find_next[0:FOUND-1];
   reg [FOUND-1:0] find_any;
+  reg find_seen;
   integer find_stage;
   integer find_index;
 
+  // The lowest bit is encoded from its one-hot form, and the bits left are those with a set
+  // bit below them, so neither waits for the other
   always @(*) begin
-    find_any = {FOUND{1'b0}};
+    find_any  = {FOUND{1'b0}};
+    find_seen = 1'b0;
     for (find_stage = 0; find_stage < FOUND; find_stage = find_stage + 1) begin
       find_lowest[find_stage] = {BW{1'b0}};
-      find_any[find_stage] = |find_left_q[find_stage];
-      for (find_index = DW - 1; find_index >= 0; find_index = find_index - 1) begin
-        if (find_left_q[find_stage][find_index]) find_lowest[find_stage] = find_index[BW-1:0];
+      find_next[find_stage] = {DW{1'b0}};
+      find_seen = 1'b0;
+      for (find_index = 0; find_index < DW; find_index = find_index + 1) begin
+        find_lowest[find_stage] = find_lowest[find_stage] |
+            ({BW{find_left_q[find_stage][find_index] & ~find_seen}} & find_index[BW-1:0]);
+        find_next[find_stage][find_index] = find_left_q[find_stage][find_index] & find_seen;
+        find_seen = find_seen | find_left_q[find_stage][find_index];
       end
+      find_any[find_stage] = find_seen;
     end
   end
 
   integer pipe_stage;
-  integer pipe_bit;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -278,8 +281,8 @@ module hb_bira_spare (
         find_ok_q[pipe_stage]   <= {FOUND{1'b0}};
       end
     end else begin
-      find_hit_q[0]  <= row_hit_s2;
-      find_left_q[0] <= row_bits_s2;
+      find_hit_q[0]  <= row_hit_s1 & {SR{|(lane_cmp_bits_s1 & ~held_bits_q)}};
+      find_left_q[0] <= lane_cmp_bits_s1 & ~held_bits_q;
       find_bit_q[0]  <= {FOUND * BW{1'b0}};
       find_ok_q[0]   <= {FOUND{1'b0}};
       for (pipe_stage = 1; pipe_stage <= FOUND; pipe_stage = pipe_stage + 1) begin
@@ -288,10 +291,7 @@ module hb_bira_spare (
         find_ok_q[pipe_stage] <= find_ok_q[pipe_stage-1];
         find_bit_q[pipe_stage][(pipe_stage-1)*BW+:BW] <= find_lowest[pipe_stage-1];
         find_ok_q[pipe_stage][pipe_stage-1] <= find_any[pipe_stage-1];
-        for (pipe_bit = 0; pipe_bit < DW; pipe_bit = pipe_bit + 1) begin
-          find_left_q[pipe_stage][pipe_bit] <= find_left_q[pipe_stage-1][pipe_bit] &&
-              !(find_any[pipe_stage-1] && find_lowest[pipe_stage-1] == pipe_bit[BW-1:0]);
-        end
+        find_left_q[pipe_stage] <= find_next[pipe_stage-1];
       end
     end
   end
