@@ -42,6 +42,7 @@ localparam logic [11:0] A_REPAIR = 12'h200;
 localparam logic [11:0] A_PROG = 12'h400;
 localparam logic [11:0] A_PARAM = 12'h600;
 localparam logic [11:0] A_LOG = 12'h800;
+localparam logic [11:0] A_SPARE = 12'hC00;
 
 localparam int K_NONE = 0;
 localparam int K_RO = 1;
@@ -146,7 +147,6 @@ wire [NGRP-1:0] acc_group_en;
 wire [NMEM-1:0] acc_mem_en;
 wire [15:0] acc_budget;
 wire [31:0] acc_wdog;
-wire acc_safe_en;
 wire [31:0] acc_safe_ctrl;
 wire [31:0] acc_safe_period;
 wire [NMEM-1:0] acc_safe_mask;
@@ -182,6 +182,10 @@ logic [31:0] fuse_status = 32'd0;
 logic [31:0] safe_status = 32'd0;
 logic [NMEM-1:0] safe_failed_set = '0;
 logic [NMEM-1:0] safe_skipped_set = '0;
+logic [NMEM*SPARES-1:0] spare_tested;
+logic [NMEM*2*SPARES-1:0] spare_count;
+logic [NMEM*SPARES-1:0] spare_more;
+logic [NMEM*2*SPARES*13-1:0] spare_pos;
 wire alarm;
 wire acc_cmd_pend;
 
@@ -232,7 +236,6 @@ hb_acc u_acc (
     .acc_mem_en(acc_mem_en),
     .acc_budget(acc_budget),
     .acc_wdog(acc_wdog),
-    .acc_safe_en(acc_safe_en),
     .acc_safe_ctrl(acc_safe_ctrl),
     .acc_safe_period(acc_safe_period),
     .acc_safe_mask(acc_safe_mask),
@@ -267,7 +270,11 @@ hb_acc u_acc (
     .fuse_status(fuse_status),
     .safe_status(safe_status),
     .safe_failed_set(safe_failed_set),
-    .safe_skipped_set(safe_skipped_set)
+    .safe_skipped_set(safe_skipped_set),
+    .spare_tested(spare_tested),
+    .spare_count(spare_count),
+    .spare_more(spare_more),
+    .spare_pos(spare_pos)
 );
 
 // The BIST clock can be held to keep an access in flight
@@ -304,6 +311,28 @@ endfunction
 function automatic bit in_repair(logic [11:0] a);
   return a >= A_REPAIR && int'(a) < int'(A_REPAIR) + 16 * NMEM && int'(a[3:2]) < SPARES;
 endfunction
+function automatic bit in_spare(logic [11:0] a);
+  return a >= A_SPARE && int'(a) < int'(A_SPARE) + 16 * NMEM && int'(a[3:2]) < SPARES;
+endfunction
+
+// Spare-test records: a fixed pattern per memory and spare, so every SPARE read can be
+// predicted from its address
+function automatic logic [31:0] spare_word(int entry);
+  logic [12:0] pos0 = 13'(entry * 37 + 5);
+  logic [12:0] pos1 = 13'(8191 - entry * 53);
+  return {1'(entry % 3 == 1), 2'(entry % 4), pos1, 2'd0, 1'(entry % 2), pos0};
+endfunction
+
+initial begin
+  for (int entry = 0; entry < NMEM * SPARES; entry++) begin
+    logic [31:0] word = spare_word(entry);
+    spare_pos[2*entry*13+:13] = word[12:0];
+    spare_tested[entry] = word[13];
+    spare_pos[(2*entry+1)*13+:13] = word[28:16];
+    spare_count[2*entry+:2] = word[30:29];
+    spare_more[entry] = word[31];
+  end
+end
 
 // Log and repair tables hold fixed contents a test can predict
 function automatic logic [31:0] log_pattern(logic [11:0] a);
@@ -459,6 +488,7 @@ function automatic int reg_kind(logic [11:0] a, output logic [31:0] writable, ou
     writable = 32'hFFFF_FFFF;
     return K_RW;
   end
+  if (a >= A_SPARE) return in_spare(a) ? K_RO : K_NONE;
   if (a >= A_LOG) return in_log(a) ? K_RO : K_NONE;
   case (a)
     A_ID, A_BUILD, A_STATUS, A_MEM_DONE, A_MEM_FAIL, A_MEM_SKIP, A_MEM_UNREP: return K_RO;
@@ -516,6 +546,7 @@ function automatic logic [31:0] model_read(logic [11:0] a);
   if (in_prog(a)) return m_prog[prog_slot(a)];
   if (in_param(a)) return m_param[param_slot(a)];
   if (in_log(a)) return log_pattern(a);
+  if (in_spare(a)) return spare_word(SPARES * int'(a[8:4]) + int'(a[3:2]));
   case (a)
     A_ID: return {16'h4842, 8'(HB_BUILD_ID), 8'h01};
     A_BUILD:
@@ -657,7 +688,7 @@ task automatic check_outputs(string where);
   check(32'(acc_group_en) == m_group_en, {where, ": acc_group_en"});
   check(32'(acc_budget) == m_budget, {where, ": acc_budget"});
   check(acc_wdog == m_wdog, {where, ": acc_wdog"});
-  check(acc_safe_ctrl == m_safe_ctrl && acc_safe_en == m_safe_ctrl[0], {where, ": safe control"});
+  check(acc_safe_ctrl == m_safe_ctrl, {where, ": safe control"});
   check(acc_safe_period == m_safe_period, {where, ": acc_safe_period"});
   check(widen(acc_safe_mask) == m_safe_mask, {where, ": acc_safe_mask"});
   check(32'(acc_safe_gnt_to) == m_safe_gnt_to, {where, ": acc_safe_gnt_to"});

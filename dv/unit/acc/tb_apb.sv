@@ -25,6 +25,9 @@ module tb_apb;
       sweep.push_back(A_LOG + 12'(32 * e));
       sweep.push_back(A_LOG + 12'(32 * e + 28));
     end
+    for (int i = 0; i < 33; i++) begin
+      for (int s = 0; s < 4; s++) sweep.push_back(A_SPARE + 12'(16 * i + 4 * s));
+    end
     sweep.push_back(12'hFFC);
   endtask
 
