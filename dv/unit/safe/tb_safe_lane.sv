@@ -108,8 +108,6 @@ module tb_safe_lane;
         .sched_bira_clr_p(1'b0),
         .lane_tab_valid('0),
         .lane_tab_target('0),
-        .lane_spare_flag('0),
-        .lane_spare_more('0),
         .log_credit_free('0),
         .log_credit_ret_p(1'b0),
         .fn_ce(!HB_MEM_CE_POL[16*lane]),
@@ -151,7 +149,9 @@ module tb_safe_lane;
         .safe_check_mask(safe_check_mask[DW-1:0]),
         .lane_sig_valid(lane_sig_valid[lane]),
         .lane_sig_data(lane_sig_data[DOFF+:DW]),
-        .lane_restore_done_p(lane_restore_done_p[lane])
+        .lane_restore_done_p(lane_restore_done_p[lane]),
+        .sched_spare_pass(2'd0),
+        .sched_spare_clr_p(1'b0)
     );
 
     // Words at the pin address: one row per word and no scramble
