@@ -998,6 +998,8 @@ operation and hammer counters stay where they are, so the lane continues with ex
 operation. The barrier is at issue, so a held lane just keeps its old tag and the sequencer
 waits for it. An abort wins over the hold at the same boundary. ``agen_hold`` is registered
 and goes to the log, which raises ``log_wait`` when a lane is held and every slot is valid.
+It shows log holds only. A hold for analysis credits has no register of its own, so the lane
+checker registers ``lane_bira_hold`` itself and then expects a read at the boundary to wait.
 A lane can also hold for a cycle or two with slots free, while clean reads are still on their
 way back, and LOG_WAIT stays low then.
 

@@ -28,6 +28,7 @@ bind hb_lane hb_lane_chk #(
     .lane_fail(lane_fail),
     .lane_fail_count(lane_fail_count),
     .agen_hold(agen_hold),
+    .lane_bira_hold(lane_bira_hold),
     .lane_log_live_s0(lane_log_live_s0),
     .lane_credit_free_s0(lane_credit_free_s0),
     .lane_credit_ret_s0(lane_credit_ret_s0),

@@ -27,6 +27,7 @@ module hb_lane_chk (
     lane_fail,
     lane_fail_count,
     agen_hold,
+    lane_bira_hold,
     lane_log_live_s0,
     lane_credit_free_s0,
     lane_credit_ret_s0,
@@ -74,6 +75,7 @@ module hb_lane_chk (
   input wire lane_fail;
   input wire [HB_MS_COUNT_W-1:0] lane_fail_count;
   input wire agen_hold;
+  input wire lane_bira_hold;
   input wire lane_log_live_s0;
   input wire [HB_LS_COUNT_W-1:0] lane_credit_free_s0;
   input wire lane_credit_ret_s0;
@@ -149,6 +151,16 @@ module hb_lane_chk (
   bit el_skip;
   bit [1:0] start_delay;
   bit [1:0] abort_delay;
+
+  // The analysis hold is a level that the address generator applies at a read boundary
+  // only, and agen_hold shows log holds alone, so we register the level here to line it up
+  // with the issue register.
+  logic bira_hold_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bira_hold_q <= 1'b0;
+    else bira_hold_q <= lane_bira_hold;
+  end
 
   // Position in the expected stream: address n of count, operation, repeat and slot
   bit live;
@@ -263,8 +275,8 @@ module hb_lane_chk (
           assert (!agen_valid_s1 && lane_tag == el_tag)
           else $error("hb_lane_chk %0d: abort did not stop at the operation boundary", LANE);
           live <= 1'b0;
-        end else if (agen_hold) begin
-          // Held for a credit: nothing issues and the position stays
+        end else if (agen_hold || (bira_hold_q && next_slot == 0 && kind != int'(HB_OPK_W))) begin
+          // Held for a log or analysis credit: nothing issues and the position stays
           a_hold_at_read :
           assert (next_slot == 0 && kind != int'(HB_OPK_W) && !agen_valid_s1)
           else
