@@ -77,6 +77,7 @@ for (genvar lane = 0; lane < HB_NMEM; lane++) begin : g_lane
       .lane_credit_ret_s0(1'b0),
       .lane_credit_clean(1'b0),
       .lane_credit_drop(1'b0),
+      .lane_bira_hold(1'b0),
       .agen_valid_s1(valid_s1),
       .agen_rd_s1(rd_s1),
       .agen_wr_s1(wr_s1),

@@ -1,6 +1,6 @@
 // Lane test on every memory of the small build: backgrounds and neighborhood patterns in the
-// physical array, compares, fail counts, hammer, abort and the broadcast timing, with the
-// bound checkers on
+// physical array, compares, fail counts, hammer with the analysis and log holds, abort and
+// the broadcast timing, with the bound checkers on
 
 `include "tb_lane_env.svh"
 
@@ -15,6 +15,9 @@ module tb_lane;
   logic clk = 0;
   logic rst_n = 0;
   logic [HB_LS_COUNT_W-1:0] log_credit_free = 0;
+  logic log_credit_ret_p = 0;
+  logic seq_bc_bira_en = 0;
+  logic sched_bira_clr_p = 0;
   bit logged_done;
   logic [NM-1:0] sched_lane_act = 0;
   logic sched_por_tm = 0;
@@ -26,6 +29,9 @@ module tb_lane;
   logic [NM-1:0] lane_port_err_p;
   logic [NM-1:0] lane_fail;
   logic [NM*HB_MS_COUNT_W-1:0] lane_fail_count;
+  logic [NM-1:0] lane_bira_busy;
+  logic [NM-1:0] lane_bira_fail;
+  logic [NM-1:0] lane_bira_unrep;
   int cycle = 0;
   int port_error_cycles = 0;
 
@@ -61,6 +67,17 @@ module tb_lane;
     logic [DW-1:0] mem_bmask;
     logic [DW-1:0] mem_rdata;
     logic [DW-1:0] fn_rdata;
+    logic [HB_SPARE_ROWS+HB_SPARE_COLS-1:0] bira_new_valid;
+    logic [(HB_SPARE_ROWS+HB_SPARE_COLS)*HB_TARGET_W-1:0] bira_new_target;
+
+    // Reads held by the analysis alone, and log holds
+    int bira_hold_cycles = 0;
+    int log_hold_cycles = 0;
+
+    always @(posedge clk) begin
+      if (u_lane.u_agen.credit_hold && !u_lane.u_agen.log_hold) bira_hold_cycles++;
+      if (u_lane.agen_hold) log_hold_cycles++;
+    end
 
     hb_lane #(
         .LANE(lane)
@@ -83,14 +100,19 @@ module tb_lane;
         .seq_bc_elem(sequencer.seq_bc_elem),
         .seq_bc_transparent(1'b0),
         .seq_bc_log_en(sequencer.seq_bc_log_en),
-        .seq_bc_bira_en(1'b0),
+        .seq_bc_bira_en(seq_bc_bira_en),
         .sched_lane_act(sched_lane_act[lane]),
         .sched_por_tm(sched_por_tm),
         .own_req(own_req[lane]),
         .own_gnt(own_gnt[lane]),
         .sched_clr_p(sequencer.sched_clr_p),
+        .sched_bira_clr_p(sched_bira_clr_p),
+        .lane_tab_valid('0),
+        .lane_tab_target('0),
+        .lane_spare_flag('0),
+        .lane_spare_more('0),
         .log_credit_free(log_credit_free),
-        .log_credit_ret_p(1'b0),
+        .log_credit_ret_p(log_credit_ret_p),
         .fn_ce(!HB_MEM_CE_POL[16*lane]),
         .fn_we(!HB_MEM_WE_POL[16*lane]),
         .fn_addr({AW{1'b0}}),
@@ -109,6 +131,11 @@ module tb_lane;
         .lane_port_err_p(lane_port_err_p[lane]),
         .lane_fail(lane_fail[lane]),
         .lane_fail_count(lane_fail_count[HB_MS_COUNT_W*lane+:HB_MS_COUNT_W]),
+        .lane_bira_busy(lane_bira_busy[lane]),
+        .lane_bira_fail(lane_bira_fail[lane]),
+        .lane_bira_unrep(lane_bira_unrep[lane]),
+        .lane_bira_new_valid(bira_new_valid),
+        .lane_bira_new_target(bira_new_target),
         .safe_check_p(1'b0),
         .safe_restore_p(1'b0),
         .safe_check_mask({DW{1'b0}}),
@@ -209,6 +236,118 @@ module tb_lane;
     g_lane[5].u_sram.check_array(bg, iter, inv);
     g_lane[6].u_sram.check_array(bg, iter, inv);
     g_lane[7].u_sram.check_array(bg, iter, inv);
+  endtask
+
+  // A stuck-at-1 cell at the same place in every memory
+  task automatic stuck_all(bit on, int row, int col);
+    g_lane[0].u_sram.stuck_on = on;
+    g_lane[1].u_sram.stuck_on = on;
+    g_lane[2].u_sram.stuck_on = on;
+    g_lane[3].u_sram.stuck_on = on;
+    g_lane[4].u_sram.stuck_on = on;
+    g_lane[5].u_sram.stuck_on = on;
+    g_lane[6].u_sram.stuck_on = on;
+    g_lane[7].u_sram.stuck_on = on;
+    g_lane[0].u_sram.stuck_row = row;
+    g_lane[1].u_sram.stuck_row = row;
+    g_lane[2].u_sram.stuck_row = row;
+    g_lane[3].u_sram.stuck_row = row;
+    g_lane[4].u_sram.stuck_row = row;
+    g_lane[5].u_sram.stuck_row = row;
+    g_lane[6].u_sram.stuck_row = row;
+    g_lane[7].u_sram.stuck_row = row;
+    g_lane[0].u_sram.stuck_col = col;
+    g_lane[1].u_sram.stuck_col = col;
+    g_lane[2].u_sram.stuck_col = col;
+    g_lane[3].u_sram.stuck_col = col;
+    g_lane[4].u_sram.stuck_col = col;
+    g_lane[5].u_sram.stuck_col = col;
+    g_lane[6].u_sram.stuck_col = col;
+    g_lane[7].u_sram.stuck_col = col;
+    g_lane[0].u_sram.stuck_value = 1;
+    g_lane[1].u_sram.stuck_value = 1;
+    g_lane[2].u_sram.stuck_value = 1;
+    g_lane[3].u_sram.stuck_value = 1;
+    g_lane[4].u_sram.stuck_value = 1;
+    g_lane[5].u_sram.stuck_value = 1;
+    g_lane[6].u_sram.stuck_value = 1;
+    g_lane[7].u_sram.stuck_value = 1;
+  endtask
+
+  // Spare row that the stuck cell needs, as the repair table's row of the pin address
+  function automatic int stuck_repair_row(int lane);
+    int pin;
+    case (lane)
+      0: pin = g_lane[0].u_sram.stuck_pin();
+      1: pin = g_lane[1].u_sram.stuck_pin();
+      2: pin = g_lane[2].u_sram.stuck_pin();
+      3: pin = g_lane[3].u_sram.stuck_pin();
+      4: pin = g_lane[4].u_sram.stuck_pin();
+      5: pin = g_lane[5].u_sram.stuck_pin();
+      6: pin = g_lane[6].u_sram.stuck_pin();
+      default: pin = g_lane[7].u_sram.stuck_pin();
+    endcase
+    return pin >> HB_MEM_CAW[16*lane+:16];
+  endfunction
+
+  function automatic int lane_bira_hold_cycles(int lane);
+    case (lane)
+      0: return g_lane[0].bira_hold_cycles;
+      1: return g_lane[1].bira_hold_cycles;
+      2: return g_lane[2].bira_hold_cycles;
+      3: return g_lane[3].bira_hold_cycles;
+      4: return g_lane[4].bira_hold_cycles;
+      5: return g_lane[5].bira_hold_cycles;
+      6: return g_lane[6].bira_hold_cycles;
+      default: return g_lane[7].bira_hold_cycles;
+    endcase
+  endfunction
+
+  function automatic int lane_new_row(int lane);
+    case (lane)
+      0: return g_lane[0].bira_new_valid[0] ? int'(g_lane[0].bira_new_target[HB_TARGET_W-1:0]) : -1;
+      1: return g_lane[1].bira_new_valid[0] ? int'(g_lane[1].bira_new_target[HB_TARGET_W-1:0]) : -1;
+      2: return g_lane[2].bira_new_valid[0] ? int'(g_lane[2].bira_new_target[HB_TARGET_W-1:0]) : -1;
+      3: return g_lane[3].bira_new_valid[0] ? int'(g_lane[3].bira_new_target[HB_TARGET_W-1:0]) : -1;
+      4: return g_lane[4].bira_new_valid[0] ? int'(g_lane[4].bira_new_target[HB_TARGET_W-1:0]) : -1;
+      5: return g_lane[5].bira_new_valid[0] ? int'(g_lane[5].bira_new_target[HB_TARGET_W-1:0]) : -1;
+      6: return g_lane[6].bira_new_valid[0] ? int'(g_lane[6].bira_new_target[HB_TARGET_W-1:0]) : -1;
+      default:
+      return g_lane[7].bira_new_valid[0] ? int'(g_lane[7].bira_new_target[HB_TARGET_W-1:0]) : -1;
+    endcase
+  endfunction
+
+  task automatic start_analysis();
+    @(negedge clk);
+    sched_bira_clr_p = 1;
+    @(negedge clk);
+    sched_bira_clr_p = 0;
+  endtask
+
+  task automatic wait_analysis();
+    repeat (12) @(negedge clk);
+    for (int n = 0; n < 1000 && lane_bira_busy != 0; n++) @(negedge clk);
+    check(lane_bira_busy == 0, "analysis still busy after the pass");
+  endtask
+
+  // Every lane of the session took exactly its stuck cell's row, and the others nothing
+  task automatic expect_spare_rows(logic [NM-1:0] lanes, string what);
+    for (int lane = 0; lane < NM; lane++) begin
+      int want;
+      int got;
+      want = lanes[lane] ? stuck_repair_row(lane) : -1;
+      got  = lane_new_row(lane);
+      check(lane_bira_fail[lane] == lanes[lane] && !lane_bira_unrep[lane] && got == want,
+            $sformatf(
+            "%s: lane %0d fail %0d unrepairable %0d spare row %0d, expected %0d",
+            what,
+            lane,
+            lane_bira_fail[lane],
+            lane_bira_unrep[lane],
+            got,
+            want
+            ));
+    end
   endtask
 
   initial begin
@@ -365,6 +504,82 @@ module tb_lane;
     check(logged_done, "a logged element after the log was emptied runs to its end");
     sequencer.seq_bc_log_en = 0;
     sched_lane_act = {NM{1'b1}};
+
+    // A hammered read of a wordline with a stuck cell, with the analysis on. The fails come
+    // once per cycle, so the queue backs up behind the step that takes the spare row and the
+    // lanes hold for analysis credits in the middle of the repeats. The checker sees every
+    // repeat issue exactly once, and each memory gets one fail per repeat.
+    element(w0, 0, 0, 0, 0, 0, 1, 0, 0);
+    sequencer.clear_results();
+    stuck_all(1, 37, 5);
+    seq_bc_bira_en = 1;
+    start_analysis();
+    begin
+      int held_before[NM];
+      int held_lanes;
+      for (int lane = 0; lane < NM; lane++) held_before[lane] = lane_bira_hold_cycles(lane);
+      element(r0, 0, 0, 0, HB_AMODE_WL, 0, 32, 37, 0);
+      wait_analysis();
+      for (int lane = 0; lane < NM; lane++) begin
+        check(int'(lane_fail_count[HB_MS_COUNT_W*lane+:HB_MS_COUNT_W]) == 32, $sformatf(
+              "hammered wordline with analysis: lane %0d count %0d, expected 32",
+              lane,
+              lane_fail_count[HB_MS_COUNT_W*lane+:HB_MS_COUNT_W]
+              ));
+      end
+      expect_spare_rows({NM{1'b1}}, "hammered wordline with analysis");
+      held_lanes = 0;
+      for (int lane = 0; lane < NM; lane++) begin
+        $display("tb_lane: lane %0d held %0d reads for analysis credits in the hammer", lane,
+                 lane_bira_hold_cycles(lane) - held_before[lane]);
+        if (lane_bira_hold_cycles(lane) > held_before[lane]) held_lanes++;
+      end
+      check(held_lanes > 0, "no lane held for analysis credits in the hammer");
+    end
+
+    // The same pass in a logged session on memory 3 with three credits, each further credit
+    // given back only while the lane is held, so the log hold also falls inside the repeats
+    sequencer.clear_results();
+    start_analysis();
+    sched_lane_act = NM'(8);
+    sequencer.seq_bc_run = 0;
+    log_credit_free = 3;
+    sequencer.seq_bc_log_en = 1;
+    repeat (4) @(negedge clk);
+    sequencer.seq_bc_run = 1;
+    logged_done = 0;
+    begin
+      int held_before;
+      held_before = g_lane[3].log_hold_cycles;
+      fork
+        begin
+          element(r0, 0, 0, 0, HB_AMODE_WL, 0, 32, 37, 0);
+          logged_done = 1;
+        end
+        forever begin
+          @(negedge clk);
+          if (g_lane[3].u_lane.agen_hold) begin
+            log_credit_ret_p = 1;
+            @(negedge clk);
+            log_credit_ret_p = 0;
+            repeat (6) @(negedge clk);
+          end
+        end
+        repeat (5000) @(negedge clk);
+      join_any
+      disable fork;
+      log_credit_ret_p = 0;
+      check(logged_done, "a logged hammer with a fail per repeat runs to its end");
+      check(g_lane[3].log_hold_cycles > held_before, "the logged hammer never held for a credit");
+    end
+    wait_analysis();
+    sequencer.seq_bc_log_en = 0;
+    log_credit_free = HB_LS_COUNT_W'(HB_LOG_DEPTH);
+    expect_counts(3, 32, "logged hammer");
+    expect_spare_rows(NM'(8), "logged hammer");
+    sched_lane_act = {NM{1'b1}};
+    seq_bc_bira_en = 0;
+    stuck_all(0, 0, 0);
 
     repeat (5) @(negedge clk);
     check(port_error_cycles == 0, $sformatf("%0d cycles with a port error", port_error_cycles));

@@ -114,6 +114,17 @@ module tb_lane_sram #(
     return phys;
   endfunction
 
+  // Pin address of the word that holds the stuck cell
+  function automatic int stuck_pin();
+    for (int pin = 0; pin < (1 << AW); pin++) begin
+      int phys;
+      phys = phys_address(pin);
+      if (phys / CMUX == stuck_row)
+        for (int b = 0; b < DW; b++) if (phys_col(b, phys % CMUX) == stuck_col) return pin;
+    end
+    return -1;
+  endfunction
+
   function automatic bit read_cell(int r, int pc);
     if (stuck_on && r == stuck_row && pc == stuck_col) return stuck_value;
     return cells[r][pc];
