@@ -141,3 +141,50 @@ design, so they are kept here with the same columns.
      - high
      - A record counts as used from its first pulse. One stopped before any pulse stays blank and free, and the next append starts there again.
      - ``tb_fuse`` (append while the macro stays busy, the next append, and a reload that finds every fused entry), ``fv_fuse``.
+
+Review of the analysis step and the spare test
+----------------------------------------------
+
+The online analysis was redrawn as a filter, a queue and a two-stage update step, and a spare
+test was added in front of the first analysis pass. Both were reviewed in the same way as the
+plan, and the cases below changed the design. DR-22 is the case that led to the spare test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-20
+     - A clean 8,192-word memory, L = 2, two stages, analysis on. A read's queue credit comes back about 10 cycles after issue, so a queue of four words lets four reads through per 10 cycles and March C- takes about 13.5N cycles.
+     - high
+     - The queue is at least as deep as the lane's credit loop, with compact entries (row, up to four failing-bit indices, a flag for more), so a pass without fails never holds.
+     - ``ar1_clean_cycles_large`` and ``ar1_clean_cycles_small`` (the 8,192-word memory and the memory with the longest stages, each pass against the same pass without analysis), ``cycle_target_*``, ``log_cycles_*``, and the credit sum of ``fv_bira_lane``.
+   * - DR-21
+     - A hammer read of a word with one stuck cell. The words behind a state change also pass the filter, so about 21 times the queue depth of words reach the step instead of about 42, and a failing pass can hold for hundreds of cycles.
+     - low
+     - The step's first stage checks its word again and discards in one cycle a word that changes nothing. Only the words that change the state cost an extra cycle each, at most 21 per memory and pass on the large build.
+     - ``ar5_*`` (hammer of a stuck cell, a stuck bitline, two dead rows and a fail on every read, on 1,024 and 8,192 words, against the bound of the specification), the hammer cases of ``tb_lane``, and the drop and pop rules of ``fv_bira_lane``.
+   * - DR-22
+     - A cover of pass 1 gives spare row 1 to a failing row although spare row 1 has a faulty cell. The retest fails at that row again and leaves a whole row that no free spare can take, so the memory is given up, while the exhaustive allocator, which knows where the spares fail, covers the map with spare row 0. Every large-build miss of the map harness (93.6% before the change) had this form.
+     - high
+     - Before pass 1 the free spares are tested through two test images. Each spare records where it fails, and the allocator may only give a spare whose recorded positions the cover hides.
+     - ``bira_maps_*`` (2,000 maps per build with faults in the spares), ``repair_maps_*``, ``spare_maps_*`` and the cover-rule cases of ``test_model`` and ``tb_bira_alloc``.
+   * - DR-23
+     - A run after ``ready`` on memory 3 while memory 7 is in use. Image 1 maps memory 7's free spare rows over its rows 0 and 1, so its master's writes land in untested spare cells and are lost when the table is broadcast again.
+     - high
+     - Only memories of the session get test spares. Every other memory gets exactly its table entries in every image.
+     - ``spare_traffic_*`` (a run on one memory while the masters use every other memory and check their data), and ``hb_sched_image_chk``, which checks at every ``rep_update`` that a memory without its window gets exactly its table entries.
+   * - DR-24
+     - A dead wordline on row 5 and bit 3 failing in rows 10, 20 and 30. Image 2 sees both spare columns fail at row 5. Retiring them on that fail loses the cover of spare row 0 on row 5 with spare column 0 on bit 3.
+     - medium
+     - A spare records where it fails, up to the other kind's spare count and a flag for more, and a cover may use it when its other spares hide each recorded position. Must-repair counts every free spare.
+     - ``spare_maps_*`` (a dead wordline and a bitline fault that reach into the spares, and a spare row that fails only under a spare column of the cover), the directed cases of ``tb_bira_alloc``, and ``test_model``.
+   * - DR-25
+     - ``rst_n`` alone during image 1. The table is emptied while the memories keep the test image, and with ``por_en`` low ``ready`` rises while spare rows sit over rows that were never repaired.
+     - medium
+     - No change to the reset rule. The power-on sequence broadcasts the table before ``ready``, and the specification says that with ``por_en`` low the memories keep their last image until software applies the repairs.
+     - ``spare_resets_*`` (a reset of the BIST domain in each image with ``por_en`` high, then every repair register against the fused table after ``ready``).
