@@ -234,10 +234,10 @@ $(addprefix gate-,$(PNR_BUILDS)): gate-%:
 FORMAL_TASKS := fv_fuse.small fv_fuse.large fv_fuse.large_counts fv_fuse.small_due fv_fuse.large_due \
   fv_rchain.small fv_rchain.large \
   fv_log.tiny fv_xing.steady fv_xing.resets fv_xing.hold fv_sched.small fv_safe.tiny \
-  fv_port.direct fv_port.staged
+  fv_port.direct fv_port.staged fv_release.rlat2
 # Tasks whose proof does not close yet. make formal leaves them out, and each one runs
-# alone by name (make formal-fv_release.rlat2), where it fails while it stays undecided.
-FORMAL_OPEN_TASKS := fv_release.rlat2
+# alone by name (make formal-fv_log.tiny runs one task), where it fails while it stays undecided.
+FORMAL_OPEN_TASKS :=
 FORMAL_PARALLEL ?= 8
 # Each process of a task may use 900 CPU seconds, so a machine loaded by the other CI steps
 # does not turn a slow proof into a failure. The wall-clock limit only stops a hang.

@@ -277,8 +277,9 @@ assumptions below.
 Every proof is unbounded. Most tasks use the property-directed reachability engine of ABC
 (``abc pdr``). ``fv_fuse.large_counts`` uses 4-induction with Yices, and the two
 ``fv_rchain`` tasks and ``fv_fuse.small_due`` and ``fv_fuse.large_due`` use 3-induction with
-Yices. No task is a bounded model check, so no task has a depth. The response times of the
-table ("within 3 edges") are bounds proved for every trace, not proof depths.
+Yices, and ``fv_release.rlat2`` uses 12-induction with Yices. No task is a bounded model
+check, so no task has a depth. The response times of the table ("within 3 edges") are
+bounds proved for every trace, not proof depths.
 
 The target runs the tasks of ``FORMAL_TASKS`` as parallel make jobs (``FORMAL_PARALLEL``,
 8 by default), each under a time-out of ``FORMAL_TIMEOUT`` seconds (900). It prints one
@@ -293,7 +294,7 @@ took under a minute. With eight jobs in parallel the target should therefore tak
 long as ``fv_fuse.small``, near 3 minutes, but a run on eight idle cores was not made.
 With the wait and chain count tasks added, the whole target took 291 s with
 ``FORMAL_PARALLEL=3`` on the loaded machine (196 CPU seconds). The four induction tasks
-take 1 to 7 CPU seconds each.
+take 1 to 7 CPU seconds each. ``fv_release.rlat2`` took 17 s alone (9 CPU seconds).
 
 The tasks called ``tiny`` replace the build's memory table by a short table in the job file
 (the ``[file hb_cfg.vh]`` section), so the unit elaborates with two memories and every
@@ -397,6 +398,12 @@ state the proof must cover stays small. The other tasks take a shipped build's
      - ``hb_safe_chk``: a_req_one_hot, a_req_one_memory, a_req_after_gnt_low,
        a_req_held, a_commands_held, a_command_in_window, a_gnt_timeout_late,
        a_gnt_timeout_early
+   * - ``fv_release.rlat2``
+     - 1 memory of 64 words (16 rows of 4 columns, read latency 2, two stages each way),
+       SAFE_PERIOD below 4, SAFE_GNT_TO below 16
+     - once the manager sees the grant low inside the window, the request falls within
+       2N+64 = 192 cycles
+     - ``hb_safe_chk``: a_release_bound
 
 Each harness assumes what the neighbouring units guarantee, as listed here, besides the size
 limits of the table:
@@ -416,6 +423,12 @@ limits of the table:
 * ``fv_port``: the scheduler's power-on flag is low in reset.
 * ``fv_safe``: the scheduler grants a raised claim once, and a lane sets its window in the
   cycle after it saw the grant high over the request and keeps it until the request falls.
+* ``fv_release``: the harness holds ``hb_safe``, ``hb_seq`` and the lane of the one memory,
+  so only the scheduler is assumed. It grants a raised claim once, only while the sequencer
+  is idle, and while the manager holds the engine it passes on the manager's memory and
+  transparent March C-. The program store returns any value on its read ports, which only
+  widens the proof, because in-field tests run from the ROM. The owner's grant and the read
+  data are free.
 
 The count proofs of the fuse controller need facts about the load walk that the solver did
 not find on the large table within several minutes, so the harness states them as lemmas and
@@ -443,29 +456,31 @@ rule needs nothing from the table, the large build proves it as quickly as the s
 
 The LOG_WAIT timing is checked in simulation only.
 
-The in-field release bound (a_release_bound) has a harness but no proof yet. ``fv_release``
-joins ``hb_safe``, ``hb_seq`` and the lane of one memory of 64 words, the smallest depth
-the block takes, as 16 rows of 4 columns at read latency 2 with two stages each way. At
-that size the bound is 2N+64 = 192 cycles. A full restore took 2N+23 cycles at 8,192
-words, so a restore at three slots per word would most likely break it. The owner's grant,
-the read data, the SAFE registers (period below 4, SAFE_GNT_TO below 16) and the grant of
-the claim are free, apart from these assumptions:
+The release bound needs lemmas for the same reason as the repair chain. The restore runs
+over up to N addresses, so the cycles left depend on how far it has walked. The harness
+counts the cycles of the release and, separately, those of the restore and of the lane's
+drain, and states where each phase stands:
 
-* the scheduler grants a raised claim once, only while the sequencer is idle, and while the
-  manager holds the engine it passes on the manager's memory and transparent March C-;
-* the program store returns any value on its read ports, which only widens the proof,
-  because in-field tests run from the ROM.
+* In the self-check the release has lasted at most one cycle more than the check's own wait
+  count, which ends at 31.
+* In the march the sequencer leaves RUN or PAUSE within one cycle of the release, the
+  address generator is busy for at most 6 cycles, the port for at most 18 and the lane for
+  at most 20, and the stop lasts at most 33 cycles in all.
+* While the lane issues, the restore has lasted at most 2 + 2k cycles, where k is the count
+  position of the next address in the element's order (N once a restore to the end has
+  wrapped), and a restore that ends at the cut never passes it.
+* The drain takes at most 12 cycles, and the manager stays in its restore state for at
+  most 2N + 18 cycles.
 
-A bounded search on a copy of the harness reached a release cut inside element 1 whose
-restore completed (step 94), so the assumptions leave the release reachable. ``abc pdr``
-had not closed the task after 7 minutes, nor a copy with an 8-word memory after
-3 minutes, and a bounded check of the 8-word copy reached 97 steps in 150 s, too few for a
-release late in the test. The bound depends on how far the cut test had walked, because
-the restore runs over up to N addresses, so a proof will most likely need lemmas that
-relate the restore's position to the cycles spent, as the repair chain's do. The task
-``fv_release.rlat2`` is therefore in ``FORMAL_OPEN_TASKS``. ``make formal`` leaves it out,
-and ``make formal-fv_release.rlat2`` runs it alone and fails while it stays undecided. The
-bound is checked in simulation by ``hb_safe_chk`` and ``safe_targets_*``.
+Together these keep the count at or below 2N + 52 cycles, under the bound of 2N + 64 = 192. The other
+lemmas tie the manager to the sequencer and the lane. The sequencer runs only while the
+manager is in its march, an idle sequencer has no element or abort in flight, the lane's
+element tag equals the sequencer's unless an element is in flight, an in-field test has no
+log or analysis, and the lane restores only while the manager is in its restore state.
+Like the fuse lemmas they name internal registers and have no checker rule. With them the
+harness is 12-inductive. The bound is also
+checked in simulation by ``hb_safe_chk`` in every top-level test, the ``safe_*`` tests
+among them.
 
 Every new property was shown able to fail. For each, one line of the RTL was changed in a
 copy of the tree under ``build/faults``, never in the project, and the task was run on the

@@ -1,17 +1,18 @@
 # Proof of the early release bound on one memory of 64 words, the smallest depth the block
-# takes, with the sequencer and the lane of that memory
+# takes, with the sequencer and the lane of that memory. 12-induction with the harness's lemmas.
 
 [tasks]
 rlat2
 
 [options]
 mode prove
+depth 12
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
-read_slang -I . hb_ram_stub.v hb_seq_rom.v hb_seq.v hb_agen.v hb_dgen.v hb_port.v hb_cmp_lane.v hb_safe_lane.v hb_bira_word.v hb_bira_lane.v hb_lane.v hb_safe.v fv_release.sv --top fv_release
+read_slang -I . hb_ram_stub.v hb_seq_rom.v hb_seq.v hb_agen.v hb_dgen.v hb_port.v hb_cmp_lane.v hb_safe_lane.v hb_addr_map.v hb_addr_scramble.v hb_bira_word.v hb_bira_lane.v hb_lane.v hb_safe.v fv_release.sv --top fv_release
 prep -top fv_release
 techmap t:$shiftx
 setundef -undriven -anyseq
@@ -26,6 +27,8 @@ setundef -undriven -anyseq
 ../../../rtl/lane/hb_port.v
 ../../../rtl/lane/hb_cmp_lane.v
 ../../../rtl/lane/hb_safe_lane.v
+../../../rtl/lane/hb_addr_map.v
+../../../rtl/lane/hb_addr_scramble.v
 ../../../rtl/bira/hb_bira_word.v
 ../../../rtl/bira/hb_bira_lane.v
 ../../../rtl/include/hb_defs.vh

@@ -293,19 +293,151 @@ module fv_release (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fv_releasing_q <= 1'b0;
-      fv_release_q <= {CW{1'b0}};
+      fv_release_q   <= {CW{1'b0}};
     end else if (safe_req == 1'b0) begin
       fv_releasing_q <= 1'b0;
-      fv_release_q <= {CW{1'b0}};
+      fv_release_q   <= {CW{1'b0}};
     end else if (fv_releasing_q || fv_release_seen) begin
       fv_releasing_q <= 1'b1;
       if (fv_release_q != {CW{1'b1}}) fv_release_q <= fv_release_q + 1'b1;
     end
   end
 
+  // Phase counters for the lemmas
+  localparam [2:0] SAFE_IDLE = 3'd0;
+  localparam [2:0] SAFE_CLAIM = 3'd1;
+  localparam [2:0] SAFE_REQ = 3'd2;
+  localparam [2:0] SAFE_CHECK = 3'd3;
+  localparam [2:0] SAFE_MARCH = 3'd4;
+  localparam [2:0] SAFE_RESTORE = 3'd5;
+  localparam [3:0] LANE_IDLE = 4'd0;
+  localparam [3:0] LANE_CHECK1 = 4'd2;
+  localparam [3:0] LANE_RD0 = 4'd3;
+  localparam [3:0] LANE_GAP = 4'd5;
+  localparam [3:0] LANE_CW0 = 4'd6;
+  localparam [3:0] LANE_CW1 = 4'd7;
+  localparam [3:0] LANE_DRAIN = 4'd8;
+  localparam [1:0] SEQ_IDLE = 2'd0;
+  localparam [1:0] SEQ_RUN = 2'd1;
+  localparam [1:0] SEQ_PAUSE = 2'd2;
+  localparam [1:0] PHASE_OP = 2'd0;
+  localparam [1:0] PHASE_UNUSED = 2'd3;
+
+  localparam integer ROWS = HB_MEM_ROWS[15:0];
+  localparam integer CMUX = HB_MEM_CMUX[15:0];
+  localparam integer STOP_MAX = 33;
+  localparam integer DRAIN_MAX = 12;
+
+  wire [2:0] safe_state = u_safe.state_q;
+  wire [3:0] lane_state = u_lane.u_safe.state_q;
+  wire [1:0] seq_state = u_seq.seq_state_q;
+
+  reg [CW-1:0] fv_restore_q;
+  reg [CW-1:0] fv_drain_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fv_restore_q <= {CW{1'b0}};
+      fv_drain_q   <= {CW{1'b0}};
+    end else begin
+      if (safe_state != SAFE_RESTORE) fv_restore_q <= {CW{1'b0}};
+      else if (fv_restore_q != {CW{1'b1}}) fv_restore_q <= fv_restore_q + 1'b1;
+      if (lane_state != LANE_DRAIN) fv_drain_q <= {CW{1'b0}};
+      else if (fv_drain_q != {CW{1'b1}}) fv_drain_q <= fv_drain_q + 1'b1;
+    end
+  end
+
+  // Restore position in the element's count order. After the last pair of a restore to the
+  // end the count has wrapped to zero, so it is taken as N there.
+  wire [CW-1:0] restore_index = u_lane.lane_bc_order_s0 ?
+      (u_lane.u_safe.col_q * ROWS + u_lane.u_safe.row_q) :
+      (u_lane.u_safe.row_q * CMUX + u_lane.u_safe.col_q);
+  wire [CW-1:0] stop_index = u_lane.lane_bc_order_s0 ?
+      (u_lane.u_safe.stop_col_q * ROWS + u_lane.u_safe.stop_row_q) :
+      (u_lane.u_safe.stop_row_q * CMUX + u_lane.u_safe.stop_col_q);
+  wire restore_wrapped = u_lane.u_safe.to_end_q && u_lane.u_safe.last_group_q &&
+      ((lane_state == LANE_GAP) || (lane_state == LANE_CW0) || (lane_state == LANE_CW1));
+  wire [CW-1:0] restore_reached = restore_wrapped ? DEPTH[CW-1:0] : restore_index;
+  wire lane_issuing = (lane_state >= LANE_RD0) && (lane_state <= LANE_CW1);
+  wire march_stopping = (safe_state == SAFE_MARCH) && u_safe.release_q && u_safe.seq_run_q;
+  wire test_open = (safe_state >= SAFE_CHECK) && (safe_state <= SAFE_RESTORE);
+
   always @(posedge clk) begin
     if (rst_n && !fv_first) begin
       if (fv_releasing_q) assert (fv_release_q <= BOUND);
+
+      // Manager states
+      assert (safe_state <= SAFE_RESTORE);
+      assert (lane_state <= LANE_DRAIN);
+      if (!fv_releasing_q) assert (fv_release_q == 0);
+      if ((safe_state == SAFE_CLAIM) || (safe_state == SAFE_REQ)) assert (!fv_releasing_q);
+      if ((safe_state == SAFE_IDLE) && fv_releasing_q) assert (safe_req == 1'b0);
+      if (test_open) assert (safe_req == 1'b1);
+      if ((safe_state >= SAFE_REQ) && (safe_state <= SAFE_RESTORE))
+        assert (fv_held_q && u_safe.mem_q == 1'b1);
+      if (test_open)
+        assert (u_seq.seq_bc_transparent_q && u_lane.lane_transparent_s0 && u_lane.lane_act_s0);
+      if (u_safe.release_q && (safe_req == 1'b1)) assert (fv_releasing_q);
+      if (safe_state == SAFE_RESTORE) assert (fv_releasing_q);
+      if (((safe_state == SAFE_CHECK) || (safe_state == SAFE_MARCH)) && fv_releasing_q)
+        assert (u_safe.release_q);
+      if (safe_state <= SAFE_REQ) assert (!u_safe.seq_run_q && u_lane.lane_idle);
+      if (safe_state == SAFE_REQ) assert (!u_safe.release_q);
+      if ((safe_state == SAFE_CHECK) || (safe_state == SAFE_RESTORE)) assert (!u_safe.seq_run_q);
+      if ((safe_state == SAFE_REQ) || (safe_state == SAFE_CHECK))
+        assert (!u_safe.seq_ended_q && (u_safe.drain_q == 3'd0));
+      if (u_safe.seq_run_q) assert (!u_safe.seq_ended_q && (u_safe.drain_q == 3'd0));
+      if (safe_state != SAFE_RESTORE) assert (lane_state <= LANE_CHECK1);
+      if ((safe_state != SAFE_CHECK) && (safe_state != SAFE_RESTORE))
+        assert (lane_state == LANE_IDLE);
+
+      // Sequencer and address generator against the manager
+      assert (!u_seq.seq_bc_log_en_q && !u_seq.seq_bc_bira_en_q && !u_lane.lane_log_live_s0);
+      assert (u_lane.u_agen.agen_phase != PHASE_UNUSED);
+      if (!u_lane.u_agen.agen_busy) assert (u_lane.u_agen.agen_phase == PHASE_OP);
+      if ((seq_state != SEQ_IDLE) || u_seq.seq_done_q)
+        assert ((safe_state == SAFE_MARCH) && u_safe.seq_run_q);
+      if ((safe_state == SAFE_MARCH) && u_safe.seq_run_q)
+        assert ((seq_state != SEQ_IDLE) || u_safe.start_p_q || u_seq.seq_done_q);
+      if (u_safe.start_p_q)
+        assert ((seq_state == SEQ_IDLE) && !u_seq.seq_done_q && (safe_state == SAFE_MARCH));
+      if (seq_state == SEQ_IDLE) assert (!u_seq.seq_bc_abort_q);
+      if ((seq_state == SEQ_IDLE) && !u_seq.seq_done_q) assert (!u_lane.lane_bc_abort_s0);
+      if (seq_state == SEQ_IDLE)
+        assert (!u_seq.seq_bc_start_q && !u_lane.lane_bc_start_s0 && !u_lane.u_agen.agen_busy && !u_lane.agen_valid_s1);
+      if (!u_seq.seq_bc_start_q) assert (u_lane.lane_bc_tag_s0 == u_seq.seq_bc_tag_q);
+      if (!u_seq.seq_bc_start_q && !u_lane.lane_bc_start_s0 && !u_lane.u_agen.agen_busy)
+        assert (u_lane.agen_tag == u_lane.lane_bc_tag_s0);
+
+      // Stop after a release
+      if ((safe_state == SAFE_CHECK) && fv_releasing_q)
+        assert (fv_release_q <= {7'd0, u_safe.check_wait_q} + 1);
+      if (march_stopping && ((seq_state == SEQ_RUN) || (seq_state == SEQ_PAUSE)))
+        assert (fv_release_q <= 1);
+      if (march_stopping && (seq_state != SEQ_IDLE) && !u_seq.seq_bc_abort_q)
+        assert (fv_release_q <= 1);
+      if (march_stopping && u_lane.u_agen.agen_busy && !u_lane.lane_bc_abort_s0)
+        assert (fv_release_q <= 3);
+      if (march_stopping && u_lane.u_agen.agen_busy) assert (fv_release_q <= 6);
+      if (march_stopping && u_lane.agen_valid_s1) assert (fv_release_q <= 7);
+      if (march_stopping && u_lane.port_busy) assert (fv_release_q <= 18);
+      if (march_stopping && !u_lane.lane_idle) assert (fv_release_q <= 20);
+      if ((safe_state == SAFE_MARCH) && fv_releasing_q) assert (fv_release_q <= STOP_MAX);
+
+      // Restore at two slots per address
+      if (safe_state == SAFE_RESTORE) assert (fv_release_q <= STOP_MAX + 1 + fv_restore_q);
+      if ((safe_state == SAFE_RESTORE) && (lane_state == LANE_IDLE))
+        assert (
+          (u_safe.restore_p_q && (fv_restore_q == 0)) ||
+          (u_lane.lane_safe_restore_s0 && (fv_restore_q == 1)) ||
+          (u_lane.u_safe.safe_restore_done_p && (fv_restore_q <= 2 * DEPTH + DRAIN_MAX + 4)) ||
+          (u_safe.restore_done_q && (fv_restore_q <= 2 * DEPTH + DRAIN_MAX + 5)));
+      if ((safe_state == SAFE_RESTORE) && lane_issuing)
+        assert (fv_restore_q <= 2 + 2 * restore_reached);
+      if (lane_issuing && !u_lane.u_safe.to_end_q) assert (restore_index <= stop_index);
+      if ((lane_state == LANE_RD0) && !u_lane.u_safe.to_end_q) assert (restore_index < stop_index);
+      if ((safe_state == SAFE_RESTORE) && (lane_state == LANE_DRAIN))
+        assert (fv_restore_q <= 3 + 2 * DEPTH + fv_drain_q);
+      if (lane_state == LANE_DRAIN) assert (fv_drain_q <= DRAIN_MAX);
     end
   end
 
