@@ -303,7 +303,8 @@ module fv_release (
     end
   end
 
-  // Phase counters for the lemmas
+  // State codes of hb_safe, hb_safe_lane, hb_seq and hb_agen. They must follow any change of
+  // encoding in those units.
   localparam [2:0] SAFE_IDLE = 3'd0;
   localparam [2:0] SAFE_CLAIM = 3'd1;
   localparam [2:0] SAFE_REQ = 3'd2;
@@ -332,6 +333,7 @@ module fv_release (
   wire [3:0] lane_state = u_lane.u_safe.state_q;
   wire [1:0] seq_state = u_seq.seq_state_q;
 
+  // Restore and drain counters
   reg [CW-1:0] fv_restore_q;
   reg [CW-1:0] fv_drain_q;
   always @(posedge clk or negedge rst_n) begin
