@@ -625,6 +625,10 @@ copy. Every run below ended FAIL with a counterexample on the property named.
    * - ``fv_rchain.small``
      - the drain counter never advances
      - busy for at most 2 sum(LEN)+16 cycles
+   * - ``fv_release.rlat2``
+     - the restore issues one address at a time (``RS_RD0`` always goes on to ``RS_GAP``),
+       so it takes three slots per address
+     - the restore at two slots per address (a lemma), see below
 
 In the induction tasks themselves these faults end undecided (UNKNOWN), because the base
 case of 3 steps is too short to reach them and the induction step then fails on a lemma.
@@ -635,6 +639,14 @@ took a depth of 140 to 150 steps on the small build. For the fuse wait the copy 
 shortened ``HB_FUSE_PGM_TIMEOUT`` to 16 in ``hb_defs.vh``, which the controller and the
 harness both take, so that a depth of 60 reaches the time-out, and the same copy without a
 fault passed that depth.
+
+The release fault also ends undecided in ``fv_release.rlat2`` itself, where the induction
+step fails on the restore lemma. A bounded check of the harness with its lemmas on the
+faulty copy (``abc bmc3``) ended FAIL at step 103 on that lemma. The release there cuts
+element 1 after two addresses, and the second address of the restore starts one slot late.
+The bound itself breaks only after a restore of more than about 50 addresses, several
+hundred steps from reset. A bounded check of the bound alone on the same copy reached 215
+steps in 4 minutes without a failure and was stopped there.
 
 Two of these faults say more about the property than about the design. Moving the skip
 of ``fv_safe`` one cycle early still proves, because the specification allows the request
