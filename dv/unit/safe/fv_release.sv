@@ -239,7 +239,17 @@ module fv_release (
       .safe_check_mask(safe_check_mask[DW-1:0]),
       .lane_sig_valid(lane_sig_valid[0]),
       .lane_sig_data(lane_sig_data),
-      .lane_restore_done_p(lane_restore_done_p[0])
+      .lane_restore_done_p(lane_restore_done_p[0]),
+      .sched_spare_pass(2'd0),
+      .sched_spare_clr_p(1'b0),
+      .lane_spare_tested(),
+      .lane_spare_count(),
+      .lane_spare_more(),
+      .lane_spare_pos(),
+      .lane_image1_valid(),
+      .lane_image1_target(),
+      .lane_image2_valid(),
+      .lane_image2_target()
   );
 
   // In-field manager
