@@ -104,9 +104,10 @@ module hb_bira_alloc_chk (
   end
 
   // Recorded fails of every written spare, against the entries valid at the start and the
-  // writes of the pass. A recorded bit of a spare row is hidden by any column on that bit, and
-  // a recorded row of a spare column by a written row on it above every valid row there.
-  // Records count only with TESTED, as in the allocator.
+  // writes of the pass. A recorded bit of a spare row is hidden by any column on that bit. A
+  // recorded row of a spare column is hidden by a row with TESTED on it (valid or written)
+  // above every row without TESTED that is valid there, since the access of that row then
+  // goes to another wordline than at the spare test. Records count only with TESTED.
   function automatic logic column_on(int mem, logic [TW-1:0] bit_index);
     for (int spare = SR; spare < S; spare++) begin
       int entry = S * mem + spare;
@@ -116,14 +117,21 @@ module hb_bira_alloc_chk (
     return 1'b0;
   endfunction
 
+  function automatic logic row_on(int entry, logic [TW-1:0] row);
+    return (start_valid_q[entry] && fuse_tab_target[TW*entry+:TW] == row) ||
+        (written_q[entry] && written_target_q[TW*entry+:TW] == row);
+  endfunction
+
   function automatic logic row_wins(int mem, logic [TW-1:0] row);
     for (int spare = 0; spare < SR; spare++) begin
       int   entry = S * mem + spare;
       logic above = 1'b1;
-      if (!written_q[entry] || written_target_q[TW*entry+:TW] != row) continue;
+      if (!lane_spare_tested[entry] || !row_on(entry, row)) continue;
       for (int other = spare + 1; other < SR; other++) begin
         int other_entry = S * mem + other;
-        if (start_valid_q[other_entry] && fuse_tab_target[TW*other_entry+:TW] == row) above = 1'b0;
+        if (!lane_spare_tested[other_entry] && start_valid_q[other_entry] &&
+            fuse_tab_target[TW*other_entry+:TW] == row)
+          above = 1'b0;
       end
       if (above) return 1'b1;
     end

@@ -255,6 +255,7 @@ module hb_bira_alloc (
   reg [NCELL*TW-1:0] row_s2;
   reg [NCELL*TW-1:0] bit_s2;
   reg [S-1:0] online_s2;
+  reg [S-1:0] tested_s2;
   reg [S*TW-1:0] online_target_s2;
   reg [SLOTS-1:0] slot_on_s2;
   reg [SLOTS-1:0] slot_live_s2;
@@ -479,6 +480,8 @@ module hb_bira_alloc (
   reg [S-1:0] online_hit;
   reg [S-1:0] fit;
   reg row_online;
+  reg row_hides;
+  reg row_above;
   reg col_online;
   reg col_any;
   integer entry;
@@ -497,6 +500,8 @@ module hb_bira_alloc (
     online_hit = {S{1'b0}};
     fit = {S{1'b0}};
     row_online = 1'b0;
+    row_hides = 1'b0;
+    row_above = 1'b0;
     col_online = 1'b0;
     col_any = 1'b0;
     for (entry = 0; entry < NCELL; entry = entry + 1) begin
@@ -525,13 +530,25 @@ module hb_bira_alloc (
       end
       fit_s1[S*entry+:S] = fit & free_s1 & ((row_source[entry] ? ROW_SPARES : {S{1'b0}}) |
                                             (bit_source[entry] ? COL_SPARES : {S{1'b0}}));
+      if (COL_SLOT_CELLS[entry]) fit_s1[S*entry+:S] = fit_s1[S*entry+:S] & tested_s1;
 
       row_online = ((online_hit & fit & ROW_SPARES) != {S{1'b0}});
       col_online = ((online_hit & fit & COL_SPARES) != {S{1'b0}});
       col_any = (((old_hit | online_hit) & COL_SPARES) != {S{1'b0}});
 
+      // Rows that moved the access of the cell's row since the spare test: a row free at the
+      // test (TESTED), online or valid from an earlier pass, above every row valid at the test
+      row_hides = ((online_hit & fit & ROW_SPARES & tested_s1) != {S{1'b0}});
+      for (spare = 0; spare < SR; spare = spare + 1) begin
+        row_above = old_hit[spare] && tested_s1[spare];
+        for (higher = spare + 1; higher < SR; higher = higher + 1) begin
+          if (old_hit[higher] && !tested_s1[higher]) row_above = 1'b0;
+        end
+        if (row_above) row_hides = 1'b1;
+      end
+
       // A stored cell is covered as in the analysis rules. A recorded bit of a spare row is
-      // hidden by any column on it, and a recorded row of a spare column only by a new row
+      // hidden by any column on it, and a recorded row of a spare column only by a tested row
       // that wins on it. No row ever covers a recorded bit, so those count as blocked.
       if (entry < EV) begin
         block_s1[entry] = col_any;
@@ -541,7 +558,7 @@ module hb_bira_alloc (
         cover_s1[entry] = col_any;
       end else begin
         block_s1[entry] = 1'b0;
-        cover_s1[entry] = row_online;
+        cover_s1[entry] = row_hides;
       end
     end
   end
@@ -563,6 +580,7 @@ module hb_bira_alloc (
       row_s2 <= row_value_s1;
       bit_s2 <= bit_value_s1;
       online_s2 <= online_s1;
+      tested_s2 <= tested_s1;
       online_target_s2 <= new_target_s1;
       slot_on_s2 <= slot_on_s1;
       slot_live_s2 <= slot_live_s1;
@@ -632,6 +650,7 @@ module hb_bira_alloc (
       reg [S-1:0] candidate;
       reg [S-1:0] chosen;
       reg [SLOTS-1:0] chosen_slots;
+      reg [NCELL-1:0] row_slots;
       reg [NCELL-1:0] cover_next;
       reg [SLOTS-1:0] slot_next;
       reg [S-1:0] used_next;
@@ -673,6 +692,9 @@ module hb_bira_alloc (
           chosen_slots[spare_slot] = chosen[spare_slot>>1];
         end
 
+        // A row without TESTED reaches the stored cells of its row but hides no recorded row
+        row_slots  = ((chosen & tested_s2) != {S{1'b0}}) ? {NCELL{1'b1}} : ~COL_SLOT_CELLS;
+
         cover_next = cover_q;
         slot_next  = slot_q;
         used_next  = used_q;
@@ -689,7 +711,7 @@ module hb_bira_alloc (
             used_next = used_q | chosen;
             slot_next = slot_q | (chosen_slots & slot_on_s2);
             if (column) cover_next = cover_q | bit_reach;
-            else cover_next = cover_q | (row_reach & ~block_s2);
+            else cover_next = cover_q | (row_reach & ~block_s2 & row_slots);
             for (spare_slot = 0; spare_slot < S; spare_slot = spare_slot + 1) begin
               if (chosen[spare_slot]) pick_next[CELL_W*spare_slot+:CELL_W] = first_cell;
             end

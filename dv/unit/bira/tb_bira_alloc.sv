@@ -159,6 +159,13 @@ module tb_bira_alloc;
     rec_more[mem][spare] = more;
   endfunction
 
+  // Every free spare without a record of its own was tested and found clean
+  function automatic void test_free_spares(input int mem);
+    for (int spare = 0; spare < S; spare++) begin
+      if (!old_valid[mem][spare] && !rec_tested[mem][spare]) set_record(mem, spare, 0, 0, 0, 1'b0);
+    end
+  endfunction
+
   // An online spare on an entry that is already valid is not taken
   function automatic bit online(input int mem, input int spare);
     return online_valid[mem][spare] && !old_valid[mem][spare];
@@ -310,9 +317,28 @@ module tb_bira_alloc;
     return records_hidden(mem, new_valid, new_target);
   endfunction
 
+  // A row free at the spare test (TESTED), valid from an earlier pass or new, on the row and
+  // above every row that was valid at the test there
+  function automatic bit tested_row_wins(input int mem, input int row, input bit new_valid[S],
+                                         input int new_target[S]);
+    for (int spare = 0; spare < SR; spare++) begin
+      bit above = 1'b1;
+      if (!rec_tested[mem][spare]) continue;
+      if (!((old_valid[mem][spare] && old_target[mem][spare] == row) ||
+            (new_valid[spare] && new_target[spare] == row)))
+        continue;
+      for (int other = spare + 1; other < SR; other++) begin
+        if (old_valid[mem][other] && !rec_tested[mem][other] && old_target[mem][other] == row)
+          above = 1'b0;
+      end
+      if (above) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Cover rule of the spare test: no given spare has MORE, a recorded bit of a given row has
-  // a column (valid or new) on it, and a recorded row of a given column has a new row on it
-  // that wins over the valid rows there
+  // a column (valid or new) on it, and a recorded row of a given column has a tested row on
+  // it that wins over the rows valid at the test there
   function automatic bit records_hidden(input int mem, input bit new_valid[S],
                                         input int new_target[S]);
     for (int spare = 0; spare < S; spare++) begin
@@ -328,9 +354,7 @@ module tb_bira_alloc;
               hidden = 1'b1;
           end
         end else begin
-          for (int row = 0; row < SR; row++) begin
-            if (row_covers(mem, row, position, new_valid, new_target)) hidden = 1'b1;
-          end
+          hidden = tested_row_wins(mem, position, new_valid, new_target);
         end
         if (!hidden) return 1'b0;
       end
@@ -581,13 +605,16 @@ module tb_bira_alloc;
     if (records) random_records(mem, rows, bits);
   endfunction
 
-  // Every spare that was free at the spare test (online ones included) is tested. A spare
-  // row records up to SC bits and a spare column up to SR rows. A few untested spares carry
-  // stray fields, which must be ignored.
+  // Every spare that was free at the spare test (online ones included) is tested, and so is
+  // about a third of the valid ones, as given in an earlier pass of the session. A spare row
+  // records up to SC bits and a spare column up to SR rows. A few untested spares carry stray
+  // fields, which must be ignored.
   function automatic void random_records(input int mem, input int rows[3], input int bits[3]);
     for (int spare = 0; spare < S; spare++) begin
       int capacity = is_row(spare) ? SC : SR;
-      if (old_valid[mem][spare] || $urandom_range(99, 0) < 5) begin
+      bit earlier = old_valid[mem][spare] && ($urandom_range(99, 0) < 35);
+      if ((old_valid[mem][spare] && !earlier) ||
+          (!old_valid[mem][spare] && $urandom_range(99, 0) < 5)) begin
         if ($urandom_range(99, 0) < 30) begin
           rec_count[mem][spare] = $urandom_range(2, 1);
           rec_more[mem][spare]  = $urandom_range(1, 0);
@@ -739,8 +766,36 @@ module tb_bira_alloc;
     set_record(10, 1, 1, 6, 0, 1'b0);
     expect_writes[10] = " 0:7";
 
+    // Retest after pass 1 gave spare row 0 row 5. Bit 3 fails in rows 10 and 20 and needs a
+    // column, spare column 0 and spare row 1 have MORE, and spare column 1 recorded row 5.
+    // Row 0 is tested and moved row 5 away from the wordline of the spare test, so column 1 on
+    // bit 3 is the cover.
+    old_valid[11][0] = 1'b1;
+    old_target[11][0] = 5;
+    set_record(11, 0, 0, 0, 0, 1'b0);
+    set_record(11, 1, SC, 60, 61, 1'b1);
+    set_record(11, column0, SR, 50, 51, 1'b1);
+    set_record(11, column1, 1, 5, 0, 1'b0);
+    add_cell(11, 10, 3);
+    add_cell(11, 20, 3);
+    expect_writes[11] = $sformatf(" %0d:3", column1);
+
+    // The same, with spare row 1 valid on row 5 since before the spare test. Row 5 then reads
+    // the wordline of the spare test, column 1's recorded row stays open and nothing is left.
+    old_valid[12][0] = 1'b1;
+    old_target[12][0] = 5;
+    old_valid[12][1] = 1'b1;
+    old_target[12][1] = 5;
+    set_record(12, 0, 0, 0, 0, 1'b0);
+    set_record(12, column0, SR, 50, 51, 1'b1);
+    set_record(12, column1, 1, 5, 0, 1'b0);
+    add_cell(12, 10, 3);
+    add_cell(12, 20, 3);
+    expect_unrep[12] = 1'b1;
+
+    for (int mem = 0; mem <= 12; mem++) test_free_spares(mem);
     run_pass('1, "spare-test records", cycles);
-    for (int mem = 0; mem <= 10; mem++) begin
+    for (int mem = 0; mem <= 12; mem++) begin
       check(writes_of(mem) == expect_writes[mem] && alloc_unrep[mem] == expect_unrep[mem],
             $sformatf("spare-test records: memory %0d wrote \"%s\" unrep %0b, \"%s\" unrep %0b expected",
                       mem, writes_of(mem), alloc_unrep[mem], expect_writes[mem],
