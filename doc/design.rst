@@ -795,9 +795,17 @@ recorded positions, rows first (16 cells in the large build). A slot is live whe
 gets a new entry, online or from the search, and its position is below the count. A live
 slot of spare row k with target r is the cell (r, b) for its recorded bit b, and only a
 spare column on b hides it, valid, online or new. A live slot of spare column j with target b
-is the cell (r, b) for its recorded row r, and only a new spare row on r that wins over the
-valid rows there hides it. The slots of online spares are live from the start, and a spare
-with MORE is never given.
+is the cell (r, b) for its recorded row r. It is hidden by a spare row on r that has TESTED
+(valid from an earlier pass of the session, online or new) and is above every row that was
+valid at the spare test on r, because row r then reads another wordline than the one spare
+column j was tested on. The slots of online spares are live from the start, and a spare with
+MORE is never given.
+
+The compare stage finds the slots that rows already hide, so the search only has to deal with
+new rows. A row without TESTED can only be a row that was valid at the spare test (every free
+spare of a memory with records is tested), but we check TESTED on new rows as well, so a row
+step aimed at a spare column's slot takes only a tested row, and a row step for a stored cell
+covers the slots on its row only when its row is tested.
 
 An ordering is a sequence of the spare kinds together with an order within each kind. The
 kind sequences are the arrangements of the build's ``R`` rows and ``C`` columns, ranked as
@@ -840,9 +848,9 @@ earlier in the ordering, no MORE) and above every valid spare row with the cell'
 aims it at that row. A column step does the same with the cell's bit. The new spare covers
 every cell it reaches: a column every stored cell on its bit and every live or later slot of
 a spare row with that bit, a row every stored cell on its row that no valid or online column
-blocks and every slot of a spare column with that row. Its own slots become live. A step
-ends its ordering when it has an open cell but no spare for it, or when it would spend a
-spare on nothing, which is a row for a cell whose bit has a valid or online column, a row
+blocks and, when it has TESTED, every slot of a spare column with that row. Its own slots
+become live. A step ends its ordering when it has an open cell but no spare for it, or when
+it would spend a spare on nothing, which is a row for a cell whose bit has a valid or online column, a row
 for a spare row's slot and a column for a spare column's slot.
 
 Coverage only grows during an ordering, so an ordering covers when no open cell is left at
@@ -858,11 +866,11 @@ search. The start state already holds what the valid and online spares cover, so
 open cell c is covered in the cover by a free spare s that the search has not given yet (a
 spare given earlier has the same target in both, and c would be covered already). s has no
 MORE, fits c's row or bit, and is of the kind that can cover c, since a spare row's slot needs
-a column and a spare column's slot a row. The ordering that puts s next therefore gives s the
-same target, and every slot it makes live is a cell of the cover, which the cover hides. After
-at most S steps no cell is open. Every sequence of at most R rows and C columns is the start of
-one of the kind sequences, and the rounds give every order within a kind, so that ordering is
-one of the 24. A build with three spares of one kind would need more rounds.
+a column and a spare column's slot a tested row. The ordering that puts s next therefore gives
+s the same target, and every slot it makes live is a cell of the cover, which the cover hides.
+After at most S steps no cell is open. Every sequence of at most R rows and C columns is the
+start of one of the kind sequences, and the rounds give every order within a kind, so that
+ordering is one of the 24. A build with three spares of one kind would need more rounds.
 
 For example, take a memory of the large build with no valid entry, the stored cells (7, 1),
 (7, 2), (10, 3) and (20, 3), written as (row, bit), spare row 0 recorded failing at bit 6 and
@@ -871,6 +879,13 @@ every ordering gives row 7 to spare row 0, which brings (7, 6), and the best nee
 spare. Round 2 gives row 7 to spare row 1 and covers with two, so the writes are spare 1 to
 row 7 and spare 2 to bit 3. Had spare row 0 failed at bit 3 instead, the column on bit 3 would
 hide it and round 0 would win with spare 0 on row 7.
+
+The retest is where valid rows matter. Say pass 1 gave spare row 0 row 5, the retest finds
+bit 3 failing in rows 10 and 20, spare row 1 and spare column 0 have MORE, and spare column 1
+recorded row 5. Spare row 0 has TESTED and no row valid at the spare test sits above it on row
+5, so the recorded row is hidden from the start and spare column 1 on bit 3 is the cover. Had
+spare row 1 been valid on row 5 since before the spare test, row 5 would still read the
+wordline that spare column 1 was tested on, and the memory would be unrepairable.
 
 A memory is unrepairable (``alloc_unrep``) when ``lane_bira_unrep`` is set, when an online
 spare has MORE, or when no ordering covers its cells, and it then gets no write at all, online
@@ -931,11 +946,14 @@ build has one spare row and no fail store, so the search is empty and a memory w
 spare only gets it written, at 3 cycles per memory.
 
 Synthesized alone for the large build at 80 MHz and the slow corner, with the unit
-constraints of ``syn/hb_unit.sdc``, the unit has 23,247 cells, 1,451 of them registers, and
-3.31 ns of setup slack, on the issue encoder from the pending set to the memory index. The
-search steps have 3.45 ns. Without the records, on the same flow, it had 15,810 cells and
-3.09 ns on the same issue path. The 32-way select is the largest part of the area, and the
-96 record bits per lane account for about half of the growth.
+constraints of ``syn/hb_unit.sdc``, the unit has 23,372 cells, 1,455 of them registers, and
+3.03 ns of setup slack, on the issue encoder from the pending set to the memory index. The
+search steps have 3.58 ns. The tested rows that hide a spare column's slots added 125 cells
+and the four TESTED bits of stage 2. The issue encoder itself did not change, and its slack
+moves by a few tenths of a nanosecond between netlists. Without the records, on the same
+flow, the unit had 15,810 cells and 3.09 ns on the same issue path. The 32-way select is the
+largest part of the area, and the 96 record bits per lane account for about half of the
+growth.
 
 Diagnosis log
 -------------
