@@ -32,7 +32,6 @@ module hb_regs (
     acc_mem_en,
     acc_budget,
     acc_wdog,
-    acc_safe_en,
     acc_safe_ctrl,
     acc_safe_period,
     acc_safe_mask,
@@ -67,7 +66,11 @@ module hb_regs (
     fuse_status,
     safe_status,
     safe_failed_set,
-    safe_skipped_set
+    safe_skipped_set,
+    spare_tested,
+    spare_count,
+    spare_more,
+    spare_pos
 );
   `include "hb_defs.vh"
   `include "hb_cfg.vh"
@@ -100,7 +103,6 @@ module hb_regs (
   output wire [HB_NMEM-1:0] acc_mem_en;
   output wire [15:0] acc_budget;
   output wire [31:0] acc_wdog;
-  output wire acc_safe_en;
   output wire [31:0] acc_safe_ctrl;
   output wire [31:0] acc_safe_period;
   output wire [HB_NMEM-1:0] acc_safe_mask;
@@ -136,6 +138,10 @@ module hb_regs (
   input wire [31:0] safe_status;
   input wire [HB_NMEM-1:0] safe_failed_set;
   input wire [HB_NMEM-1:0] safe_skipped_set;
+  input wire [HB_NMEM*(HB_SPARE_ROWS+HB_SPARE_COLS)-1:0] spare_tested;
+  input wire [HB_NMEM*2*(HB_SPARE_ROWS+HB_SPARE_COLS)-1:0] spare_count;
+  input wire [HB_NMEM*(HB_SPARE_ROWS+HB_SPARE_COLS)-1:0] spare_more;
+  input wire [HB_NMEM*2*(HB_SPARE_ROWS+HB_SPARE_COLS)*HB_TARGET_W-1:0] spare_pos;
 
   // Local register selects
   localparam integer R_ID = 0;
@@ -174,16 +180,21 @@ module hb_regs (
   localparam integer PROG_LSB = 9;
   localparam integer PARAM_LSB = 9;
   localparam integer LOG_LSB = 11;
+  localparam integer SPARE_LSB = 9;
   localparam integer MS_INDEX_W = MS_LSB - 2;
   localparam integer MS_SELECT_W = (HB_NMEM > 16) ? 5 : (HB_NMEM > 8) ? 4 : (HB_NMEM > 4) ? 3 : 2;
   localparam integer REPAIR_MEM_W = REPAIR_LSB - 4;
   localparam integer PARAM_INDEX_W = PARAM_LSB - 2;
   localparam integer LOG_ENTRY_W = LOG_LSB - 5;
+  localparam integer SPARE_MEM_W = SPARE_LSB - 4;
+  localparam integer SPARE_SELECT_W = MS_SELECT_W + 2;
   localparam integer SPARES = HB_SPARE_ROWS + HB_SPARE_COLS;
   localparam integer LOG_DEPTH_M1 = HB_LOG_DEPTH - 1;
   localparam integer NGRP_M1 = HB_NGRP - 1;
   localparam [MS_INDEX_W:0] MS_ENTRIES = HB_NMEM[MS_INDEX_W:0];
   localparam [REPAIR_MEM_W:0] REPAIR_MEMS = HB_NMEM[REPAIR_MEM_W:0];
+  localparam [SPARE_MEM_W:0] SPARE_MEMS = HB_NMEM[SPARE_MEM_W:0];
+  localparam integer TW = HB_TARGET_W;
   localparam [2:0] REPAIR_SPARES = SPARES[2:0];
   localparam [PARAM_INDEX_W:0] PARAM_ENTRIES = HB_PARAM_DEPTH[PARAM_INDEX_W:0];
   localparam [LOG_ENTRY_W:0] LOG_ENTRIES = HB_LOG_DEPTH[LOG_ENTRY_W:0];
@@ -221,12 +232,15 @@ module hb_regs (
   wire [1:0] dec_repair_spare = regs_addr[3:2];
   wire [PARAM_INDEX_W-1:0] dec_param_index = regs_addr[PARAM_LSB-1:2];
   wire [LOG_ENTRY_W-1:0] dec_log_entry = regs_addr[LOG_LSB-1:5];
+  wire [SPARE_MEM_W-1:0] dec_spare_mem = regs_addr[SPARE_LSB-1:4];
 
   wire dec_in_ms = (regs_addr[HB_REG_AW-1:MS_LSB] == HB_REG_MEM_STAT[HB_REG_AW-1:MS_LSB]) &
       ({1'b0, dec_ms_index} < MS_ENTRIES);
   wire dec_in_repair = (regs_addr[HB_REG_AW-1:REPAIR_LSB] ==
       HB_REG_REPAIR[HB_REG_AW-1:REPAIR_LSB]) & ({1'b0, dec_repair_mem} < REPAIR_MEMS) &
       ({1'b0, dec_repair_spare} < REPAIR_SPARES);
+  wire dec_in_spare = (regs_addr[HB_REG_AW-1:SPARE_LSB] == HB_REG_SPARE[HB_REG_AW-1:SPARE_LSB]) &
+      ({1'b0, dec_spare_mem} < SPARE_MEMS) & ({1'b0, dec_repair_spare} < REPAIR_SPARES);
   wire dec_in_prog = regs_addr[HB_REG_AW-1:PROG_LSB] == HB_REG_PROG[HB_REG_AW-1:PROG_LSB];
   wire dec_in_param = (regs_addr[HB_REG_AW-1:PARAM_LSB] == HB_REG_PARAM[HB_REG_AW-1:PARAM_LSB]) &
       ({1'b0, dec_param_index} < PARAM_ENTRIES);
@@ -287,6 +301,8 @@ module hb_regs (
   reg [R_COUNT-1:0] s1_sel_q;
   reg [MS_SELECT_W-1:0] s1_ms_index_q;
   reg s1_ms_q;
+  reg [SPARE_SELECT_W-1:0] s1_spare_index_q;
+  reg s1_spare_q;
   reg s1_window_q;
   reg s1_window_wr_q;
   reg s1_mapped_q;
@@ -304,6 +320,8 @@ module hb_regs (
       s1_sel_q <= {R_COUNT{1'b0}};
       s1_ms_index_q <= {MS_SELECT_W{1'b0}};
       s1_ms_q <= 1'b0;
+      s1_spare_index_q <= {SPARE_SELECT_W{1'b0}};
+      s1_spare_q <= 1'b0;
       s1_window_q <= 1'b0;
       s1_window_wr_q <= 1'b0;
       s1_mapped_q <= 1'b0;
@@ -320,10 +338,12 @@ module hb_regs (
         s1_sel_q <= dec_sel;
         s1_ms_index_q <= dec_ms_index[MS_SELECT_W-1:0];
         s1_ms_q <= dec_in_ms;
+        s1_spare_index_q <= {dec_spare_mem[MS_SELECT_W-1:0], dec_repair_spare};
+        s1_spare_q <= dec_in_spare;
         s1_window_q <= dec_window;
         s1_window_wr_q <= dec_in_prog | (dec_in_param & ~dec_param_fixed) | dec_sel[R_LOG_FREE];
-        s1_mapped_q <= (|dec_sel) | dec_in_ms | dec_window;
-        s1_read_only_q <= dec_local_ro | dec_in_ms | dec_in_repair | dec_in_log |
+        s1_mapped_q <= (|dec_sel) | dec_in_ms | dec_in_spare | dec_window;
+        s1_read_only_q <= dec_local_ro | dec_in_ms | dec_in_spare | dec_in_repair | dec_in_log |
             (dec_in_param & dec_param_fixed);
         s1_guarded_q <= dec_run_reg | dec_in_prog | dec_in_param;
       end
@@ -427,6 +447,39 @@ module hb_regs (
     13'd0, run_repair_en_q, run_bira_en_q, run_log_en_q, 2'd0, run_ustart_q, 3'd0, run_alg_q
   };
 
+  // Write-one-to-clear registers. A set pulse wins over a clear in the same cycle.
+  function automatic [31:0] w1c_next;
+    input [31:0] value;
+    input clear;
+    input [31:0] clear_bits;
+    input [31:0] set_bits;
+    begin
+      w1c_next = (value & ~(clear ? clear_bits : 32'd0)) | set_bits;
+    end
+  endfunction
+
+  wire err_clear = s1_commit & s1_sel_q[R_ERR];
+  wire failed_clear = s1_commit & s1_sel_q[R_SAFE_FAILED];
+  wire skipped_clear = s1_commit & s1_sel_q[R_SAFE_SKIPPED];
+  wire [31:0] err_wide = {{(32 - HB_ERR_W) {1'b0}}, err_q};
+  wire [31:0] err_set_wide = {{(32 - HB_ERR_W) {1'b0}}, err_set};
+  wire [31:0] failed_wide = widen_mem(safe_failed_q);
+  wire [31:0] failed_set_wide = widen_mem(safe_failed_set);
+  wire [31:0] skipped_wide = widen_mem(safe_skipped_q);
+  wire [31:0] skipped_set_wide = widen_mem(safe_skipped_set);
+  wire [31:0] err_next = w1c_next(err_wide, err_clear, s1_set_bits, err_set_wide);
+  wire [31:0] safe_failed_next = w1c_next(failed_wide, failed_clear, s1_set_bits, failed_set_wide);
+  wire [31:0] safe_skipped_next = w1c_next(
+      skipped_wide, skipped_clear, s1_set_bits, skipped_set_wide
+  );
+  wire err_next_unused = ^err_next[31:HB_ERR_W];
+
+  generate
+    if (HB_NMEM < 32) begin : g_w1c_pad
+      wire mem_next_unused = ^{safe_failed_next[31:HB_NMEM], safe_skipped_next[31:HB_NMEM]};
+    end
+  endgenerate
+
   // Writes and command pulses
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -479,14 +532,9 @@ module hb_regs (
       if (s1_commit & s1_sel_q[R_SAFE_MASK]) safe_mask_q <= safe_mask_next;
       if (s1_commit & s1_sel_q[R_SAFE_GNT_TO]) safe_gnt_to_q <= safe_gnt_to_next;
 
-      // A set pulse wins over a clear in the same cycle
-      err_q <= (err_q & ~((s1_commit & s1_sel_q[R_ERR]) ? s1_set_bits[HB_ERR_W-1:0] :
-          {HB_ERR_W{1'b0}})) | err_set;
-
-      safe_failed_q <= (safe_failed_q & ~((s1_commit & s1_sel_q[R_SAFE_FAILED]) ?
-          s1_set_bits[HB_NMEM-1:0] : {HB_NMEM{1'b0}})) | safe_failed_set;
-      safe_skipped_q <= (safe_skipped_q & ~((s1_commit & s1_sel_q[R_SAFE_SKIPPED]) ?
-          s1_set_bits[HB_NMEM-1:0] : {HB_NMEM{1'b0}})) | safe_skipped_set;
+      err_q <= err_next[HB_ERR_W-1:0];
+      safe_failed_q <= safe_failed_next[HB_NMEM-1:0];
+      safe_skipped_q <= safe_skipped_next[HB_NMEM-1:0];
 
       irq_q <= (sched_done & irq_en_q[HB_IRQ_DONE]) | (log_wait & irq_en_q[HB_IRQ_LOG]) |
           ((err_q[HB_ERR_SAFE] | err_q[HB_ERR_GNT]) & irq_en_q[HB_IRQ_SAFE]);
@@ -512,6 +560,7 @@ module hb_regs (
   };
 
   wire [HB_NMEM*32-1:0] ms_words;
+  wire [HB_NMEM*4*32-1:0] spare_words;
   wire [32*R_COUNT-1:0] local_values;
   reg [31:0] s1_local_rdata;
 
@@ -527,6 +576,29 @@ module hb_regs (
         mem_fail[mem_index],
         mem_fail_count[HB_MS_COUNT_W*mem_index+:HB_MS_COUNT_W]
       };
+    end
+  endgenerate
+
+  // SPARE words, four slots per memory as the address has them
+  genvar spare_mem;
+  genvar spare_slot;
+  generate
+    for (spare_mem = 0; spare_mem < HB_NMEM; spare_mem = spare_mem + 1) begin : g_spare_mem
+      for (spare_slot = 0; spare_slot < 4; spare_slot = spare_slot + 1) begin : g_spare_slot
+        localparam integer ENTRY = SPARES * spare_mem + spare_slot;
+        if (spare_slot < SPARES) begin : g_used
+          assign spare_words[32*(4*spare_mem+spare_slot)+:32] = {
+            spare_more[ENTRY],
+            spare_count[2*ENTRY+:2],
+            spare_pos[(2*ENTRY+1)*TW+:TW],
+            2'd0,
+            spare_tested[ENTRY],
+            spare_pos[2*ENTRY*TW+:TW]
+          };
+        end else begin : g_unused
+          assign spare_words[32*(4*spare_mem+spare_slot)+:32] = 32'd0;
+        end
+      end
     end
   endgenerate
 
@@ -579,6 +651,7 @@ module hb_regs (
   end
 
   wire [31:0] s1_ms_rdata = ms_words[32*s1_ms_index_q+:32];
+  wire [31:0] s1_spare_rdata = spare_words[32*s1_spare_index_q+:32];
   wire s1_reads = s1_valid_q & ~s1_write_q & ~s1_err;
 
   // Window bus
@@ -603,11 +676,12 @@ module hb_regs (
       s2_window_q <= 1'b0;
       s2_rdata_q  <= 32'd0;
     end else begin
-      s2_valid_q  <= s1_valid_q;
-      s2_src_q    <= s1_src_q;
-      s2_err_q    <= s1_err;
+      s2_valid_q <= s1_valid_q;
+      s2_src_q <= s1_src_q;
+      s2_err_q <= s1_err;
       s2_window_q <= acc_win_rd;
-      s2_rdata_q  <= s1_reads ? (s1_local_rdata | (s1_ms_q ? s1_ms_rdata : 32'd0)) : 32'd0;
+      s2_rdata_q  <= s1_reads ? (s1_local_rdata | (s1_ms_q ? s1_ms_rdata : 32'd0) |
+          (s1_spare_q ? s1_spare_rdata : 32'd0)) : 32'd0;
     end
   end
 
@@ -638,7 +712,6 @@ module hb_regs (
   assign acc_mem_en = mem_en_q;
   assign acc_budget = budget_q;
   assign acc_wdog = wdog_q;
-  assign acc_safe_en = safe_ctrl_q[0];
   assign acc_safe_ctrl = safe_ctrl_q;
   assign acc_safe_period = safe_period_q;
   assign acc_safe_mask = safe_mask_q;

@@ -30,8 +30,6 @@ module hb_lane (
     sched_bira_clr_p,
     lane_tab_valid,
     lane_tab_target,
-    lane_spare_flag,
-    lane_spare_more,
     log_credit_free,
     log_credit_ret_p,
     fn_ce,
@@ -73,7 +71,17 @@ module hb_lane (
     safe_check_mask,
     lane_sig_valid,
     lane_sig_data,
-    lane_restore_done_p
+    lane_restore_done_p,
+    sched_spare_pass,
+    sched_spare_clr_p,
+    lane_spare_tested,
+    lane_spare_count,
+    lane_spare_more,
+    lane_spare_pos,
+    lane_image1_valid,
+    lane_image1_target,
+    lane_image2_valid,
+    lane_image2_target
 );
   parameter integer LANE = 0;
   `include "hb_defs.vh"
@@ -111,8 +119,6 @@ module hb_lane (
   input wire sched_bira_clr_p;
   input wire [SPARES-1:0] lane_tab_valid;
   input wire [SPARES*HB_TARGET_W-1:0] lane_tab_target;
-  input wire [SPARES-1:0] lane_spare_flag;
-  input wire [SPARES-1:0] lane_spare_more;
   input wire [HB_LS_COUNT_W-1:0] log_credit_free;
   input wire log_credit_ret_p;
   input wire fn_ce;
@@ -155,6 +161,16 @@ module hb_lane (
   output wire lane_sig_valid;
   output wire [DW-1:0] lane_sig_data;
   output wire lane_restore_done_p;
+  input wire [1:0] sched_spare_pass;
+  input wire sched_spare_clr_p;
+  output wire [SPARES-1:0] lane_spare_tested;
+  output wire [2*SPARES-1:0] lane_spare_count;
+  output wire [SPARES-1:0] lane_spare_more;
+  output wire [2*SPARES*HB_TARGET_W-1:0] lane_spare_pos;
+  output wire [SPARES-1:0] lane_image1_valid;
+  output wire [SPARES*HB_TARGET_W-1:0] lane_image1_target;
+  output wire [SPARES-1:0] lane_image2_valid;
+  output wire [SPARES*HB_TARGET_W-1:0] lane_image2_target;
 
   // This memory's row of the tables
   localparam integer ROWS = HB_MEM_ROWS[16*LANE+:16];
@@ -520,6 +536,8 @@ module hb_lane (
   // Compare. In transparent mode the expected word comes from the in-field part.
   wire cmp_busy;
   wire [RTAG_W-1:0] cmp_rtag_s1;
+  wire lane_spare_quiet;
+  wire [SPARES-1:0] lane_spare_flag;
   wire [DW-1:0] cmp_expect = lane_transparent_s0 ? safe_expect : port_ret_expect;
 
   hb_cmp_lane #(
@@ -529,7 +547,7 @@ module hb_lane (
       .clk(clk),
       .rst_n(rst_n),
       .sched_clr_p(sched_clr_p),
-      .cmp_quiet(lane_transparent_s0),
+      .cmp_quiet(lane_transparent_s0 | lane_spare_quiet),
       .port_ret_valid(port_ret_valid),
       .port_ret_rdata(port_ret_rdata),
       .port_ret_expect(cmp_expect),
@@ -580,6 +598,34 @@ module hb_lane (
       .bira_store_valid(lane_bira_store_valid),
       .bira_store_row(lane_bira_store_row),
       .bira_store_bit(lane_bira_store_bit)
+  );
+
+  // Spare test. Its reads are quiet at the compare, so they never count, log or reach the
+  // analysis, and only the recorder sees their failing bits.
+  hb_bira_spare #(
+      .LANE(LANE)
+  ) u_spare (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sched_clr_p(sched_clr_p),
+      .spare_clr_p(sched_spare_clr_p),
+      .spare_pass(sched_spare_pass),
+      .lane_act(sched_lane_act),
+      .tab_valid(lane_tab_valid),
+      .tab_target(lane_tab_target),
+      .lane_cmp_valid_s1(lane_cmp_valid_s1),
+      .lane_cmp_bits_s1(lane_cmp_bits_s1),
+      .lane_cmp_addr_s1(lane_cmp_addr_s1),
+      .spare_quiet(lane_spare_quiet),
+      .spare_tested(lane_spare_tested),
+      .spare_count(lane_spare_count),
+      .spare_more(lane_spare_more),
+      .spare_pos(lane_spare_pos),
+      .spare_flag(lane_spare_flag),
+      .image1_valid(lane_image1_valid),
+      .image1_target(lane_image1_target),
+      .image2_valid(lane_image2_valid),
+      .image2_target(lane_image2_target)
   );
 
   // Clean reads return their log and analysis credits
