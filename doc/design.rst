@@ -891,8 +891,9 @@ at index ``S * i + s``, and position p of that spare at ``2 * (S * i + s) + p``)
 
 We read COUNT and MORE only where TESTED is set, because the spare test clears and writes the
 three together. Only the low 7 bits of a spare row's positions are carried, since they are
-bit indices. In ``hb_top`` these inputs are tied to zero until the lanes drive them, and with
-no record the allocator gives exactly the covers it gave before the records existed.
+bit indices. In ``hb_top`` these inputs come from the spare-test recorder of each lane
+(``hb_bira_spare``). With no record the allocator gives exactly the covers it gave before the
+records existed.
 
 Search
 ~~~~~~
