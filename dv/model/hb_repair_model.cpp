@@ -407,13 +407,8 @@ void hb_spare_test::fail(int image, uint32_t addr, const hb_word& bits) {
 
 // Spare rules of the spare test
 
-namespace {
-
-// A recorded bit of a spare row is hidden by any spare column on that bit. A recorded row of
-// a spare column is hidden when the winning spare row on that row is new, because the access
-// then goes to another wordline than at test time.
-bool position_hidden(const hb_spare_set& entries, const std::vector<bool>& is_new, int spare_rows,
-                     int spare, int position) {
+bool hb_position_hidden(const hb_spare_set& entries, int spare_rows, const hb_spare_records& records, int spare,
+                        int position) {
   int spares = static_cast<int>(entries.size());
   if (spare < spare_rows) {
     for (int s = spare_rows; s < spares; ++s)
@@ -423,25 +418,22 @@ bool position_hidden(const hb_spare_set& entries, const std::vector<bool>& is_ne
   int top = -1;
   for (int s = 0; s < spare_rows; ++s)
     if (entries[s].valid && entries[s].target == position) top = s;
-  return top >= 0 && is_new[top];
+  return top >= 0 && top < static_cast<int>(records.size()) && records[top].tested;
 }
 
-}  // namespace
-
-bool hb_spare_hidden(const hb_spare_set& entries, const std::vector<bool>& is_new, int spare_rows,
-                     const hb_spare_records& records, int spare) {
+bool hb_spare_hidden(const hb_spare_set& entries, int spare_rows, const hb_spare_records& records, int spare) {
   if (spare >= static_cast<int>(records.size())) return true;
   const hb_spare_record& record = records[spare];
   if (record.more) return false;
   for (int k = 0; k < record.count; ++k)
-    if (!position_hidden(entries, is_new, spare_rows, spare, record.pos[k])) return false;
+    if (!hb_position_hidden(entries, spare_rows, records, spare, record.pos[k])) return false;
   return true;
 }
 
 bool hb_cover_allowed(const hb_spare_set& entries, const std::vector<bool>& is_new, int spare_rows,
                       const hb_spare_records& records) {
   for (int s = 0; s < static_cast<int>(entries.size()); ++s)
-    if (is_new[s] && !hb_spare_hidden(entries, is_new, spare_rows, records, s)) return false;
+    if (is_new[s] && !hb_spare_hidden(entries, spare_rows, records, s)) return false;
   return true;
 }
 
@@ -499,17 +491,17 @@ bool hb_each_cover(hb_spare_set& entries, std::vector<bool>& is_new, int spare_r
   // A new spare with a recorded position that the cover does not hide yet needs a further
   // spare on exactly that position
   for (int s = 0; s < spares; ++s) {
-    if (!is_new[s] || hb_spare_hidden(entries, is_new, spare_rows, records, s)) continue;
+    if (!is_new[s] || hb_spare_hidden(entries, spare_rows, records, s)) continue;
     const hb_spare_record& record = s < static_cast<int>(records.size()) ? records[s] : none;
     if (record.more || budget == 0) return false;
     int position = -1;
     for (int k = 0; k < record.count && position < 0; ++k)
-      if (!position_hidden(entries, is_new, spare_rows, s, record.pos[k])) position = record.pos[k];
+      if (!hb_position_hidden(entries, spare_rows, records, s, record.pos[k])) position = record.pos[k];
     int first = s < spare_rows ? spare_rows : 0;
     int last = s < spare_rows ? spares : spare_rows;
     for (int other = first; other < last; ++other) {
       if (entries[other].valid || more(other)) continue;
-      if (place(other, position, [&] { return position_hidden(entries, is_new, spare_rows, s, position); }))
+      if (place(other, position, [&] { return hb_position_hidden(entries, spare_rows, records, s, position); }))
         return true;
     }
     return false;

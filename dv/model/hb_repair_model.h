@@ -192,10 +192,15 @@ class hb_spare_test {
   hb_spare_records records_;
 };
 
-// The spare rules of the spare test for spare s with a new entry: each recorded position
-// is hidden by the final entries (valid ones and the pass's new ones, is_new)
-bool hb_spare_hidden(const hb_spare_set& entries, const std::vector<bool>& is_new, int spare_rows,
-                     const hb_spare_records& records, int spare);
+// Spare rules of the spare test. A recorded bit of a spare row is hidden by any spare column
+// on that bit. A recorded row of a spare column is hidden when the winning spare row on that
+// row has TESTED set, that is, it was free at the spare test and now moves the access to
+// another wordline, whether it was given in this pass or an earlier one of the session.
+bool hb_position_hidden(const hb_spare_set& entries, int spare_rows, const hb_spare_records& records, int spare,
+                        int position);
+
+// MORE clear and every recorded position of spare s hidden by the final entries
+bool hb_spare_hidden(const hb_spare_set& entries, int spare_rows, const hb_spare_records& records, int spare);
 
 // Every new spare has MORE clear and each recorded position hidden
 bool hb_cover_allowed(const hb_spare_set& entries, const std::vector<bool>& is_new, int spare_rows,

@@ -2123,19 +2123,77 @@ static void test_spare_test() {
   check(hb_cover_allowed(cover, {true, false, false, true}, 2, recorded) &&
             hb_cover_allowed(cover, {true, false, false, false}, 2, recorded),
         "a new or a valid column on bit 3 hides it");
+
+  // Spare row 1 was valid at the spare test, so it has no TESTED bit
   hb_spare_set column(4);
   column[2] = {true, 6, false};
   check(!hb_cover_allowed(column, {false, false, true, false}, 2, recorded),
-        "spare column with recorded row 5 needs a new row on row 5");
+        "spare column with recorded row 5 needs a spare row on row 5");
   column[1] = {true, 5, false};
-  check(hb_cover_allowed(column, {false, true, true, false}, 2, recorded),
-        "a new spare row on row 5 hides it");
   check(!hb_cover_allowed(column, {false, false, true, false}, 2, recorded),
-        "a valid spare row on row 5 does not, the access reaches the tested wordline");
+        "a spare row valid at the test on row 5 does not hide it, the access reaches the tested wordline");
   column[0] = {true, 5, false};
-  check(!hb_cover_allowed(column, {true, false, true, false}, 2, recorded) &&
-            hb_cover_allowed(column, {false, true, true, false}, 2, recorded),
-        "a new spare row below a valid one on row 5 does not hide it");
+  check(!hb_cover_allowed(column, {true, false, true, false}, 2, recorded),
+        "a new spare row below a spare row valid at the test on row 5 does not hide it");
+
+  // Both spare rows free at the test
+  hb_spare_records free_rows = recorded;
+  free_rows[1] = record_of({});
+  hb_spare_set upper(4);
+  upper[2] = {true, 6, false};
+  upper[1] = {true, 5, false};
+  check(hb_cover_allowed(upper, {false, true, true, false}, 2, free_rows) &&
+            hb_cover_allowed(upper, {false, false, true, false}, 2, free_rows),
+        "a spare row free at the test on row 5 hides it, new or from an earlier pass");
+
+  // Pass 1 gives spare row 0 on row 5, the retest gives spare column 1 whose record holds row 5
+  hb_spare_records retest_records(4);
+  retest_records[0] = record_of({});
+  retest_records[1] = record_of({});
+  retest_records[2] = record_of({5});
+  retest_records[3] = record_of({5});
+  hb_spare_set first_pass(4);
+  first_pass[0] = {true, 5, false};
+  first_pass[2] = {true, 2, false};
+  check(hb_cover_allowed(first_pass, {true, false, true, false}, 2, retest_records),
+        "pass 1: spare row 0 on row 5 hides row 5 for spare column 0");
+  hb_spare_set second_pass = first_pass;
+  second_pass[3] = {true, 2, false};
+  check(hb_cover_allowed(second_pass, {false, false, false, true}, 2, retest_records),
+        "retest: spare column 1 may take bit 2, its row 5 is held by spare row 0 of pass 1");
+  hb_spare_set moved = second_pass;
+  moved[0] = {true, 8, false};
+  check(!hb_cover_allowed(moved, {false, false, false, true}, 2, retest_records),
+        "retest: spare column 1 is refused when no spare row holds row 5");
+
+  // Priority: a TESTED spare row below one valid at the test does not hide
+  hb_spare_records ranked(4);
+  ranked[0] = record_of({});
+  ranked[2] = record_of({5});
+  hb_spare_set below(4);
+  below[1] = {true, 5, true};
+  below[0] = {true, 5, false};
+  below[2] = {true, 6, false};
+  check(!hb_cover_allowed(below, {true, false, true, false}, 2, ranked) &&
+            !hb_cover_allowed(below, {false, false, true, false}, 2, ranked),
+        "spare row 0 free at the test, below spare row 1 valid at the test on row 5, does not hide it");
+  check(!hb_position_hidden(below, 2, ranked, 2, 5) && hb_position_hidden(below, 2, ranked, 0, 6) &&
+            !hb_position_hidden(below, 2, ranked, 0, 7),
+        "position rule: row 5 held by an untested winner, bit 6 held by a column, bit 7 open");
+  hb_spare_records ranked_up(4);
+  ranked_up[1] = record_of({});
+  ranked_up[2] = record_of({5});
+  hb_spare_set above(4);
+  above[0] = {true, 5, true};
+  above[1] = {true, 5, false};
+  above[2] = {true, 6, false};
+  check(hb_cover_allowed(above, {false, true, true, false}, 2, ranked_up),
+        "spare row 1 free at the test, above spare row 0 valid at the test on row 5, hides it");
+
+  // No spare test, no records, nothing to hide
+  check(hb_cover_allowed(column, {true, false, true, false}, 2, hb_spare_records()),
+        "a memory without records takes any cover");
+
   hb_spare_records blocked(4);
   blocked[3] = record_of({1, 2}, true);
   hb_spare_set wide(4);
@@ -2179,9 +2237,12 @@ static void test_spare_test() {
   hb_spare_set lone(4);
   lone[2] = {true, 3, false};
   lone[0] = {true, 5, false};
+  hb_spare_set bare(4);
+  bare[2] = {true, 3, false};
   check(hb_cover_allowed(lone, {true, false, true, false}, 2, seen) &&
-            !hb_cover_allowed(lone, {false, false, true, false}, 2, seen),
-        "dead wordline: column 0 on bit 3 only with the new row on row 5");
+            hb_cover_allowed(lone, {false, false, true, false}, 2, seen) &&
+            !hb_cover_allowed(bare, {false, false, true, false}, 2, seen),
+        "dead wordline: column 0 on bit 3 only with a spare row on row 5, new or from an earlier pass");
 
   // AR-3: a bitline fault through the spare rows, with a dead wordline that needs a row.
   // Both spare rows record bit 3, so they can only go where a column takes bit 3.
