@@ -2283,7 +2283,8 @@ static void test_spare_test() {
             left == std::vector<hb_fail_cell>({{20, 6}}),
         "spare row 0 on row 20 with spare column 0 on bit 6 leaves the cell under both");
   pair[3] = {true, 6, false};
-  check(alloc.check(under, pair).pass, "spare column 1 on bit 6 clears it");
+  check(alloc.check(under, pair).pass && hb_cover_allowed(pair, {false, false, false, true}, 2, hidden),
+        "spare column 1 on bit 6 clears it in the retest, its row 20 held by spare row 0 of pass 1");
 
   // Old entries: the spare test runs on the free spares only
   hb_mem_model aged(cfg, 2, 2);
