@@ -227,7 +227,8 @@ void repair_maps::check_spare_test(const std::vector<hb_spare_records>& records,
 
 // What the spare rules leave visible at the end of a run, whatever the passes were: no new
 // entry on a spare with MORE, a spare column on every recorded bit of a new spare row, and
-// on every recorded row of a new spare column a winning spare row that the run gave out
+// on every recorded row of a new spare column a winning spare row that was free at the
+// spare test
 void repair_maps::check_spare_rules(const hb_spare_records& records, const hb_spare_set& old,
                                     const hb_spare_set& table, const hb_fault_map& map, const char* label) {
   for (int s = 0; s < spares; s++) {
@@ -242,16 +243,7 @@ void repair_maps::check_spare_rules(const hb_spare_records& records, const hb_sp
     }
     for (int k = 0; k < record.count; k++) {
       int position = record.pos[k];
-      bool hidden = false;
-      if (row) {
-        for (int other = spare_rows; other < spares; other++)
-          hidden = hidden || (table[other].valid && table[other].target == position);
-      } else {
-        int top = -1;
-        for (int other = 0; other < spare_rows; other++)
-          if (table[other].valid && table[other].target == position) top = other;
-        hidden = top >= 0 && !old[top].valid;
-      }
+      bool hidden = hb_position_hidden(table, spare_rows, records, s, position);
       env.check(hidden, "map %s %s: %s on %d leaves its recorded %s %d visible, table %s", map.name.c_str(), label,
                 spare.c_str(), table[s].target, row ? "bit" : "row", position,
                 hb_spare_text(table, spare_rows).c_str());

@@ -108,39 +108,16 @@ std::string record_text(hb_tb_env& env, const records& list) {
   return text;
 }
 
-// The cover rule with the records: every new spare has MORE clear and each recorded
-// position hidden by the final entries
+// The spare rules are the model's, fed with the records as SPARE[i][s] shows them
 
-bool position_hidden(hb_tb_env& env, const entries& list, const std::vector<bool>& fresh,
-                     int spare, int position) {
-  int rows = env.build.spare_rows;
-  if (is_row(env, spare)) {
-    for (int j = rows; j < spare_count(env); j++)
-      if (list[j].valid && list[j].target == position) return true;
-    return false;
-  }
-  for (int k = 0; k < rows; k++) {
-    if (!fresh[k] || list[k].target != position) continue;
-    bool wins = true;
-    for (int other = k + 1; other < rows; other++)
-      if (list[other].valid && !fresh[other] && list[other].target == position) wins = false;
-    if (wins) return true;
-  }
-  return false;
-}
-
-bool hidden(hb_tb_env& env, const entries& list, const std::vector<bool>& fresh, const records& recs,
-            int spare) {
-  if (recs[spare].more) return false;
-  for (int n = 0; n < recs[spare].count; n++)
-    if (!position_hidden(env, list, fresh, spare, recs[spare].pos[n])) return false;
-  return true;
+hb_spare_records model_records(const records& list) {
+  hb_spare_records converted;
+  for (const record& r : list) converted.push_back(hb_spare_record::from_reg(r.reg()));
+  return converted;
 }
 
 bool allowed(hb_tb_env& env, const entries& list, const std::vector<bool>& fresh, const records& recs) {
-  for (int s = 0; s < spare_count(env); s++)
-    if (fresh[s] && !hidden(env, list, fresh, recs, s)) return false;
-  return true;
+  return hb_cover_allowed(list, fresh, env.build.spare_rows, model_records(recs));
 }
 
 std::vector<bool> new_spares(const entries& before, const entries& after) {
@@ -157,48 +134,12 @@ bool covers(hb_tb_env& env, const entries& before, const entries& after,
   return true;
 }
 
-// Complete search. Whatever is still open (an uncovered cell, or a recorded position of a
-// new spare that nothing hides) can only be closed by a free spare on one row or bit, so
-// each free spare is tried there in turn, at most R+C levels deep.
-bool find_cover(hb_tb_env& env, entries& trial, std::vector<bool>& fresh,
-                const std::vector<hb_fail_cell>& cells, const records& recs) {
-  int rows = env.build.spare_rows;
-  std::vector<std::pair<int, int>> choices;
-  for (const hb_fail_cell& cell : cells)
-    if (!hb_covered(trial, fresh, rows, cell)) {
-      for (int s = 0; s < spare_count(env); s++)
-        choices.push_back({s, is_row(env, s) ? cell.row : cell.bit});
-      break;
-    }
-  for (int s = 0; s < spare_count(env) && choices.empty(); s++) {
-    if (!fresh[s]) continue;
-    if (recs[s].more) return false;
-    for (int n = 0; n < recs[s].count && choices.empty(); n++) {
-      int position = recs[s].pos[n];
-      if (position_hidden(env, trial, fresh, s, position)) continue;
-      for (int other = 0; other < spare_count(env); other++)
-        if (is_row(env, other) != is_row(env, s)) choices.push_back({other, position});
-    }
-  }
-  if (choices.empty()) return allowed(env, trial, fresh, recs);
-  for (const auto& choice : choices) {
-    int s = choice.first;
-    if (trial[s].valid || recs[s].more) continue;
-    trial[s].valid = true;
-    trial[s].target = choice.second;
-    fresh[s] = true;
-    if (find_cover(env, trial, fresh, cells, recs)) return true;
-    trial[s] = hb_repair_entry();
-    fresh[s] = false;
-  }
-  return false;
-}
-
 bool cover_exists(hb_tb_env& env, const entries& current, const std::vector<hb_fail_cell>& cells,
                   const records& recs) {
   entries trial = current;
   std::vector<bool> fresh(current.size(), false);
-  return find_cover(env, trial, fresh, cells, recs);
+  return hb_each_cover(trial, fresh, env.build.spare_rows, cells, model_records(recs), -1,
+                       [](const hb_spare_set&, const std::vector<bool>&) { return true; });
 }
 
 // Faults by pin coordinates
