@@ -1483,11 +1483,18 @@ targets that no valid entry of that kind uses) and turns the failing reads of ea
 pass into the records that ``SPARE[i][s]`` shows (``hb_spare_record``). ``spare_test`` runs
 March C- on both images, and ``solve`` then searches only covers that the spare rules allow.
 When a cover gives a spare a new entry, each recorded position of that spare must be hidden
-by another spare on exactly that position (a spare column on the recorded bit of a spare
-row, a new winning spare row on the recorded row of a spare column), and a spare with
-``MORE`` set is never given. The search therefore branches on the first open fail cell as
-before and, once every cell is covered, on the first recorded position that is not hidden
-yet. ``hb_each_cover`` is that one-pass search on its own, and ``hb_must_repair_pick`` gives
+by another spare on exactly that position, and a spare with ``MORE`` set is never given.
+The recorded bit of a spare row is hidden by any spare column on that bit. The recorded row
+of a spare column is hidden when the winning spare row on that row was free at the spare
+test, which its record shows by ``TESTED``. Such a spare row moves the access of the row to
+another wordline than at test time, whether it was given in this pass or in an earlier pass
+of the session. In ``heron.r23.m0``, for example, pass 1 gives spare row 1 row 47, and the
+retest may then give spare column 1, whose record holds row 47. A spare row that was valid at
+the spare test and sits above the free one on the same row still wins, and the column's
+recorded cell is then still reached, so the column is refused. ``hb_position_hidden`` is this
+rule, and the testbenches call it rather than keeping copies. The search therefore branches
+on the first open fail cell as before and, once every cell is covered, on the first recorded
+position that is not hidden yet. ``hb_each_cover`` is that one-pass search on its own, and ``hb_must_repair_pick`` gives
 the spare that online must-repair takes next.
 
 Positions are recorded in the order of the reads in which they first fail, and the failing
@@ -1567,7 +1574,7 @@ and run with::
      - about 400 maps on the memories up to 1,024 words of both builds
    * - SPARE fields, test targets past valid entries, one kind per image, recording order, capacity and MORE, bits under a valid column left out, the small build's MORE on any bit
      - hand-computed cases
-   * - the cover rule: a valid or new column hides a spare row's bit, only a new winning spare row hides a spare column's row, MORE is never given, and the must-repair pick order
+   * - the cover rule: a valid or new column hides a spare row's bit, a winning spare row with ``TESTED`` (new or from an earlier pass) hides a spare column's row, one below a spare row valid at the test does not, MORE is never given, and the must-repair pick order
      - hand-computed cases
    * - a dead wordline that both spare columns record (spare row 0 on it with spare column 0 on the failing bit), a bitline fault through both spare rows with a dead row, a spare-row cell under spare column 0 that only the retest finds, and old entries
      - large memory 0
@@ -2389,16 +2396,16 @@ here.
      - exhaustive allocator
    * - ``heron.r22.m30``
      - spare row 0 fails where it crosses spare column 0
-     - R0 row 494, R1 row 179, C0 bit 2, then (494, 2) fails and C1 may not take bit 2
-     - C1 on bit 2 in pass 1
+     - R0 row 494, R1 row 179, C0 bit 2, then (494, 2) fails and the block refuses C1 on bit 2
+     - R0 row 179, R1 row 494, C0 bit 2, then C1 on bit 2 in pass 2
    * - ``heron.r23.m0``
      - the same crossing
      - R0 row 31, R1 row 47, C0 bit 6, then (31, 6) fails as above
-     - C1 on bit 6 in pass 1
+     - the same, then C1 on bit 6 in pass 2
    * - ``heron.r62.m20``
      - the same crossing
      - R0 row 36, R1 row 61, C0 bit 21, then (36, 21) fails as above
-     - C1 on bit 21 in pass 1
+     - the same, then C1 on bit 21 in pass 2
    * - ``heron.r26.m17``
      - the same crossing
      - C0 bit 2, C1 bit 3 and R0 row 99, then (99, 2) fails with no spare column free
@@ -2411,11 +2418,12 @@ here.
 A free spare row and a free spare column are never valid in the same image, so the cell where
 they cross is first read in the retest. In the first three maps the retest then needs spare
 column 1 on the failing bit. Spare column 1 has recorded the dead row of the map, and that row
-is held by a spare row that pass 1 gave out. That spare row moves the access to another
-wordline just as a new one would, but the specification lets only a new spare row hide a
-recorded row, so the cover is refused and the memory ends unrepairable. The exhaustive
-allocator avoids these maps only because it tries each first cover against the faulty
-memory.
+is held by a spare row that pass 1 gave out. That spare row was free at the spare test and
+moves the access to another wordline, so the cover rule hides the recorded row and the model
+gives spare column 1 in pass 2. The block's allocator measured here let only a new spare row
+hide a recorded row, so it refused the cover and the memory ended unrepairable. With the
+allocator on the present rule these three maps are repaired, as is ``heron.r50.m9``, and the
+large build reaches 1,270 of 1,273 (99.8%).
 
 The directed map ``bira_dead_spare_row_large`` puts two stuck cells, (row 1, bit 0) and
 (row 2, bit 1), on every memory of the large build and kills the wordline of spare row 1 on
@@ -2506,8 +2514,8 @@ then its table entries again, before pass 1. Each image's pass is run on a copy 
 memory, and its fails give the expected records by the rules of the specification, which
 ``SPARE[i][s]`` must show for every memory. Every cover that the block broadcasts must keep
 the old entries, cover the pass's fail cells and hide each recorded position of a new
-spare. The testbench's own complete search under these rules decides whether a memory may be
-reported unrepairable. These tests fail until the design has a spare test, and
+spare. The model's complete search under these rules (``hb_each_cover``) decides whether a
+memory may be reported unrepairable. These tests fail until the design has a spare test, and
 ``dv/known_issues.txt`` lists them.
 
 Static neighborhood pattern test
