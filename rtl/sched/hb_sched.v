@@ -278,6 +278,8 @@ module hb_sched (
   wire tally_decide;
   wire retest_go;
   wire bira_end;
+  wire pass_fail_any;
+  wire clean_end;
   wire stopping;
   wire session_go;
   wire [HB_NMEM-1:0] begin_session;
@@ -338,7 +340,14 @@ module hb_sched (
       ~run_abort_q;
   assign session_go = (issue & run_por) | ((state_q == ST_WINDOW) & ~abort_now & window_all_q);
 
-  // Analysis passes
+  // Analysis passes. We end a pass whose lanes saw no fail at once, as without analysis. The
+  // sequencer ends a pass two cycles after it saw every lane idle with no compare in flight,
+  // and a lane's fail flag rises the cycle after the failing compare, so the flags are final
+  // here. A lane without a fail has an empty queue and cleared state, so the allocator would
+  // find nothing and the tally would only mark the retested memories repaired.
+  assign pass_fail_any = |(lane_act_q & lane_bira_fail);
+  assign clean_end = session_end & run_bira_q & session_clean & (spare_pass_q == 2'd0) &
+      ~pass_fail_any;
   assign last_pass = run_repair_q & (pass_count_q == PASS_LIMIT);
   assign settled = (state_q == ST_SETTLE) & (settle_q == SETTLE_LAST) & ~bira_busy_any_q;
   assign tally_decide = (state_q == ST_TALLY) & tally_phase_q;
@@ -523,6 +532,13 @@ module hb_sched (
               chain_ctx_q <= CHAIN_IMAGE;
               image_q <= IMAGE_COLS;
             end
+          end else if (clean_end) begin
+            // Ends as the analysed pass would, with an abort of this cycle already counted
+            req_q <= MEM_NONE;
+            seq_abort_q <= 1'b0;
+            if (~stopping) mem_done_q <= mem_done_q | session_q;
+            if (pass_count_q != PASS_FIRST) mem_repaired_q <= mem_repaired_q | lane_act_q;
+            state_q <= stopping ? ST_DRAIN : ST_PACK;
           end else if (session_end & run_bira_q & session_clean) begin
             // A finished pass is always analyzed, even when an abort has just arrived
             seq_abort_q <= 1'b0;

@@ -739,6 +739,7 @@ module tb_sched;
   mask_t exp_unrep;
   mask_t exp_repaired;
   int exp_passes;
+  int exp_allocs;
   int exp_chains;
   int exp_unrep_pulses;
   mask_t exp_retests[$];
@@ -749,6 +750,7 @@ module tb_sched;
     exp_unrep = '0;
     exp_repaired = '0;
     exp_passes = 0;
+    exp_allocs = 0;
     exp_chains = 0;
     exp_unrep_pulses = 0;
     exp_retests.delete();
@@ -766,6 +768,7 @@ module tb_sched;
         end
         exp_fail |= fails;
         if (!bira) break;
+        if (fails != '0) exp_allocs++;
         for (int index = 0; index < NM; index++) begin
           if (!fails[index]) continue;
           if (unrep_at[index] == pass || spares[index] == 0) begin
@@ -853,8 +856,8 @@ module tb_sched;
     check(seq_starts - run_seq_base == exp_passes, $sformatf(
           "%s: %0d passes, %0d expected", name, seq_starts - run_seq_base, exp_passes));
     check(bira_clr_count - run_bira_clr_base == exp_passes, {name, ": analysis cleared per pass"});
-    check(alloc_starts - run_alloc_base == (sched_bira_en ? exp_passes : 0), {
-          name, ": one allocation per pass"});
+    check(alloc_starts - run_alloc_base == (sched_bira_en ? exp_allocs : 0), {
+          name, ": one allocation per pass with a fail"});
     check(chain_starts - run_chain_base == exp_chains + extra_chains, $sformatf(
           "%s: %0d broadcasts, %0d expected", name, chain_starts - run_chain_base,
           exp_chains + extra_chains));
