@@ -49,6 +49,30 @@ module hb_bira_spare (
   localparam [1:0] COL_CAPACITY = SR[1:0];
   localparam [1:0] PASS_ROWS = 2'd1;
   localparam [1:0] PASS_COLS = 2'd2;
+  localparam integer LEAVES = 1 << BW;
+
+  // Lowest set bit of a word as {any, index}, one two-way choice per level
+  function automatic [BW:0] pick_lowest;
+    input [DW-1:0] flags;
+    reg [LEAVES*(BW+1)-1:0] nodes;
+    reg [BW:0] low;
+    reg [BW:0] high;
+    integer width;
+    integer node;
+    begin
+      for (node = 0; node < LEAVES; node = node + 1) begin
+        nodes[node*(BW+1)+:BW+1] = {(node < DW) ? flags[node] : 1'b0, node[BW-1:0]};
+      end
+      for (width = LEAVES / 2; width >= 1; width = width / 2) begin
+        for (node = 0; node < width; node = node + 1) begin
+          low = nodes[2*node*(BW+1)+:BW+1];
+          high = nodes[(2*node+1)*(BW+1)+:BW+1];
+          nodes[node*(BW+1)+:BW+1] = {low[BW] | high[BW], low[BW] ? low[BW-1:0] : high[BW-1:0]};
+        end
+      end
+      pick_lowest = nodes[0+:BW+1];
+    end
+  endfunction
 
   input wire clk;
   input wire rst_n;
@@ -247,26 +271,22 @@ module hb_bira_spare (
   reg [BW-1:0] find_lowest[0:FOUND-1];
   reg [DW-1:0] find_next[0:FOUND-1];
   reg [FOUND-1:0] find_any;
-  reg find_seen;
+  reg [BW:0] find_pick;
   integer find_stage;
   integer find_index;
 
-  // The lowest bit is encoded from its one-hot form, and the bits left are those with a set
-  // bit below them, so neither waits for the other
+  // The lowest bit comes from a pick tree and the bits left are all but that one. A scan
+  // across the word, or a prefix OR, was rebuilt by synthesis as one chain of the word.
   always @(*) begin
-    find_any  = {FOUND{1'b0}};
-    find_seen = 1'b0;
+    find_any = {FOUND{1'b0}};
     for (find_stage = 0; find_stage < FOUND; find_stage = find_stage + 1) begin
-      find_lowest[find_stage] = {BW{1'b0}};
-      find_next[find_stage] = {DW{1'b0}};
-      find_seen = 1'b0;
+      find_pick = pick_lowest(find_left_q[find_stage]);
+      find_lowest[find_stage] = find_pick[BW-1:0];
+      find_any[find_stage] = find_pick[BW];
       for (find_index = 0; find_index < DW; find_index = find_index + 1) begin
-        find_lowest[find_stage] = find_lowest[find_stage] |
-            ({BW{find_left_q[find_stage][find_index] & ~find_seen}} & find_index[BW-1:0]);
-        find_next[find_stage][find_index] = find_left_q[find_stage][find_index] & find_seen;
-        find_seen = find_seen | find_left_q[find_stage][find_index];
+        find_next[find_stage][find_index] = find_left_q[find_stage][find_index] &
+            (find_pick[BW-1:0] != find_index[BW-1:0]);
       end
-      find_any[find_stage] = find_seen;
     end
   end
 
