@@ -327,7 +327,6 @@ module hb_top (
   reg port_err_any_s1;
   reg [4:0] port_err_mem_s1;
   reg [4:0] repair_err_mem_q;
-  integer port_index;
 
   // Repair chain runs through the memories in index order
   genvar chain_index;
@@ -369,7 +368,8 @@ module hb_top (
   wire top_unused = ^{fuse_ctl_busy, fuse_tab_fused, lane_cmp_valid_s1};
 
   // Port errors
-  always @(posedge clk or negedge bist_rst_n) begin
+  always @(posedge clk or negedge bist_rst_n) begin : b_port_index
+    integer port_index;
     if (!bist_rst_n) begin
       port_err_any_s1 <= 1'b0;
       port_err_mem_s1 <= 5'd0;

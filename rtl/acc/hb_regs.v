@@ -223,7 +223,6 @@ module hb_regs (
   localparam [31:0] FUSE_STATUS_MASK = 32'h00FF_FF03;
   localparam [31:0] SAFE_STATUS_MASK = 32'h1F01_0F1F;
 
-  integer reg_index;
 
   // Decode of the incoming access
   reg [R_COUNT-1:0] dec_sel;
@@ -642,7 +641,8 @@ module hb_regs (
   assign local_values[32*R_SAFE_SKIPPED+:32] = widen_mem(safe_skipped_q);
 
   // Local read mux, one-hot select from stage 1
-  always @(*) begin
+  always @(*) begin : b_reg_index
+    integer reg_index;
     s1_local_rdata = 32'd0;
     for (reg_index = 0; reg_index < R_COUNT; reg_index = reg_index + 1) begin
       s1_local_rdata = s1_local_rdata | ({32{s1_sel_q[reg_index]}} &

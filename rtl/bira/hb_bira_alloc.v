@@ -369,8 +369,8 @@ module hb_bira_alloc (
   end
 
   // Stage 1, registered select of that memory's lane state
-  integer mux_index;
-  always @(*) begin
+  always @(*) begin : b_mux_index
+    integer mux_index;
     state_mux = {STATE_W{1'b0}};
     for (mux_index = 0; mux_index < NM; mux_index = mux_index + 1) begin
       state_mux = state_mux |
@@ -416,9 +416,9 @@ module hb_bira_alloc (
   reg [S-1:0] more_rec_s1;
   reg [S-1:0] has_rec_s1;
   reg [SLOTS-1:0] slot_on_s1;
-  integer record_spare;
 
-  always @(*) begin
+  always @(*) begin : b_record_spare
+    integer record_spare;
     more_rec_s1 = tested_s1 & more_s1;
     has_rec_s1  = {S{1'b0}};
     slot_on_s1  = {SLOTS{1'b0}};
@@ -442,9 +442,9 @@ module hb_bira_alloc (
   reg [NCELL-1:0] row_source;
   reg [NCELL-1:0] bit_source;
   reg [SLOTS-1:0] slot_live_s1;
-  integer value_cell;
 
-  always @(*) begin
+  always @(*) begin : b_value_cell
+    integer value_cell;
     row_value_s1 = {NCELL * TW{1'b0}};
     bit_value_s1 = {NCELL * TW{1'b0}};
     row_source   = {NCELL{1'b0}};
@@ -484,12 +484,11 @@ module hb_bira_alloc (
   reg row_above;
   reg col_online;
   reg col_any;
-  integer entry;
-  integer other;
-  integer spare;
-  integer higher;
-
-  always @(*) begin
+  always @(*) begin : b_relations
+    integer entry;
+    integer spare;
+    integer higher;
+    integer other;
     same_row_s1 = {NCELL * NCELL{1'b0}};
     same_bit_s1 = {NCELL * NCELL{1'b0}};
     fit_s1 = {NCELL * S{1'b0}};
@@ -752,11 +751,11 @@ module hb_bira_alloc (
   reg [S:0] count_least;
   reg [NORD-1:0] fewest;
   reg [COUNT_W-1:0] fewest_count;
-  integer spare_count;
-  integer count_order;
-  integer count_spare;
 
-  always @(*) begin
+  always @(*) begin : b_spare_count
+    integer count_spare;
+    integer count_order;
+    integer spare_count;
     for (count_order = 0; count_order < NORD; count_order = count_order + 1) begin
       used_count[count_order] = {COUNT_W{1'b0}};
       for (count_spare = 0; count_spare < S; count_spare = count_spare + 1) begin
@@ -796,9 +795,9 @@ module hb_bira_alloc (
   reg [S-1:0] best_used_q;
   reg [S*CELL_W-1:0] best_pick_q;
   reg [NORD-1:0] beats_best;
-  integer beat_order;
 
-  always @(*) begin
+  always @(*) begin : b_beat_order
+    integer beat_order;
     for (beat_order = 0; beat_order < NORD; beat_order = beat_order + 1) begin
       beats_best[beat_order] = order_ok[beat_order] && (used_count[beat_order] < best_count_q);
     end
@@ -823,9 +822,9 @@ module hb_bira_alloc (
 
   reg [S-1:0] round_used;
   reg [S*CELL_W-1:0] round_pick;
-  integer win_index;
 
-  always @(*) begin
+  always @(*) begin : b_win_index
+    integer win_index;
     round_used = {S{1'b0}};
     round_pick = {S * CELL_W{1'b0}};
     for (win_index = 0; win_index < NORD; win_index = win_index + 1) begin
@@ -861,10 +860,10 @@ module hb_bira_alloc (
 
   reg [S*TW-1:0] pick_target;
   reg [CELL_W-1:0] target_cell;
-  integer target_spare;
-  integer target_entry;
 
-  always @(*) begin
+  always @(*) begin : b_target_spare
+    integer target_entry;
+    integer target_spare;
     pick_target = online_target_s2;
     target_cell = {CELL_W{1'b0}};
     for (target_spare = 0; target_spare < S; target_spare = target_spare + 1) begin
@@ -904,8 +903,8 @@ module hb_bira_alloc (
   wire [1:0] wr_next_index = spare_index(wr_next);
 
   reg [TW-1:0] wr_next_target;
-  integer wr_index;
-  always @(*) begin
+  always @(*) begin : b_wr_index
+    integer wr_index;
     wr_next_target = {TW{1'b0}};
     for (wr_index = 0; wr_index < S; wr_index = wr_index + 1) begin
       if (wr_next[wr_index]) wr_next_target = wr_next_target | wr_target_q[TW*wr_index+:TW];

@@ -102,14 +102,14 @@ module hb_bira_spare (
   reg [COL_CANDIDATES-1:0] col_open;
   reg row_taken;
   reg col_taken;
-  integer row_spare;
-  integer row_other;
-  integer row_value;
-  integer col_spare;
-  integer col_other;
-  integer col_value;
 
-  always @(*) begin
+  always @(*) begin : b_row_spare
+    integer col_value;
+    integer col_other;
+    integer col_spare;
+    integer row_value;
+    integer row_other;
+    integer row_spare;
     test_target = {S * TW{1'b0}};
 
     row_open = {ROW_CANDIDATES{1'b1}};
@@ -157,11 +157,11 @@ module hb_bira_spare (
   reg [S*TW-1:0] test_target_q;
   reg [S-1:0] free_q;
   reg [DW-1:0] held_bits_q;
-  integer image_spare;
-  integer held_spare;
-  integer held_bit;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : b_image_spare
+    integer held_bit;
+    integer held_spare;
+    integer image_spare;
     if (!rst_n) begin
       image1_valid_q <= {S{1'b0}};
       image1_target_q <= {S * TW{1'b0}};
@@ -222,8 +222,6 @@ module hb_bira_spare (
   wire [TW-1:0] cmp_row_wide_s1 = {{(TW - RAW) {1'b0}}, cmp_row_s1};
   reg [SR-1:0] row_hit_s1;
   reg [SCV-1:0] col_hit_s1;
-  integer hit_spare;
-  integer hit_bit;
 
   generate
     if (CAW > 0) begin : g_col_part
@@ -231,7 +229,9 @@ module hb_bira_spare (
     end
   endgenerate
 
-  always @(*) begin
+  always @(*) begin : b_hit_spare
+    integer hit_bit;
+    integer hit_spare;
     row_hit_s1 = {SR{1'b0}};
     col_hit_s1 = {SCV{1'b0}};
     for (hit_spare = 0; hit_spare < SR; hit_spare = hit_spare + 1) begin
@@ -272,12 +272,12 @@ module hb_bira_spare (
   reg [DW-1:0] find_next[0:FOUND-1];
   reg [FOUND-1:0] find_any;
   reg [BW:0] find_pick;
-  integer find_stage;
-  integer find_index;
 
   // The lowest bit comes from a pick tree and the bits left are all but that one. A scan
   // across the word, or a prefix OR, was rebuilt by synthesis as one chain of the word.
-  always @(*) begin
+  always @(*) begin : b_find_stage
+    integer find_index;
+    integer find_stage;
     find_any = {FOUND{1'b0}};
     for (find_stage = 0; find_stage < FOUND; find_stage = find_stage + 1) begin
       find_pick = pick_lowest(find_left_q[find_stage]);
@@ -290,9 +290,9 @@ module hb_bira_spare (
     end
   end
 
-  integer pipe_stage;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : b_pipe_stage
+    integer pipe_stage;
     if (!rst_n) begin
       for (pipe_stage = 0; pipe_stage <= FOUND; pipe_stage = pipe_stage + 1) begin
         find_hit_q[pipe_stage]  <= {SR{1'b0}};
@@ -335,10 +335,10 @@ module hb_bira_spare (
   reg [2*TW-1:0] rec_pos;
   reg rec_known;
   reg [TW-1:0] rec_new;
-  integer rec_spare;
-  integer rec_item;
 
-  always @(*) begin
+  always @(*) begin : b_rec_spare
+    integer rec_item;
+    integer rec_spare;
     tested_next = tested_q;
     count_next = count_q;
     more_next = more_q;

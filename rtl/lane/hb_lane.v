@@ -199,9 +199,9 @@ module hb_lane (
   reg [HB_CTX_W-1:0] lane_ctx_s1;
   reg [HB_PROG_AW-1:0] lane_ctx_elem[0:HB_CTX_DEPTH-1];
   reg [COUNT_W-1:0] lane_ctx_iter[0:HB_CTX_DEPTH-1];
-  integer ctx_index;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : b_ctx_index
+    integer ctx_index;
     if (!rst_n) begin
       lane_ctx_s0 <= {HB_CTX_W{1'b0}};
       lane_ctx_s1 <= {HB_CTX_W{1'b0}};

@@ -144,7 +144,6 @@ module hb_sched_pack (
   reg found_s3;
   reg [HB_NMEM-1:0] session_s3;
   reg [GROUP_W-1:0] group_s3;
-  integer group_index;
 
   assign pack_remain_we   = pack_init_p | pack_take_p;
   assign pack_budget_wide = {16'd0, pack_init_budget};
@@ -229,7 +228,8 @@ module hb_sched_pack (
     end
   endgenerate
 
-  always @(*) begin
+  always @(*) begin : b_group_index
+    integer group_index;
     pick_group_s2 = {GROUP_W{1'b0}};
     for (group_index = HB_NGRP - 1; group_index >= 0; group_index = group_index - 1) begin
       if (group_any_s2[group_index]) pick_group_s2 = group_index[GROUP_W-1:0];
