@@ -249,6 +249,23 @@ module hb_bira_lane (
     end
   endgenerate
 
+  // Table copy for the word split
+  // The table changes only between passes, a broadcast or more before the next failing
+  // read, so the split may see it a cycle late. That takes the table's fan-out off the path
+  // into the split registers.
+  reg [S-1:0] split_tab_valid_q;
+  reg [S*TW-1:0] split_tab_target_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_tab_valid_q  <= {S{1'b0}};
+      split_tab_target_q <= {S * TW{1'b0}};
+    end else begin
+      split_tab_valid_q  <= tab_valid;
+      split_tab_target_q <= tab_target;
+    end
+  end
+
   hb_bira_word #(
       .RAW(RAW),
       .DW(DW),
@@ -256,8 +273,8 @@ module hb_bira_lane (
       .SPARE_ROWS(SR),
       .SPARE_COLS(SC)
   ) u_word (
-      .tab_valid(tab_valid),
-      .tab_target(tab_target),
+      .tab_valid(split_tab_valid_q),
+      .tab_target(split_tab_target_q),
       .word_row(bira_row_s1),
       .word_bits(lane_cmp_bits_s1),
       .word_elig(bira_elig_s1),
@@ -531,8 +548,10 @@ module hb_bira_lane (
   reg [SR*RQ-1:0] row_chosen;
   reg [SR*SR-1:0] row_pick;
   reg [SR-1:0] row_grant;
-  reg [SR-1:0] row_left;
   reg row_extra;
+  reg [CT-1:0] row_rows_after;
+  reg row_word_open;
+  reg [EV-1:0] row_entry_closed;
 
   always @(*) begin : b_row_picks
     integer round;
@@ -547,6 +566,10 @@ module hb_bira_lane (
     reg [SR*SR-1:0] pick_without;
     reg [SR-1:0] left_with;
     reg [SR-1:0] left_without;
+    reg [CT-1:0] rows_after_with;
+    reg [CT-1:0] rows_after_without;
+    reg [EV-1:0] closed_with;
+    reg [EV-1:0] closed_without;
     reg extra_with;
     reg extra_without;
     reg [RQ-1:0] chosen;
@@ -599,11 +622,21 @@ module hb_bira_lane (
       left_without = left_without & ~pick;
     end
 
+    // Row terms of the column requests, for both choices, so stage 2 starts from registers
+    rows_after_with = count_floor({{(16 - SR) {1'b0}}, left_with});
+    rows_after_without = count_floor({{(16 - SR) {1'b0}}, left_without});
+    for (entry = 0; entry < EV; entry = entry + 1) begin
+      closed_with[entry] = !(|(bira_st_elig_q[entry*SR+:SR] & left_with));
+      closed_without[entry] = !(|(bira_st_elig_q[entry*SR+:SR] & left_without));
+    end
+    row_rows_after = row_want ? rows_after_with : rows_after_without;
+    row_word_open = |(head_elig & (row_want ? left_with : left_without));
+    row_entry_closed = row_want ? closed_with : closed_without;
+
     row_chosen = row_want ? chosen_with : chosen_without;
-    row_pick   = row_want ? pick_with : pick_without;
-    row_left   = row_want ? left_with : left_without;
-    row_extra  = row_want ? extra_with : extra_without;
-    row_grant  = {SR{1'b0}};
+    row_pick = row_want ? pick_with : pick_without;
+    row_extra = row_want ? extra_with : extra_without;
+    row_grant = {SR{1'b0}};
     for (round = 0; round < SR; round = round + 1) row_grant = row_grant | row_pick[round*SR+:SR];
   end
 
@@ -666,8 +699,10 @@ module hb_bira_lane (
   reg [SR-1:0] step_row_grant_q;
   reg [SR*RQ-1:0] step_row_chosen_q;
   reg [SR*SR-1:0] step_row_pick_q;
-  reg [SR-1:0] step_row_left_q;
   reg step_row_extra_q;
+  reg [CT-1:0] step_rows_after_q;
+  reg step_word_open_q;
+  reg [EV-1:0] step_entry_closed_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -693,8 +728,10 @@ module hb_bira_lane (
       step_row_grant_q <= {SR{1'b0}};
       step_row_chosen_q <= {SR * RQ{1'b0}};
       step_row_pick_q <= {SR * SR{1'b0}};
-      step_row_left_q <= {SR{1'b0}};
       step_row_extra_q <= 1'b0;
+      step_rows_after_q <= {CT{1'b0}};
+      step_word_open_q <= 1'b0;
+      step_entry_closed_q <= {EV{1'b0}};
     end else begin
       step_row_q <= head_row;
       step_elig_q <= head_elig;
@@ -710,8 +747,10 @@ module hb_bira_lane (
       step_row_grant_q <= row_grant;
       step_row_chosen_q <= row_chosen;
       step_row_pick_q <= row_pick;
-      step_row_left_q <= row_left;
       step_row_extra_q <= row_extra;
+      step_rows_after_q <= row_rows_after;
+      step_word_open_q <= row_word_open;
+      step_entry_closed_q <= row_entry_closed;
     end
   end
 
@@ -753,14 +792,13 @@ module hb_bira_lane (
     integer entry;
     integer peer;
     integer item;
-    rows_after = count_floor({{(16 - SR) {1'b0}}, step_row_left_q});
-    word_row_open = |(step_elig_q & step_row_left_q);
+    rows_after = step_rows_after_q;
+    word_row_open = step_word_open_q;
 
     entry_col_want = {EV{1'b0}};
     for (entry = 0; entry < E; entry = entry + 1) begin
       entry_col_want[entry] = bira_st_valid_q[entry] && !step_row_drop_q[entry] &&
-          (at_rows(step_bit_over_q[entry*RC+:RC], rows_after) ||
-           !(|(bira_st_elig_q[entry*SR+:SR] & step_row_left_q)));
+          (at_rows(step_bit_over_q[entry*RC+:RC], rows_after) || step_entry_closed_q[entry]);
     end
 
     cell_col_want = {KV{1'b0}};
@@ -909,10 +947,10 @@ module hb_bira_lane (
   wire step_unrep = step_short_rows || short_cols || overflow;
   wire step_alloc = (step_row_grant_q != {SR{1'b0}}) || (col_grant != {SCV{1'b0}});
 
-  integer state_spare;
-  integer state_entry;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : b_state_spare
+    integer state_entry;
+    integer state_spare;
     if (!rst_n) begin
       bira_nr_valid_q <= {SR{1'b0}};
       bira_nr_row_q <= {SR * RAW{1'b0}};
