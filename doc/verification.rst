@@ -107,7 +107,7 @@ counts.
    * - ``repair_cmds``
      - ``FUSE_APPEND``, ``REPAIR_APPLY`` and ``START`` refused before the load, during a run and during an append, CMD writes with two commands, and the commands through the TAP
    * - ``repair_abort``
-     - a repair run under a watchdog limit shorter than one broadcast, and an abort or an early release during a broadcast, which lets it finish and ends the run without a retest
+     - a repair run under a watchdog limit shorter than one broadcast, and an abort or an early release during the broadcast of the first analysis pass (after the spare test), which lets it finish and ends the run without a retest. An abort in an image is covered by ``spare_abort``
    * - ``repair_smoke``
      - one stuck cell after power-on, a March C- run with ``BIRA_EN`` and ``REPAIR_EN``, PASS, MEM_REPAIRED, a soft REPAIR entry and an updated repair register
    * - ``repair_smoke_por``
@@ -149,7 +149,7 @@ counts.
    * - ``log_empty``
      - a logged run with GROUP_EN 0 and one with MEM_EN 0, right after a run of several memories without LOG_EN: each ends at once with DONE and PASS, no request and an empty log
    * - ``log_repair``
-     - a logged run with BIRA_EN and REPAIR_EN on the every-read-fails memory whose spare column cells are stuck at 1: the two spare columns take bits 0 and 1, the retest fails on every r0, and both passes are logged with SEQ running on (large build). The small build has no spare column, and its smallest memory ends unrepairable after the first pass. Results, the repair table and the accesses of both passes are checked
+     - a logged run with BIRA_EN and REPAIR_EN on the every-read-fails memory whose spare column cells become stuck at 1 once the spare test has ended: the two spare columns take bits 0 and 1, the retest fails on every r0, and both passes are logged with SEQ running on (large build). The spare-test passes are not logged, and the LOG_WAIT check counts reads from pass 1 on. The small build has no spare column, and its smallest memory ends unrepairable after the first pass. Results, the repair table and the accesses of both passes are checked
    * - ``log_cycles``
      - the ``cycle_target`` memories with LOG_EN and no fail, against 10N+64, and the same cycle count from ``own_req`` to ``irq`` as without LOG_EN
    * - ``stale_grant``
@@ -269,13 +269,18 @@ but does not fail the run. Seeds have names, which the runner hashes into the si
 
 The repair tests cannot know in advance which cover the allocator picks, because the
 choice is free. They replay each memory's passes instead. The SRAM model records the value
-of the repair register at every ``rep_update``, and for each pass the testbench takes the
-next value that differs, checks that it keeps every old entry and covers every fail cell of
-the pass by the rules of the specification, and runs the retest on a copy of the memory
-with that value. An exhaustive search over the free spares tells whether a cover existed,
-so a memory that the block marks unrepairable is checked as well. The fail counts, the
-number of passes (seen as test reads), ``MEM_REPAIRED``, ``MEM_UNREP`` and the final table
-all come from this replay. The fuse model keeps its array across resets of the BIST domain
+of the repair register at every ``rep_update``. A session with analysis starts with the
+spare test, so the replay first expects the memory's images from the model's
+``hb_spare_test`` and then its table entries again, runs each image's pass on a copy of the
+memory and feeds its fails to the model's recorder. For each analysis pass the testbench
+then takes the next value that differs, checks that it keeps every old entry, covers every
+fail cell of the pass and hides the recorded positions of its new spares, and runs the
+retest on a copy of the memory with that value. The model's complete cover search under
+the same rules tells whether a cover existed, so a memory that the block marks
+unrepairable is checked as well. The fail counts, the number of passes (seen as test
+reads, spare-test passes included), ``MEM_REPAIRED``, ``MEM_UNREP`` and the final table all
+come from this replay. Faults that a test places in a spare after its first allocation go
+into the copy only after the spare test, because the memory did not have them then. The fuse model keeps its array across resets of the BIST domain
 and logs every program pulse and read, so an append is checked pulse by pulse.
 
 Formal proofs

@@ -10,6 +10,7 @@
 #include "hb_tb_bits.h"
 #include "hb_tb_flow.h"
 #include "hb_tb_master.h"
+#include "hb_repair_model.h"
 #include "hb_tb_regs.h"
 #include "hb_tb_sram.h"
 #include "hb_tb_tap.h"
@@ -386,7 +387,7 @@ class wait_monitor {
   void after_edge() {
     if (!enabled) return;
     bool irq = env_.top->irq;
-    uint64_t reads = traces_.reads();
+    uint64_t reads = logged_reads();
     if (irq && !irq_) {
       rises++;
       rise_cycle = env_.clk_cycles;
@@ -423,14 +424,21 @@ class wait_monitor {
   // Start of a round of frees
   void mark() {
     mark_cycle = env_.clk_cycles;
-    mark_reads = traces_.reads();
+    mark_reads = logged_reads();
     first_fall = 0;
     first_read = 0;
     reader_.first_done_cycle = 0;
   }
 
+  // Reads of spare-test passes, which never log
+  uint64_t logged_reads() const {
+    uint64_t reads = traces_.reads();
+    return reads > unlogged_reads ? reads - unlogged_reads : 0;
+  }
+
   bool enabled = true;
   bool every_read_fails = false;
+  uint64_t unlogged_reads = 0;
   int rises = 0;
   int early_reads = 0;
   uint64_t rise_cycle = 0;
@@ -1376,24 +1384,43 @@ HB_TB_TEST(log_repair) {
 
   fill_setup setup;
   prepare_fill(env, setup, mem, HB_ALG_MARCHCM, "log repair");
-  for (int column = 0; column < env.build.spare_cols; column++)
-    for (int row = 0; row < cfg.rows; row++)
-      for (int position = 0; position < cfg.cmux; position++) {
-        hb_fault fault;
-        fault.kind = hb_fault_kind::stuck_at;
-        fault.victim.row = row;
-        fault.victim.col = cfg.width * cfg.cmux + column * cfg.cmux + position;
-        fault.value = 1;
-        fault.label = "spare column";
-        sram.mem.inject(fault);
-      }
   setup.run_cfg.bira_en = true;
   setup.run_cfg.repair_en = true;
+
+  // Spare test of the session, from the table that the fuse load left
+  int spares = env.build.spare_rows + env.build.spare_cols;
+  hb_spare_set start(spares);
+  for (int spare = 0; spare < spares; spare++)
+    start[spare] = hb_repair_entry::from_reg(env.apb->read(hb_reg::repair + 16u * mem + 4u * spare));
+  hb_spare_test spare_test(cfg, env.build.spare_rows, env.build.spare_cols, start);
+  int test_passes = spare_test.has_image(1) + spare_test.has_image(2);
+  size_t spare_test_end = sram.update_values.size() + test_passes + (test_passes ? 1 : 0);
+
+  // The spare columns fail in every row, but only from the end of the spare test on, so
+  // that they take the pass-1 cover and fail its retest. Placed earlier, image 2 would
+  // record them with MORE and keep them out of every cover.
+  auto columns_placed = std::make_shared<bool>(false);
+  env.after_clk.push_back([&env, &sram, &cfg, columns_placed, spare_test_end] {
+    if (*columns_placed || sram.update_values.size() < spare_test_end) return;
+    *columns_placed = true;
+    for (int column = 0; column < env.build.spare_cols; column++)
+      for (int row = 0; row < cfg.rows; row++)
+        for (int position = 0; position < cfg.cmux; position++) {
+          hb_fault fault;
+          fault.kind = hb_fault_kind::stuck_at;
+          fault.victim.row = row;
+          fault.victim.col = cfg.width * cfg.cmux + column * cfg.cmux + position;
+          fault.value = 1;
+          fault.label = "spare column";
+          sram.mem.inject(fault);
+        }
+  });
 
   log_reader reader(env);
   run_traces traces(env, 1u << mem);
   wait_monitor monitor(env, reader, traces);
   monitor.every_read_fails = !retest;
+  monitor.unlogged_reads = test_passes * read_count(env, mem, HB_ALG_MARCHCM);
   env.before_clk.push_back([&] { traces.sample(); });
   env.after_clk.push_back([&] { monitor.after_edge(); });
   if (!start_logged(env, setup.run_cfg, hb_reg::irq_log)) {
@@ -1405,7 +1432,10 @@ HB_TB_TEST(log_repair) {
                  {style::early, false, 20}};
   uint64_t reads = read_count(env, mem, HB_ALG_MARCHCM);
   drain_stats stats = drain(env, reader, monitor, plan, cfg.stages,
-                            logged_bound(env, setup.run_cfg, 2 * reads), "log repair");
+                            logged_bound(env, setup.run_cfg, (2 + test_passes) * reads),
+                            "log repair");
+  env.check(*columns_placed, "log repair: mem %d never got its table back after the spare test",
+            mem);
 
   // Pass 1 from the window's snapshot, pass 2 through the two spare columns
   if (!predict_fill(env, setup, "log repair")) return;
@@ -1427,8 +1457,9 @@ HB_TB_TEST(log_repair) {
   }
   reader.compare(list, "log repair");
   std::vector<hb_op> stream = hb_ref_model(env.build, env.mems, env.nmem).op_stream(mem, setup.alg);
-  std::vector<hb_op> both = stream;
-  if (retest) both.insert(both.end(), stream.begin(), stream.end());
+  std::vector<hb_op> both;
+  for (int pass = 0; pass < test_passes + 1 + (retest ? 1 : 0); pass++)
+    both.insert(both.end(), stream.begin(), stream.end());
   traces.traces()[0]->compare(both, "log repair");
 
   // Results of the whole run
@@ -1448,7 +1479,6 @@ HB_TB_TEST(log_repair) {
             list.size());
 
   // The table holds the two spare columns on bits 0 and 1, soft
-  int spares = env.build.spare_rows + env.build.spare_cols;
   uint32_t targets = 0;
   for (int spare = 0; spare < spares; spare++) {
     uint32_t entry = env.apb->read(hb_reg::repair + 16u * mem + 4u * spare);

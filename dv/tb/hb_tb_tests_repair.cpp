@@ -1,7 +1,6 @@
 // Top-level tests of the repair path
 #include <algorithm>
 #include <cstdio>
-#include <functional>
 #include <memory>
 #include <set>
 #include <string>
@@ -305,37 +304,20 @@ bool covers(hb_tb_env& env, const entries& before, const entries& after, const c
   return true;
 }
 
-// Exhaustive search over the free spares, each given no target or one from the fail cells
-bool cover_exists(hb_tb_env& env, const entries& before, const cell_set& cells) {
-  std::vector<int> rows;
-  std::vector<int> bits;
+// Any cover that the spare rules allow, by the model's complete search
+bool cover_allowed(hb_tb_env& env, const entries& before, const cell_set& cells,
+                   const hb_spare_records& records) {
+  std::vector<hb_fail_cell> list;
   for (const auto& cell : cells) {
-    rows.push_back(cell.first);
-    bits.push_back(cell.second);
+    hb_fail_cell fail_cell;
+    fail_cell.row = cell.first;
+    fail_cell.bit = cell.second;
+    list.push_back(fail_cell);
   }
-  std::sort(rows.begin(), rows.end());
-  rows.erase(std::unique(rows.begin(), rows.end()), rows.end());
-  std::sort(bits.begin(), bits.end());
-  bits.erase(std::unique(bits.begin(), bits.end()), bits.end());
-  std::vector<int> free;
-  for (int s = 0; s < spare_count(env); s++)
-    if (!before[s].valid) free.push_back(s);
   entries trial = before;
-  std::function<bool(size_t)> search = [&](size_t n) {
-    if (n == free.size()) return covers(env, before, trial, cells);
-    int s = free[n];
-    const std::vector<int>& choices = is_column(env, s) ? bits : rows;
-    trial[s].valid = false;
-    if (search(n + 1)) return true;
-    for (int target : choices) {
-      trial[s].valid = true;
-      trial[s].target = target;
-      if (search(n + 1)) return true;
-    }
-    trial[s].valid = false;
-    return false;
-  };
-  return search(0);
+  std::vector<bool> is_new(trial.size(), false);
+  return hb_each_cover(trial, is_new, env.build.spare_rows, list, records, -1,
+                       [](const entries&, const std::vector<bool>&) { return true; });
 }
 
 struct mem_outcome {
@@ -345,22 +327,63 @@ struct mem_outcome {
   bool repaired = false;
   bool unrep = false;
   int passes = 0;
+  int test_passes = 0;
   entries final_entries;
+  hb_spare_records records;
 };
 
-// Replays the passes of one memory's session on a copy of the memory. The allocator's
-// choice is free, so each pass takes the next repair register value that the memory saw at
-// a broadcast, checks that it is a legal cover, and predicts the retest from it.
+// Replays the passes of one memory's session on a copy of the memory. The spare test comes
+// first, with the images of the model. The allocator's choice is free, so each analysis pass
+// takes the next repair register value that the memory saw at a broadcast, checks that it is
+// a cover the spare rules allow, and predicts the retest from it.
 mem_outcome replay(hb_tb_env& env, int mem, hb_mem_model copy, const entries& start,
                    const std::vector<uint64_t>& history, size_t from, bool analysis,
-                   bool repair_en, int alg, const char* label) {
+                   bool repair_en, int alg, const std::vector<hb_fault>& late,
+                   const char* label) {
   mem_outcome out;
   out.tested = true;
   out.final_entries = start;
+  out.records.assign(spare_count(env), hb_spare_record());
   entries current = start;
   uint64_t bits = bits_of(env, mem, current);
-  copy.set_repair_bits(bits);
   size_t position = from;
+
+  // Spare test
+  if (analysis) {
+    hb_spare_test test(env.mems[mem], env.build.spare_rows, env.build.spare_cols, start);
+    uint64_t last = bits;
+    for (int image = 1; image <= 2; image++) {
+      if (!test.has_image(image)) continue;
+      uint64_t image_bits = bits_of(env, mem, test.image(image));
+      while (position < history.size() && history[position] == last) position++;
+      if (!env.check(position < history.size() && history[position] == image_bits,
+                     "%s: mem %d should get image %d %s, it got %s", label, mem, image,
+                     describe(env, test.image(image)).c_str(),
+                     position < history.size()
+                         ? describe(env, entries_of(env, mem, history[position])).c_str()
+                         : "no further broadcast"))
+        return out;
+      last = image_bits;
+      position++;
+      copy.set_repair_bits(image_bits);
+      hb_mem_result result = march_one(env, mem, copy, alg);
+      for (const hb_fail& fail : result.fails) test.fail(image, fail.addr, fail.bits);
+      out.test_passes++;
+    }
+    if (out.test_passes) {
+      while (position < history.size() && history[position] == last) position++;
+      if (!env.check(position < history.size() && history[position] == bits,
+                     "%s: mem %d should get its table entries %s back after the spare test", label,
+                     mem, describe(env, start).c_str()))
+        return out;
+      position++;
+    }
+    out.records = test.records();
+    env.info("%s: mem %d spare test records %s", label, mem,
+             hb_record_text(out.records, env.build.spare_rows).c_str());
+  }
+  for (const hb_fault& fault : late) copy.inject(fault);
+  copy.set_repair_bits(bits);
   int max_passes = repair_en ? spare_count(env) + 1 : 1;
   for (int pass = 1;; pass++) {
     hb_mem_result result = march_one(env, mem, copy, alg);
@@ -373,7 +396,7 @@ mem_outcome replay(hb_tb_env& env, int mem, hb_mem_model copy, const entries& st
       break;
     }
     if (!analysis) break;
-    bool possible = cover_exists(env, current, cells);
+    bool possible = cover_allowed(env, current, cells, out.records);
     size_t next = position;
     while (next < history.size() && history[next] == bits) next++;
     if (pass == max_passes && repair_en) {
@@ -410,6 +433,12 @@ mem_outcome replay(hb_tb_env& env, int mem, hb_mem_model copy, const entries& st
                    "%s: mem %d entries %s after pass %d do not cover its %zu fail cells", label, mem,
                    describe(env, after).c_str(), pass, cells.size()))
       env.info("%s: mem %d entries before the pass: %s", label, mem, describe(env, current).c_str());
+    std::vector<bool> is_new(after.size());
+    for (size_t s = 0; s < after.size(); s++) is_new[s] = after[s].valid && !current[s].valid;
+    env.check(hb_cover_allowed(after, is_new, env.build.spare_rows, out.records),
+              "%s: mem %d entries %s after pass %d use a spare whose records they do not hide "
+              "(records %s)", label, mem, describe(env, after).c_str(), pass,
+              hb_record_text(out.records, env.build.spare_rows).c_str());
     env.info("%s: mem %d pass %d: %zu fail cells, entries now %s", label, mem, pass, cells.size(),
              describe(env, after).c_str());
     current = after;
@@ -502,16 +531,29 @@ void fault_cell(hb_tb_env& env, int mem, int row, int bit, int value = 0) {
 }
 
 // A stuck bit in the first spare that the allocation gives the memory, of the kind asked
-// for: the DR-10 case of a defective spare
+// for: the DR-10 case of a defective spare. The test images and the table broadcast that
+// ends the spare test come first and are passed over.
 void arm_defective_spare(hb_tb_env& env, std::shared_ptr<late_faults> late, int mem, bool column,
                          int bit) {
-  auto seen = std::make_shared<size_t>(env.srams[mem]->update_values.size());
+  const auto& updates = env.srams[mem]->update_values;
+  auto seen = std::make_shared<size_t>(updates.size());
   auto done = std::make_shared<bool>(false);
-  env.after_clk.push_back([&env, late, mem, column, bit, seen, done] {
+  uint64_t table_bits = updates.empty() ? 0 : updates.back();
+  hb_spare_test test(env.mems[mem], env.build.spare_rows, env.build.spare_cols,
+                     entries_of(env, mem, table_bits));
+  auto spare_test = std::make_shared<std::vector<uint64_t>>();
+  for (int image = 1; image <= 2; image++)
+    if (test.has_image(image)) spare_test->push_back(bits_of(env, mem, test.image(image)));
+  if (!spare_test->empty()) spare_test->push_back(table_bits);
+  env.after_clk.push_back([&env, late, mem, column, bit, seen, done, spare_test] {
     hb_tb_sram& sram = *env.srams[mem];
     if (*done || sram.update_values.size() == *seen) return;
     uint64_t before = *seen ? sram.update_values[*seen - 1] : 0;
     *seen = sram.update_values.size();
+    if (!spare_test->empty()) {
+      if (sram.update_values.back() == spare_test->front()) spare_test->erase(spare_test->begin());
+      return;
+    }
     entries old_list = entries_of(env, mem, before);
     entries new_list = entries_of(env, mem, sram.update_values.back());
     for (int s = 0; s < spare_count(env); s++) {
@@ -570,13 +612,12 @@ struct prediction {
   bool pass = true;
 };
 
-std::vector<hb_mem_model> snapshot_copies(hb_tb_env& env, const late_faults* late) {
+// Late faults go into the copies only after the spare test, which is before they appeared
+std::vector<hb_mem_model> snapshot_copies(hb_tb_env& env) {
   std::vector<hb_mem_model> copies;
   for (int i = 0; i < env.nmem; i++) {
     const hb_mem_model* snapshot = env.srams[i]->snapshot();
     copies.push_back(snapshot ? *snapshot : env.srams[i]->mem);
-    if (late)
-      for (const hb_fault& fault : late->per_mem[i]) copies.back().inject(fault);
   }
   return copies;
 }
@@ -586,7 +627,7 @@ prediction predict(hb_tb_env& env, const hb_run_cfg& run_cfg, const table& start
   prediction p;
   p.final_table = start;
   p.mems.resize(env.nmem);
-  std::vector<hb_mem_model> copies = snapshot_copies(env, late);
+  std::vector<hb_mem_model> copies = snapshot_copies(env);
   hb_ref_model model(env.build, env.mems, env.nmem);
   uint32_t skip = 0;
   for (const auto& session : model.sessions(run_cfg, skip))
@@ -603,7 +644,8 @@ prediction predict(hb_tb_env& env, const hb_run_cfg& run_cfg, const table& start
     }
     mem_outcome& out = p.mems[i];
     out = replay(env, i, copies[i], start[i], history, m.updates[i], analysis,
-                 analysis && run_cfg.repair_en, run_cfg.alg, label);
+                 analysis && run_cfg.repair_en, run_cfg.alg,
+                 late ? late->per_mem[i] : std::vector<hb_fault>(), label);
     if (out.fail) p.fail |= 1u << i;
     if (out.unrep) p.unrep |= 1u << i;
     if (out.repaired) p.repaired |= 1u << i;
@@ -638,10 +680,11 @@ int check_outcome(hb_tb_env& env, const prediction& p, const marks& m, const cha
               "%s: mem %d MEM_STAT 0x%08x, UNREP %d REPAIRED %d FAIL %d expected", label, i, stat,
               out.unrep, out.repaired, out.fail);
     uint64_t reads = env.srams[i]->test_reads - m.reads[i];
-    uint64_t expected = 5ull * env.mems[i].depth * out.passes;
-    env.check(reads == expected, "%s: mem %d saw %llu test reads, %d passes of March C- give %llu",
-              label, i, static_cast<unsigned long long>(reads), out.passes,
-              static_cast<unsigned long long>(expected));
+    int runs = out.passes + out.test_passes;
+    uint64_t expected = 5ull * env.mems[i].depth * runs;
+    env.check(reads == expected, "%s: mem %d saw %llu test reads, %d spare-test and %d analysis "
+              "passes of March C- give %llu", label, i, static_cast<unsigned long long>(reads),
+              out.test_passes, out.passes, static_cast<unsigned long long>(expected));
   }
   check_table(env, p.final_table, label);
   return env.errors - before;
@@ -1684,8 +1727,10 @@ HB_TB_TEST(repair_abort) {
             "FUSE_STATUS read during the broadcast of a run: BUSY clear or no read (0x%08x)",
             *busy_read ? (*busy_read)->rdata : 0);
 
-  // Abort, or an early release by the owner, as soon as the broadcast of the first pass
-  // starts. Both let the broadcast finish and end the run without a retest.
+  // Abort, or an early release by the owner, as soon as the broadcast of the first analysis
+  // pass starts. Both let the broadcast finish and end the run without a retest. The spare
+  // test comes before it, so the first shift that counts is the one after pass 1 has begun
+  // to read.
   for (int release = 0; release < 2; release++) {
     const char* label = release ? "early release during the broadcast" : "abort during the broadcast";
     int mem = release ? b.other : b.row_mem;
@@ -1693,15 +1738,19 @@ HB_TB_TEST(repair_abort) {
     hb_run_cfg run_cfg = bira_cfg(env, 1u << mem);
     table start = read_table(env);
     marks m = mark(env);
+    hb_spare_test spare_test(env.mems[mem], env.build.spare_rows, env.build.spare_cols,
+                             start[mem]);
+    int test_passes = spare_test.has_image(1) + spare_test.has_image(2);
+    uint64_t pass_one = m.reads[mem] + 5ull * env.mems[mem].depth * test_passes;
     auto abort_write = std::make_shared<std::shared_ptr<hb_apb_xfer>>();
     auto last_chain = std::make_shared<uint64_t>(0);
     auto armed = std::make_shared<bool>(false);
     auto acted = std::make_shared<bool>(false);
-    env.before_clk.push_back([&env, abort_write, last_chain, armed, acted, release, mem] {
+    env.before_clk.push_back([&env, abort_write, last_chain, armed, acted, release, mem, pass_one] {
       const Vhb_top& top = *env.top;
       if (!*armed) return;
       if (top.rep_shift || top.rep_update || top.rep_capture) *last_chain = env.clk_cycles;
-      if (top.rep_shift && !*acted) {
+      if (top.rep_shift && !*acted && env.srams[mem]->test_reads > pass_one) {
         *acted = true;
         if (release)
           env.masters[mem]->release_after = 1;
@@ -1741,8 +1790,9 @@ HB_TB_TEST(repair_abort) {
               "%s: mem %d COUNT %u, the first pass gives %u", label, mem, stat & 0xFFFF,
               p.mems[mem].count);
     uint64_t reads = env.srams[mem]->test_reads - m.reads[mem];
-    env.check(reads == 5ull * env.mems[mem].depth, "%s: mem %d saw %llu test reads, one pass "
-              "expected", label, mem, static_cast<unsigned long long>(reads));
+    env.check(reads == 5ull * env.mems[mem].depth * (test_passes + 1),
+              "%s: mem %d saw %llu test reads, %d spare-test passes and one analysis pass "
+              "expected", label, mem, static_cast<unsigned long long>(reads), test_passes);
     check_table(env, p.final_table, label);
     bool got = false;
     for (int s = 0; s < spare_count(env); s++) got |= p.final_table[mem][s].valid;

@@ -82,6 +82,10 @@ class register_model {
       if (((addr >> 2) & 3) < spares) set(access_type::read_only, 0, 0, "REPAIR");
       return word;
     }
+    if (addr >= 0xC00 && addr < 0xC00 + 16u * facts_.memories) {
+      if (((addr >> 2) & 3) < spares) set(access_type::read_only, 0, 0, "SPARE");
+      return word;
+    }
     if (addr >= 0x400 && addr < 0x600) {
       set(access_type::read_write, 0xFFFFFFFFu, 0, "PROG");
       return word;
