@@ -2512,8 +2512,7 @@ memory, and its fails give the expected records by the rules of the specificatio
 ``SPARE[i][s]`` must show for every memory. Every cover that the block broadcasts must keep
 the old entries, cover the pass's fail cells and hide each recorded position of a new
 spare. The testbench's own complete search under these rules decides whether a memory may be
-reported unrepairable. These tests fail until the design has a spare test, and
-``dv/known_issues.txt`` lists them.
+reported unrepairable.
 
 Static neighborhood pattern test
 --------------------------------
