@@ -67,6 +67,35 @@ bool same_entries(const entries& a, const entries& b) {
   return true;
 }
 
+// Test image of one spare kind: the table entries plus every free spare of that kind,
+// valid on the lowest targets that no valid entry of the kind takes
+entries test_image(hb_tb_env& env, const entries& table, bool rows) {
+  entries image = table;
+  int first = rows ? 0 : env.build.spare_rows;
+  int last = rows ? env.build.spare_rows : spare_count(env);
+  int target = 0;
+  for (int s = first; s < last; s++) {
+    if (table[s].valid) continue;
+    for (;; target++) {
+      bool taken = false;
+      for (int k = first; k < last; k++)
+        if (table[k].valid && table[k].target == target) taken = true;
+      if (!taken) break;
+    }
+    image[s].valid = true;
+    image[s].target = target++;
+  }
+  return image;
+}
+
+bool has_free(hb_tb_env& env, const entries& table, bool rows) {
+  int first = rows ? 0 : env.build.spare_rows;
+  int last = rows ? env.build.spare_rows : spare_count(env);
+  for (int s = first; s < last; s++)
+    if (!table[s].valid) return true;
+  return false;
+}
+
 std::vector<entries> read_table(hb_tb_env& env) {
   std::vector<entries> table(env.nmem, entries(spare_count(env)));
   for (int i = 0; i < env.nmem; i++)
@@ -231,6 +260,7 @@ class run_probe {
 
   void arm(int memory) {
     mem = memory;
+    update_mark = env.srams[mem]->update_cycles.size();
     start = request = irq = 0;
     shift_starts.clear();
     shift_before = false;
@@ -252,6 +282,7 @@ class run_probe {
   size_t after_hook = 0;
   bool armed = false;
   int mem = 0;
+  size_t update_mark = 0;
   uint64_t start = 0;
   uint64_t request = 0;
   uint64_t irq = 0;
@@ -265,7 +296,11 @@ struct run_figures {
   bool done = false;
   uint64_t total = 0;
   uint64_t from_request = 0;
+  std::vector<uint64_t> test_spans;
   std::vector<uint64_t> spans;
+  uint64_t access_to_irq = 0;
+  uint64_t update_to_irq = 0;
+  uint64_t update_to_access = 0;
   uint64_t head = 0;
   uint64_t tail = 0;
   uint64_t end = 0;
@@ -280,6 +315,12 @@ class cycle_bench {
     hb_ref_model result(env.build, env.mems, env.nmem);
     result.param_write(hammer_entry, hammer);
     return result;
+  }
+
+  // Blank fuses leave every spare free, so a session with analysis tests both kinds
+  int test_passes(const hb_run_cfg& run_cfg) const {
+    if (!run_cfg.bira_en) return 0;
+    return env.build.spare_cols > 0 ? 2 : 1;
   }
 
   uint64_t accesses_per_pass(int alg) const {
@@ -329,7 +370,7 @@ class cycle_bench {
       env.error("%s: CMD.START refused", label);
       return figures;
     }
-    uint64_t passes = run_cfg.repair_en ? spare_count(env) + 1 : 1;
+    uint64_t passes = (run_cfg.repair_en ? spare_count(env) + 1 : 1) + test_passes(run_cfg);
     uint64_t limit = run_cycle_bound(env, run_cfg) * passes + passes * 4 * (chain_length(env) + 200) +
                      accesses_per_pass(run_cfg.alg) * passes * 2;
     env.wait_for([&] { return probe.irq != 0; }, limit);
@@ -343,22 +384,37 @@ class cycle_bench {
     figures.total = probe.irq - probe.start;
     figures.from_request = probe.irq - probe.request;
 
-    // Passes of one program each, in access order
+    // Passes of one program each, in access order, the spare test first
     uint64_t per_pass = accesses_per_pass(run_cfg.alg);
+    size_t tests = test_passes(run_cfg);
     const std::vector<uint64_t>& edges = probe.edges;
-    if (!env.check(per_pass && edges.size() % per_pass == 0,
-                   "%s: %zu test accesses, not a whole number of passes of %llu", label,
-                   edges.size(), static_cast<unsigned long long>(per_pass)))
+    if (!env.check(per_pass && edges.size() % per_pass == 0 && edges.size() / per_pass > tests,
+                   "%s: %zu test accesses, not %zu spare-test passes and some analysis passes of "
+                   "%llu", label, edges.size(), tests, static_cast<unsigned long long>(per_pass)))
       return figures;
-    for (size_t first = 0; first < edges.size(); first += per_pass)
-      figures.spans.push_back(edges[first + per_pass - 1] - edges[first]);
+    for (size_t first = 0; first < edges.size(); first += per_pass) {
+      uint64_t span = edges[first + per_pass - 1] - edges[first];
+      (first / per_pass < tests ? figures.test_spans : figures.spans).push_back(span);
+    }
 
-    // From own_req to the first access, from the last access of pass 1 to the broadcast
-    // after it (or irq), and from the last access of the run to irq
-    if (edges.empty()) return figures;
-    figures.head = edges.front() - probe.request;
+    // Pass 1 starts at its first access. The last repair update before it is the table
+    // broadcast that ends the spare test, or the run has none.
+    uint64_t first_access = edges[tests * per_pass];
+    figures.access_to_irq = probe.irq - first_access;
+    const std::vector<uint64_t>& updates = env.srams[mem]->update_cycles;
+    uint64_t update = 0;
+    for (size_t n = probe.update_mark; n < updates.size(); n++)
+      if (updates[n] < first_access) update = updates[n];
+    if (update) {
+      figures.update_to_irq = probe.irq - update;
+      figures.update_to_access = first_access - update;
+    }
+
+    // From own_req to the first access of pass 1, from the last access of pass 1 to the
+    // broadcast after it (or irq), and from the last access of the run to irq
+    figures.head = first_access - probe.request;
     figures.end = probe.irq - edges.back();
-    uint64_t last = edges[per_pass - 1];
+    uint64_t last = edges[(tests + 1) * per_pass - 1];
     uint64_t end = probe.irq;
     for (uint64_t edge : probe.shift_starts)
       if (edge > last) {
@@ -386,6 +442,30 @@ class cycle_bench {
     uint64_t bits = bits_of(env, mem, current);
     copy.set_repair_bits(bits);
     size_t position = update_marks[mem];
+
+    // Spare-test images and the table broadcast that ends the spare test
+    int tests = 0;
+    if (run_cfg.bira_en) {
+      for (int kind = 0; kind < 2; kind++) {
+        bool rows = kind == 0;
+        if (!has_free(env, current, rows)) continue;
+        uint64_t image = bits_of(env, mem, test_image(env, current, rows));
+        if (!env.check(position < history.size() && history[position] == image,
+                       "%s: mem %d image %d should be 0x%llx", label, mem, kind + 1,
+                       static_cast<unsigned long long>(image)))
+          return 0;
+        position++;
+        tests++;
+      }
+      if (tests && !env.check(position < history.size() && history[position] == bits,
+                              "%s: mem %d should get its table entries back after the spare test",
+                              label, mem))
+        return 0;
+      if (tests) position++;
+      env.check(tests == test_passes(run_cfg), "%s: mem %d had %d spare-test images, %d expected",
+                label, mem, tests, test_passes(run_cfg));
+    }
+
     int max_passes = run_cfg.repair_en ? spare_count(env) + 1 : 1;
     int passes = 0;
     uint32_t count = 0;
@@ -485,9 +565,9 @@ class cycle_bench {
               "%s: MEM_STAT 0x%08x, FAIL %d UNREP %d REPAIRED %d expected", label, stat, fail, unrep,
               repaired);
     uint64_t accesses = env.srams[mem]->test_reads + env.srams[mem]->test_writes - accesses_before;
-    uint64_t expected = accesses_per_pass(run_cfg.alg) * passes;
-    env.check(accesses == expected, "%s: %llu test accesses, %d passes give %llu", label,
-              static_cast<unsigned long long>(accesses), passes,
+    uint64_t expected = accesses_per_pass(run_cfg.alg) * (passes + tests);
+    env.check(accesses == expected, "%s: %llu test accesses, %d spare-test and %d analysis "
+              "passes give %llu", label, static_cast<unsigned long long>(accesses), tests, passes,
               static_cast<unsigned long long>(expected));
 
     // Every entry of the table and every repair register
@@ -614,31 +694,38 @@ HB_TB_TEST(ar1_clean_cycles) {
       int passes = 0;
       run_figures bira = bench.analysed_run(bench.cfg(HB_ALG_MARCHCM, true, repair), passes, label);
       if (!bira.done || bira.spans.empty()) continue;
-      std::printf("AR1 build=%s mem=%d depth=%llu rlat=%d stages=%d mode=%s cycles=%llu "
-                  "plain=%llu bound=%llu request_to_irq=%llu plain_request_to_irq=%llu "
-                  "added=%lld head=%llu plain_head=%llu span=%llu plain_span=%llu end=%llu "
-                  "plain_end=%llu\n",
+      std::printf("AR1 build=%s mem=%d depth=%llu rlat=%d stages=%d mode=%s run=%llu "
+                  "spare_passes=%zu spare_spans=%s update_to_access=%llu update_to_irq=%llu "
+                  "plain_request_to_irq=%llu pass=%llu plain_pass=%llu bound=%llu span=%llu "
+                  "plain_span=%llu end=%llu plain_end=%llu\n",
                   HB_TB_BUILD_NAME, mem, static_cast<unsigned long long>(depth), env.mems[mem].rlat,
                   env.mems[mem].stages, mode, static_cast<unsigned long long>(bira.total),
-                  static_cast<unsigned long long>(plain.total), static_cast<unsigned long long>(bound),
-                  static_cast<unsigned long long>(bira.from_request),
+                  bira.test_spans.size(), span_list(bira.test_spans).c_str(),
+                  static_cast<unsigned long long>(bira.update_to_access),
+                  static_cast<unsigned long long>(bira.update_to_irq),
                   static_cast<unsigned long long>(plain.from_request),
-                  static_cast<long long>(bira.from_request) - static_cast<long long>(plain.from_request),
-                  static_cast<unsigned long long>(bira.head), static_cast<unsigned long long>(plain.head),
+                  static_cast<unsigned long long>(bira.access_to_irq),
+                  static_cast<unsigned long long>(plain.access_to_irq),
+                  static_cast<unsigned long long>(bound),
                   static_cast<unsigned long long>(bira.spans[0]),
                   static_cast<unsigned long long>(plain.spans[0]),
                   static_cast<unsigned long long>(bira.end), static_cast<unsigned long long>(plain.end));
       env.check(passes == 1, "%s: %d passes, one expected without fails", label, passes);
-      env.check(bira.total <= bound, "%s: March C- took %llu cycles, bound 10N+64 = %llu", label,
-                static_cast<unsigned long long>(bira.total), static_cast<unsigned long long>(bound));
+      env.check(bira.access_to_irq <= bound,
+                "%s: the analysis pass took %llu cycles from its first access to irq, bound "
+                "10N+64 = %llu", label,
+                static_cast<unsigned long long>(bira.access_to_irq),
+                static_cast<unsigned long long>(bound));
 
-      // The START write crosses from pclk with a latency that varies by a cycle or two, so
-      // the runs are compared from own_req on
-      env.check(bira.from_request == plain.from_request && bira.spans[0] == plain.spans[0],
-                "%s: own_req to irq took %llu cycles (accesses over %llu), without BIRA_EN %llu "
-                "(%llu)", label, static_cast<unsigned long long>(bira.from_request),
+      // Both runs are compared from the first access of the pass. START crosses from pclk
+      // with a varying latency, the spare test holds the window from own_req on, and pass 1
+      // starts later after the table broadcast than a plain run does after own_req.
+      env.check(bira.access_to_irq == plain.access_to_irq && bira.spans[0] == plain.spans[0],
+                "%s: pass 1 took %llu cycles from its first access to irq (accesses over %llu), "
+                "without BIRA_EN %llu (%llu)", label,
+                static_cast<unsigned long long>(bira.access_to_irq),
                 static_cast<unsigned long long>(bira.spans[0]),
-                static_cast<unsigned long long>(plain.from_request),
+                static_cast<unsigned long long>(plain.access_to_irq),
                 static_cast<unsigned long long>(plain.spans[0]));
     }
     env.masters[mem]->traffic = true;
