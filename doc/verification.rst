@@ -2369,8 +2369,8 @@ cells. Every map of these seeds fails in pass 1.
 Results
 ~~~~~~~
 
-The figures below were taken on a merge of the allocator and lane changes that bring the
-spare test's records in. Every memory's records were driven for the whole run.
+The figures below were measured on the release RTL, with every memory's records driven for
+the whole run.
 
 .. list-table::
    :header-rows: 1
@@ -2385,10 +2385,10 @@ spare test's records in. Every memory's records were driven for the whole run.
    * - large
      - 2,016
      - 1,273
-     - 1,266
-     - 7
+     - 1,270
+     - 3
      - 0
-     - 99.5%
+     - 99.8%
    * - small
      - 2,000
      - 1,294
@@ -2399,26 +2399,23 @@ spare test's records in. Every memory's records were driven for the whole run.
    * - both
      - 4,016
      - 2,567
-     - 2,560
-     - 7
+     - 2,564
+     - 3
      - 0
-     - 99.7%
+     - 99.9%
 
 No claimed repair was rejected by the checker, every lane's must-repair picks followed the
-pick rule, and no new entry broke the spare rules. Each build meets the 99% target, but two
-of the nine large-build lines miss it on their own (``bira_maps_large_3`` with 147 of 150 and
-``bira_maps_large_8`` with 129 of 131), so those two are listed in ``dv/known_issues.txt``.
-The spare test changed the exhaustive allocator's verdict on 12 large-build maps and on none
-of the small build. Eleven became repairable. In ``heron.r4.m26``, for example, spare column
-1 has recorded row 130, and the allocator now gives spare row 1 row 130 in the same pass
-although row 130 has no fail cell, so the column's faulty cell is never reached. Without the
-record the retest found that cell under a valid column, where no spare row may cover it.
-One map became unrepairable: in ``heron.r11.m9`` the wordline of spare row 1 also opens row
-2, so image 1 records ``MORE`` on its test target row 1, although the spare would work on
-row 2 itself.
+pick rule, and no new entry broke the spare rules. Each of the nine large-build lines and
+both small-build lines meets the 99% target on its own. The spare test changed the
+exhaustive allocator's verdict on 12 large-build maps and on none of the small build. Eleven
+became repairable. In ``heron.r4.m26``, for example, spare column 1 has recorded row 130,
+and the allocator now gives spare row 1 row 130 in the same pass although row 130 has no fail
+cell, so the column's faulty cell is never reached. Without the record the retest found that
+cell under a valid column, where no spare row may cover it. One map became unrepairable: in
+``heron.r11.m9`` the wordline of spare row 1 also opens row 2, so image 1 records ``MORE`` on
+its test target row 1, although the spare would work on row 2 itself.
 
-Every miss comes from a spare fault that the spare test cannot see, and all five are listed
-here.
+Every miss comes from a spare fault that the spare test cannot see.
 
 .. list-table::
    :header-rows: 1
@@ -2427,20 +2424,12 @@ here.
      - fault the test misses
      - block
      - exhaustive allocator
-   * - ``heron.r22.m30``
-     - spare row 0 fails where it crosses spare column 0
-     - R0 row 494, R1 row 179, C0 bit 2, then (494, 2) fails and the block refuses C1 on bit 2
-     - R0 row 179, R1 row 494, C0 bit 2, then C1 on bit 2 in pass 2
-   * - ``heron.r23.m0``
-     - the same crossing
-     - R0 row 31, R1 row 47, C0 bit 6, then (31, 6) fails as above
-     - the same, then C1 on bit 6 in pass 2
-   * - ``heron.r62.m20``
-     - the same crossing
-     - R0 row 36, R1 row 61, C0 bit 21, then (36, 21) fails as above
-     - the same, then C1 on bit 21 in pass 2
+   * - ``heron.r13.m25``
+     - a spare fault first read in the retest
+     - ends unrepairable after its retests
+     - a cover that the retests do not reach
    * - ``heron.r26.m17``
-     - the same crossing
+     - spare row 0 fails where it crosses spare column 0
      - C0 bit 2, C1 bit 3 and R0 row 99, then (99, 2) fails with no spare column free
      - three passes that end with both spare columns on bit 2
    * - ``heron.r60.m9``
@@ -2449,14 +2438,13 @@ here.
      - R1 on row 1
 
 A free spare row and a free spare column are never valid in the same image, so the cell where
-they cross is first read in the retest. In the first three maps the retest then needs spare
-column 1 on the failing bit. Spare column 1 has recorded the dead row of the map, and that row
-is held by a spare row that pass 1 gave out. That spare row was free at the spare test and
-moves the access to another wordline, so the cover rule hides the recorded row and the model
-gives spare column 1 in pass 2. The block's allocator measured here let only a new spare row
-hide a recorded row, so it refused the cover and the memory ended unrepairable. With the
-allocator on the present rule these three maps are repaired, as is ``heron.r50.m9``, and the
-large build reaches 1,270 of 1,273 (99.8%).
+they cross is first read in the retest. In ``heron.r22.m30``, ``heron.r23.m0`` and
+``heron.r62.m20`` the retest then needs spare column 1 on the failing bit. Spare column 1 has
+recorded the dead row of the map, and that row is held by a spare row that pass 1 gave out.
+That spare row was free at the spare test and moves the access to another wordline, so the
+cover rule hides the recorded row and both the model and the block give spare column 1 in
+pass 2. An earlier form of the rule let only a new spare row of the same pass hide a recorded
+row, which left these three maps and ``heron.r50.m9`` unrepaired.
 
 The directed map ``bira_dead_spare_row_large`` puts two stuck cells, (row 1, bit 0) and
 (row 2, bit 1), on every memory of the large build and kills the wordline of spare row 1 on
