@@ -2425,9 +2425,9 @@ Every miss comes from a spare fault that the spare test cannot see.
      - block
      - exhaustive allocator
    * - ``heron.r13.m25``
-     - a spare fault first read in the retest
-     - ends unrepairable after its retests
-     - a cover that the retests do not reach
+     - faulty cells of spare column 0 that image 2 does not reach (it records row 81 only)
+     - R0 row 81, C0 bit 10 and C1 bit 6 in pass 1, then the retest finds one more cell that no free spare covers
+     - R0 row 23, R1 row 103 and C1 bit 6 in two passes
    * - ``heron.r26.m17``
      - spare row 0 fails where it crosses spare column 0
      - C0 bit 2, C1 bit 3 and R0 row 99, then (99, 2) fails with no spare column free
