@@ -109,8 +109,6 @@ module tb_lane;
         .sched_bira_clr_p(sched_bira_clr_p),
         .lane_tab_valid('0),
         .lane_tab_target('0),
-        .lane_spare_flag('0),
-        .lane_spare_more('0),
         .log_credit_free(log_credit_free),
         .log_credit_ret_p(log_credit_ret_p),
         .fn_ce(!HB_MEM_CE_POL[16*lane]),
