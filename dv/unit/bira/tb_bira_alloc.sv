@@ -607,14 +607,14 @@ module tb_bira_alloc;
 
   // Every spare that was free at the spare test (online ones included) is tested, and so is
   // about a third of the valid ones, as given in an earlier pass of the session. A spare row
-  // records up to SC bits and a spare column up to SR rows. A few untested spares carry stray
-  // fields, which must be ignored.
+  // records up to SC bits and a spare column up to SR rows. The untested valid spares carry
+  // stray fields now and then, which must be ignored. A free spare is never left untested,
+  // because the spare test gives every free spare of its memory a target.
   function automatic void random_records(input int mem, input int rows[3], input int bits[3]);
     for (int spare = 0; spare < S; spare++) begin
       int capacity = is_row(spare) ? SC : SR;
       bit earlier = old_valid[mem][spare] && ($urandom_range(99, 0) < 35);
-      if ((old_valid[mem][spare] && !earlier) ||
-          (!old_valid[mem][spare] && $urandom_range(99, 0) < 5)) begin
+      if (old_valid[mem][spare] && !earlier) begin
         if ($urandom_range(99, 0) < 30) begin
           rec_count[mem][spare] = $urandom_range(2, 1);
           rec_more[mem][spare]  = $urandom_range(1, 0);
