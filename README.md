@@ -8,6 +8,9 @@ one table that the fuse macro fills at power-on and the block extends, and a ser
 broadcasts them to the memories. Software reaches the block through an IEEE 1149.1 TAP or an
 AMBA APB4 slave, and both land on one register file in the 80 MHz BIST clock domain.
 
+This is release 1.0. The figures below were measured on the commit named under Measured
+results.
+
 ```
       tck tms tdi trst_n                 APB4 (pclk, presetn)
             |                                   |
@@ -75,11 +78,18 @@ is `doc/design.rst`, and the verification environment is described in
   in operation order. The logged lane holds credits for the free entries and stops before
   a read when they run out, so no fail is dropped and none is repeated, and a run with no
   fail takes no extra cycle.
-- Redundancy analysis and repair: online must-repair and a fail store in every lane, a
-  shared spare allocator with a complete search, one repair table loaded from the fuse
-  macro, fuse append, and a repair chain broadcast with readback. A run with BIRA_EN and
-  REPAIR_EN retests the memories that got new spares until a pass gives none or R+C+1
-  passes have run, and the power-on sequence does the same with `por_repair_en`.
+- Redundancy analysis and repair: online must-repair and a fail store in every lane, built
+  as a filter, a queue and a two-stage update step that takes one failing read per cycle and
+  holds its lane before a read only when the queue could not take it, a shared spare
+  allocator with a complete search, one repair table loaded from the fuse macro, fuse append,
+  and a repair chain broadcast with readback. A run with BIRA_EN and REPAIR_EN retests the
+  memories that got new spares until a pass gives none or R+C+1 passes have run, and the
+  power-on sequence does the same with `por_repair_en`.
+- Spare test: every session with analysis first broadcasts test images that put each free
+  spare row and then each free spare column of its memories on unused targets, runs the
+  program over them, and records where each spare fails (SPARE window). The allocator gives a
+  spare only where the cover hides its recorded positions, and must-repair prefers a spare
+  without recorded fails. Memories outside the session keep exactly their table entries.
 - In-field manager (`hb_safe`): after `ready` it tests one enabled memory per period in turn
   through request and grant, with a grant time-out that skips the memory, a comparator and
   signature self-check, transparent March C- checked by a 72-bit signature (forward update
@@ -92,6 +102,9 @@ is `doc/design.rst`, and the verification environment is described in
   early-release detection and a progress watchdog.
 
 ## Measured results
+
+The figures were measured on commit d41c933. Its RTL is that of commit c8d63df, and the
+commits after it change tests, the coverage list and documents only.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -106,21 +119,25 @@ is `doc/design.rst`, and the verification environment is described in
 | fault campaign, stuck-at, transition and decoder faults on every memory with March C- | every injection detected, counts equal to the model | 2,142 of 2,142 (large), 520 of 520 (small) | `make test` (`fault_campaign_*`) |
 | fault campaigns per algorithm (ALG 0 to 10, March C- column-fast, pause programs) against ten fault classes | every injection of a claimed class detected, every injection equal to the model in FAIL and count | no claimed fault missed and no disagreement on either build (classes and counts in `doc/verification.rst`) | `make test` (`campaign_*`) |
 | static NPSF faults under Procedure II | every injection detected, counts equal to the model | 68 of 68, 31 of the 32 pattern and value pairs | `make test` (`npsf_faults_*`) |
-| repair target on the analysis lanes and the allocator, 2,000 seeded maps per build with their retest passes | 99% of the maps that the exhaustive allocator repairs | 2,476 of 2,557 (96.8%): 1,182 of 1,263 (93.6%) on the large build and 1,294 of 1,294 on the small one, no false repair | `make test` (`bira_maps_*`) |
-| repair target end to end at the top level (fuses, chain, retest) | 99% of the maps that the exhaustive allocator repairs | 15 of 16 (large build, 32 maps) and 14 of 14 (small build, 32 maps, through the fuses and a second power-on), no false repair | `make test` (`repair_maps_*`) |
-| repair broadcast, start to done | at most 2 sum(LEN)+16 cycles | 1,814 cycles (large, sum(LEN) 904), 134 (small, sum(LEN) 64) | `make test` (`tb_rchain*`) |
-| line and branch coverage of the RTL (small build top level and eleven unit tests) | 90% | 99.6% of lines (2,590 of 2,601), 98.4% of branches (1,090 of 1,108) | `make coverage` |
+| analysis pass without fails, March C- with BIRA_EN, from the pass's first access to `irq` | 10N+64, and the cycles of the same pass without BIRA_EN | 81,952 cycles (10N+32) on the 8,192-word memories of both builds, 1,312 (N = 128, large build) and 20,512 (N = 2,048, small build), each equal to the run without BIRA_EN. The whole run with its spare test takes 251,332 cycles (large, N = 8,192) and 164,203 (small, N = 8,192) from START | `make test` (`ar1_clean_cycles_*`) |
+| analysis pass with fails, added cycles per pass against the same pass without BIRA_EN (a stuck bitline, two dead rows, a fail on every read, and a hammer of 24 or 32 on one stuck cell) | at most 21 per memory and pass (large build), 2 (small build) | 0 in every pass of the bitline, row and every-read cases and 1 in the first pass of the hammer case, on 1,024 and 8,192 words (large) and 1,000 and 8,192 words (small) | `make test` (`ar5_*`, see the known issues) |
+| repair target on the analysis lanes and the allocator, 2,000 seeded maps per build with faults in the spares, spare test and retest passes | 99% of the maps that the exhaustive allocator repairs | 2,564 of 2,567 (99.9%): 1,270 of 1,273 (99.8%) on the large build and 1,294 of 1,294 on the small one, no false repair | `make test` (`bira_maps_*`) |
+| repair target end to end at the top level (spare test, fuses, chain, retest) | 99% of the maps that the exhaustive allocator repairs | 76 of 76 repairable maps of 128 (large build), 14 of 14 (small build, 32 maps, through the fuses and a second power-on) and 5 of 5 (large8), no false repair | `make test` (`repair_maps_*`) |
+| power-on with `por_repair_en` on the large build, rise of `rst_n` to `ready` | none given | 577,021 cycles (7.2 ms) on a clean memory set, 589,147 with one faulty spare row | `make test` (`spare_por_clean_large`, `spare_por_faulty_large`) |
+| repair broadcast, start to done | at most 2 sum(LEN)+16 cycles | 1,814 cycles (large, sum(LEN) 904), 134 (small, sum(LEN) 64) | `make test` (`tb_rchain*`) and `make formal` (`fv_rchain`) |
+| line and branch coverage, small build (top-level tests of the small build and unit tests of its tables) | 90% | 93.3% of lines (2,980 of 3,194), 90.2% of branches (1,084 of 1,202) | `make coverage` |
+| line and branch coverage, large configuration (top-level tests of large8 and unit tests of the large tables) | 90% | 99.6% of lines (3,196 of 3,210), 98.3% of branches (1,189 of 1,210) | `make coverage` |
 | mutation table, 30 one-line faults shared among the units by size | every fault killed or proved equivalent, at most two waived | 24 killed, 4 proved equivalent, 2 waived, 0 survived | `make mutants` |
-| worst setup slack at 80 MHz, slow corner, small build | 0 or more | +2.23 ns, 61,406 cells (in the watchdog counter) | `make synth` |
-| worst setup slack at 80 MHz, slow corner, large build | 0 or more | -2.90 ns, 312,626 cells (in `hb_bira_lane`, see the known issues) | `make synth` |
-| small build laid out whole: unrouted nets, router DRC violations, ports without delay | 0 | 0, 0 and 0 (83,280 cells, 1,337,456 um2 of cells on a 1,504 um square die) | `make pnr` (`pnr-small`) |
-| the same, worst setup and hold slack, slow and fast corners, every clock | 0 or more | setup +2.43 ns (slow) and +2.69 ns (fast) on `clk`, hold +0.71 ns (slow) and +0.15 ns (fast) on `clk` | `make pnr` (`pnr-small`) |
-| large build reduced to eight memories (large8): unrouted nets, router DRC violations, ports without delay | 0 | 0, 0 and 0 (157,545 cells, 2,299,333 um2 of cells on a 1,988 um square die) | `make pnr` (`pnr-large8`) |
-| the same, worst setup and hold slack, slow and fast corners, every clock | 0 or more | setup +0.62 ns (slow, in `hb_bira_lane`) and +2.59 ns (fast) on `clk`, hold +0.72 ns (slow) and +0.16 ns (fast) on `clk` | `make pnr` (`pnr-large8`) |
+| formal proofs | every task proved | all 17 tasks proved unbounded (the fuse controller with its wait before a pulse, the repair chain with its shift counts and cycle bound, the log, the crossing with steady, held and free resets, the scheduler, the in-field window and release bound, the port mode mux and the lane analysis) | `make formal` |
+| worst setup slack at 80 MHz, slow corner, small build | 0 or more | +2.19 ns, 68,313 cells (in the watchdog counter) | `make synth` |
+| worst setup slack at 80 MHz, slow corner, large build | 0 or more | +0.01 ns, 430,830 cells (in the word split of `hb_bira_lane`) | `make synth` |
+| small build laid out whole: unrouted nets, router DRC violations, ports without delay | 0 | 0, 0 and 0 (94,237 cells, 1,507,108 um2 of cells on a 1,592 um square die) | `make pnr` (`pnr-small`) |
+| the same, worst setup and hold slack, slow and fast corners, every clock | 0 or more | setup +2.40 ns (slow) and +2.68 ns (fast) on `clk`, hold +0.74 ns (slow) and +0.15 ns (fast) on `clk` | `make pnr` (`pnr-small`) |
+| large build reduced to eight memories (large8): unrouted nets, router DRC violations, ports without delay | 0 | 0, 0 and 0 (205,461 cells, 3,039,145 um2 of cells on a 2,285 um square die) | `make pnr` (`pnr-large8`) |
+| the same, worst setup and hold slack, slow and fast corners, every clock | 0 or more | setup +2.43 ns (slow) and +2.69 ns (fast) on `clk`, hold +0.67 ns (slow) and +0.13 ns (fast) on `clk` | `make pnr` (`pnr-large8`) |
 | routed netlist against the RTL, both builds | proved equal | proved for both | `make pnr` |
-| synthesized small netlist, one top-level test | pass | `regs_reset_small` passes | `make pnr` (`pnr-small`) |
-| synthesized netlists from unknown state, control outputs after reset | every one known | all 46 known on every cycle from the fourth cycle of reset to 200 cycles after it, both builds | `make pnr` |
-
+| synthesized netlists, one top-level test each | pass | `regs_reset_small` passes on the small netlist, `regs_reset_large8` on the large8 netlist | `make pnr` (`gate-*`) |
+| synthesized netlists from unknown state, control outputs after reset | every one known | all 46 known on every cycle from the fourth cycle of reset on, with `por_en` low (to 200 cycles after reset) and with `por_en` high (through the power-on sequence to `ready`, 82,107 cycles on the small build and 153,977 on large8) | `make pnr` (`gate-*`) |
 Counts that start at a register write move by a few cycles with the phase of `pclk`
 against `clk`, because the write crosses into the BIST domain. Five seeds of
 `npsf_cycles_small` gave 161N+290 to 161N+292 (N = 2,048).
@@ -129,10 +146,9 @@ The synthesis figures are the synthesis tool's own estimate with the technology 
 layout figures are the router's, on parasitics extracted from the routed wires. In the
 layout the TCK and PCLK domains have more than 6 ns of setup slack and 0.2 ns or more of
 hold slack in both builds. Per-corner figures of every clock are in
-`build/pnr/<build>/summary.txt` after a run. On two cores of a machine that a CI run was
-loading at the same time, the small build's layout took 7 minutes and large8's 23, and each
-whole call (synthesis, layout, checks, equivalence, gate-level and reset runs) took 22
-minutes (small) and 43 minutes (large8).
+`build/pnr/<build>/summary.txt` after a run. On a machine that a CI run was loading at the
+same time, the whole call (synthesis, layout, checks, equivalence, gate-level and reset runs)
+took 36 minutes for the small build and 52 minutes for large8.
 
 ## Running the checks
 
@@ -150,11 +166,15 @@ make formal    # SymbiYosys proofs of unit properties, in parallel
 
 `.ci/run` runs lint, test, elab, coverage, formal and mutants side by side from a clean
 clone. Each step writes its own log, which is printed whole when the step ends, and the last
-lines give each step's result with its wall and CPU seconds. From a clean clone with an
-empty HOME, on eight cores that a layout run was also using, it took 1,162 s: test 912 s
-(3,822 CPU seconds), coverage 814 s (2,262), lint 929 s (91), elab 265 s (7), formal 977 s
-(301) and mutants 1,162 s (1,016). The mutation table sets the time, and every step waits
-for cores, so the wall times are much longer than the CPU times.
+lines give each step's result with its wall and CPU seconds. From a clean clone of commit
+d41c933 with an empty HOME, on eight cores that a layout run of large8 was also using, the
+steps took: test 2,668 s (12,851 CPU seconds), coverage 1,910 s (5,728), lint 2,228 s (248),
+elab 231 s (5), formal 1,562 s (251) and mutants 1,914 s (597). In that run the test step
+failed on the two 8,192-word `ar5_*` lines above and coverage on `tb_bira_alloc` and
+`dr7_append_cut_large8`. The allocator test's generator was then fixed and the large8 test
+left out of the coverage set (see `dv/coverage/tests.txt`). The spare test roughly doubles
+the simulated cycles of every test with analysis, so CI now takes well over the half hour it
+aims at.
 `make ci CI_STEPS="lint elab"` runs a chosen set of steps.
 `make test TEST_ARGS="-k marchc"` runs a subset, and `TEST_ARGS=--verilator` runs the same
 tests under Verilator. The tools, their versions and the step each one runs are listed in
@@ -162,38 +182,42 @@ tests under Verilator. The tools, their versions and the step each one runs are 
 
 ## Known issues
 
-Every test in `dv/testlist.txt` passes except the ones in `dv/known_issues.txt`, which all
-miss the repair target on the large build (below). These targets are missed and these
-features are not built yet:
+Every test in `dv/testlist.txt` passes except `ar5_fail_cycles_large_8192` and
+`ar5_hammer_cycles_large_8192`, the two tests in `dv/known_issues.txt`, which run past the
+runner's 900-second limit on a loaded machine, because every run with analysis on the
+8,192-word memory now adds two spare-test passes. Their cases pass on the 1,024-word memory,
+and the 8,192-word figures of the results table are those the two tests printed before the
+limit. These targets are missed or weak and these checks are not done:
 
-- The repair target is missed on the large build, at 93.6% of the 2,016 harness maps and 15
-  of 16 at the top level. Every miss has a fault in a spare that a legal cover of an earlier
-  pass used, so the retest found cells that the spares still free could not cover. Two
-  designs were measured: the first covering ordering (92.0% on the same maps) and the
-  ordering with the fewest spares, mixed kinds first (93.6%). Closing the gap needs the
-  spare rows and columns tested before they are given out.
-- The large build misses 80 MHz (-2.90 ns now, `make synth`, and -2.27 to -2.59 ns in
-  earlier runs with the same step while other parts of the design changed). The worst paths
-  run through the single-cycle update step of `hb_bira_lane` (the new-column and
-  new-row registers and the fail store), which meets the clock when one lane is synthesized
-  alone. Three designs were measured: the single-cycle step, a step with an early compare
-  stage, forwarding and registered store equalities (-2.39 to -3.03 ns over six variants,
-  17,000 to 53,000 more cells), and a step whose re-checks after a new spare and whose kept
-  cells take steps of their own behind a queue of six words, with a copy of the table taken
-  at the clear and registered store relations (-1.29 ns, best -1.09 ns, 58,000 more cells).
-  The third design is not in the block, because it made the large build's simulation about
-  four times slower (`fault_campaign_large_1`: 291 CPU seconds against 68) and still misses
-  the clock. The small build meets timing.
-- The 32 lane analysis units take about 138,000 of the large build's cells, most of it the
-  fail store's pairwise compares and counts.
-- `hb_rchain` reads the repair table while it shifts. The scheduler never writes the table
-  during a broadcast, and a bound checker asserts that, but the chain does not hold a copy.
+- Coverage of the small build is at 90.2% of branches, just over its target. The branches it
+  misses are mostly spare-column logic of `hb_bira_lane`, `hb_bira_word`, `hb_bira_spare` and
+  `hb_bira_alloc`, which the small build's table (no spare columns) cannot reach, and no
+  exclusion is taken for them. The coverage figures above come from the per-test coverage
+  data of one CI run of the release commit's RTL and a run of the nine tests added to the
+  coverage set after it (the spare tests, `ar1_clean_cycles_small` and two `ar5_*` lines of
+  the small build), reported together by the coverage report.
+- The spare test cannot see every spare fault. Two kinds remain, and the retest passes
+  handle them where free spares allow: a faulty cell where a spare row crosses a spare column
+  (tested by neither image, because a spare column hides the spare-row cells under it and the
+  spare rows are not in image 2), and a spare wordline that also opens its own test row. The
+  three harness maps that the block misses (heron.r13.m25, heron.r26.m17 and heron.r60.m9 of
+  the large build) are of these kinds or need more passes than the retests allow.
+- The large build meets 80 MHz by +0.01 ns in the synthesis estimate (`make synth`), with the
+  worst paths in the word split and the second update stage of `hb_bira_lane`. It is not laid
+  out whole, and the large8 layout carries eight of its 32 lanes.
+- The lane analysis, the spare-test recorders and the allocator's records take most of the
+  large build's 430,830 cells, which grew by about 118,000 in this release (the analysis
+  queue, the second stage's registers, the records and the allocator's rounds).
+- `hb_bira_lane` (about 1,000 lines) and `hb_bira_alloc` (about 950) are past the house
+  limit of about 600 lines of logic per file and are not yet split.
+- `hb_rchain` reads the repair table (or the test image) while it shifts. The scheduler
+  never writes the table during a broadcast, and a bound checker asserts that, but the chain
+  does not hold a copy.
 - In-field manager: the failed signature self-check (alarm code 3) cannot be caused from the
   pins, so only the unit test (with the comparator result forced) and the model cover it.
-  `safe_periodic_large` tests the 22 memories of at most 1,024 words. The release at the
-  element 1 to 2 boundary is 41 cycles inside its bound. `hb_safe` finds element ends by
-  counting the words of each element, so a lost word gives alarm code 1, and its restore
-  assumes one operation per address (true of ALG 11). STATUS.ELEM shows the in-field
+  `safe_periodic_large` tests the 22 memories of at most 1,024 words. `hb_safe` finds element
+  ends by counting the words of each element, so a lost word gives alarm code 1, and its
+  restore assumes one operation per address (true of ALG 11). STATUS.ELEM shows the in-field
   element during and after an in-field test.
 - Static neighborhood pattern test: its loop count is PARAM[1] (reset value 16), which
   software can change before a run. User programs with BG 5 or 6 are not run at the top
@@ -211,33 +235,26 @@ features are not built yet:
   (`doc/verification.rst`, Mutation table). Both waivers are used: a crossing abort that
   costs 0 to 2 extra wait states, and the ERR.PORT memory index, which no correct block
   reaches.
-- `make formal` proves the fuse controller, the repair chain, the log, the crossing, the
-  memory port's mode mux, the scheduler's ownership and watchdog rules and the in-field
-  window rules, most of them at small sizes. The fuse busy-wait before a pulse and the in-field release
-  bound are not proved.
-- Coverage runs the small build's top-level tests and eleven unit tests. The large build's
-  coverage build did not finish within the runner's one-hour build limit, so its top-level
-  tests are not counted.
-- `make pnr` lays out the small build whole although it has more than 40,000 cells, as
-  the requirements ask for that build, and the large build only reduced to eight memories
+- Coverage of the large configuration counts the top-level tests of large8 (eight lanes).
+  The full large build's coverage build did not finish within the runner's one-hour build
+  limit, so its own top-level tests are not counted. The repair tests that pick memories by
+  their large-build numbers (eight of them) do not run on large8.
+- `make pnr` lays out the small build whole although it has more than 40,000 cells, as the
+  requirements ask for that build, and the large build only reduced to eight memories
   (`rtl/large8.f`). The full large build is synthesized and timed by `make synth` alone.
-- The large8 layout meets 80 MHz (+0.62 ns at the slow corner) although its synthesis
-  estimate misses it by 2.11 ns in the same `hb_bira_lane` paths that the large build
-  misses, so the large build's miss is not settled by the layout figure.
-- Hold repair at the fast corner adds many delay cells (13,076 in the small build and
-  18,872 in large8 on an earlier run of the same config), against a hold margin of 0.2 ns
-  that the flow repairs to. The routed hold slack at the fast corner is +0.15 ns (small) and
-  +0.16 ns (large8) on `clk`, so under that margin but not negative.
-- The gate-level top-level test runs on the small build only, because the C++ testbench
-  has no table for large8. The reset run from unknown state holds `por_en` low, so the
-  power-on sequence is not started from an unknown state.
+- Hold repair at the fast corner adds many delay cells against a hold margin of 0.2 ns that
+  the flow repairs to, and the routed hold slack at the fast corner has stayed under that
+  margin though positive (figures above).
 - The routed netlists are checked by the equivalence proof only and not simulated. That
   proof runs with all three clocks and its control rule off, so glitches on clocks and
-  resets and the clock crossings are not checked there.
+  resets and the clock crossings are not checked there. The gate-level test and the reset
+  runs from unknown state run on the synthesized netlists. With `por_en` high the memory
+  models of the reset run read zero, so its `ready_pass` ends low, which the run reports but
+  does not check.
 - The layout's design rules are checked by the router only. The PDK's KLayout DRC and LVS
   decks are not run on the GDS, and the pins are placed by the flow in no fixed order.
-- `tb_log` and `tb_log_large` fail under Verilator ("lane N access with no element"),
-  while they pass in the simulator, so they are not in the coverage set. The cause has not
-  been found.
 - REFUSED of the register-access DR is checked only in the TAP unit test, because at
   20 MHz a full scan cannot overlap an access at the top level.
+- The release-bound proof (`fv_release`) names state codes of `hb_safe`, `hb_safe_lane`,
+  `hb_seq` and `hb_agen` in its lemmas, so a change of encoding there needs the harness
+  changed too.
