@@ -192,10 +192,8 @@ limit. These targets are missed or weak and these checks are not done:
 - Coverage of the small build is at 90.2% of branches, just over its target. The branches it
   misses are mostly spare-column logic of `hb_bira_lane`, `hb_bira_word`, `hb_bira_spare` and
   `hb_bira_alloc`, which the small build's table (no spare columns) cannot reach, and no
-  exclusion is taken for them. The coverage figures above come from the per-test coverage
-  data of one CI run of the release commit's RTL and a run of the nine tests added to the
-  coverage set after it (the spare tests, `ar1_clean_cycles_small` and two `ar5_*` lines of
-  the small build), reported together by the coverage report.
+  exclusion is taken for them. The coverage figures above are those of `make coverage` in a
+  CI run of commit f42ed75, whose RTL is the same.
 - The spare test cannot see every spare fault. Two kinds remain, and the retest passes
   handle them where free spares allow: a faulty cell where a spare row crosses a spare column
   (tested by neither image, because a spare column hides the spare-row cells under it and the
