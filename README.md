@@ -182,12 +182,12 @@ tests under Verilator. The tools, their versions and the step each one runs are 
 
 ## Known issues
 
-Every test in `dv/testlist.txt` passes except `ar5_fail_cycles_large_8192` and
-`ar5_hammer_cycles_large_8192`, the two tests in `dv/known_issues.txt`, which run past the
-runner's 900-second limit on a loaded machine, because every run with analysis on the
-8,192-word memory now adds two spare-test passes. Their cases pass on the 1,024-word memory,
-and the 8,192-word figures of the results table are those the two tests printed before the
-limit. These targets are missed or weak and these checks are not done:
+`dv/known_issues.txt` is empty. The fault-case cycle tests on the 8,192-word memory of the
+large build ran past the runner's 900-second limit on a loaded machine, because every run
+with analysis adds two spare-test passes, so they were split into a bitline, a rows and a
+hammer line, with the hammer at 8 repeats. Those three lines have not been run in this form
+yet, and the 8,192-word figures of the results table are those the earlier lines printed
+before the limit. These targets are missed or weak and these checks are not done:
 
 - Coverage of the small build is at 90.2% of branches, just over its target. The branches it
   misses are mostly spare-column logic of `hb_bira_lane`, `hb_bira_word`, `hb_bira_spare` and
