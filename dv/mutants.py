@@ -52,7 +52,7 @@ class Mutant:
         if self.kind not in KINDS:
             raise ValueError(f"line {line_number}: kind must be control or data")
         self.line_number = line_number
-        self.old = self.new = self.waiver = self.equivalent = None
+        self.old = self.new = self.waiver = self.equivalent = self.returned = None
 
 
 def read_table(path):
@@ -62,7 +62,7 @@ def read_table(path):
             line = line.rstrip("\n")
             if not line.strip() or line.startswith("#"):
                 continue
-            field = re.match(r"^(old|new|waived|equivalent): (.*)$", line)
+            field = re.match(r"^(old|new|waived|equivalent|returned): (.*)$", line)
             if field:
                 key = {"waived": "waiver"}.get(field.group(1), field.group(1))
                 if not mutants or getattr(mutants[-1], key) is not None:
@@ -75,6 +75,8 @@ def read_table(path):
             raise ValueError(f"line {mutant.line_number}: {mutant.name} needs a different old and new")
         if mutant.waiver is not None and not mutant.waiver.strip():
             raise ValueError(f"line {mutant.line_number}: {mutant.name} is waived without a reason")
+        if mutant.returned is not None and not mutant.returned.strip():
+            raise ValueError(f"line {mutant.line_number}: {mutant.name} is returned without a reason")
         if mutant.waiver is not None and mutant.equivalent is not None:
             raise ValueError(f"line {mutant.line_number}: {mutant.name} is both waived and "
                              "claimed equivalent")
@@ -229,7 +231,10 @@ def unit_of(path):
 
 
 def check_shares(mutants):
-    """Every row belongs to a unit, and each unit has exactly its share of each kind."""
+    """Every row belongs to a unit, and each unit has exactly its share of each kind.
+
+    Returned rows count in no share, because they were not drawn with the others.
+    """
     problems = []
     counts = {unit: {kind: 0 for kind in KINDS} for unit, _, _, _ in SHARES}
     for mutant in mutants:
@@ -237,7 +242,8 @@ def check_shares(mutants):
         if unit is None:
             problems.append(f"{mutant.name}: {mutant.path} belongs to no unit")
             continue
-        counts[unit][mutant.kind] += 1
+        if mutant.returned is None:
+            counts[unit][mutant.kind] += 1
     for unit, control, data, _ in SHARES:
         if (counts[unit]["control"], counts[unit]["data"]) != (control, data):
             problems.append(f"{unit} has {counts[unit]['control']} control and "
@@ -247,7 +253,8 @@ def check_shares(mutants):
 
 def summary_table(results):
     """Per-unit and per-kind counts of the verdicts, as printed lines."""
-    columns = ("rows", "share", "killed", "equivalent", "waived", "survived", "error")
+    columns = ("rows", "share", "returned", "killed", "equivalent", "waived", "survived",
+               "error")
     lines = ["%-8s" % "unit" + "".join("%11s" % column for column in columns)]
     groups = [(unit, control + data, [r for r in results if unit_of(r[0].path) == unit])
               for unit, control, data, _ in SHARES]
@@ -261,8 +268,8 @@ def summary_table(results):
             continue
         if label == KINDS[0]:
             lines.append("")
-        values = [len(rows), share] + [sum(1 for r in rows if r[1] == verdict)
-                                       for verdict in columns[2:]]
+        values = [len(rows), share, sum(1 for r in rows if r[0].returned is not None)]
+        values += [sum(1 for r in rows if r[1] == verdict) for verdict in columns[3:]]
         lines.append("%-8s" % label + "".join("%11d" % value for value in values))
     return lines
 
@@ -381,7 +388,8 @@ def main():
     counts = {verdict: sum(1 for result in results if result[1] == verdict)
               for verdict in ("killed", "equivalent", "waived", "survived", "error")}
     print()
-    print(f"{len(results)} rows: {counts['killed']} killed, {counts['equivalent']} proved "
+    returned = sum(1 for result in results if result[0].returned is not None)
+    print(f"{len(results)} rows ({returned} returned): {counts['killed']} killed, {counts['equivalent']} proved "
           f"equivalent, {counts['waived']} waived, {counts['survived']} survived, "
           f"{counts['error']} errors ({time.time() - started:.0f} s on {options.jobs} workers)")
     failed = counts["survived"] + counts["error"] + len(problems)
