@@ -1001,12 +1001,14 @@ are not excluded, and so does everything the small configuration cannot reach.
 Mutation table
 --------------
 
-``make mutants`` checks that the tests catch real faults. ``dv/mutants.txt`` holds 30
-one-line faults of the RTL, shared among the units by size and split evenly between control
-logic (state, handshakes, flags, timers and counters of progress) and data logic (addresses,
-data, compares, fields and counts of results). A unit's size is the number of non-blank,
-non-comment lines of its files, without the generated ``hb_seq_rom.v``, and the shares of 30
-are taken by largest remainder:
+``make mutants`` checks that the tests catch real faults. ``dv/mutants.txt`` holds 32
+one-line faults of the RTL. Thirty of them are drawn rows, shared among the units by size and
+split evenly between control logic (state, handshakes, flags, timers and counters of
+progress) and data logic (addresses, data, compares, fields and counts of results). The
+other two are returned rows of an earlier table, described below, which count in no share. A
+unit's size is the number of non-blank, non-comment lines of its files, without the
+generated ``hb_seq_rom.v``, and the shares of the 30 drawn rows are taken by largest
+remainder:
 
 .. list-table::
    :header-rows: 1
@@ -1088,15 +1090,25 @@ are taken by largest remainder:
      -
 
 Every unit has passing tests and its full share in the table, so no unit's share is still to
-come. Five rows (m08, m09, m19, m26 and m32) come from an earlier draw and count against the
-shares of acc, fuse and cmp. The other 25 were drawn once with ``shuf`` from the assignment and
-condition lines of each unit, one unit at a time with the seed ``heron``, and the drawn lines
-were taken in order while their kind still had room. The header of the table gives the
-command, the files of each unit and every line that was skipped and why. Each row gives the
-file, the exact old text, which must occur once in the file, the new text and the test that
-must catch the fault. A unit's own testbench is the test wherever one reaches the line, and
-the rows of ``hb_top`` use the shortest top-level test that runs the line (``log_empty_small``
-and ``chain_readback_small``).
+come. The first table was drawn on commit 4812e1e with the seed ``tamarisk``, from a few
+units only, and was later redrawn by unit size on commit 241db62. Five rows of the first draw
+(m08, m09, m19, m26 and m32) were kept and count against the shares of acc, fuse and cmp. The
+other 25 drawn rows come from the redraw, which took them with ``shuf`` from the assignment
+and condition lines of each unit, one unit at a time with the seed ``heron``, in order while
+their kind still had room. The header of the table gives both commands, the files of each
+unit and every line that was skipped and why. One drawn row was rewritten since, because the
+line it drew has moved: m107 flips the same order choice in ``hb_addr_map.v``, which took over
+the stepping of ``hb_agen.v``. Each row gives the file, the exact old text, which must occur
+once in the file, the new text and the test that must catch the fault. A unit's own
+testbench is the test wherever one reaches the line, and the rows of ``hb_top`` use the
+shortest top-level test that runs the line (``log_empty_small`` and
+``chain_readback_small``).
+
+The redraw also dropped two rows of the first table, m12 and m62, which had survived their
+test and were only waived. Both are reset values of ``hb_fuse`` registers. They are back at
+the end of the table as returned rows, with their places and faults of the first draw, and
+each is now proved equivalent (see below). A returned row carries ``returned:`` and its
+origin. It is run and counted like any other row but belongs to no share.
 
 These are deliberate bugs. ``dv/mutants.py`` copies ``rtl``, ``dv`` and ``tools`` to
 ``build/mutants/<row>/``, applies the row there and runs the row's test in the copy with the
@@ -1109,8 +1121,9 @@ top-level test a FAIL verdict, which includes the cycle watchdog. A build error,
 the runner, a crash without a verdict and an old text that is missing or found twice are
 errors, never kills. A surviving row may name a job after ``equivalent:`` that proves the
 faulty copy equal to the clean one, and at most two rows may carry ``waived:`` with a reason.
-The run ends with the counts per unit and per kind, and ``make mutants`` fails on any other
-survivor, on any error and on a table whose rows do not match the shares above.
+The run ends with the counts per unit and per kind, returned rows included, and
+``make mutants`` fails on any other survivor, on any error and on a table whose drawn rows do
+not match the shares above.
 ``MUTANT_JOBS`` sets the number of workers and defaults to the number of cores.
 
 Faults in a reset value are proved with SymbiYosys miters, because eqy pairs the registers
@@ -1157,9 +1170,33 @@ structural check taken out, ``abc pdr`` finds a counterexample for each of these
 within five steps. The sequencer job takes about a minute and the lane job about four, most
 of it in building the model.
 
-A run of ``make mutants`` on eight workers took 417 seconds of wall time, with a load
-average of about 8 to 15 from other jobs on the machine's eight cores. The four builds of the
-small top level, the TAP miter and the lane miter take most of it. That run gave these counts:
+The two returned rows need a third kind of proof. ``fuse_readback_q`` is read only in
+``ST_APP_CHK``, and the one way into that state is ``ST_APP_CAP``, which loads the register
+from the fuse macro. ``fuse_word1_q`` is read only in ``ST_LOAD_CHECK``, whose one way in is
+``ST_LOAD_CAP1``, which loads it. An earlier miter of two whole ``hb_fuse`` copies that
+compared the outputs alone had timed out undecided, because equal outputs say nothing about
+the table and counters behind them. ``dv/equiv/fuse_readback_miter.sby`` and
+``dv/equiv/fuse_word1_miter.sby`` therefore compare more than the outputs. Both use
+``fv_fuse_pair.tcl``, which turns every flop of both copies except the faulty register into
+an output, builds a miter of the two copies over the same inputs and compares all of these
+outputs in every step after reset. The register itself is compared only while the state is
+the one that reads it, whose encoding the script takes from the clean source by name. With
+these lemmas the property is inductive. No step can make another flop differ, because the
+only state in which the register matters is one where it is equal, and entering that state
+loads it in both copies. Unlike the cut proofs, the copies share their inputs and nothing
+else, so the proof holds for a fault anywhere in the faulty copy. ``abc pdr`` proves each job in
+about 25 seconds. The lemmas are 1-inductive, and ``smtbmc`` with 1-induction also proved
+the word job, in 3 seconds.
+
+Both fuse jobs were seen to fail. Against a copy that loads ``fuse_word1_q`` with bit 0
+flipped, the word job finds a counterexample at step 6, and against a copy that loads
+``fuse_readback_q`` with bit 31 flipped, the read-back job finds one at step 47. The word job
+also rejects m12, whose register it compares in every step, at step 1.
+
+A run of ``make mutants`` on four workers (``MUTANT_JOBS=4``) took 709 seconds of wall time,
+with a load average of about 6 to 22 from other jobs on the machine's eight cores. The four
+builds of the small top level, the TAP miter and the lane miter take most of it. That run
+gave these counts, the two returned rows being data rows:
 
 .. list-table::
    :header-rows: 1
@@ -1179,16 +1216,16 @@ small top level, the TAP miter and the lane miter take most of it. That run gave
      - 0
      - 0
    * - data
-     - 15
+     - 17
      - 12
-     - 2
+     - 4
      - 1
      - 0
      - 0
    * - all
-     - 30
+     - 32
      - 24
-     - 4
+     - 6
      - 2
      - 0
      - 0
@@ -1224,6 +1261,14 @@ The equivalent and waived rows are these:
      - ``lane_bc_iter_s0`` resets to 1
      - the address and data generators take it only while an element runs, and every element
        starts with ``seq_bc_start``, which loads it (proved by ``lane_miter.sby``)
+   * - m12
+     - ``fuse_readback_q`` resets to 1
+     - it is read only in ``ST_APP_CHK``, and ``ST_APP_CAP`` loads it on the one way into that
+       state (proved by ``fuse_readback_miter.sby``)
+   * - m62
+     - ``fuse_word1_q`` resets to 1
+     - it is read only in ``ST_LOAD_CHECK``, and ``ST_LOAD_CAP1`` loads it on the one way into
+       that state (proved by ``fuse_word1_miter.sby``)
    * - m101
      - a crossing abort sends the APB slave back to ISSUE instead of REFUSE
      - waived: a crossing aborts only on a BIST reset, and the slave then also sees the BIST

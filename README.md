@@ -127,7 +127,7 @@ commits after it change tests, the coverage list and documents only.
 | repair broadcast, start to done | at most 2 sum(LEN)+16 cycles | 1,814 cycles (large, sum(LEN) 904), 134 (small, sum(LEN) 64) | `make test` (`tb_rchain*`) and `make formal` (`fv_rchain`) |
 | line and branch coverage, small build (top-level tests of the small build and unit tests of its tables) | 90% | 93.3% of lines (2,980 of 3,194), 90.2% of branches (1,084 of 1,202) | `make coverage` |
 | line and branch coverage, large configuration (top-level tests of large8 and unit tests of the large tables) | 90% | 99.6% of lines (3,196 of 3,210), 98.3% of branches (1,189 of 1,210) | `make coverage` |
-| mutation table, 30 one-line faults shared among the units by size | every fault killed or proved equivalent, at most two waived | 24 killed, 4 proved equivalent, 2 waived, 0 survived | `make mutants` |
+| mutation table, 32 one-line faults: 30 shared among the units by size and 2 returned from the first draw | every fault killed or proved equivalent, at most two waived | 24 killed, 6 proved equivalent, 2 waived, 0 survived, 0 errors | `make mutants` |
 | formal proofs | every task proved | all 17 tasks proved unbounded (the fuse controller with its wait before a pulse, the repair chain with its shift counts and cycle bound, the log, the crossing with steady, held and free resets, the scheduler, the in-field window and release bound, the port mode mux and the lane analysis) | `make formal` |
 | worst setup slack at 80 MHz, slow corner, small build | 0 or more | +2.19 ns, 68,313 cells (in the watchdog counter) | `make synth` |
 | worst setup slack at 80 MHz, slow corner, large build | 0 or more | +0.01 ns, 430,830 cells (in the word split of `hb_bira_lane`) | `make synth` |
@@ -226,10 +226,11 @@ before the limit. These targets are missed or weak and these checks are not done
   self-test), and the small build's column-mux-16 memory (8,192 words) is left to the large
   build's lines. Retention faults whose time falls between the predictions with and without
   a 64-cycle element gap are only checked to lie in that bracket.
-- The four equivalent rows of the mutation table are faults in reset values, which eqy
+- The six equivalent rows of the mutation table are faults in reset values, which eqy
   cannot take, so they are proved by SymbiYosys miters of the clean and faulty module. Two of
   them (in `hb_seq` and `hb_lane`) prove only the logic that the faulty register reaches
-  within a cycle, with a structural check that nothing else differs
+  within a cycle, with a structural check that nothing else differs, and the two `hb_fuse`
+  miters compare every other flop as well as the outputs, so that the proof is inductive
   (`doc/verification.rst`, Mutation table). Both waivers are used: a crossing abort that
   costs 0 to 2 extra wait states, and the ERR.PORT memory index, which no correct block
   reaches.
