@@ -26,5 +26,8 @@ rtl/bira/hb_bira_spare.v
 rtl/lane/hb_lane.v
 rtl/cmp/hb_log.v
 rtl/safe/hb_safe.v
+rtl/bira/hb_bira_cells.v
+rtl/bira/hb_bira_order.v
+rtl/bira/hb_bira_best.v
 rtl/bira/hb_bira_alloc.v
 rtl/hb_top.v

@@ -136,9 +136,6 @@ module hb_bira_alloc (
   localparam integer POS_ROWS_W = 2 * SR * BIT_W;
   localparam integer STATE_W = F_POS + POS_ROWS_W + 2 * SC * TW;
 
-  localparam [S-1:0] ROW_SPARES = (1 << SR) - 1;
-  localparam [S-1:0] COL_SPARES = ~ROW_SPARES;
-  localparam [NCELL-1:0] COL_SLOT_CELLS = ((1 << (2 * SC)) - 1) << (EV + 2 * SR);
   localparam integer ISSUE_GAP = S + 1;
   localparam [GAP_W-1:0] GAP_ISSUE = ISSUE_GAP[GAP_W-1:0];
   localparam [GAP_W-1:0] GAP_ROUNDS = ROUND_EXTRA[GAP_W-1:0];
@@ -147,9 +144,7 @@ module hb_bira_alloc (
   localparam [ROUND_W-1:0] ROUND_LAST = ROUND_FINAL[ROUND_W-1:0];
   localparam [ROUND_W-1:0] ROUND_ONE = 1;
   localparam [NM-1:0] MEM_ONE = 1;
-  localparam [NCELL-1:0] CELL_ONE = 1;
   localparam [S-1:0] SPARE_ONE = 1;
-  localparam [NORD-1:0] ORDER_ONE = 1;
 
   input wire clk;
   input wire rst_n;
@@ -188,17 +183,6 @@ module hb_bira_alloc (
     end
   endfunction
 
-  function [CELL_W-1:0] cell_index;
-    input [NCELL-1:0] onehot;
-    integer index;
-    begin
-      cell_index = {CELL_W{1'b0}};
-      for (index = 0; index < NCELL; index = index + 1) begin
-        if (onehot[index]) cell_index = cell_index | index[CELL_W-1:0];
-      end
-    end
-  endfunction
-
   function [1:0] spare_index;
     input [S-1:0] onehot;
     integer index;
@@ -206,23 +190,6 @@ module hb_bira_alloc (
       spare_index = 2'd0;
       for (index = 0; index < S; index = index + 1) begin
         if (onehot[index]) spare_index = spare_index | index[1:0];
-      end
-    end
-  endfunction
-
-  // Lowest or highest set bit, for candidates of one kind
-  function [S-1:0] first_spare;
-    input [S-1:0] candidate;
-    input descending;
-    integer index;
-    begin
-      first_spare = {S{1'b0}};
-      for (index = 0; index < S; index = index + 1) begin
-        if (descending) begin
-          if (candidate[index]) first_spare = SPARE_ONE << index;
-        end else if (candidate[S-1-index]) begin
-          first_spare = SPARE_ONE << (S - 1 - index);
-        end
       end
     end
   endfunction
@@ -408,159 +375,54 @@ module hb_bira_alloc (
   wire [S-1:0] more_s1 = state_s1[F_MORE+:S];
   wire [STATE_W-F_POS-1:0] pos_s1 = state_s1[STATE_W-1:F_POS];
 
-  // A lane never reports an online spare on a valid entry, and masking it here keeps any
-  // such spare from being written over a valid entry.
-  wire [S-1:0] online_s1 = new_valid_s1 & ~tab_valid_s1;
+  // Cells, fits and start cover
+  wire [S-1:0] online_s1;
+  wire [S-1:0] free_s1;
+  wire [S-1:0] has_rec_s1;
+  wire online_more_s1;
+  wire [SLOTS-1:0] slot_on_s1;
+  wire [SLOTS-1:0] slot_live_s1;
+  wire [NCELL*TW-1:0] row_value_s1;
+  wire [NCELL*TW-1:0] bit_value_s1;
+  wire [NCELL*NCELL-1:0] same_row_s1;
+  wire [NCELL*NCELL-1:0] same_bit_s1;
+  wire [NCELL*S-1:0] fit_s1;
+  wire [NCELL-1:0] block_s1;
+  wire [NCELL-1:0] cover_s1;
 
-  // Records count only where the spare test wrote them (TESTED)
-  reg [S-1:0] more_rec_s1;
-  reg [S-1:0] has_rec_s1;
-  reg [SLOTS-1:0] slot_on_s1;
+  hb_bira_cells #(
+      .SPARE_ROWS(SR),
+      .SPARE_COLS(SC),
+      .STORED(EV),
+      .BIT_W(BIT_W)
+  ) u_cells (
+      .cells_tab_valid(tab_valid_s1),
+      .cells_tab_target(tab_target_s1),
+      .cells_store_valid(cell_s1),
+      .cells_store_row(row_s1),
+      .cells_store_bit(bit_s1),
+      .cells_new_valid(new_valid_s1),
+      .cells_new_target(new_target_s1),
+      .cells_tested(tested_s1),
+      .cells_count(count_s1),
+      .cells_more(more_s1),
+      .cells_pos(pos_s1),
+      .cells_online(online_s1),
+      .cells_free(free_s1),
+      .cells_has_rec(has_rec_s1),
+      .cells_online_more(online_more_s1),
+      .cells_slot_on(slot_on_s1),
+      .cells_slot_live(slot_live_s1),
+      .cells_row(row_value_s1),
+      .cells_bit(bit_value_s1),
+      .cells_same_row(same_row_s1),
+      .cells_same_bit(same_bit_s1),
+      .cells_fit(fit_s1),
+      .cells_block(block_s1),
+      .cells_cover(cover_s1)
+  );
 
-  always @(*) begin : b_record_spare
-    integer record_spare;
-    more_rec_s1 = tested_s1 & more_s1;
-    has_rec_s1  = {S{1'b0}};
-    slot_on_s1  = {SLOTS{1'b0}};
-    for (record_spare = 0; record_spare < S; record_spare = record_spare + 1) begin
-      if (tested_s1[record_spare]) begin
-        slot_on_s1[2*record_spare]   = (count_s1[2*record_spare+:2] != 2'd0);
-        slot_on_s1[2*record_spare+1] = count_s1[2*record_spare+1];
-      end
-      has_rec_s1[record_spare] = slot_on_s1[2*record_spare];
-    end
-  end
-
-  wire [S-1:0] free_s1 = ~tab_valid_s1 & ~online_s1 & ~more_rec_s1;
-  wire online_more_s1 = ((online_s1 & more_rec_s1) != {S{1'b0}});
   assign rounds_s1 = (ROUNDS > 1) && ((free_s1 & has_rec_s1) != {S{1'b0}});
-
-  // Row and bit of every cell. A recorded bit of a spare row has no row of its own (its row
-  // is the target that the spare gets), and a recorded row of a spare column no bit.
-  reg [NCELL*TW-1:0] row_value_s1;
-  reg [NCELL*TW-1:0] bit_value_s1;
-  reg [NCELL-1:0] row_source;
-  reg [NCELL-1:0] bit_source;
-  reg [SLOTS-1:0] slot_live_s1;
-
-  always @(*) begin : b_value_cell
-    integer value_cell;
-    row_value_s1 = {NCELL * TW{1'b0}};
-    bit_value_s1 = {NCELL * TW{1'b0}};
-    row_source   = {NCELL{1'b0}};
-    bit_source   = {NCELL{1'b0}};
-    for (value_cell = 0; value_cell < NCELL; value_cell = value_cell + 1) begin
-      if (value_cell < EV) begin
-        row_value_s1[TW*value_cell+:TW] = row_s1[TW*value_cell+:TW];
-        bit_value_s1[TW*value_cell+:TW] = {{(TW - BIT_W) {1'b0}}, bit_s1[BIT_W*value_cell+:BIT_W]};
-        row_source[value_cell] = 1'b1;
-        bit_source[value_cell] = 1'b1;
-      end else if (value_cell < EV + 2 * SR) begin
-        bit_value_s1[TW*value_cell+:TW] = {
-          {(TW - BIT_W) {1'b0}}, pos_s1[BIT_W*(value_cell-EV)+:BIT_W]
-        };
-        bit_source[value_cell] = 1'b1;
-      end else begin
-        row_value_s1[TW*value_cell+:TW] = pos_s1[POS_ROWS_W+TW*(value_cell-EV-2*SR)+:TW];
-        row_source[value_cell] = 1'b1;
-      end
-    end
-    for (value_cell = 0; value_cell < SLOTS; value_cell = value_cell + 1) begin
-      slot_live_s1[value_cell] = slot_on_s1[value_cell] && online_s1[value_cell>>1];
-    end
-  end
-
-  reg [NCELL*NCELL-1:0] same_row_s1;
-  reg [NCELL*NCELL-1:0] same_bit_s1;
-  reg [NCELL*S-1:0] fit_s1;
-  reg [NCELL-1:0] block_s1;
-  reg [NCELL-1:0] cover_s1;
-  reg [TW-1:0] cell_target;
-  reg [S-1:0] old_hit;
-  reg [S-1:0] online_hit;
-  reg [S-1:0] fit;
-  reg row_online;
-  reg row_hides;
-  reg row_above;
-  reg col_online;
-  reg col_any;
-  always @(*) begin : b_relations
-    integer entry;
-    integer spare;
-    integer higher;
-    integer other;
-    same_row_s1 = {NCELL * NCELL{1'b0}};
-    same_bit_s1 = {NCELL * NCELL{1'b0}};
-    fit_s1 = {NCELL * S{1'b0}};
-    block_s1 = {NCELL{1'b0}};
-    cover_s1 = {NCELL{1'b0}};
-    cell_target = {TW{1'b0}};
-    old_hit = {S{1'b0}};
-    online_hit = {S{1'b0}};
-    fit = {S{1'b0}};
-    row_online = 1'b0;
-    row_hides = 1'b0;
-    row_above = 1'b0;
-    col_online = 1'b0;
-    col_any = 1'b0;
-    for (entry = 0; entry < NCELL; entry = entry + 1) begin
-      for (other = 0; other < NCELL; other = other + 1) begin
-        same_row_s1[NCELL*entry+other] = row_source[entry] && row_source[other] &&
-            (row_value_s1[TW*other+:TW] == row_value_s1[TW*entry+:TW]);
-        same_bit_s1[NCELL*entry+other] = bit_source[entry] && bit_source[other] &&
-            (bit_value_s1[TW*other+:TW] == bit_value_s1[TW*entry+:TW]);
-      end
-
-      // Spares aimed at the cell's row or bit
-      for (spare = 0; spare < S; spare = spare + 1) begin
-        if (spare < SR) cell_target = row_value_s1[TW*entry+:TW];
-        else cell_target = bit_value_s1[TW*entry+:TW];
-        old_hit[spare] = tab_valid_s1[spare] && (tab_target_s1[TW*spare+:TW] == cell_target);
-        online_hit[spare] = online_s1[spare] && (new_target_s1[TW*spare+:TW] == cell_target);
-      end
-
-      // A spare fits when it is free and no old spare of its kind at or above it holds the
-      // target
-      for (spare = 0; spare < S; spare = spare + 1) begin
-        fit[spare] = 1'b1;
-        for (higher = spare; higher < S; higher = higher + 1) begin
-          if ((higher < SR) == (spare < SR) && old_hit[higher]) fit[spare] = 1'b0;
-        end
-      end
-      fit_s1[S*entry+:S] = fit & free_s1 & ((row_source[entry] ? ROW_SPARES : {S{1'b0}}) |
-                                            (bit_source[entry] ? COL_SPARES : {S{1'b0}}));
-      if (COL_SLOT_CELLS[entry]) fit_s1[S*entry+:S] = fit_s1[S*entry+:S] & tested_s1;
-
-      row_online = ((online_hit & fit & ROW_SPARES) != {S{1'b0}});
-      col_online = ((online_hit & fit & COL_SPARES) != {S{1'b0}});
-      col_any = (((old_hit | online_hit) & COL_SPARES) != {S{1'b0}});
-
-      // Rows that moved the access of the cell's row since the spare test: a row free at the
-      // test (TESTED), online or valid from an earlier pass, above every row valid at the test
-      row_hides = ((online_hit & fit & ROW_SPARES & tested_s1) != {S{1'b0}});
-      for (spare = 0; spare < SR; spare = spare + 1) begin
-        row_above = old_hit[spare] && tested_s1[spare];
-        for (higher = spare + 1; higher < SR; higher = higher + 1) begin
-          if (old_hit[higher] && !tested_s1[higher]) row_above = 1'b0;
-        end
-        if (row_above) row_hides = 1'b1;
-      end
-
-      // A stored cell is covered as in the analysis rules. A recorded bit of a spare row is
-      // hidden by any column on it, and a recorded row of a spare column only by a tested row
-      // that wins on it. No row ever covers a recorded bit, so those count as blocked.
-      if (entry < EV) begin
-        block_s1[entry] = col_any;
-        cover_s1[entry] = cell_s1[entry] && (col_online || (row_online && !col_any));
-      end else if (entry < EV + 2 * SR) begin
-        block_s1[entry] = 1'b1;
-        cover_s1[entry] = col_any;
-      end else begin
-        block_s1[entry] = 1'b0;
-        cover_s1[entry] = row_hides;
-      end
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -600,7 +462,6 @@ module hb_bira_alloc (
   // because the next memory issues only after the last round.
   wire [S:0] step_all = {step_q, step_start};
   wire [S-1:0] step_on = step_all[S-1:0];
-  wire step_any = (step_on != {S{1'b0}});
   wire round_end = step_all[S];
   wire more_rounds = rounds_s2 && (round_q != ROUND_LAST);
   wire restart = take_q && more_rounds;
@@ -631,232 +492,62 @@ module hb_bira_alloc (
   generate
     for (order = 0; order < NORD; order = order + 1) begin : g_order
       localparam integer CODE = order_code(S, SC, order);
-      localparam [S-1:0] KINDS = CODE[S-1:0];
-
-      reg [NCELL-1:0] cover_q;
-      reg [SLOTS-1:0] slot_q;
-      reg [S-1:0] used_q;
-      reg bad_q;
-      reg [S*CELL_W-1:0] pick_q;
-
-      reg column;
-      reg [NCELL-1:0] open_cells;
-      reg [NCELL-1:0] first_open;
-      reg [CELL_W-1:0] first_cell;
-      reg [S-1:0] fit_first;
-      reg [NCELL-1:0] row_reach;
-      reg [NCELL-1:0] bit_reach;
-      reg [S-1:0] candidate;
-      reg [S-1:0] chosen;
-      reg [SLOTS-1:0] chosen_slots;
-      reg [NCELL-1:0] row_slots;
-      reg [NCELL-1:0] cover_next;
-      reg [SLOTS-1:0] slot_next;
-      reg [S-1:0] used_next;
-      reg bad_next;
-      reg [S*CELL_W-1:0] pick_next;
-      integer step;
-      integer open_cell;
-      integer spare_slot;
-
-      always @(*) begin
-        // Kind of this step in this ordering
-        column = 1'b0;
-        for (step = 0; step < S; step = step + 1) begin
-          if (step_on[step] && KINDS[S-1-step]) column = 1'b1;
-        end
-
-        // First open cell and what its row or bit reaches
-        open_cells = {slot_q, cell_s2} & ~cover_q;
-        for (open_cell = 0; open_cell < NCELL; open_cell = open_cell + 1) begin
-          first_open[open_cell] = open_cells[open_cell] &&
-              ((open_cells & ((CELL_ONE << open_cell) - CELL_ONE)) == {NCELL{1'b0}});
-        end
-        first_cell = cell_index(first_open);
-        fit_first  = {S{1'b0}};
-        row_reach  = {NCELL{1'b0}};
-        bit_reach  = {NCELL{1'b0}};
-        for (open_cell = 0; open_cell < NCELL; open_cell = open_cell + 1) begin
-          if (first_open[open_cell]) begin
-            fit_first = fit_first | fit_s2[S*open_cell+:S];
-            row_reach = row_reach | same_row_s2[NCELL*open_cell+:NCELL];
-            bit_reach = bit_reach | same_bit_s2[NCELL*open_cell+:NCELL];
-          end
-        end
-
-        // Next free spare of the kind that fits, in this round's order
-        candidate = fit_first & ~used_q & (column ? COL_SPARES : ROW_SPARES);
-        chosen = first_spare(candidate, column ? descend_cols : descend_rows);
-        for (spare_slot = 0; spare_slot < SLOTS; spare_slot = spare_slot + 1) begin
-          chosen_slots[spare_slot] = chosen[spare_slot>>1];
-        end
-
-        // A row without TESTED reaches the stored cells of its row but hides no recorded row
-        row_slots  = ((chosen & tested_s2) != {S{1'b0}}) ? {NCELL{1'b1}} : ~COL_SLOT_CELLS;
-
-        cover_next = cover_q;
-        slot_next  = slot_q;
-        used_next  = used_q;
-        bad_next   = bad_q;
-        pick_next  = pick_q;
-        // A row would not cover a cell whose bit has a valid or online column, nor a recorded
-        // bit, and a column not a recorded row. The ordering ends there rather than spend a
-        // spare on nothing.
-        if (!bad_q && open_cells != {NCELL{1'b0}}) begin
-          if (chosen == {S{1'b0}} || (!column && (first_open & block_s2) != {NCELL{1'b0}}) ||
-              (column && (first_open & COL_SLOT_CELLS) != {NCELL{1'b0}})) begin
-            bad_next = 1'b1;
-          end else begin
-            used_next = used_q | chosen;
-            slot_next = slot_q | (chosen_slots & slot_on_s2);
-            if (column) cover_next = cover_q | bit_reach;
-            else cover_next = cover_q | (row_reach & ~block_s2 & row_slots);
-            for (spare_slot = 0; spare_slot < S; spare_slot = spare_slot + 1) begin
-              if (chosen[spare_slot]) pick_next[CELL_W*spare_slot+:CELL_W] = first_cell;
-            end
-          end
-        end
-      end
-
-      always @(posedge clk) begin
-        if (valid_s1) begin
-          cover_q <= cover_s1;
-          slot_q  <= slot_live_s1;
-          used_q  <= {S{1'b0}};
-          bad_q   <= 1'b0;
-        end else if (restart) begin
-          cover_q <= cover_s2;
-          slot_q  <= slot_live_s2;
-          used_q  <= {S{1'b0}};
-          bad_q   <= 1'b0;
-        end else if (step_any) begin
-          cover_q <= cover_next;
-          slot_q  <= slot_next;
-          used_q  <= used_next;
-          bad_q   <= bad_next;
-          pick_q  <= pick_next;
-        end
-      end
-
-      assign order_ok[order] = !bad_q && (({slot_q, cell_s2} & ~cover_q) == {NCELL{1'b0}});
-      assign order_used[S*order+:S] = used_q;
-      assign order_pick[S*CELL_W*order+:S*CELL_W] = pick_q;
+      hb_bira_order #(
+          .SPARE_ROWS(SR),
+          .SPARE_COLS(SC),
+          .STORED(EV),
+          .CELL_W(CELL_W),
+          .KINDS(CODE)
+      ) u_order (
+          .clk(clk),
+          .order_load(valid_s1),
+          .order_restart(restart),
+          .order_step(step_on),
+          .order_descend_cols(descend_cols),
+          .order_descend_rows(descend_rows),
+          .order_load_cover(cover_s1),
+          .order_load_slots(slot_live_s1),
+          .order_restart_cover(cover_s2),
+          .order_restart_slots(slot_live_s2),
+          .order_cells(cell_s2),
+          .order_slot_on(slot_on_s2),
+          .order_tested(tested_s2),
+          .order_fit(fit_s2),
+          .order_same_row(same_row_s2),
+          .order_same_bit(same_bit_s2),
+          .order_block(block_s2),
+          .order_ok(order_ok[order]),
+          .order_used(order_used[S*order+:S]),
+          .order_pick(order_pick[S*CELL_W*order+:S*CELL_W])
+      );
     end
   endgenerate
 
-  // Covering ordering with the fewest spares, the first one of those on a tie. Spares left
-  // free are what a retest can still use when a new spare turns out faulty.
-  reg [COUNT_W-1:0] used_count[0:NORD-1];
-  reg [S:0] count_seen;
-  reg [S:0] count_least;
-  reg [NORD-1:0] fewest;
-  reg [COUNT_W-1:0] fewest_count;
+  // Best cover over the rounds
+  wire [S-1:0] search_used;
+  wire [S*CELL_W-1:0] search_pick;
+  wire search_found;
 
-  always @(*) begin : b_spare_count
-    integer count_spare;
-    integer count_order;
-    integer spare_count;
-    for (count_order = 0; count_order < NORD; count_order = count_order + 1) begin
-      used_count[count_order] = {COUNT_W{1'b0}};
-      for (count_spare = 0; count_spare < S; count_spare = count_spare + 1) begin
-        used_count[count_order] = used_count[count_order] +
-            {{(COUNT_W - 1) {1'b0}}, order_used[S*count_order+count_spare]};
-      end
-    end
-    count_seen = {(S + 1) {1'b0}};
-    for (spare_count = 0; spare_count <= S; spare_count = spare_count + 1) begin
-      for (count_order = 0; count_order < NORD; count_order = count_order + 1) begin
-        if (order_ok[count_order] && used_count[count_order] == spare_count[COUNT_W-1:0]) begin
-          count_seen[spare_count] = 1'b1;
-        end
-      end
-    end
-    count_least = count_seen & ~(count_seen -{{S{1'b0}}, 1'b1});
-    fewest = {NORD{1'b0}};
-    fewest_count = {COUNT_W{1'b0}};
-    for (spare_count = 0; spare_count <= S; spare_count = spare_count + 1) begin
-      if (count_least[spare_count]) fewest_count = fewest_count | spare_count[COUNT_W-1:0];
-      for (count_order = 0; count_order < NORD; count_order = count_order + 1) begin
-        if (count_least[spare_count] && order_ok[count_order] &&
-            used_count[count_order] == spare_count[COUNT_W-1:0]) begin
-          fewest[count_order] = 1'b1;
-        end
-      end
-    end
-  end
+  hb_bira_best #(
+      .SPARES (S),
+      .ORDERS (NORD),
+      .CELL_W (CELL_W),
+      .COUNT_W(COUNT_W)
+  ) u_best (
+      .clk(clk),
+      .rst_n(rst_n),
+      .best_clear(valid_s1),
+      .best_round_end(round_end),
+      .best_restart(restart),
+      .best_order_ok(order_ok),
+      .best_order_used(order_used),
+      .best_order_pick(order_pick),
+      .best_used(search_used),
+      .best_pick(search_pick),
+      .best_found(search_found)
+  );
 
-  wire [NORD-1:0] winner = fewest & ~(fewest - ORDER_ONE);
-  wire round_found = (order_ok != {NORD{1'b0}});
-
-  // Best cover of the earlier rounds. A later round replaces it only with fewer spares, so
-  // the first round, which takes every kind in ascending order, wins every tie.
-  reg best_found_q;
-  reg [COUNT_W-1:0] best_count_q;
-  reg [S-1:0] best_used_q;
-  reg [S*CELL_W-1:0] best_pick_q;
-  reg [NORD-1:0] beats_best;
-
-  always @(*) begin : b_beat_order
-    integer beat_order;
-    for (beat_order = 0; beat_order < NORD; beat_order = beat_order + 1) begin
-      beats_best[beat_order] = order_ok[beat_order] && (used_count[beat_order] < best_count_q);
-    end
-  end
-
-  wire round_better = round_found && (!best_found_q || (beats_best != {NORD{1'b0}}));
-
-  // Round result, registered at the end of the round
-  reg [NORD-1:0] winner_q;
-  reg found_q;
-  reg better_q;
-  reg [COUNT_W-1:0] count_q;
-
-  always @(posedge clk) begin
-    if (round_end) begin
-      winner_q <= winner;
-      found_q  <= round_found;
-      better_q <= round_better;
-      count_q  <= fewest_count;
-    end
-  end
-
-  reg [S-1:0] round_used;
-  reg [S*CELL_W-1:0] round_pick;
-
-  always @(*) begin : b_win_index
-    integer win_index;
-    round_used = {S{1'b0}};
-    round_pick = {S * CELL_W{1'b0}};
-    for (win_index = 0; win_index < NORD; win_index = win_index + 1) begin
-      if (winner_q[win_index]) begin
-        round_used = round_used | order_used[S*win_index+:S];
-        round_pick = round_pick | order_pick[S*CELL_W*win_index+:S*CELL_W];
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      best_found_q <= 1'b0;
-    end else if (valid_s1) begin
-      best_found_q <= 1'b0;
-    end else if (restart && better_q) begin
-      best_found_q <= 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (restart && better_q) begin
-      best_count_q <= count_q;
-      best_used_q  <= round_used;
-      best_pick_q  <= round_pick;
-    end
-  end
-
-  wire keep_best = best_found_q && !better_q;
-  wire [S-1:0] search_used = keep_best ? best_used_q : round_used;
-  wire [S*CELL_W-1:0] search_pick = keep_best ? best_pick_q : round_pick;
-  wire unrep_pick = unrep_s2 || !(found_q || best_found_q);
+  wire unrep_pick = unrep_s2 || !search_found;
 
   reg [S*TW-1:0] pick_target;
   reg [CELL_W-1:0] target_cell;

@@ -1,5 +1,8 @@
 +incdir+rtl/cfg/large
 +incdir+rtl/include
+rtl/bira/hb_bira_cells.v
+rtl/bira/hb_bira_order.v
+rtl/bira/hb_bira_best.v
 rtl/bira/hb_bira_alloc.v
 dv/sva/hb_bira_alloc_chk.sv
 dv/sva/hb_bira_alloc_bind.sv

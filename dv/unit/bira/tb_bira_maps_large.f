@@ -2,6 +2,9 @@
 +incdir+rtl/include
 rtl/bira/hb_bira_word.v
 rtl/bira/hb_bira_lane.v
+rtl/bira/hb_bira_cells.v
+rtl/bira/hb_bira_order.v
+rtl/bira/hb_bira_best.v
 rtl/bira/hb_bira_alloc.v
 dv/sva/hb_bira_lane_chk.sv
 dv/sva/hb_bira_lane_bind.sv
