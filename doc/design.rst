@@ -28,7 +28,7 @@ Units
      - ``hb_agen``, ``hb_dgen``, ``hb_port``, the lane part of ``hb_cmp``, the lane analysis ``hb_bira_lane`` and the spare-test recorder ``hb_bira_spare``
    * - ``hb_bira_alloc``
      - 1
-     - shared spare allocator
+     - shared spare allocator, with the compare stage ``hb_bira_cells``, one ``hb_bira_order`` per ordering and the cover choice ``hb_bira_best``
    * - ``hb_fuse``
      - 1
      - repair table, fuse load, fuse append, REPAIR window and FUSE_STATUS
@@ -1035,6 +1035,12 @@ a memory with one round:
    * - 6 + S on
      - write
      - one ``alloc_wr_p`` per cycle, in spare order
+
+The compare logic of cycle 2 is ``hb_bira_cells``, and its results are registered in
+``hb_bira_alloc``. Every ordering is an ``hb_bira_order`` in a generate loop, which holds that
+ordering's state and makes its step. ``hb_bira_best`` takes the covering ordering with the
+fewest spares at the round end and keeps the best cover over the rounds. The issue, the
+select, the stage registers, the round control and the writer stay in ``hb_bira_alloc``.
 
 A further round restarts in the cycle after its round end, from the start state kept in the
 compare stage, and the pick moves ``S + 2`` cycles later per round. The orderings load their
