@@ -171,6 +171,16 @@ the neighborhood record) and the sequencer stand-in that broadcasts an element a
 the barrier. ``tb_safe_lane`` uses the model with one row per word and no scramble, so its
 memory is indexed by the pin address.
 
+``tb_agen`` runs one address generator per memory of both builds against a stream of slots
+built from the address sequence rules. For the analysis hold each memory's checker drives
+``lane_bira_hold`` from a plan over that stream, with holds before the first read, in the
+middle of the element, at its last read, on consecutive reads, at hammer turns, on every
+read, and on random slots that include writes and the write half of an RWC. A hold that is up
+in one cycle must keep the next read out of the issue register in the following cycle and
+keep the tag from coming back. A hold anywhere else changes nothing, and every slot of the
+unheld stream must still issue once and in order. ``agen_hold`` must stay low throughout,
+because no session is logged.
+
 ``tb_sched`` drives the scheduler with behavioral models of the sequencer, the lanes, the
 memory owners, the fuse controller, the repair chain and the spare allocator. In a run with
 analysis each memory follows a script: it fails its first k passes, and the allocator finds

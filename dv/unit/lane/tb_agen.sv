@@ -5,6 +5,14 @@ package tb_agen_pkg;
   int failed = 0;
   int reported = 0;
   int issue_copies = 0;
+  int held_cycles = 0;
+  int held_elements = 0;
+
+  // Hold plans of the analysis hold
+  localparam int HOLD_NONE = 0;
+  localparam int HOLD_POINTS = 1;
+  localparam int HOLD_EVERY_READ = 2;
+  localparam int HOLD_RANDOM = 3;
 
   // Slot kinds of the expected issue stream
   localparam int SLOT_OP = 0;
@@ -55,6 +63,9 @@ module tb_agen_check #(
     input logic [15:0] hammer,
     input logic [15:0] iter,
     input logic [1:0] bound,
+    input logic [1:0] hold_plan,
+    input logic hold_start,
+    output logic hold,
     input logic valid_s1,
     input logic rd_s1,
     input logic wr_s1,
@@ -64,7 +75,8 @@ module tb_agen_check #(
     input logic [15:0] col_s1,
     input logic [AW-1:0] addr_s1,
     input logic busy,
-    input logic agen_tag
+    input logic agen_tag,
+    input logic agen_hold
 );
   import tb_agen_pkg::*;
 
@@ -79,6 +91,14 @@ module tb_agen_check #(
   int visits;
   bit full_sweep;
   logic element_tag;
+
+  // Analysis hold, planned per slot of the expected stream
+  int hold_left[$];
+  int turn_slots[$];
+  int element_held;
+  logic plan_hold = 1'b0;
+  logic hold_q = 1'b0;
+  assign hold = plan_hold || hold_start;
 
   function automatic int pin_address(int row, int col);
     int phys;
@@ -96,6 +116,7 @@ module tb_agen_check #(
     int t;
     int count;
     expected.delete();
+    turn_slots.delete();
     t = iter;
     if (amode == 0) begin
       for (int r = 0; r < ROWS; r++) rows_list.push_back(r);
@@ -129,6 +150,7 @@ module tb_agen_check #(
       int index;
       index = dir ? count - 1 - n : n;
       for (int h = 0; h < ((hammer == 0) ? 1 : hammer); h++) begin
+        if (h > 0) turn_slots.push_back(expected.size());
         for (int k = 0; k <= nops; k++) begin
           slot_t slot;
           logic [1:0] kind;
@@ -153,9 +175,56 @@ module tb_agen_check #(
     end
   endfunction
 
+  function automatic bit is_read(int index);
+    return index < expected.size() && expected[index].kind == SLOT_OP && expected[index].rd;
+  endfunction
+
+  // Cycles to hold before each slot. Holds on writes, gaps and the write half of an RWC must
+  // be ignored, so the random plan puts them on any slot.
+  function automatic void plan();
+    int reads[$];
+    hold_left.delete();
+    foreach (expected[i]) begin
+      hold_left.push_back(0);
+      if (is_read(i)) reads.push_back(i);
+    end
+    if (reads.size() == 0) return;
+    case (hold_plan)
+      HOLD_POINTS: begin
+        hold_left[reads[0]] = 3;
+        hold_left[reads[reads.size()/2]] = 2;
+        hold_left[reads[reads.size()-1]] = 4;
+        foreach (turn_slots[i]) hold_left[turn_slots[i]] = 2;
+        if (reads.size() > 3) begin
+          hold_left[reads[1]] = 1;
+          hold_left[reads[2]] = 1;
+        end
+      end
+      HOLD_EVERY_READ: foreach (reads[i]) hold_left[reads[i]] = 1;
+      HOLD_RANDOM:
+      foreach (hold_left[i]) hold_left[i] = ($urandom_range(3, 0) == 0) ? $urandom_range(3, 1) : 0;
+      default: ;
+    endcase
+  endfunction
+
   always @(posedge clk) begin
+    bit stall;
+    int next;
+    if (running && agen_hold !== 1'b0) begin
+      fail($sformatf("memory %0d: agen_hold without a logged session", LABEL));
+      running = 0;
+    end
     if (running) begin
-      if (position < expected.size() && !(abort_seen && expected[position].kind == SLOT_OP)) begin
+      if (hold_q && !abort_seen && is_read(position)) begin
+        // Held before a read: nothing issues, the position stays and the tag is not back
+        held_cycles++;
+        element_held++;
+        if (valid_s1 !== 1'b0 || agen_tag === element_tag) begin
+          fail($sformatf("memory %0d slot %0d of %0d issued or ended while held", LABEL, position,
+                         expected.size()));
+          running = 0;
+        end
+      end else if (position < expected.size() && !(abort_seen && expected[position].kind == SLOT_OP)) begin
         slot_t slot;
         bit issue;
         slot  = expected[position];
@@ -193,6 +262,7 @@ module tb_agen_check #(
           fail($sformatf("memory %0d visited %0d of %0d addresses", LABEL, visits, DEPTH));
         end else begin
           passed++;
+          if (element_held != 0) held_elements++;
         end
         running = 0;
       end
@@ -200,6 +270,8 @@ module tb_agen_check #(
     end
     if (start) begin
       build();
+      plan();
+      element_held = 0;
       position = 0;
       running = 1;
       element_bad = 0;
@@ -209,6 +281,14 @@ module tb_agen_check #(
       full_sweep = (amode == 0) && (nops == 0) && (hammer <= 1) && expected.size() != 0;
       foreach (visited[i]) visited[i] = 0;
     end
+
+    // Hold for the next decision. The one taken at this edge stalls when the hold it sees is
+    // up before a read and no abort cuts the element there.
+    stall = running && hold && is_read(position) && !abort_seen;
+    if (stall && hold_left[position] > 0) hold_left[position]--;
+    next = stall ? position : position + 1;
+    hold_q <= hold;
+    plan_hold <= running && next < expected.size() && hold_left[next] > 0;
   end
 endmodule
 
@@ -230,6 +310,8 @@ module tb_agen_build #(
     input logic [15:0] hammer,
     input logic [15:0] iter,
     input logic [1:0] bound,
+    input logic [1:0] hold_plan,
+    input logic hold_start,
     output logic all_done
 );
   generate
@@ -265,6 +347,8 @@ module tb_agen;
   logic [15:0] hammer = 1;
   logic [15:0] iter = 0;
   logic [1:0] bound = 0;
+  logic [1:0] hold_plan = HOLD_NONE;
+  logic hold_start = 0;
   logic large_done;
   logic small_done;
   int cycles = 0;
@@ -298,6 +382,8 @@ module tb_agen;
       .hammer(hammer),
       .iter(iter),
       .bound(bound),
+      .hold_plan(hold_plan),
+      .hold_start(hold_start),
       .all_done(large_done)
   );
 
@@ -318,6 +404,8 @@ module tb_agen;
       .hammer(hammer),
       .iter(iter),
       .bound(bound),
+      .hold_plan(hold_plan),
+      .hold_start(hold_start),
       .all_done(small_done)
   );
 
@@ -328,7 +416,8 @@ module tb_agen;
   // One element: start for a cycle, hold the fields, wait for every memory's tag
   task automatic run_element(input logic [23:0] e_ops, input int e_nops, input logic e_dir,
                              input logic e_order, input int e_amode, input int e_hammer,
-                             input int e_iter, input int e_bound, input int abort_after = -1);
+                             input int e_iter, input int e_bound, input int abort_after = -1,
+                             input int e_hold_plan = HOLD_NONE, input int hold_cycles = 0);
     @(negedge clk);
     tag = !tag;
     ops = e_ops;
@@ -339,14 +428,18 @@ module tb_agen;
     hammer = e_hammer[15:0];
     iter = e_iter[15:0];
     bound = e_bound[1:0];
+    hold_plan = e_hold_plan[1:0];
+    hold_start = hold_cycles > 0;
     start = 1;
     if (abort_after == 0) abort = 1;
     @(negedge clk);
     start = 0;
     for (int n = 1; !(large_done && small_done); n++) begin
       if (n == abort_after) abort = 1;
+      if (n == hold_cycles) hold_start = 0;
       @(negedge clk);
     end
+    hold_start = 0;
     repeat (3) @(negedge clk);
     abort = 0;
     elements++;
@@ -415,11 +508,35 @@ module tb_agen;
       run_element(random_ops, $urandom_range(1, 0), 1'($urandom()), 1'($urandom()), 0, 1, 0, 0);
     end
 
+    // Analysis holds before the first read, mid element, at the last read, back to back, at
+    // hammer turns, on every read and at random slots, with the stream of the same element
+    // unheld as the expectation
+    begin
+      logic [23:0] reads_first;
+      logic [23:0] read_pair;
+      reads_first = {12'd0, op(OPK_R, 1), op(OPK_RWC, 0), op(OPK_W, 1), op(OPK_R, 0)};
+      read_pair = {15'd0, op(OPK_R, 1), op(OPK_R, 0), op(OPK_W, 0)};
+      for (int p = HOLD_POINTS; p <= HOLD_RANDOM; p++)
+      for (int d = 0; d < 2; d++) begin
+        run_element(mixed, 3, d[0], 0, 1, 1, 5, 0, -1, p);
+        run_element(reads_first, 3, d[0], d[0], 2, 3, 40, 0, -1, p, 3);
+        run_element(read_pair, 2, d[0], 0, 1, 2, 63, 0, -1, p, 1);
+        run_element({21'd0, op(OPK_RWC, 1)}, 0, d[0], !d[0], 2, 4, 99, 0, -1, p, 2);
+        run_element({21'd0, op(OPK_W, 0)}, 0, d[0], 0, 1, 2, 3, 0, -1, p, 4);
+      end
+      run_element({21'd0, op(OPK_R, 0)}, 0, 0, 0, 0, 1, 0, 0, -1, HOLD_EVERY_READ, 2);
+      run_element(mixed, 3, 1, 0, 0, 1, 0, 0, -1, HOLD_RANDOM);
+      for (int offset = 1; offset < 8; offset++)
+      run_element(read_pair, 2, offset[0], 0, 1, 2, 7, 0, offset, HOLD_EVERY_READ, offset % 3);
+    end
+
     repeat (5) @(negedge clk);
     $display("tb_agen: %0d elements, %0d cycles", elements, cycles);
     $display("tb_agen: %0d issue-stage copies checked", issue_copies);
+    $display("tb_agen: %0d held cycles in %0d elements", held_cycles, held_elements);
     $display("tb_agen: %0d passed, %0d failed", passed, failed);
-    if (failed != 0 || passed == 0 || issue_copies == 0) $fatal(1, "tb_agen failed");
+    if (failed != 0 || passed == 0 || issue_copies == 0 || held_elements == 0)
+      $fatal(1, "tb_agen failed");
     $finish;
   end
 endmodule

@@ -24,6 +24,8 @@ for (genvar lane = 0; lane < HB_NMEM; lane++) begin : g_lane
   logic [AW-1:0] addr_s1;
   logic busy;
   logic agen_tag;
+  logic agen_hold;
+  logic hold;
   logic skip;
   logic load_s0;
   logic [RAW-1:0] row_s0;
@@ -77,7 +79,7 @@ for (genvar lane = 0; lane < HB_NMEM; lane++) begin : g_lane
       .lane_credit_ret_s0(1'b0),
       .lane_credit_clean(1'b0),
       .lane_credit_drop(1'b0),
-      .lane_bira_hold(1'b0),
+      .lane_bira_hold(hold),
       .agen_valid_s1(valid_s1),
       .agen_rd_s1(rd_s1),
       .agen_wr_s1(wr_s1),
@@ -92,7 +94,7 @@ for (genvar lane = 0; lane < HB_NMEM; lane++) begin : g_lane
       .agen_inv_s0(inv_s0),
       .agen_busy(busy),
       .agen_tag(agen_tag),
-      .agen_hold()
+      .agen_hold(agen_hold)
   );
 
   tb_agen_check #(
@@ -120,6 +122,9 @@ for (genvar lane = 0; lane < HB_NMEM; lane++) begin : g_lane
       .hammer(hammer),
       .iter(iter),
       .bound(bound),
+      .hold_plan(hold_plan),
+      .hold_start(hold_start),
+      .hold(hold),
       .valid_s1(valid_s1),
       .rd_s1(rd_s1),
       .wr_s1(wr_s1),
@@ -129,7 +134,8 @@ for (genvar lane = 0; lane < HB_NMEM; lane++) begin : g_lane
       .col_s1(16'(col_s1)),
       .addr_s1(addr_s1),
       .busy(busy),
-      .agen_tag(agen_tag)
+      .agen_tag(agen_tag),
+      .agen_hold(agen_hold)
   );
 
   assign lane_done[lane] = (agen_tag == tag) && !busy && !start;
