@@ -2548,8 +2548,9 @@ Spare test
 ~~~~~~~~~~
 
 The spare tests replay each memory of a session in the same way as the repair tests, with
-the spare test in front. From the memory's table entries the testbench computes the test
-targets and both images, and the memory's repair register must take exactly those values,
+the spare test in front. The images come from the memory's table entries through the model's
+``hb_spare_test``, as in the repair and cycle tests, and the memory's repair register must
+take exactly those values,
 then its table entries again, before pass 1. Each image's pass is run on a copy of the
 memory, and its fails give the expected records by the rules of the specification, which
 ``SPARE[i][s]`` must show for every memory. Every cover that the block broadcasts must keep

@@ -255,6 +255,15 @@ void hb_apply_spares(const hb_spare_set& entries, int spare_rows, hb_mem_model& 
   }
 }
 
+bool hb_same_entries(const hb_spare_set& a, const hb_spare_set& b) {
+  if (a.size() != b.size()) return false;
+  for (size_t s = 0; s < a.size(); ++s) {
+    if (a[s].valid != b[s].valid || a[s].fused != b[s].fused) return false;
+    if (a[s].valid && a[s].target != b[s].target) return false;
+  }
+  return true;
+}
+
 std::string hb_spare_text(const hb_spare_set& entries, int spare_rows) {
   std::string text;
   for (int s = 0; s < static_cast<int>(entries.size()); ++s) {

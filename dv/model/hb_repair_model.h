@@ -119,6 +119,10 @@ using hb_spare_set = std::vector<hb_repair_entry>;
 
 void hb_apply_spares(const hb_spare_set& entries, int spare_rows, hb_mem_model& memory);
 
+// Entries as the REPAIR window compares them: valid and fused must match on every spare, the
+// target only where the entry is valid
+bool hb_same_entries(const hb_spare_set& a, const hb_spare_set& b);
+
 // Analysis and allocation
 
 struct hb_fail_cell {

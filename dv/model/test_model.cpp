@@ -2072,6 +2072,18 @@ static void test_spare_test() {
   hb_spare_test only_rows(cfg, 2, 2, rows_only);
   check(only_rows.has_image(1) && !only_rows.has_image(2), "no image 2 without a free spare column");
 
+  // Entry compare of the REPAIR window
+  hb_spare_set stale = rows_only;
+  stale[0].target = 7;
+  hb_spare_set refused = rows_only;
+  refused[3].fused = false;
+  hb_spare_set marked = rows_only;
+  marked[1].fused = true;
+  check(hb_same_entries(rows_only, stale) && !hb_same_entries(rows_only, refused) &&
+            !hb_same_entries(rows_only, marked) && !hb_same_entries(rows_only, full) &&
+            !hb_same_entries(rows_only, hb_spare_set(3)),
+        "entry compare: targets of invalid entries ignored, fused and valid always compared");
+
   // Recording: order first seen, each position once, capacity the other kind's count
   hb_spare_test record(cfg, 2, 2, rows_only);
   hb_word bits;

@@ -59,43 +59,6 @@ entries entries_of(hb_tb_env& env, int mem, uint64_t bits) {
   return list;
 }
 
-bool same_entries(const entries& a, const entries& b) {
-  for (size_t s = 0; s < a.size(); s++) {
-    if (a[s].valid != b[s].valid || a[s].fused != b[s].fused) return false;
-    if (a[s].valid && a[s].target != b[s].target) return false;
-  }
-  return true;
-}
-
-// Test image of one spare kind: the table entries plus every free spare of that kind,
-// valid on the lowest targets that no valid entry of the kind takes
-entries test_image(hb_tb_env& env, const entries& table, bool rows) {
-  entries image = table;
-  int first = rows ? 0 : env.build.spare_rows;
-  int last = rows ? env.build.spare_rows : spare_count(env);
-  int target = 0;
-  for (int s = first; s < last; s++) {
-    if (table[s].valid) continue;
-    for (;; target++) {
-      bool taken = false;
-      for (int k = first; k < last; k++)
-        if (table[k].valid && table[k].target == target) taken = true;
-      if (!taken) break;
-    }
-    image[s].valid = true;
-    image[s].target = target++;
-  }
-  return image;
-}
-
-bool has_free(hb_tb_env& env, const entries& table, bool rows) {
-  int first = rows ? 0 : env.build.spare_rows;
-  int last = rows ? env.build.spare_rows : spare_count(env);
-  for (int s = first; s < last; s++)
-    if (!table[s].valid) return true;
-  return false;
-}
-
 std::vector<entries> read_table(hb_tb_env& env) {
   std::vector<entries> table(env.nmem, entries(spare_count(env)));
   for (int i = 0; i < env.nmem; i++)
@@ -446,10 +409,10 @@ class cycle_bench {
     // Spare-test images and the table broadcast that ends the spare test
     int tests = 0;
     if (run_cfg.bira_en) {
+      hb_spare_test spare_test(env.mems[mem], env.build.spare_rows, env.build.spare_cols, current);
       for (int kind = 0; kind < 2; kind++) {
-        bool rows = kind == 0;
-        if (!has_free(env, current, rows)) continue;
-        uint64_t image = bits_of(env, mem, test_image(env, current, rows));
+        if (!spare_test.has_image(kind + 1)) continue;
+        uint64_t image = bits_of(env, mem, spare_test.image(kind + 1));
         if (!env.check(position < history.size() && history[position] == image,
                        "%s: mem %d image %d should be 0x%llx", label, mem, kind + 1,
                        static_cast<unsigned long long>(image)))
@@ -575,7 +538,7 @@ class cycle_bench {
     expected_table[mem] = current;
     std::vector<entries> seen = read_table(env);
     for (int i = 0; i < env.nmem; i++) {
-      env.check(same_entries(seen[i], expected_table[i]), "%s: REPAIR of mem %d reads %s, %s expected",
+      env.check(hb_same_entries(seen[i], expected_table[i]), "%s: REPAIR of mem %d reads %s, %s expected",
                 label, i, hb_spare_text(seen[i], env.build.spare_rows).c_str(),
                 hb_spare_text(expected_table[i], env.build.spare_rows).c_str());
       uint64_t held = env.srams[i]->mem.repair_bits();

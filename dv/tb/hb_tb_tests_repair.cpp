@@ -104,13 +104,9 @@ int check_table(hb_tb_env& env, const table& expected, const char* label) {
   int before = env.errors;
   table seen = read_table(env);
   for (int i = 0; i < env.nmem; i++) {
-    bool same = true;
-    for (int s = 0; s < spare_count(env); s++) {
-      const entry& a = seen[i][s];
-      const entry& b = expected[i][s];
-      if (a.valid != b.valid || a.fused != b.fused || (b.valid && a.target != b.target)) same = false;
+    bool same = hb_same_entries(seen[i], expected[i]);
+    for (const entry& a : seen[i])
       if (!a.valid && (a.target || a.fused)) same = false;
-    }
     env.check(same, "%s: mem %d REPAIR reads %s, expected %s", label, i,
               describe(env, seen[i]).c_str(), describe(env, expected[i]).c_str());
     uint64_t bits = env.srams[i]->mem.repair_bits();

@@ -46,14 +46,6 @@ entries entries_of(hb_tb_env& env, int mem, uint64_t bits) {
   return list;
 }
 
-bool same_entries(const entries& a, const entries& b) {
-  for (size_t s = 0; s < a.size(); s++) {
-    if (a[s].valid != b[s].valid || a[s].fused != b[s].fused) return false;
-    if (a[s].valid && a[s].target != b[s].target) return false;
-  }
-  return true;
-}
-
 std::string text_of(hb_tb_env& env, const entries& list) {
   return hb_spare_text(list, env.build.spare_rows);
 }
@@ -260,36 +252,6 @@ std::vector<hb_fail_cell> fail_cells(hb_tb_env& env, int mem, const hb_mem_resul
   return cells;
 }
 
-// Test targets: free spares of one kind, ascending, on the lowest targets that no valid
-// entry of that kind uses
-entries test_image(hb_tb_env& env, const entries& start, bool rows) {
-  entries image = start;
-  int first = rows ? 0 : env.build.spare_rows;
-  int last = rows ? env.build.spare_rows : spare_count(env);
-  int target = 0;
-  for (int s = first; s < last; s++) {
-    if (start[s].valid) continue;
-    for (;; target++) {
-      bool used = false;
-      for (int other = first; other < last; other++)
-        if (start[other].valid && start[other].target == target) used = true;
-      if (!used) break;
-    }
-    image[s].valid = true;
-    image[s].target = target++;
-    image[s].fused = false;
-  }
-  return image;
-}
-
-bool has_free(hb_tb_env& env, const entries& start, bool rows) {
-  int first = rows ? 0 : env.build.spare_rows;
-  int last = rows ? env.build.spare_rows : spare_count(env);
-  for (int s = first; s < last; s++)
-    if (!start[s].valid) return true;
-  return false;
-}
-
 class session_replay {
  public:
   session_replay(hb_tb_env& env_ref, int alg_value) : env(env_ref), alg(alg_value) {}
@@ -309,10 +271,11 @@ class session_replay {
 
     // Spare test
     if (analysis) {
+      hb_spare_test spare_test(env.mems[mem], env.build.spare_rows, env.build.spare_cols, start);
       for (int kind = 0; kind < 2; kind++) {
         bool rows = kind == 0;
-        if (!has_free(env, start, rows)) continue;
-        entries image = test_image(env, start, rows);
+        if (!spare_test.has_image(kind + 1)) continue;
+        entries image = spare_test.image(kind + 1);
         uint64_t image_bits = bits_of(env, mem, image);
         if (!env.check(position < history.size() && history[position] == image_bits,
                        "%s: mem %d image %d should be %s (0x%llx), the memory got %s", label, mem,
@@ -446,7 +409,7 @@ int check_table(hb_tb_env& env, const table& expected, const char* label) {
   int before = env.errors;
   table seen = read_table(env);
   for (int i = 0; i < env.nmem; i++) {
-    env.check(same_entries(seen[i], expected[i]), "%s: REPAIR of mem %d reads %s, %s expected", label,
+    env.check(hb_same_entries(seen[i], expected[i]), "%s: REPAIR of mem %d reads %s, %s expected", label,
               i, text_of(env, seen[i]).c_str(), text_of(env, expected[i]).c_str());
     uint64_t held = env.srams[i]->mem.repair_bits();
     uint64_t want = bits_of(env, i, expected[i]);
@@ -649,9 +612,10 @@ int directed_mem(hb_tb_env& env) { return env.build.spare_cols ? 14 : 2; }
 
 // Waits until a memory of the session gets its n-th test image, as the test targets make it
 bool wait_image(hb_tb_env& env, int mem, const entries& start, size_t mark, int n, uint64_t limit) {
+  hb_spare_test spare_test(env.mems[mem], env.build.spare_rows, env.build.spare_cols, start);
   std::vector<uint64_t> images;
-  for (int kind = 0; kind < 2; kind++)
-    if (has_free(env, start, kind == 0)) images.push_back(bits_of(env, mem, test_image(env, start, kind == 0)));
+  for (int image = 1; image <= 2; image++)
+    if (spare_test.has_image(image)) images.push_back(bits_of(env, mem, spare_test.image(image)));
   if (!env.check(n <= static_cast<int>(images.size()), "mem %d has no image %d", mem, n)) return false;
   uint64_t want = images[n - 1];
   size_t seen = mark;
