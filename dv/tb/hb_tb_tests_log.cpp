@@ -1330,6 +1330,7 @@ HB_TB_TEST(log_empty) {
   uint32_t mask = 0;
   for (int i = 0; i < env.nmem; i++)
     if (env.mems[i].group == 0 && env.mems[i].depth <= 512) mask |= 1u << i;
+  if (!env.check(mask != 0, "no memory of at most 512 words in group 0")) return;
   march_and_compare(env, march_cfg(env, 1, mask), false, false, "run before the empty one");
 
   int first = static_cast<int>(env.plusarg_int("first_variant", 0));

@@ -1110,6 +1110,7 @@ HB_TB_TEST(safe_grant_timeout) {
   env.watchdog_cycles = 3000000;
   if (!env.power_up(false)) return;
   std::vector<int> pool = small_memories(env, 256);
+  if (!env.check(pool.size() >= 2, "%zu memories of at most 256 words, two needed", pool.size())) return;
   std::shuffle(pool.begin(), pool.end(), env.rng);
   int stubborn = pool[0];
   int willing = pool[1];
@@ -1251,6 +1252,7 @@ HB_TB_TEST(safe_resets) {
   env.watchdog_cycles = 3000000;
   if (!env.power_up(false)) return;
   std::vector<int> pool = small_memories(env, 1024);
+  if (!env.check(!pool.empty(), "no memory of at most 1,024 words")) return;
   safe_watch watch(env, 0);
   for (const char* domain : {"APB", "TAP", "BIST"}) {
     int mem = pool[env.rng() % pool.size()];
