@@ -19,7 +19,7 @@ Units
      - TAP, APB slave, clock crossings, TAP and APB arbiter, register file
    * - ``hb_sched``
      - 1
-     - engine arbiter, run control, sessions under the power budget, power-on sequence, repair sequencing, window requests, watchdog
+     - engine arbiter, aborts, watchdog and error pulses, with the run state machine ``hb_sched_run`` (run control, power-on sequence, sessions, repair sequencing, window requests) and the session packer ``hb_sched_pack``
    * - ``hb_seq``
      - 1
      - program store and parameter table, built-in ROM, element fetch and check, loops, pauses, broadcast, barrier

@@ -18,7 +18,7 @@ bind hb_sched hb_sched_chk u_hb_sched_chk (
     .sched_done(sched_done),
     .sched_owner(sched_owner),
     .sched_ready(sched_ready),
-    .sched_session(session_q),
+    .sched_session(sched_session),
     .sched_fuse_load_p(sched_fuse_load_p),
     .sched_chain_start_p(sched_chain_start_p),
     .sched_alloc_start_p(sched_alloc_start_p),

@@ -1,6 +1,7 @@
 +incdir+rtl/cfg/large
 +incdir+rtl/include
 rtl/sched/hb_sched_pack.v
+rtl/sched/hb_sched_run.v
 rtl/sched/hb_sched.v
 dv/sva/hb_sched_chk.sv
 dv/sva/hb_sched_bind.sv
