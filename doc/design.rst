@@ -22,7 +22,7 @@ Units
      - engine arbiter, aborts, watchdog and error pulses, with the run state machine ``hb_sched_run`` (run control, power-on sequence, sessions, repair sequencing, window requests) and the session packer ``hb_sched_pack``
    * - ``hb_seq``
      - 1
-     - program store and parameter table, built-in ROM, element fetch and check, loops, pauses, broadcast, barrier
+     - program store and parameter table, built-in ROM, element fetch and check, loops, pauses, broadcast, with the session bounds and the barrier and idle trees in ``hb_seq_lanes``
    * - ``hb_lane``
      - per memory
      - ``hb_agen``, ``hb_dgen``, ``hb_port``, the lane part of ``hb_cmp``, the lane analysis ``hb_bira_lane`` and the spare-test recorder ``hb_bira_spare``

@@ -11,6 +11,7 @@ rtl/sched/hb_sched_pack.v
 rtl/sched/hb_sched_run.v
 rtl/sched/hb_sched.v
 rtl/seq/hb_seq_rom.v
+rtl/seq/hb_seq_lanes.v
 rtl/seq/hb_seq.v
 rtl/lane/hb_addr_map.v
 rtl/lane/hb_addr_scramble.v

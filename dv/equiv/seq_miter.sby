@@ -14,7 +14,7 @@ mode prove
 abc pdr
 
 [script]
-read_verilog -I {gold}/rtl/include -I {gold}/rtl/cfg/small {gold}/rtl/seq/hb_seq.v {gold}/rtl/seq/hb_seq_rom.v {gold}/rtl/lib/hb_ram_flop.v
+read_verilog -I {gold}/rtl/include -I {gold}/rtl/cfg/small {gold}/rtl/seq/hb_seq.v {gold}/rtl/seq/hb_seq_lanes.v {gold}/rtl/seq/hb_seq_rom.v {gold}/rtl/lib/hb_ram_flop.v
 rename hb_seq hb_seq_gold
 read_verilog -I {gate}/rtl/include -I {gate}/rtl/cfg/small {gate}/rtl/seq/hb_seq.v
 rename hb_seq hb_seq_gate

@@ -12,13 +12,14 @@ depth 12
 smtbmc yices
 
 [script]
-read_slang -I . hb_ram_stub.v hb_seq_rom.v hb_seq.v hb_agen.v hb_dgen.v hb_port.v hb_cmp_lane.v hb_safe_lane.v hb_addr_map.v hb_addr_scramble.v hb_bira_word.v hb_bira_lane.v hb_bira_spare.v hb_lane.v hb_safe.v fv_release.sv --top fv_release
+read_slang -I . hb_ram_stub.v hb_seq_rom.v hb_seq_lanes.v hb_seq.v hb_agen.v hb_dgen.v hb_port.v hb_cmp_lane.v hb_safe_lane.v hb_addr_map.v hb_addr_scramble.v hb_bira_word.v hb_bira_lane.v hb_bira_spare.v hb_lane.v hb_safe.v fv_release.sv --top fv_release
 prep -top fv_release
 techmap t:$shiftx
 setundef -undriven -anyseq
 
 [files]
 ../../../rtl/safe/hb_safe.v
+../../../rtl/seq/hb_seq_lanes.v
 ../../../rtl/seq/hb_seq.v
 ../../../rtl/seq/hb_seq_rom.v
 ../../../rtl/lane/hb_lane.v
