@@ -256,6 +256,7 @@ module hb_sched_run (
   reg spare_quit_q;
   reg [HB_NMEM-1:0] spare_rows_q;
   reg [HB_NMEM-1:0] spare_cols_q;
+
   wire run_por;
   wire run_safe;
   wire claim_ok;
