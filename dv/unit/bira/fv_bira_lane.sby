@@ -11,11 +11,14 @@ mode prove
 abc pdr
 
 [script]
-read_slang -I . hb_bira_word.v hb_bira_lane.v fv_bira_lane.sv --top fv_bira_lane
+read_slang -I . hb_bira_word.v hb_bira_lane_queue.v hb_bira_lane_pick.v hb_bira_lane_step.v hb_bira_lane.v fv_bira_lane.sv --top fv_bira_lane
 prep -top fv_bira_lane
 
 [files]
 ../../../rtl/bira/hb_bira_word.v
+../../../rtl/bira/hb_bira_lane_queue.v
+../../../rtl/bira/hb_bira_lane_pick.v
+../../../rtl/bira/hb_bira_lane_step.v
 ../../../rtl/bira/hb_bira_lane.v
 ../../../rtl/include/hb_defs.vh
 fv_bira_lane.sv

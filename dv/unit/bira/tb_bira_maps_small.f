@@ -1,6 +1,9 @@
 +incdir+rtl/cfg/small
 +incdir+rtl/include
 rtl/bira/hb_bira_word.v
+rtl/bira/hb_bira_lane_queue.v
+rtl/bira/hb_bira_lane_pick.v
+rtl/bira/hb_bira_lane_step.v
 rtl/bira/hb_bira_lane.v
 rtl/bira/hb_bira_alloc.v
 dv/sva/hb_bira_lane_chk.sv

@@ -9,6 +9,9 @@ rtl/lane/hb_port.v
 rtl/lane/hb_cmp_lane.v
 rtl/lane/hb_safe_lane.v
 rtl/bira/hb_bira_word.v
+rtl/bira/hb_bira_lane_queue.v
+rtl/bira/hb_bira_lane_pick.v
+rtl/bira/hb_bira_lane_step.v
 rtl/bira/hb_bira_lane.v
 rtl/bira/hb_bira_spare.v
 rtl/lane/hb_lane.v
