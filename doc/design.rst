@@ -607,6 +607,12 @@ through a word split, a filter, a queue and a two-stage update step. The filter 
 re-check drop the words that change nothing, so the step is only ever busy for the few words
 that do, and the lane holds a read only when the queue could fill up.
 
+The unit is split into four files. ``hb_bira_lane`` holds the analysis state (the new spares
+and the fail store) and drives the outputs. The word split, the filter, the queue and the
+credits are in ``hb_bira_lane_queue``, and both stages of the update step are in
+``hb_bira_lane_step``. The step instantiates ``hb_bira_lane_pick``, which makes the row picks
+of stage 1 and the column picks of stage 2 with one pick function.
+
 .. list-table::
    :header-rows: 1
 

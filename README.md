@@ -206,8 +206,8 @@ before the limit. These targets are missed or weak and these checks are not done
 - The lane analysis, the spare-test recorders and the allocator's records take most of the
   large build's 430,830 cells, which grew by about 118,000 in this release (the analysis
   queue, the second stage's registers, the records and the allocator's rounds).
-- `hb_bira_lane` (about 1,000 lines) and `hb_bira_alloc` (about 950) are past the house
-  limit of about 600 lines of logic per file and are not yet split.
+- `hb_bira_alloc` (about 950 lines) is past the house limit of about 600 lines of logic per
+  file and is not yet split.
 - `hb_rchain` reads the repair table (or the test image) while it shifts. The scheduler
   never writes the table during a broadcast, and a bound checker asserts that, but the chain
   does not hold a copy.
