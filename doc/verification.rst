@@ -2216,7 +2216,8 @@ and the table is empty, and then starts March C- on every memory with ``BIRA_EN`
      - failure (the model missed a repair)
 
 Every memory is also a failure when its REPAIR entries differ from the repair register that
-its memory model received through the chain, when a spare that once held a target is
+its memory model received through the chain (compared by the model's ``hb_same_entries``
+with the fused flags dropped, because the register holds none), when a spare that once held a target is
 changed or dropped by a later broadcast, when MEM_FAIL differs from the model, or when a
 failing memory is neither repaired nor unrepairable. The spare test is checked on its own.
 Before the run the model runs it on a copy of each memory with its current contents, and
@@ -2597,7 +2598,7 @@ the spare test in front. The images come from the memory's table entries through
 ``hb_spare_test``, as in the repair and cycle tests, and the memory's repair register must
 take exactly those values,
 then its table entries again, before pass 1. Each image's pass is run on a copy of the
-memory, and its fails give the expected records by the rules of the specification, which
+memory, and its fails go to the recorder of the same ``hb_spare_test``, whose records
 ``SPARE[i][s]`` must show for every memory. Every cover that the block broadcasts must keep
 the old entries, cover the pass's fail cells and hide each recorded position of a new
 spare. The model's complete search under these rules (``hb_each_cover``) decides whether a

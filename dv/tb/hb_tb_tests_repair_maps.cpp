@@ -45,13 +45,15 @@ hb_spare_set register_entries(const hb_tb_sram& sram, int spare_rows, int spare_
   return entries;
 }
 
-bool same_mapping(const hb_spare_set& a, const hb_spare_set& b) {
-  if (a.size() != b.size()) return false;
-  for (size_t s = 0; s < a.size(); s++) {
-    if (a[s].valid != b[s].valid) return false;
-    if (a[s].valid && a[s].target != b[s].target) return false;
-  }
-  return true;
+// The repair register of a memory holds no fused flag. We drop the flag on both sides and
+// leave the rest of the compare to the model.
+hb_spare_set without_fused(hb_spare_set entries) {
+  for (hb_repair_entry& entry : entries) entry.fused = false;
+  return entries;
+}
+
+bool same_mapping(const hb_spare_set& left, const hb_spare_set& right) {
+  return hb_same_entries(without_fused(left), without_fused(right));
 }
 
 // Every repair register update of every memory. Once a spare holds a target it must keep

@@ -60,56 +60,14 @@ table read_table(hb_tb_env& env) {
 
 // Spare-test records, as SPARE[i][s] shows them
 
-struct record {
-  bool tested = false;
-  int count = 0;
-  int pos[2] = {0, 0};
-  bool more = false;
-
-  uint32_t reg() const {
-    return static_cast<uint32_t>(pos[0]) | (tested ? 1u << 13 : 0) |
-           static_cast<uint32_t>(pos[1]) << 16 | static_cast<uint32_t>(count) << 29 |
-           (more ? 1u << 31 : 0);
-  }
-
-  void note(int position, int capacity) {
-    for (int n = 0; n < count; n++)
-      if (pos[n] == position) return;
-    if (count < capacity)
-      pos[count++] = position;
-    else
-      more = true;
-  }
-};
-
-using records = std::vector<record>;
+using records = hb_spare_records;
 
 std::string record_text(hb_tb_env& env, const records& list) {
-  std::string text;
-  for (int s = 0; s < static_cast<int>(list.size()); s++) {
-    const record& r = list[s];
-    char part[80];
-    std::snprintf(part, sizeof part, "%s%d:%s", is_row(env, s) ? "R" : "C",
-                  is_row(env, s) ? s : s - env.build.spare_rows, r.tested ? "" : "untested");
-    text += (s ? " " : "") + std::string(part);
-    if (!r.tested) continue;
-    for (int n = 0; n < r.count; n++) text += (n ? "," : "") + std::to_string(r.pos[n]);
-    if (!r.count) text += "clean";
-    if (r.more) text += "+more";
-  }
-  return text;
-}
-
-// The spare rules are the model's, fed with the records as SPARE[i][s] shows them
-
-hb_spare_records model_records(const records& list) {
-  hb_spare_records converted;
-  for (const record& r : list) converted.push_back(hb_spare_record::from_reg(r.reg()));
-  return converted;
+  return hb_record_text(list, env.build.spare_rows);
 }
 
 bool allowed(hb_tb_env& env, const entries& list, const std::vector<bool>& fresh, const records& recs) {
-  return hb_cover_allowed(list, fresh, env.build.spare_rows, model_records(recs));
+  return hb_cover_allowed(list, fresh, env.build.spare_rows, recs);
 }
 
 std::vector<bool> new_spares(const entries& before, const entries& after) {
@@ -130,7 +88,7 @@ bool cover_exists(hb_tb_env& env, const entries& current, const std::vector<hb_f
                   const records& recs) {
   entries trial = current;
   std::vector<bool> fresh(current.size(), false);
-  return hb_each_cover(trial, fresh, env.build.spare_rows, cells, model_records(recs), -1,
+  return hb_each_cover(trial, fresh, env.build.spare_rows, cells, recs, -1,
                        [](const hb_spare_set&, const std::vector<bool>&) { return true; });
 }
 
@@ -262,7 +220,7 @@ class session_replay {
                  size_t mark, bool analysis, bool repair_en, const char* label) {
     outcome out;
     out.final_entries = start;
-    out.recs.assign(spare_count(env), record());
+    out.recs.assign(spare_count(env), hb_spare_record());
     const std::vector<uint64_t>& history = env.srams[mem]->update_values;
     hb_mem_model copy = start_contents;
     uint64_t table_bits = bits_of(env, mem, start);
@@ -273,7 +231,6 @@ class session_replay {
     if (analysis) {
       hb_spare_test spare_test(env.mems[mem], env.build.spare_rows, env.build.spare_cols, start);
       for (int kind = 0; kind < 2; kind++) {
-        bool rows = kind == 0;
         if (!spare_test.has_image(kind + 1)) continue;
         entries image = spare_test.image(kind + 1);
         uint64_t image_bits = bits_of(env, mem, image);
@@ -288,28 +245,9 @@ class session_replay {
         position++;
         out.test_passes++;
         hb_mem_result result = run_model(env, mem, copy, image_bits, alg);
-        int capacity = rows ? env.build.spare_cols : env.build.spare_rows;
-        int first = rows ? 0 : env.build.spare_rows;
-        int last = rows ? env.build.spare_rows : spare_count(env);
-        for (int s = first; s < last; s++)
-          if (!start[s].valid) out.recs[s].tested = true;
-        for (const hb_fail& fail : result.fails) {
-          int row = static_cast<int>(fail.addr >> env.mems[mem].caw);
-          for (int s = first; s < last; s++) {
-            if (start[s].valid) continue;
-            if (rows && row == image[s].target) {
-              for (int b = 0; b < env.mems[mem].width; b++) {
-                if (!fail.bits.bit(b)) continue;
-                bool column = false;
-                for (int j = env.build.spare_rows; j < spare_count(env); j++)
-                  if (start[j].valid && start[j].target == b) column = true;
-                if (!column) out.recs[s].note(b, capacity);
-              }
-            }
-            if (!rows && fail.bits.bit(image[s].target)) out.recs[s].note(row, capacity);
-          }
-        }
+        for (const hb_fail& fail : result.fails) spare_test.fail(kind + 1, fail.addr, fail.bits);
       }
+      out.recs = spare_test.records();
       if (out.test_passes) {
         if (!env.check(position < history.size() && history[position] == table_bits,
                        "%s: mem %d should get its table entries %s back after the spare test",
