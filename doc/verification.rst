@@ -156,6 +156,12 @@ counts.
      - March C- on one or two memories of a group, then a second START as soon as DONE rises while the owner keeps its old grant up for 1 to 40 cycles: the second request rises only after that grant has fallen, no test access reaches the memory before two cycles after a fresh grant, and the second run's results equal the model's
    * - ``repair_maps``
      - seeded fault maps on every memory at once through analysis, allocation, retest and the chain, the repair target, and the fuses end to end (see Repair target)
+   * - ``cover_nested_loops``
+     - a user program with an inner loop inside an outer loop bounded by each memory's rows, the inner count fixed at USTART 0 and bounded by the word backgrounds at USTART 40, on the four smallest memories with one stuck cell, results against the model
+   * - ``cover_pause_abort``
+     - CMD.ABORT while a retention pause counts: no read of the paused element, ABORTED well before the pause would end, ``MEM_DONE`` clear, then the whole program again against the model
+   * - ``cover_early_aborts``
+     - CMD.ABORT while the window waits for a held-back grant, and while image 1 of a session with analysis is shifting: no test access, the table back in the memory before its request falls, then a March C- against the model
 
 Unit testbenches in SystemVerilog cover the access unit (``tb_tap``, ``tb_apb``), the
 scheduler (``tb_sched``), the sequencer (``tb_seq``), the lane (``tb_agen``, ``tb_port``,
