@@ -156,6 +156,12 @@ counts.
      - March C- on one or two memories of a group, then a second START as soon as DONE rises while the owner keeps its old grant up for 1 to 40 cycles: the second request rises only after that grant has fallen, no test access reaches the memory before two cycles after a fresh grant, and the second run's results equal the model's
    * - ``repair_maps``
      - seeded fault maps on every memory at once through analysis, allocation, retest and the chain, the repair target, and the fuses end to end (see Repair target)
+   * - ``cover_nested_loops``
+     - a user program with an inner loop inside an outer loop bounded by each memory's rows, the inner count fixed at USTART 0 and bounded by the word backgrounds at USTART 40, on the four smallest memories with one stuck cell, results against the model
+   * - ``cover_pause_abort``
+     - CMD.ABORT while a retention pause counts: no read of the paused element, ABORTED well before the pause would end, ``MEM_DONE`` clear, then the whole program again against the model
+   * - ``cover_early_aborts``
+     - CMD.ABORT while the window waits for a held-back grant, and while image 1 of a session with analysis is shifting: no test access, the table back in the memory before its request falls, then a March C- against the model
 
 Unit testbenches in SystemVerilog cover the access unit (``tb_tap``, ``tb_apb``), the
 scheduler (``tb_sched``), the sequencer (``tb_seq``), the lane (``tb_agen``, ``tb_port``,
@@ -2216,7 +2222,8 @@ and the table is empty, and then starts March C- on every memory with ``BIRA_EN`
      - failure (the model missed a repair)
 
 Every memory is also a failure when its REPAIR entries differ from the repair register that
-its memory model received through the chain, when a spare that once held a target is
+its memory model received through the chain (compared by the model's ``hb_same_entries``
+with the fused flags dropped, because the register holds none), when a spare that once held a target is
 changed or dropped by a later broadcast, when MEM_FAIL differs from the model, or when a
 failing memory is neither repaired nor unrepairable. The spare test is checked on its own.
 Before the run the model runs it on a copy of each memory with its current contents, and
@@ -2597,7 +2604,7 @@ the spare test in front. The images come from the memory's table entries through
 ``hb_spare_test``, as in the repair and cycle tests, and the memory's repair register must
 take exactly those values,
 then its table entries again, before pass 1. Each image's pass is run on a copy of the
-memory, and its fails give the expected records by the rules of the specification, which
+memory, and its fails go to the recorder of the same ``hb_spare_test``, whose records
 ``SPARE[i][s]`` must show for every memory. Every cover that the block broadcasts must keep
 the old entries, cover the pass's fail cells and hide each recorded position of a new
 spare. The model's complete search under these rules (``hb_each_cover``) decides whether a
