@@ -21,7 +21,7 @@ WAIVER_LIMIT = 2
 # Shares of the table by unit: control rows, data rows and the unit's files
 SHARES = (
     ("acc", 3, 3, ("rtl/acc/*.v",)),
-    ("seq", 1, 1, ("rtl/seq/hb_seq.v",)),
+    ("seq", 1, 1, ("rtl/seq/hb_seq.v", "rtl/seq/hb_seq_lanes.v")),
     ("agen", 0, 1, ("rtl/lane/hb_agen.v", "rtl/lane/hb_addr_map.v",
                     "rtl/lane/hb_addr_scramble.v")),
     ("dgen", 0, 0, ("rtl/lane/hb_dgen.v",)),
