@@ -2190,17 +2190,23 @@ entry is old. Old entries must stay as they are, and the results are judged as a
 against the allocator given those entries.
 
 ``+runs=N`` sets the number of runs, and ``+shards`` and ``+shard`` split them across
-testlist lines as in ``fault_campaign``. Map names are the seed, the run and the memory
+testlist lines as in ``fault_campaign``. ``+groups=MASK`` splits one run by groups. Every
+memory still gets its map, but only the memories of the named groups get their faults and
+are started and judged. The others must end the run with no result bit, no table entry, no
+spare record and no image. Map names are the seed, the run and the memory
 (``quarry.r3.m17``), so a printed miss can be rerun alone. ``+fuse_busy_min`` and
 ``+fuse_busy_max`` narrow the fuse macro's programming time (16 to 40 cycles by default,
 within the specified 16 to 200) to keep appends short.
 
 A top-level run is slow, and the spare test doubles the cycles of a large-build run (about
-790,000), which then takes about four minutes. The large build therefore runs one run per
-line, in four lines of seed ``tarn`` (128 maps), without the initial power-on, the fuses and
-the second run (``+por=0 +fuses=0 +rerun=0``). Two small-build shards with everything on
-cover 8 maps each in under half a minute. The 2,000 maps of the requirement would take
-several hours this way, so they run on the analysis harness below. The lines run with::
+790,000), which then takes about four minutes. The large build therefore runs each of the
+four runs of seed ``tarn`` (128 maps) in two lines, groups 0 and 1 (``_g01``) and groups 2
+and 3 (``_g23``), without the initial power-on, the fuses and the second run
+(``+por=0 +fuses=0 +rerun=0``). Sessions run one group at a time anyway, so the two lines
+of a run test the same sessions on the same maps as the whole run. Two small-build shards
+with everything on cover 8 maps each in under half a minute. The 2,000 maps of the
+requirement would take several hours this way, so they run on the analysis harness below.
+The lines run with::
 
    make test TEST_ARGS="-k repair_maps"
 
@@ -2485,7 +2491,7 @@ The fault cases are placed on physical cells once the table has been broadcast:
      - program
      - faults
    * - ``hammer``
-     - wordline disturb with ``PARAM[2]`` reads a word (32, or 24 on 8,192 words)
+     - wordline disturb with ``PARAM[2]`` reads a word (32, on 8,192 words 24 in the small build and 8 in the large build)
      - one cell stuck at 1, so each hammered read of its word fails
    * - ``bitline``
      - March C-
@@ -2496,6 +2502,13 @@ The fault cases are placed on physical cells once the table has been broadcast:
    * - ``every``
      - March C-
      - bits 0 and 1 of every word stuck at 0 and 1
+
+``+faults`` picks the cases and ``+modes`` the runs with analysis (``bira``,
+``bira+repair``, or both by default). Each case starts with its own run without ``BIRA_EN``,
+so a line of one mode repeats that run. On the large build's 8,192-word memory every case
+and mode has a line of its own (``ar5_hammer_cycles_large_8192_bira``,
+``ar5_hammer_cycles_large_8192_repair`` and so on), because one case with both modes
+comes close to the runner's time-out on a loaded machine.
 
 The repair results of every run with ``BIRA_EN`` are replayed on the model as in the repair
 tests, and with ``REPAIR_EN`` the March C- cases are also judged by the model's exhaustive

@@ -740,7 +740,12 @@ HB_TB_TEST(ar5_fail_cycles) {
   int mem = static_cast<int>(env.plusarg_int("mem", 0));
   uint32_t hammer = static_cast<uint32_t>(env.plusarg_int("hammer", 32));
   std::string wanted = "," + env.plusarg("faults", "hammer,bitline,rows,every") + ",";
+  std::string modes = "," + env.plusarg("modes", "bira,bira+repair") + ",";
+  bool run_mode[2] = {modes.find(",bira,") != std::string::npos,
+                      modes.find(",bira+repair,") != std::string::npos};
   if (!env.check(mem >= 0 && mem < env.nmem, "+mem=%d is not a memory of this build", mem)) return;
+  if (!env.check(run_mode[0] || run_mode[1], "+modes=%s names no mode", env.plusarg("modes", "").c_str()))
+    return;
   uint64_t bound = changing_words(env);
   run_probe probe(env);
   cycle_bench bench(env, probe, mem, hammer);
@@ -775,6 +780,7 @@ HB_TB_TEST(ar5_fail_cycles) {
                 predicted.count, static_cast<unsigned long long>(bench.accesses_per_pass(fault.alg)));
 
     for (int repair = 0; repair < 2; repair++) {
+      if (!run_mode[repair]) continue;
       if (!bench.bring_up(label)) return;
       const char* mode = repair ? "bira+repair" : "bira";
       std::snprintf(label, sizeof label, "mem %d %s, %s", mem, fault.name, mode);

@@ -159,6 +159,7 @@ class repair_maps {
   void run(int index, bool power_on, bool through_fuses);
 
   bool rerun = true;
+  uint32_t groups = 0xFFFFFFFFu;
 
   hb_tb_env& env;
   hb_ref_model model;
@@ -174,7 +175,7 @@ class repair_maps {
   bool wait_fuse_idle(uint64_t max_cycles);
   std::vector<hb_spare_set> read_table();
   void check_spare_test(const std::vector<hb_spare_records>& records, const std::vector<hb_spare_set>& old,
-                        const std::vector<hb_fault_map>& maps, const char* label);
+                        const std::vector<hb_fault_map>& maps, const char* label, uint32_t members);
   void check_spare_rules(const hb_spare_records& records, const hb_spare_set& old, const hb_spare_set& table,
                          const hb_fault_map& map, const char* label);
   void fuse_round_trip(const std::vector<hb_spare_set>& table, const std::vector<hb_fault_map>& maps);
@@ -203,14 +204,15 @@ std::vector<hb_spare_set> repair_maps::read_table() {
 // with free spares of that kind
 void repair_maps::check_spare_test(const std::vector<hb_spare_records>& records,
                                    const std::vector<hb_spare_set>& old, const std::vector<hb_fault_map>& maps,
-                                   const char* label) {
+                                   const char* label, uint32_t members) {
   for (int i = 0; i < env.nmem; i++) {
+    bool member = members >> i & 1;
     hb_spare_records seen;
     for (int s = 0; s < spares; s++)
       seen.push_back(hb_spare_record::from_reg(env.apb->read(spare_window + 16 * i + 4 * s)));
     bool any = false;
     for (const hb_spare_record& record : records[i]) any = any || !record.clean();
-    sum.recorded_maps += any;
+    sum.recorded_maps += member && any;
     if (seen != records[i]) {
       sum.record_mismatches++;
       env.error("map %s %s: SPARE shows %s, the model's spare test gives %s", maps[i].name.c_str(), label,
@@ -218,7 +220,7 @@ void repair_maps::check_spare_test(const std::vector<hb_spare_records>& records,
     }
     hb_spare_test test(env.mems[i], spare_rows, spare_cols, old[i]);
     for (int k = 1; k <= 2; k++) {
-      int expected = test.has_image(k) ? 1 : 0;
+      int expected = member && test.has_image(k) ? 1 : 0;
       env.check(chain.images[k - 1][i] == expected, "map %s %s: image %d reached the memory %d times, %d expected",
                 maps[i].name.c_str(), label, k, chain.images[k - 1][i], expected);
     }
@@ -257,10 +259,14 @@ void repair_maps::run(int index, bool power_on, bool through_fuses) {
   // A new die: blank fuses, fresh faults
   clear_faults(env);
   std::fill(env.fuse->array.begin(), env.fuse->array.end(), 0);
+  uint32_t run_groups = groups & hb_reg::mem_mask(env.build.ngrp);
+  uint32_t members = 0;
   std::vector<hb_fault_map> maps;
   for (int i = 0; i < env.nmem; i++) {
     std::string name = env.seed_name + ".r" + std::to_string(index) + ".m" + std::to_string(i);
     maps.push_back(hb_repair_map(env.mems[i], spare_rows, spare_cols, name));
+    if (!(run_groups >> env.mems[i].group & 1)) continue;
+    members |= 1u << i;
     for (const hb_fault& fault : maps.back().faults) env.srams[i]->mem.inject(fault);
   }
 
@@ -285,9 +291,13 @@ void repair_maps::run(int index, bool power_on, bool through_fuses) {
     records.push_back(allocators[i]->spare_test(env.srams[i]->mem, hb_spare_set(spares), true));
     verdicts.push_back(allocators[i]->solve(env.srams[i]->mem, hb_spare_set(spares), records.back()));
   }
+
+  // START clears every record, and only the session's memories get new ones
+  for (int i = 0; i < env.nmem; i++)
+    if (!(members >> i & 1)) records[i] = hb_spare_records(spares);
   chain.start_run();
 
-  hb_run_cfg run_cfg = march_cfg(env, hb_reg::mem_mask(env.build.ngrp), hb_reg::mem_mask(env.nmem));
+  hb_run_cfg run_cfg = march_cfg(env, run_groups, members);
   run_cfg.bira_en = true;
   run_cfg.repair_en = true;
   if (!start_run(env, run_cfg, false)) {
@@ -304,10 +314,10 @@ void repair_maps::run(int index, bool power_on, bool through_fuses) {
   uint32_t mem_unrep = env.apb->read(hb_reg::mem_unrep);
   uint32_t mem_repaired = env.apb->read(hb_reg::mem_repaired);
   std::vector<hb_spare_set> table = read_table();
-  uint32_t all = hb_reg::mem_mask(env.nmem);
-  check_spare_test(records, std::vector<hb_spare_set>(env.nmem, hb_spare_set(spares)), maps, "first run");
+  check_spare_test(records, std::vector<hb_spare_set>(env.nmem, hb_spare_set(spares)), maps, "first run",
+                   members);
 
-  env.check(mem_done == all, "run %d: MEM_DONE 0x%08x, every memory expected", index, mem_done);
+  env.check(mem_done == members, "run %d: MEM_DONE 0x%08x, 0x%08x expected", index, mem_done, members);
   env.check(!(err & ~err_unrep), "run %d: ERR 0x%03x, only UNREP may be set", index, err);
   env.check(!!(err & err_unrep) == (mem_unrep != 0), "run %d: ERR.UNREP %d with MEM_UNREP 0x%08x",
             index, !!(err & err_unrep), mem_unrep);
@@ -327,6 +337,16 @@ void repair_maps::run(int index, bool power_on, bool through_fuses) {
     hb_spare_set held = register_entries(*env.srams[i], spare_rows, spare_cols);
     std::string reported = hb_spare_text(table[i], spare_rows);
     int before = env.errors;
+
+    // A memory outside the run keeps its blank entries and reports nothing
+    if (!(members >> i & 1)) {
+      env.check(!fail && !unrep && !repaired && same_mapping(table[i], hb_spare_set(spares)) &&
+                    same_mapping(held, hb_spare_set(spares)),
+                "mem %d outside the run: MEM_FAIL %d MEM_UNREP %d MEM_REPAIRED %d, REPAIR shows %s, "
+                "repair register %s", i, fail, unrep, repaired, reported.c_str(),
+                hb_spare_text(held, spare_rows).c_str());
+      continue;
+    }
     sum.maps++;
     check_spare_rules(records[i], hb_spare_set(spares), table[i], map, "first run");
 
@@ -393,7 +413,7 @@ void repair_maps::run(int index, bool power_on, bool through_fuses) {
   sum.repairable += repairable;
   sum.hits += hits;
   env.info("run %d: %d maps, %d failing, %d repairable, %d repaired, %d reported unrepairable",
-           index, env.nmem, failing, repairable, __builtin_popcount(mem_repaired),
+           index, __builtin_popcount(members), failing, repairable, __builtin_popcount(mem_repaired),
            __builtin_popcount(mem_unrep));
 
   if (through_fuses && all_good && env.errors == errors_before) fuse_round_trip(table, maps);
@@ -514,7 +534,7 @@ void repair_maps::run_with_old_entries(const std::vector<hb_spare_set>& old,
   uint32_t mem_unrep = env.apb->read(hb_reg::mem_unrep);
   uint32_t mem_repaired = env.apb->read(hb_reg::mem_repaired);
   std::vector<hb_spare_set> table = read_table();
-  check_spare_test(records, old, maps, "second run");
+  check_spare_test(records, old, maps, "second run", hb_reg::mem_mask(env.nmem));
   env.check(!(err & ~err_unrep) && !!(err & err_unrep) == (mem_unrep != 0),
             "second run: ERR 0x%03x with MEM_UNREP 0x%08x", err, mem_unrep);
 
@@ -571,6 +591,7 @@ HB_TB_TEST(repair_maps) {
 
   repair_maps test(env);
   test.rerun = env.plusarg_int("rerun", 1) != 0;
+  test.groups = static_cast<uint32_t>(env.plusarg_int("groups", test.groups));
   for (int run = shard; run < runs; run += shards) test.run(run, power_on, through_fuses);
 
   const totals& sum = test.sum;
