@@ -7,14 +7,24 @@
 hb_tb_master::hb_tb_master(hb_tb_env& env_ref, int memory)
     : env(env_ref), index(memory), cfg(env_ref.mems[memory]) {
   width_mask_ = hb_word::ones(cfg.width);
+  shadow_.resize(cfg.depth);
   for (int k = 0; k < 8; k++) hot_.push_back(static_cast<uint32_t>(env.rng() % cfg.depth));
   hot_[0] = 0;
   hot_[1] = cfg.depth - 1;
 }
 
 void hb_tb_master::forget() {
-  shadow_.clear();
+  clear_shadow();
   reads_.clear();
+}
+
+hb_tb_master::shadow_word& hb_tb_master::shadow(uint32_t addr) {
+  shadow_word& word = shadow_[addr];
+  if (word.epoch != shadow_epoch_) {
+    word = shadow_word();
+    word.epoch = shadow_epoch_;
+  }
+  return word;
 }
 
 void hb_tb_master::sample() {
@@ -43,7 +53,7 @@ void hb_tb_master::sample() {
 
   if (!env.rst_n()) {
     reads_.clear();
-    if (env.por_en) shadow_.clear();
+    if (env.por_en) clear_shadow();
   }
 
   // Ownership protocol
@@ -82,7 +92,7 @@ void hb_tb_master::sample() {
           intact_windows++;
         } else {
           lost_windows++;
-          shadow_.clear();
+          clear_shadow();
         }
         if (stale_grant) {
           linger_left_ = stale_grant;
@@ -144,7 +154,7 @@ void hb_tb_master::issue() {
   bool write = env.rng() & 1;
   set_bit(top.fn_ce, index, cfg.ce_pol);
   set_bits(top.fn_addr, cfg.aoff, cfg.aw, addr);
-  shadow_word& word = shadow_[addr];
+  shadow_word& word = shadow(addr);
   if (write) {
     hb_word data;
     data.lo = env.rng();

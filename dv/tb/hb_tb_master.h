@@ -5,7 +5,7 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
-#include <unordered_map>
+#include <vector>
 
 #include "hb_mem_model.h"
 #include "hb_tb_env.h"
@@ -59,10 +59,13 @@ class hb_tb_master {
   struct shadow_word {
     hb_word value;
     hb_word known;
+    uint64_t epoch = 0;
   };
 
   void drive_idle();
   void issue();
+  shadow_word& shadow(uint32_t addr);
+  void clear_shadow() { shadow_epoch_++; }
 
   bool req_ = false;
   bool req_prev_ = false;
@@ -71,7 +74,10 @@ class hb_tb_master {
   uint64_t granted_cycles_ = 0;
   uint64_t linger_left_ = 0;
   std::deque<pending_read> reads_;
-  std::unordered_map<uint32_t, shadow_word> shadow_;
+  // One word per address. A clear moves to a new epoch instead of touching every word,
+  // because it runs on every cycle of a power-on reset.
+  std::vector<shadow_word> shadow_;
+  uint64_t shadow_epoch_ = 1;
   std::vector<uint32_t> hot_;
   hb_word width_mask_;
 };
