@@ -120,7 +120,7 @@ commits after it change tests, the coverage list and documents only.
 | fault campaigns per algorithm (ALG 0 to 10, March C- column-fast, pause programs) against ten fault classes | every injection of a claimed class detected, every injection equal to the model in FAIL and count | no claimed fault missed and no disagreement on either build (classes and counts in `doc/verification.rst`) | `make test` (`campaign_*`) |
 | static NPSF faults under Procedure II | every injection detected, counts equal to the model | 68 of 68, 31 of the 32 pattern and value pairs | `make test` (`npsf_faults_*`) |
 | analysis pass without fails, March C- with BIRA_EN, from the pass's first access to `irq` | 10N+64, and the cycles of the same pass without BIRA_EN | 81,952 cycles (10N+32) on the 8,192-word memories of both builds, 1,312 (N = 128, large build) and 20,512 (N = 2,048, small build), each equal to the run without BIRA_EN. The whole run with its spare test takes 251,332 cycles (large, N = 8,192) and 164,203 (small, N = 8,192) from START | `make test` (`ar1_clean_cycles_*`) |
-| analysis pass with fails, added cycles per pass against the same pass without BIRA_EN (a stuck bitline, two dead rows, a fail on every read, and a hammer of 24 or 32 on one stuck cell) | at most 21 per memory and pass (large build), 2 (small build) | 0 in every pass of the bitline, row and every-read cases and 1 in the first pass of the hammer case, on 1,024 and 8,192 words (large) and 1,000 and 8,192 words (small) | `make test` (`ar5_*`, see the known issues) |
+| analysis pass with fails, added cycles per pass against the same pass without BIRA_EN (a stuck bitline, two dead rows, a fail on every read, and a hammer of 8, 24 or 32 on one stuck cell) | at most 21 per memory and pass (large build), 2 (small build) | 0 in every pass of the bitline, row and every-read cases and 1 in the first pass of the hammer case, on 1,024 and 8,192 words (large) and 1,000 and 8,192 words (small) | `make test` (`ar5_*`, see the known issues) |
 | repair target on the analysis lanes and the allocator, 2,000 seeded maps per build with faults in the spares, spare test and retest passes | 99% of the maps that the exhaustive allocator repairs | 2,564 of 2,567 (99.9%): 1,270 of 1,273 (99.8%) on the large build and 1,294 of 1,294 on the small one, no false repair | `make test` (`bira_maps_*`) |
 | repair target end to end at the top level (spare test, fuses, chain, retest) | 99% of the maps that the exhaustive allocator repairs | 76 of 76 repairable maps of 128 (large build), 14 of 14 (small build, 32 maps, through the fuses and a second power-on) and 5 of 5 (large8), no false repair | `make test` (`repair_maps_*`) |
 | power-on with `por_repair_en` on the large build, rise of `rst_n` to `ready` | none given | 577,021 cycles (7.2 ms) on a clean memory set, 589,147 with one faulty spare row | `make test` (`spare_por_clean_large`, `spare_por_faulty_large`) |
@@ -184,10 +184,13 @@ tests under Verilator. The tools, their versions and the step each one runs are 
 
 `dv/known_issues.txt` is empty. The fault-case cycle tests on the 8,192-word memory of the
 large build ran past the runner's 900-second limit on a loaded machine, because every run
-with analysis adds two spare-test passes, so they were split into a bitline, a rows and a
-hammer line, with the hammer at 8 repeats. Those three lines have not been run in this form
-yet, and the 8,192-word figures of the results table are those the earlier lines printed
-before the limit. These targets are missed or weak and these checks are not done:
+with analysis adds two spare-test passes. They now run one case and one mode per line
+(`ar5_*_cycles_large_8192_bira` and `_repair`), with the hammer at 8 repeats, and each line
+repeats its own run without BIRA_EN. The lines give the figures of the results table. The
+lines with REPAIR_EN and the hammer line without it are the longest of the test step, at
+250 to 355 CPU seconds on a machine loaded two to three times over. Under CI load a line
+takes 1.6 to 2 times its CPU time, so these may take up to about 700 seconds. These targets
+are missed or weak and these checks are not done:
 
 - Coverage of the small build is at 90.2% of branches, just over its target. The branches it
   misses are mostly spare-column logic of `hb_bira_lane`, `hb_bira_word`, `hb_bira_spare` and
