@@ -210,6 +210,13 @@ module hb_log (
   wire free_hit = |free_match;
   wire free_miss = free_req_q & ~free_hit;
 
+  // Next count
+  // Both neighbours of the count are built ahead, so the late free match only selects.
+  wire [COUNT_W-1:0] count_up = log_count_q + {{(COUNT_W - 1) {1'b0}}, 1'b1};
+  wire [COUNT_W-1:0] count_down = log_count_q - {{(COUNT_W - 1) {1'b0}}, 1'b1};
+  wire [COUNT_W-1:0] count_next = (log_write == free_hit) ? log_count_q :
+      log_write ? count_up : count_down;
+
   // Slot updates
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -222,8 +229,7 @@ module hb_log (
       log_next_q   <= {SEQ_W{1'b0}};
     end else begin
       slot_valid_q <= (slot_valid_q & ~free_hot) | (write_hot & {DEPTH{log_write}});
-      log_count_q  <= log_count_q + {{(COUNT_W - 1) {1'b0}}, log_write} -
-          {{(COUNT_W - 1) {1'b0}}, free_hit};
+      log_count_q  <= count_next;
       if (log_write) log_next_q <= log_next_q + 1'b1;
     end
   end
