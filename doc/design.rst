@@ -719,15 +719,15 @@ stage writes it, so it is still through both stages and nothing is forwarded.
    The word row takes a spare row when its open cells (new cells, cells already stored in
    that row, and cells on old columns) outnumber the free columns, and any stored row with
    more cells than free columns does the same. The row picks follow in the same stage, and
-   for each stored bit and new cell we count the cells left after those rows against every
-   possible number of free rows.
+   so do the column requests, worked out for every set of spare rows that the picks could
+   leave. A stored bit with more cells left than free rows takes a spare column, and so does
+   a new cell whose bit would then have more cells than free rows. A cell whose row has no
+   usable spare row left, and every new cell on an old column, takes a column at once.
 2. When nothing changes (the word is covered and no stored row asks for a spare), the word
    is discarded and stage 1 takes the next one in the next cycle. Otherwise everything goes
    into the stage 2 registers.
-3. Stage 2 picks the count that matches the rows left and raises the column requests. A
-   stored bit with more cells left than free rows takes a spare column, and so does a new
-   cell whose bit would then have more cells than free rows. A cell whose row has no usable
-   spare row left, and every new cell on an old column, takes a column at once.
+3. Stage 2 selects the column requests by the registered rows left and makes the column
+   picks.
 4. Every request gets the lowest free spare of its kind that it may use, preferring one
    without recorded spare-test fails and never taking one with MORE set. The usable sets of
    one kind are all of the form "above some index", so serving the requests in a fixed order
@@ -741,8 +741,7 @@ Several choices keep both stages inside the clock on the large build:
 
 * Every count in the step is only ever compared with a spare count, so it is built as a
   thermometer tree over the flags, saturating one above the larger spare count. A
-  comparison with a free count is then an AND with the inverted free thermometer, and stage
-  2 selects its column counts by the thermometer of the rows left.
+  comparison with a free count is then an AND with the inverted free thermometer.
 * The lowest pending request or free entry is found by an OR of the flags below each bit,
   not by an increment's carry chain.
 * All entries of one stored row want a spare row or none does, so only the first entry of
@@ -751,6 +750,13 @@ Several choices keep both stages inside the clock on the large build:
   and without it and selects one set at the end, and it registers the picks and the chosen
   requests. Stage 2 turns them into row targets and the shortage flag, from the same still
   state.
+* The column requests depend on which spare rows the row picks leave, and the picks settle
+  late. Stage 1 therefore works out the column requests for each of the 2^R sets of rows
+  that could be left (four in the large build), with and without the word row, and the word
+  row's request selects one of the two. For each set it also ranks the requests and finds
+  the stored cells that drop and the new cells that stay open. It registers all of these
+  and the rows left, and stage 2 only selects by the rows left before the column picks and
+  the entry picks of the store. The row picks then end at a register.
 * Stage 1 terms are gated by the head flag alone. Their results count only when stage 1
   runs, so ``step_s2_q`` and ``bira_unrep`` stay off those paths.
 * The stage 2 registers load in every cycle without an enable, and only ``step_s2_q``
@@ -796,10 +802,11 @@ automatic. The proof flow treats the variables of a static function as one signa
 its calls, which shorted the calls of the count function to each other and to the queue
 registers.
 
-With these changes the large build has 367,351 cells in synthesis, against 388,563 for the
-first version of this design, and the worst path of ``hb_bira_lane`` has +0.07 ns at 80 MHz
-and the slow corner. It runs in stage 2, from the rows left by the row picks through the
-column picks to the store.
+With these changes the large build has 457,995 cells in synthesis, and the worst paths of
+``hb_bira_lane`` have at least +0.8 ns at 80 MHz and the slow corner, also when synthesis
+is run with other seeds. In stage 2 they run from the registered rows left through the
+column picks to the new spare columns, and in stage 1 from the stored rows to the
+registered store terms.
 
 Spare-test recorder
 -------------------

@@ -1,7 +1,7 @@
 // Two-stage update step of the lane analysis. The first stage checks the queue head against
 // the analysis state again and works out the row requests, the row picks and the column
-// counts for every number of rows the picks could leave. The second stage adds the column
-// requests and picks and the store update, which the lane writes into its state.
+// requests, which it builds for every set of rows the picks could leave. The second stage
+// adds the column picks and the store update, which the lane writes into its state.
 module hb_bira_lane_step (
     clk,
     rst_n,
@@ -55,6 +55,7 @@ module hb_bira_lane_step (
   localparam integer CT = ((SC > SR) ? SC : SR) + 1;
   localparam integer RQ = 1 + EV;
   localparam integer RC = SR + 1;
+  localparam integer LV = 1 << SR;
   localparam integer QW = RAW + SR + SCV + KV + KV * BW + 1;
 
   input wire clk;
@@ -282,30 +283,6 @@ module hb_bira_lane_step (
   wire [SR-1:0] row_left_without;
   wire short_cols;
 
-  // Row terms of the column requests
-  // Both choices are counted, so stage 2 starts from registers. The targets and the
-  // shortage of the row picks are left to stage 2, which reads the same state.
-  reg [CT-1:0] row_rows_after;
-  reg row_word_open;
-  reg [EV-1:0] row_entry_closed;
-
-  always @(*) begin : b_row_terms
-    integer entry;
-    reg [CT-1:0] rows_after_with;
-    reg [CT-1:0] rows_after_without;
-    reg [EV-1:0] closed_with;
-    reg [EV-1:0] closed_without;
-    rows_after_with = count_floor({{(16 - SR) {1'b0}}, row_left_with});
-    rows_after_without = count_floor({{(16 - SR) {1'b0}}, row_left_without});
-    for (entry = 0; entry < EV; entry = entry + 1) begin
-      closed_with[entry] = !(|(bira_st_elig_q[entry*SR+:SR] & row_left_with));
-      closed_without[entry] = !(|(bira_st_elig_q[entry*SR+:SR] & row_left_without));
-    end
-    row_rows_after = row_want ? rows_after_with : rows_after_without;
-    row_word_open = |(head_elig & (row_want ? row_left_with : row_left_without));
-    row_entry_closed = row_want ? closed_with : closed_without;
-  end
-
   reg [EV-1:0] row_drop;
 
   always @(*) begin : b_row_drop
@@ -316,10 +293,13 @@ module hb_bira_lane_step (
     end
   end
 
-  // Column counts against every possible number of rows left, so the second stage only
-  // selects by the count that the row picks leave
-  reg [EV*RC-1:0] bit_over;
+  // Column counts of the stored bits and new cells after the row requests, with and without
+  // the word row
+  reg [EV*RC-1:0] bit_over_with;
+  reg [EV*RC-1:0] bit_over_without;
   reg [KV*RC-1:0] cell_over;
+  reg [EV-1:0] open_with;
+  reg [EV-1:0] open_without;
 
   always @(*) begin : b_col_counts
     integer entry;
@@ -327,19 +307,115 @@ module hb_bira_lane_step (
     integer rows;
     reg [CT-1:0] cells;
     reg [EV-1:0] on_bit;
-    bit_over = {EV * RC{1'b0}};
+    for (entry = 0; entry < EV; entry = entry + 1) begin
+      open_with[entry] = bira_st_valid_q[entry] && !entry_row_want[entry] && !row_match[entry];
+      open_without[entry] = bira_st_valid_q[entry] && !entry_row_want[entry];
+    end
+    bit_over_with = {EV * RC{1'b0}};
+    bit_over_without = {EV * RC{1'b0}};
     for (entry = 0; entry < E; entry = entry + 1) begin
-      cells = count_floor({{(16 - EV) {1'b0}}, same_bit[entry*EV+:EV] & ~row_drop});
-      for (rows = 0; rows < RC; rows = rows + 1) bit_over[entry*RC+rows] = cells[rows];
+      cells = count_floor({{(16 - EV) {1'b0}}, same_bit[entry*EV+:EV] & open_with});
+      bit_over_with[entry*RC+:RC] = cells[RC-1:0];
+      cells = count_floor({{(16 - EV) {1'b0}}, same_bit[entry*EV+:EV] & open_without});
+      bit_over_without[entry*RC+:RC] = cells[RC-1:0];
     end
     cell_over = {KV * RC{1'b0}};
     for (item = 0; item < K; item = item + 1) begin
       for (entry = 0; entry < EV; entry = entry + 1) begin
-        on_bit[entry] = bit_match[entry*KV+item] && !row_drop[entry];
+        on_bit[entry] = bit_match[entry*KV+item] && open_without[entry];
       end
       cells = count_floor({{(16 - EV) {1'b0}}, on_bit});
       cell_over[item*RC] = 1'b1;
       for (rows = 1; rows < RC; rows = rows + 1) cell_over[item*RC+rows] = cells[rows-1];
+    end
+  end
+
+  // Column requests
+  // Each request is worked out for every set of spare rows that the row picks could leave.
+  // The word row's request selects between the sets with and without it here, and stage 2
+  // selects by the rows that are left, so the row picks end at a register.
+  reg [EV*LV-1:0] col_want_at;
+  reg [KV*LV-1:0] cell_want_at;
+  wire [SR-1:0] row_left = row_want ? row_left_with : row_left_without;
+
+  always @(*) begin : b_col_requests
+    integer entry;
+    integer item;
+    integer left;
+    reg [SR-1:0] left_set;
+    reg [LV*CT-1:0] rows_left;
+    reg closed;
+    reg want_with;
+    reg want_without;
+    for (left = 0; left < LV; left = left + 1) begin
+      left_set = left[SR-1:0];
+      rows_left[left*CT+:CT] = count_floor({{(16 - SR) {1'b0}}, left_set});
+    end
+
+    // Stored bits
+    col_want_at = {EV * LV{1'b0}};
+    for (entry = 0; entry < E; entry = entry + 1) begin
+      for (left = 0; left < LV; left = left + 1) begin
+        left_set = left[SR-1:0];
+        closed = !(|(bira_st_elig_q[entry*SR+:SR] & left_set));
+        want_with = open_with[entry] &&
+            (at_rows(bit_over_with[entry*RC+:RC], rows_left[left*CT+:CT]) || closed);
+        want_without = open_without[entry] &&
+            (at_rows(bit_over_without[entry*RC+:RC], rows_left[left*CT+:CT]) || closed);
+        col_want_at[entry*LV+left] = row_want ? want_with : want_without;
+      end
+    end
+
+    // New cells, which only ask when the word row takes no spare
+    cell_want_at = {KV * LV{1'b0}};
+    for (item = 0; item < K; item = item + 1) begin
+      for (left = 0; left < LV; left = left + 1) begin
+        left_set = left[SR-1:0];
+        cell_want_at[item*LV+left] = b_fresh[item] && !row_want &&
+            (at_rows(cell_over[item*RC+:RC], rows_left[left*CT+:CT]) || !(|(head_elig & left_set)));
+      end
+    end
+  end
+
+  // Column ranks and store terms for every set of rows left
+  reg [EV*LV-1:0] col_first_at;
+  reg [EV*LV-1:0] drop_at;
+  reg [KV*LV-1:0] cell_left_at;
+
+  always @(*) begin : b_col_ranks
+    integer entry;
+    integer peer;
+    integer item;
+    integer left;
+    reg covered;
+    col_first_at = {EV * LV{1'b0}};
+    drop_at = {EV * LV{1'b0}};
+    cell_left_at = {KV * LV{1'b0}};
+    for (left = 0; left < LV; left = left + 1) begin
+      for (entry = 0; entry < E; entry = entry + 1) begin
+        col_first_at[entry*LV+left] = col_want_at[entry*LV+left];
+        drop_at[entry*LV+left] = row_drop[entry];
+        for (peer = 0; peer < E; peer = peer + 1) begin
+          if (col_want_at[peer*LV+left] && same_bit[entry*EV+peer]) begin
+            drop_at[entry*LV+left] = 1'b1;
+            if (peer < entry) col_first_at[entry*LV+left] = 1'b0;
+          end
+        end
+        for (item = 0; item < K; item = item + 1) begin
+          if (cell_want_at[item*LV+left] && bit_match[entry*KV+item]) begin
+            drop_at[entry*LV+left] = 1'b1;
+            col_first_at[entry*LV+left] = 1'b0;
+          end
+        end
+        drop_at[entry*LV+left] = drop_at[entry*LV+left] && bira_st_valid_q[entry];
+      end
+      for (item = 0; item < K; item = item + 1) begin
+        covered = cell_want_at[item*LV+left];
+        for (entry = 0; entry < E; entry = entry + 1) begin
+          if (col_want_at[entry*LV+left] && bit_match[entry*KV+item]) covered = 1'b1;
+        end
+        cell_left_at[item*LV+left] = b_fresh[item] && !row_want && !covered;
+      end
     end
   end
 
@@ -351,20 +427,15 @@ module hb_bira_lane_step (
   // They load in every cycle and only step_s2_q says that they hold a step. An enable
   // would put the late step_change on a few hundred flops.
   reg [KV*BW-1:0] step_cell_bit_q;
-  reg [KV-1:0] step_fresh_q;
   reg [SCV-1:0] step_a_open_q;
-  reg step_row_want_q;
-  reg [EV*KV-1:0] step_bit_match_q;
-  reg [EV*EV-1:0] step_same_bit_q;
-  reg [EV*RC-1:0] step_bit_over_q;
-  reg [KV*RC-1:0] step_cell_over_q;
-  reg [EV-1:0] step_row_drop_q;
+  reg [EV*LV-1:0] step_col_first_at_q;
+  reg [EV*LV-1:0] step_drop_at_q;
+  reg [KV*LV-1:0] step_cell_want_at_q;
+  reg [KV*LV-1:0] step_cell_left_at_q;
+  reg [SR-1:0] step_row_left_q;
   reg [SR*RQ-1:0] step_row_chosen_q;
   reg [SR*SR-1:0] step_row_pick_q;
   reg step_row_extra_q;
-  reg [CT-1:0] step_rows_after_q;
-  reg step_word_open_q;
-  reg [EV-1:0] step_entry_closed_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -379,40 +450,30 @@ module hb_bira_lane_step (
       step_row_q <= {RAW{1'b0}};
       step_elig_q <= {SR{1'b0}};
       step_cell_bit_q <= {KV * BW{1'b0}};
-      step_fresh_q <= {KV{1'b0}};
       step_a_open_q <= {SCV{1'b0}};
-      step_row_want_q <= 1'b0;
-      step_bit_match_q <= {EV * KV{1'b0}};
-      step_same_bit_q <= {EV * EV{1'b0}};
-      step_bit_over_q <= {EV * RC{1'b0}};
-      step_cell_over_q <= {KV * RC{1'b0}};
-      step_row_drop_q <= {EV{1'b0}};
+      step_col_first_at_q <= {EV * LV{1'b0}};
+      step_drop_at_q <= {EV * LV{1'b0}};
+      step_cell_want_at_q <= {KV * LV{1'b0}};
+      step_cell_left_at_q <= {KV * LV{1'b0}};
+      step_row_left_q <= {SR{1'b0}};
       step_row_grant_q <= {SR{1'b0}};
       step_row_chosen_q <= {SR * RQ{1'b0}};
       step_row_pick_q <= {SR * SR{1'b0}};
       step_row_extra_q <= 1'b0;
-      step_rows_after_q <= {CT{1'b0}};
-      step_word_open_q <= 1'b0;
-      step_entry_closed_q <= {EV{1'b0}};
     end else begin
       step_row_q <= head_row;
       step_elig_q <= head_elig;
       step_cell_bit_q <= head_cell_bit;
-      step_fresh_q <= b_fresh;
       step_a_open_q <= a_open;
-      step_row_want_q <= row_want;
-      step_bit_match_q <= bit_match;
-      step_same_bit_q <= same_bit;
-      step_bit_over_q <= bit_over;
-      step_cell_over_q <= cell_over;
-      step_row_drop_q <= row_drop;
+      step_col_first_at_q <= col_first_at;
+      step_drop_at_q <= drop_at;
+      step_cell_want_at_q <= cell_want_at;
+      step_cell_left_at_q <= cell_left_at;
+      step_row_left_q <= row_left;
       step_row_grant_q <= row_grant;
       step_row_chosen_q <= row_chosen;
       step_row_pick_q <= row_pick;
       step_row_extra_q <= row_extra;
-      step_rows_after_q <= row_rows_after;
-      step_word_open_q <= row_word_open;
-      step_entry_closed_q <= row_entry_closed;
     end
   end
 
@@ -442,40 +503,28 @@ module hb_bira_lane_step (
     end
   end
 
-  // Column requests, counted after the rows of the same step
-  reg [CT-1:0] rows_after;
-  reg word_row_open;
-  reg [EV-1:0] entry_col_want;
+  // Column requests and store terms at the rows left
   reg [EV-1:0] entry_col_first;
   reg [KV-1:0] cell_col_want;
 
-  always @(*) begin : b_col_requests
+  always @(*) begin : b_col_select
     integer entry;
-    integer peer;
     integer item;
-    rows_after = step_rows_after_q;
-    word_row_open = step_word_open_q;
-
-    entry_col_want = {EV{1'b0}};
-    for (entry = 0; entry < E; entry = entry + 1) begin
-      entry_col_want[entry] = bira_st_valid_q[entry] && !step_row_drop_q[entry] &&
-          (at_rows(step_bit_over_q[entry*RC+:RC], rows_after) || step_entry_closed_q[entry]);
+    reg [LV-1:0] first_options;
+    reg [LV-1:0] drop_options;
+    reg [LV-1:0] want_options;
+    reg [LV-1:0] left_options;
+    for (entry = 0; entry < EV; entry = entry + 1) begin
+      first_options = step_col_first_at_q[entry*LV+:LV];
+      drop_options = step_drop_at_q[entry*LV+:LV];
+      entry_col_first[entry] = first_options[step_row_left_q];
+      drop[entry] = drop_options[step_row_left_q];
     end
-
-    cell_col_want = {KV{1'b0}};
-    for (item = 0; item < K; item = item + 1) begin
-      cell_col_want[item] = step_fresh_q[item] && !step_row_want_q &&
-          (at_rows(step_cell_over_q[item*RC+:RC], rows_after) || !word_row_open);
-    end
-
-    entry_col_first = entry_col_want;
-    for (entry = 0; entry < E; entry = entry + 1) begin
-      for (peer = 0; peer < entry; peer = peer + 1) begin
-        if (entry_col_want[peer] && step_same_bit_q[entry*EV+peer]) entry_col_first[entry] = 1'b0;
-      end
-      for (item = 0; item < K; item = item + 1) begin
-        if (cell_col_want[item] && step_bit_match_q[entry*KV+item]) entry_col_first[entry] = 1'b0;
-      end
+    for (item = 0; item < KV; item = item + 1) begin
+      want_options = step_cell_want_at_q[item*LV+:LV];
+      left_options = step_cell_left_at_q[item*LV+:LV];
+      cell_col_want[item] = want_options[step_row_left_q];
+      cell_left[item] = left_options[step_row_left_q];
     end
   end
 
@@ -521,36 +570,13 @@ module hb_bira_lane_step (
 
   always @(*) begin : b_store
     integer entry;
-    integer peer;
     integer item;
     integer round;
-    reg [KV-1:0] covered;
     reg [KV-1:0] pending;
     reg [KV-1:0] chosen;
     reg [EV-1:0] slot_free;
     reg [EV-1:0] slot_pick;
     reg [BW-1:0] cell_bit;
-    drop = {EV{1'b0}};
-    for (entry = 0; entry < E; entry = entry + 1) begin
-      drop[entry] = step_row_drop_q[entry];
-      for (peer = 0; peer < E; peer = peer + 1) begin
-        if (entry_col_want[peer] && step_same_bit_q[entry*EV+peer]) drop[entry] = 1'b1;
-      end
-      for (item = 0; item < K; item = item + 1) begin
-        if (cell_col_want[item] && step_bit_match_q[entry*KV+item]) drop[entry] = 1'b1;
-      end
-      drop[entry] = drop[entry] && bira_st_valid_q[entry];
-    end
-
-    covered   = cell_col_want;
-    cell_left = {KV{1'b0}};
-    for (item = 0; item < K; item = item + 1) begin
-      for (entry = 0; entry < E; entry = entry + 1) begin
-        if (entry_col_want[entry] && step_bit_match_q[entry*KV+item]) covered[item] = 1'b1;
-      end
-      cell_left[item] = step_fresh_q[item] && !step_row_want_q && !covered[item];
-    end
-
     slot_free = ~bira_st_valid_q | drop;
     slot_fill = {EV{1'b0}};
     slot_bit  = {EV * BW{1'b0}};
