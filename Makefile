@@ -48,6 +48,8 @@ SLANG_FLAGS := --top $(TOP) $(addprefix --top ,$(UNIT_TOPS)) -Wextra -Wunused -W
 # The steps run side by side under make -j, each into its own log, and every step runs
 # whatever another one gives. A log is printed whole when its step ends, under a lock so
 # that two logs never mix. The times are wall and CPU seconds of the step and its children.
+# The simulations, builds and equivalence jobs of all steps share one pool of run slots, a
+# slot per core (HB_RUN_SLOTS), so that a run's time-out is not spent waiting for a core.
 CI_STEPS ?= lint test elab coverage formal mutants
 CI_DIR := $(BUILD_DIR)/ci
 
@@ -66,7 +68,8 @@ $(addprefix ci-,$(CI_STEPS)): ci-%:
 	@mkdir -p $(CI_DIR)
 	@rm -f $(CI_DIR)/$*.status
 	@start=$$(date +%s); \
-	if $(MAKE) --no-print-directory $* > $(CI_DIR)/$*.log 2>&1; then result=passed; else result=failed; fi; \
+	if HB_RUN_SLOTS=$(CURDIR)/$(CI_DIR)/slots:$$(nproc) $(MAKE) --no-print-directory $* \
+	  > $(CI_DIR)/$*.log 2>&1; then result=passed; else result=failed; fi; \
 	times > $(CI_DIR)/$*.times; \
 	cpu=$$(tail -n 1 $(CI_DIR)/$*.times | awk '{ total = 0; \
 	  for (field = 1; field <= 2; field++) { split($$field, part, /[ms]/); total += 60 * part[1] + part[2] } \

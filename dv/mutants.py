@@ -122,7 +122,7 @@ def load_runner(copy_root, tag):
     return runner
 
 
-def prove_equivalent(mutant, clean_root, copy_root, timeout, jobs):
+def prove_equivalent(runner, mutant, clean_root, copy_root, timeout, jobs):
     """Runs the row's eqy or SymbiYosys job on the clean copy against the faulty one.
 
     Returns (verdict, detail), the verdict being equivalent, survived or error.
@@ -146,12 +146,18 @@ def prove_equivalent(mutant, clean_root, copy_root, timeout, jobs):
     command = [tool, "-f", "-d", work, config]
     if tool == "eqy":
         command[1:1] = ["-j", str(jobs)]
-    with open(log, "w") as handle:
-        try:
-            code = subprocess.run(command, cwd=copy_root, stdout=handle, stderr=subprocess.STDOUT,
-                                  stdin=subprocess.DEVNULL, timeout=timeout).returncode
-        except subprocess.TimeoutExpired:
-            return "error", f"{tool} time-out after {timeout} s [{log}]"
+    slot = runner.acquire_slot()
+    try:
+        with open(log, "w") as handle:
+            try:
+                code = subprocess.run(command, cwd=copy_root, stdout=handle,
+                                      stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                      timeout=timeout).returncode
+            except subprocess.TimeoutExpired:
+                return "error", f"{tool} time-out after {timeout} s [{log}]"
+    finally:
+        if slot:
+            slot.close()
     if code != 0:
         return "survived", f"{tool} did not prove the designs equivalent [{log}]"
     return "equivalent", f"proved equivalent by {job}"
@@ -367,8 +373,8 @@ def main():
         if verdict != "pass":
             return mutant, "error", detail
         if mutant.equivalent:
-            verdict, detail = prove_equivalent(mutant, base_root, copy_root, options.timeout * 2,
-                                               max(2, options.jobs // 2))
+            verdict, detail = prove_equivalent(runner, mutant, base_root, copy_root,
+                                               options.timeout * 2, max(2, options.jobs // 2))
             return mutant, verdict, detail
         if mutant.waiver:
             return mutant, "waived", mutant.waiver
