@@ -125,12 +125,12 @@ commits after it change tests, the coverage list and documents only.
 | repair target end to end at the top level (spare test, fuses, chain, retest) | 99% of the maps that the exhaustive allocator repairs | 76 of 76 repairable maps of 128 (large build), 14 of 14 (small build, 32 maps, through the fuses and a second power-on) and 5 of 5 (large8), no false repair | `make test` (`repair_maps_*`) |
 | power-on with `por_repair_en` on the large build, rise of `rst_n` to `ready` | none given | 577,021 cycles (7.2 ms) on a clean memory set, 589,147 with one faulty spare row | `make test` (`spare_por_clean_large`, `spare_por_faulty_large`) |
 | repair broadcast, start to done | at most 2 sum(LEN)+16 cycles | 1,814 cycles (large, sum(LEN) 904), 134 (small, sum(LEN) 64) | `make test` (`tb_rchain*`) and `make formal` (`fv_rchain`) |
-| line and branch coverage, small build (top-level tests of the small build and unit tests of its tables) | 90% | 93.3% of lines (2,980 of 3,194), 90.2% of branches (1,084 of 1,202) | `make coverage` |
-| line and branch coverage, large configuration (top-level tests of large8 and unit tests of the large tables) | 90% | 99.6% of lines (3,196 of 3,210), 98.3% of branches (1,189 of 1,210) | `make coverage` |
+| line and branch coverage, small build (top-level tests of the small build and unit tests of its tables) | 90% | 93.4% of lines (3,025 of 3,238), 91.0% of branches (1,096 of 1,204) | `make coverage` |
+| line and branch coverage, large configuration (top-level tests of large8 and unit tests of the large tables) | 90% | 99.6% of lines (3,240 of 3,254), 98.3% of branches (1,191 of 1,212), without `log_repair_large8` and `tb_log_large` (see the known issues) | `make coverage` |
 | mutation table, 32 one-line faults: 30 shared among the units by size and 2 returned from the first draw | every fault killed or proved equivalent, at most two waived | 24 killed, 6 proved equivalent, 2 waived, 0 survived, 0 errors | `make mutants` |
 | formal proofs | every task proved | all 17 tasks proved unbounded (the fuse controller with its wait before a pulse, the repair chain with its shift counts and cycle bound, the log, the crossing with steady, held and free resets, the scheduler, the in-field window and release bound, the port mode mux and the lane analysis) | `make formal` |
-| worst setup slack at 80 MHz, slow corner, small build | 0 or more | +2.19 ns, 68,313 cells (in the watchdog counter) | `make synth` |
-| worst setup slack at 80 MHz, slow corner, large build | 0 or more | +0.01 ns, 430,830 cells (in the word split of `hb_bira_lane`) | `make synth` |
+| worst setup slack at 80 MHz, slow corner, small build | 0 or more | +2.20 ns, 68,376 cells (in the watchdog counter) | `make synth` |
+| worst setup slack at 80 MHz, slow corner, large build | 0 or more | +0.41 ns, 457,995 cells (in the word split of the lane analysis) | `make synth` |
 | small build laid out whole: unrouted nets, router DRC violations, ports without delay | 0 | 0, 0 and 0 (94,237 cells, 1,507,108 um2 of cells on a 1,592 um square die) | `make pnr` (`pnr-small`) |
 | the same, worst setup and hold slack, slow and fast corners, every clock | 0 or more | setup +2.40 ns (slow) and +2.68 ns (fast) on `clk`, hold +0.74 ns (slow) and +0.15 ns (fast) on `clk` | `make pnr` (`pnr-small`) |
 | large build reduced to eight memories (large8): unrouted nets, router DRC violations, ports without delay | 0 | 0, 0 and 0 (205,461 cells, 3,039,145 um2 of cells on a 2,285 um square die) | `make pnr` (`pnr-large8`) |
@@ -166,15 +166,17 @@ make formal    # SymbiYosys proofs of unit properties, in parallel
 
 `.ci/run` runs lint, test, elab, coverage, formal and mutants side by side from a clean
 clone. Each step writes its own log, which is printed whole when the step ends, and the last
-lines give each step's result with its wall and CPU seconds. From a clean clone of commit
-d41c933 with an empty HOME, on eight cores that a layout run of large8 was also using, the
-steps took: test 2,668 s (12,851 CPU seconds), coverage 1,910 s (5,728), lint 2,228 s (248),
-elab 231 s (5), formal 1,562 s (251) and mutants 1,914 s (597). In that run the test step
-failed on the two 8,192-word `ar5_*` lines above and coverage on `tb_bira_alloc` and
-`dr7_append_cut_large8`. The allocator test's generator was then fixed and the large8 test
-left out of the coverage set (see `dv/coverage/tests.txt`). The spare test roughly doubles
-the simulated cycles of every test with analysis, so CI now takes well over the half hour it
-aims at.
+lines give each step's result with its wall and CPU seconds. The simulations, builds and
+equivalence jobs of every step take one of a pool of run slots, one per core, before they
+start, so the 900-second limit of a test and the limits of builds and equivalence jobs
+count the run itself.
+The last CI run on record, from a clean clone of commit 4e4f371 on eight cores, took
+3,113 seconds: test 3,104 s (16,158 CPU seconds), coverage 2,273 s (6,503), lint 662 s
+(291), elab 20 s (7), formal 279 s (285) and mutants 602 s (659). It failed on the hammer
+line of the 8,192-word `ar5_*` test, which ran past 900 seconds, and the `ar5_*`,
+`repair_maps_large_*` and `fault_campaign_large_*` lines were then split further (see the
+known issues). CI still takes well over the half hour it aims at, because the spare test
+roughly doubles the simulated cycles of every test with analysis.
 `make ci CI_STEPS="lint elab"` runs a chosen set of steps.
 `make test TEST_ARGS="-k marchc"` runs a subset, and `TEST_ARGS=--verilator` runs the same
 tests under Verilator. The tools, their versions and the step each one runs are listed in
@@ -192,25 +194,45 @@ lines with REPAIR_EN and the hammer line without it are the longest of the test 
 takes 1.6 to 2 times its CPU time, so these may take up to about 700 seconds. These targets
 are missed or weak and these checks are not done:
 
-- Coverage of the small build is at 90.2% of branches, just over its target. The branches it
-  misses are mostly spare-column logic of `hb_bira_lane`, `hb_bira_word`, `hb_bira_spare` and
-  `hb_bira_alloc`, which the small build's table (no spare columns) cannot reach, and no
-  exclusion is taken for them. The coverage figures above are those of `make coverage` in a
-  CI run of commit f42ed75, whose RTL is the same.
+- Coverage of the small build is at 91.0% of branches, above its target by little. The
+  branches it misses are mostly spare-column logic of the lane analysis, `hb_bira_word`,
+  `hb_bira_spare` and the allocator, which the small build's table (no spare columns) cannot
+  reach, and no exclusion is taken for them. The coverage figures above come from the
+  per-test data of a `make coverage` run on commit 17a2cac (the RTL of this release) on a
+  machine that a layout run was loading too. There the coverage builds of `tb_log_large` ran
+  past the runner's 1,800-second build limit and `log_repair_large8` past its 900-second
+  test limit, so the large configuration's figures leave those two tests out (the small
+  build's are complete). The runs of all CI steps now share one slot per core
+  (`HB_RUN_SLOTS` in the Makefile), so a run's limit no longer counts the wait for a core.
 - The spare test cannot see every spare fault. Two kinds remain, and the retest passes
   handle them where free spares allow: a faulty cell where a spare row crosses a spare column
   (tested by neither image, because a spare column hides the spare-row cells under it and the
   spare rows are not in image 2), and a spare wordline that also opens its own test row. The
   three harness maps that the block misses (heron.r13.m25, heron.r26.m17 and heron.r60.m9 of
   the large build) are of these kinds or need more passes than the retests allow.
-- The large build meets 80 MHz by +0.01 ns in the synthesis estimate (`make synth`), with the
-  worst paths in the word split and the second update stage of `hb_bira_lane`. It is not laid
-  out whole, and the large8 layout carries eight of its 32 lanes.
+- The large build meets 80 MHz by +0.41 ns in the synthesis estimate (`make synth`). The
+  estimate moves by about 0.2 ns either way with any change of the source text, because the
+  synthesis tool draws its cells in a different order, and two other synthesis seeds gave
+  +1.01 and +0.29 ns. The worst path left runs from the spare-test image registers
+  (`hb_bira_spare`) through the word split (`hb_bira_word`) to the queue's `bira_many_s2`,
+  and gave -0.23 to +1.56 ns over the builds of this release's timing work, so a later text
+  change can draw it negative. The update step's stage 1 now precomputes the column requests
+  for every set of rows the row picks can leave, which added about 27,000 cells. The large
+  build is not laid out whole, and the large8 layout carries eight of its 32 lanes.
 - The lane analysis, the spare-test recorders and the allocator's records take most of the
-  large build's 430,830 cells, which grew by about 118,000 in this release (the analysis
-  queue, the second stage's registers, the records and the allocator's rounds).
+  large build's 457,995 cells, which grew by about 145,000 in this release (the analysis
+  queue, the update step's registers and precomputed column requests, the records and the
+  allocator's rounds).
 - `hb_top` (763 lines of logic) is past the house limit of about 600 lines of logic per
-  file and is not yet split.
+  file and is not yet split. Its chain mux and error capture are only about 40 lines, so a
+  split that reaches the limit must group units under new parent modules, which changes the
+  instance paths that the bound checkers, the testbench and the layout scripts name.
+  `hb_sched_run` (612), `hb_lane` (615) and `hb_regs` (648) are near the limit. The lane
+  analysis, the allocator, the scheduler and the sequencer were split in this release. Each
+  split, and the later timing change of the update step and the log count, was proved equal
+  to the module before it by a Yosys equivalence run on the flattened modules (shared
+  registers matched, induction closed) at both builds' tables, but those scripts are not kept
+  in the repository, so the proofs cannot be rerun from it.
 - `hb_rchain` reads the repair table (or the test image) while it shifts. The scheduler
   never writes the table during a broadcast, and a bound checker asserts that, but the chain
   does not hold a copy.
