@@ -282,6 +282,10 @@ time-out or missing tool. A ``harness`` line Verilates a wrapper of ``dv/unit/``
 file of the same name and the model, once for all lines that share them, and reads the same
 "N passed, M failed" line as a unit test. A test named in ``dv/known_issues.txt`` is reported
 but does not fail the run. Seeds have names, which the runner hashes into the simulator's seed.
+Each test has 900 seconds of wall time. Under ``make ci`` the test, coverage and mutant
+runners take a slot of one shared pool (``HB_RUN_SLOTS``, a folder of lock files, one per
+core) before each build, run or equivalence job, and the limit counts from there, so a test
+that waits for a core behind the other steps does not spend its limit waiting.
 
 The repair tests cannot know in advance which cover the allocator picks, because the
 choice is free. They replay each memory's passes instead. The SRAM model records the value
