@@ -103,8 +103,10 @@ is `doc/design.rst`, and the verification environment is described in
 
 ## Measured results
 
-The figures were measured on commit d41c933. Its RTL is that of commit c8d63df, and the
-commits after it change tests, the coverage list and documents only.
+The figures were measured on commit 17a2cac, whose RTL is that of this release. The later
+commits change the CI runners and documents only. The test and coverage figures come from a
+clean clone of that commit run by `.ci/run`, and the synthesis and layout figures from
+`make synth` and `make pnr` on the same commit.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -123,7 +125,7 @@ commits after it change tests, the coverage list and documents only.
 | analysis pass with fails, added cycles per pass against the same pass without BIRA_EN (a stuck bitline, two dead rows, a fail on every read, and a hammer of 8, 24 or 32 on one stuck cell) | at most 21 per memory and pass (large build), 2 (small build) | 0 in every pass of the bitline, row and every-read cases and 1 in the first pass of the hammer case, on 1,024 and 8,192 words (large) and 1,000 and 8,192 words (small) | `make test` (`ar5_*`, see the known issues) |
 | repair target on the analysis lanes and the allocator, 2,000 seeded maps per build with faults in the spares, spare test and retest passes | 99% of the maps that the exhaustive allocator repairs | 2,564 of 2,567 (99.9%): 1,270 of 1,273 (99.8%) on the large build and 1,294 of 1,294 on the small one, no false repair | `make test` (`bira_maps_*`) |
 | repair target end to end at the top level (spare test, fuses, chain, retest) | 99% of the maps that the exhaustive allocator repairs | 76 of 76 repairable maps of 128 (large build), 14 of 14 (small build, 32 maps, through the fuses and a second power-on) and 5 of 5 (large8), no false repair | `make test` (`repair_maps_*`) |
-| power-on with `por_repair_en` on the large build, rise of `rst_n` to `ready` | none given | 577,021 cycles (7.2 ms) on a clean memory set, 589,147 with one faulty spare row | `make test` (`spare_por_clean_large`, `spare_por_faulty_large`) |
+| power-on with `por_repair_en` on the large build, rise of `rst_n` to `ready` | none given | 576,985 cycles (7.2 ms) on a clean memory set, 589,111 with one faulty spare row | `make test` (`spare_por_clean_large`, `spare_por_faulty_large`) |
 | repair broadcast, start to done | at most 2 sum(LEN)+16 cycles | 1,814 cycles (large, sum(LEN) 904), 134 (small, sum(LEN) 64) | `make test` (`tb_rchain*`) and `make formal` (`fv_rchain`) |
 | line and branch coverage, small build (top-level tests of the small build and unit tests of its tables) | 90% | 93.4% of lines (3,025 of 3,238), 91.0% of branches (1,096 of 1,204) | `make coverage` |
 | line and branch coverage, large configuration (top-level tests of large8 and unit tests of the large tables) | 90% | 99.6% of lines (3,240 of 3,254), 98.3% of branches (1,191 of 1,212), without `log_repair_large8` and `tb_log_large` (see the known issues) | `make coverage` |
@@ -131,10 +133,10 @@ commits after it change tests, the coverage list and documents only.
 | formal proofs | every task proved | all 17 tasks proved unbounded (the fuse controller with its wait before a pulse, the repair chain with its shift counts and cycle bound, the log, the crossing with steady, held and free resets, the scheduler, the in-field window and release bound, the port mode mux and the lane analysis) | `make formal` |
 | worst setup slack at 80 MHz, slow corner, small build | 0 or more | +2.20 ns, 68,376 cells (in the watchdog counter) | `make synth` |
 | worst setup slack at 80 MHz, slow corner, large build | 0 or more | +0.41 ns, 457,995 cells (in the word split of the lane analysis) | `make synth` |
-| small build laid out whole: unrouted nets, router DRC violations, ports without delay | 0 | 0, 0 and 0 (94,237 cells, 1,507,108 um2 of cells on a 1,592 um square die) | `make pnr` (`pnr-small`) |
-| the same, worst setup and hold slack, slow and fast corners, every clock | 0 or more | setup +2.40 ns (slow) and +2.68 ns (fast) on `clk`, hold +0.74 ns (slow) and +0.15 ns (fast) on `clk` | `make pnr` (`pnr-small`) |
-| large build reduced to eight memories (large8): unrouted nets, router DRC violations, ports without delay | 0 | 0, 0 and 0 (205,461 cells, 3,039,145 um2 of cells on a 2,285 um square die) | `make pnr` (`pnr-large8`) |
-| the same, worst setup and hold slack, slow and fast corners, every clock | 0 or more | setup +2.43 ns (slow) and +2.69 ns (fast) on `clk`, hold +0.67 ns (slow) and +0.13 ns (fast) on `clk` | `make pnr` (`pnr-large8`) |
+| small build laid out whole: unrouted nets, router DRC violations, ports without delay | 0 | 0, 0 and 0 (92,461 cells, 1,500,218 um2 of cells on a 1,592 um square die) | `make pnr` (`pnr-small`) |
+| the same, worst setup and hold slack, slow and fast corners, every clock | 0 or more | setup +2.37 ns (slow) and +2.66 ns (fast) on `clk`, hold +0.66 ns (slow) and +0.12 ns (fast) on `clk` | `make pnr` (`pnr-small`) |
+| large build reduced to eight memories (large8): unrouted nets, router DRC violations, ports without delay | 0 | 0, 0 and 0 (209,337 cells, 3,084,520 um2 of cells on a 2,305 um square die) | `make pnr` (`pnr-large8`) |
+| the same, worst setup and hold slack, slow and fast corners, every clock | 0 or more | setup +2.28 ns (slow) and +2.62 ns (fast) on `clk`, hold +0.67 ns (slow) and +0.14 ns (fast) on `clk` | `make pnr` (`pnr-large8`) |
 | routed netlist against the RTL, both builds | proved equal | proved for both | `make pnr` |
 | synthesized netlists, one top-level test each | pass | `regs_reset_small` passes on the small netlist, `regs_reset_large8` on the large8 netlist | `make pnr` (`gate-*`) |
 | synthesized netlists from unknown state, control outputs after reset | every one known | all 46 known on every cycle from the fourth cycle of reset on, with `por_en` low (to 200 cycles after reset) and with `por_en` high (through the power-on sequence to `ready`, 82,107 cycles on the small build and 153,977 on large8) | `make pnr` (`gate-*`) |
@@ -148,7 +150,7 @@ layout the TCK and PCLK domains have more than 6 ns of setup slack and 0.2 ns or
 hold slack in both builds. Per-corner figures of every clock are in
 `build/pnr/<build>/summary.txt` after a run. On a machine that a CI run was loading at the
 same time, the whole call (synthesis, layout, checks, equivalence, gate-level and reset runs)
-took 36 minutes for the small build and 52 minutes for large8.
+took 27 minutes for the small build and 17 minutes for large8.
 
 ## Running the checks
 
@@ -175,8 +177,16 @@ The last CI run on record, from a clean clone of commit 4e4f371 on eight cores, 
 (291), elab 20 s (7), formal 279 s (285) and mutants 602 s (659). It failed on the hammer
 line of the 8,192-word `ar5_*` test, which ran past 900 seconds, and the `ar5_*`,
 `repair_maps_large_*` and `fault_campaign_large_*` lines were then split further (see the
-known issues). CI still takes well over the half hour it aims at, because the spare test
-roughly doubles the simulated cycles of every test with analysis.
+known issues). A `.ci/run` of a clean clone of commit 17a2cac, with an empty HOME, on eight
+cores that a layout run of both builds was also using, passed test (284 of 284 in 3,832 s,
+19,172 CPU seconds), lint, elab and formal (17 tasks). Its coverage step lost the coverage
+build of `tb_log_large` to the 1,800-second build limit and `log_repair_large8` to the
+900-second test limit, and its mutants step lost the proofs of m09 and m122 to their
+1,800-second limit (each proves in about a minute on its own). That run had no slot pool
+yet, and the pool was added after it. The mutants step was then run again with the pool on
+a subset (m09, m12, m105: 1 killed, 2 proved), but the whole of `.ci/run` was not. CI still
+takes well over the half hour it aims at, because the spare test roughly doubles the
+simulated cycles of every test with analysis.
 `make ci CI_STEPS="lint elab"` runs a chosen set of steps.
 `make test TEST_ARGS="-k marchc"` runs a subset, and `TEST_ARGS=--verilator` runs the same
 tests under Verilator. The tools, their versions and the step each one runs are listed in
