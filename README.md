@@ -128,7 +128,7 @@ clean clone of that commit run by `.ci/run`, and the synthesis and layout figure
 | power-on with `por_repair_en` on the large build, rise of `rst_n` to `ready` | none given | 576,985 cycles (7.2 ms) on a clean memory set, 589,111 with one faulty spare row | `make test` (`spare_por_clean_large`, `spare_por_faulty_large`) |
 | repair broadcast, start to done | at most 2 sum(LEN)+16 cycles | 1,814 cycles (large, sum(LEN) 904), 134 (small, sum(LEN) 64) | `make test` (`tb_rchain*`) and `make formal` (`fv_rchain`) |
 | line and branch coverage, small build (top-level tests of the small build and unit tests of its tables) | 90% | 93.4% of lines (3,025 of 3,238), 91.0% of branches (1,096 of 1,204) | `make coverage` |
-| line and branch coverage, large configuration (top-level tests of large8 and unit tests of the large tables) | 90% | 99.6% of lines (3,240 of 3,254), 98.3% of branches (1,191 of 1,212), without `log_repair_large8` and `tb_log_large` (see the known issues) | `make coverage` |
+| line and branch coverage, large configuration (top-level tests of large8 and unit tests of the large tables) | 90% | 99.6% of lines (3,240 of 3,254), 98.3% of branches (1,191 of 1,212) | `make coverage` |
 | mutation table, 32 one-line faults: 30 shared among the units by size and 2 returned from the first draw | every fault killed or proved equivalent, at most two waived | 24 killed, 6 proved equivalent, 2 waived, 0 survived, 0 errors | `make mutants` |
 | formal proofs | every task proved | all 17 tasks proved unbounded (the fuse controller with its wait before a pulse, the repair chain with its shift counts and cycle bound, the log, the crossing with steady, held and free resets, the scheduler, the in-field window and release bound, the port mode mux and the lane analysis) | `make formal` |
 | worst setup slack at 80 MHz, slow corner, small build | 0 or more | +2.20 ns, 68,376 cells (in the watchdog counter) | `make synth` |
@@ -183,8 +183,9 @@ cores that a layout run of both builds was also using, passed test (284 of 284 i
 build of `tb_log_large` to the 1,800-second build limit and `log_repair_large8` to the
 900-second test limit, and its mutants step lost the proofs of m09 and m122 to their
 1,800-second limit (each proves in about a minute on its own). That run had no slot pool
-yet, and the pool was added after it. The mutants step was then run again with the pool on
-a subset (m09, m12, m105: 1 killed, 2 proved), but the whole of `.ci/run` was not. CI still
+yet, and the pool was added after it. `make mutants` was then run again with the pool on
+the later commit 34e1ac2 (all 32 rows: 24 killed, 6 proved equivalent, 2 waived, 0
+survived, 0 errors in 269 s on eight workers), but the whole of `.ci/run` was not. CI still
 takes well over the half hour it aims at, because the spare test roughly doubles the
 simulated cycles of every test with analysis.
 `make ci CI_STEPS="lint elab"` runs a chosen set of steps.
@@ -208,12 +209,12 @@ are missed or weak and these checks are not done:
   branches it misses are mostly spare-column logic of the lane analysis, `hb_bira_word`,
   `hb_bira_spare` and the allocator, which the small build's table (no spare columns) cannot
   reach, and no exclusion is taken for them. The coverage figures above come from the
-  per-test data of a `make coverage` run on commit 17a2cac (the RTL of this release) on a
-  machine that a layout run was loading too. There the coverage builds of `tb_log_large` ran
-  past the runner's 1,800-second build limit and `log_repair_large8` past its 900-second
-  test limit, so the large configuration's figures leave those two tests out (the small
-  build's are complete). The runs of all CI steps now share one slot per core
-  (`HB_RUN_SLOTS` in the Makefile), so a run's limit no longer counts the wait for a core.
+  per-test data of the `make coverage` step of a `.ci/run` on commit 17a2cac (the RTL of this
+  release), on a machine that a layout run was loading too. There the coverage build of
+  `tb_log_large` ran past the runner's 1,800-second build limit and `log_repair_large8` past
+  its 900-second test limit. Both were then run again with the slot pool on the same RTL
+  (build 749 s, test 521 s) and their data added, and the report over all 144 tests gives
+  the figures above. The coverage step as a whole has not passed since the pool was added.
 - The spare test cannot see every spare fault. Two kinds remain, and the retest passes
   handle them where free spares allow: a faulty cell where a spare row crosses a spare column
   (tested by neither image, because a spare column hides the spare-row cells under it and the
