@@ -146,18 +146,12 @@ def prove_equivalent(runner, mutant, clean_root, copy_root, timeout, jobs):
     command = [tool, "-f", "-d", work, config]
     if tool == "eqy":
         command[1:1] = ["-j", str(jobs)]
-    slot = runner.acquire_slot()
-    try:
-        with open(log, "w") as handle:
-            try:
-                code = subprocess.run(command, cwd=copy_root, stdout=handle,
-                                      stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                                      timeout=timeout).returncode
-            except subprocess.TimeoutExpired:
-                return "error", f"{tool} time-out after {timeout} s [{log}]"
-    finally:
-        if slot:
-            slot.close()
+    with runner.run_slot(), open(log, "w") as handle:
+        try:
+            code = subprocess.run(command, cwd=copy_root, stdout=handle, stderr=subprocess.STDOUT,
+                                  stdin=subprocess.DEVNULL, timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            return "error", f"{tool} time-out after {timeout} s [{log}]"
     if code != 0:
         return "survived", f"{tool} did not prove the designs equivalent [{log}]"
     return "equivalent", f"proved equivalent by {job}"
@@ -395,8 +389,9 @@ def main():
               for verdict in ("killed", "equivalent", "waived", "survived", "error")}
     print()
     returned = sum(1 for result in results if result[0].returned is not None)
-    print(f"{len(results)} rows ({returned} returned): {counts['killed']} killed, {counts['equivalent']} proved "
-          f"equivalent, {counts['waived']} waived, {counts['survived']} survived, "
+    print(f"{len(results)} rows ({returned} returned): {counts['killed']} killed, "
+          f"{counts['equivalent']} proved equivalent, {counts['waived']} waived, "
+          f"{counts['survived']} survived, "
           f"{counts['error']} errors ({time.time() - started:.0f} s on {options.jobs} workers)")
     failed = counts["survived"] + counts["error"] + len(problems)
     print(f"{len(results) - counts['survived'] - counts['error']} passed, {failed} failed")

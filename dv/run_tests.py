@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import contextlib
 import fcntl
 import fnmatch
 import glob
@@ -152,36 +153,35 @@ def timing(seconds):
     return f"{seconds:.1f} s, {cpu:.1f} s cpu"
 
 
-def acquire_slot():
-    """One run slot of the pool that HB_RUN_SLOTS names (FOLDER:COUNT), or None without it.
+@contextlib.contextmanager
+def run_slot():
+    """Holds one run slot of the pool that HB_RUN_SLOTS names (FOLDER:COUNT), if it is set.
 
     Under make ci every step's runs share one pool with a slot per core, so that a run's
     time-out counts the run and not the wait for a free core behind the other steps.
     """
     spec = os.environ.get("HB_RUN_SLOTS", "")
     if not spec:
-        return None
+        yield
+        return
     folder, _, count = spec.rpartition(":")
     os.makedirs(folder, exist_ok=True)
     while True:
         for index in range(max(1, int(count))):
-            handle = open(os.path.join(folder, f"slot{index}"), "a")
-            try:
-                fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
-                return handle
-            except OSError:
-                handle.close()
+            with open(os.path.join(folder, f"slot{index}"), "a") as handle:
+                try:
+                    fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+                except OSError:
+                    continue
+                yield
+                return
         time.sleep(0.2)
 
 
 def run_logged(command, log_path, cwd, timeout, env=None):
     """Runs a command into a log; returns (exit code or None on time-out, seconds)."""
-    slot = acquire_slot()
-    try:
+    with run_slot():
         return run_in_slot(command, log_path, cwd, timeout, env)
-    finally:
-        if slot:
-            slot.close()
 
 
 def run_in_slot(command, log_path, cwd, timeout, env):
