@@ -25,6 +25,10 @@ COVERAGE_DIR = os.path.join(ROOT, "dv", "coverage")
 BUILD_DEFINES = {"large": "HB_BUILD_LARGE", "large8": "HB_BUILD_LARGE8", "small": "HB_BUILD_SMALL"}
 print_lock = threading.Lock()
 
+# CPU seconds of every build and run of this call, printed at the end
+cpu_total = {"seconds": 0.0}
+cpu_lock = threading.Lock()
+
 # Coverage runs add counters to every build and keep one data file per test
 coverage = {"sources": [], "on": False, "options": {}}
 
@@ -178,6 +182,11 @@ def run_slot():
         time.sleep(0.2)
 
 
+def add_cpu(usage):
+    with cpu_lock:
+        cpu_total["seconds"] += usage.ru_utime + usage.ru_stime
+
+
 def run_logged(command, log_path, cwd, timeout, env=None):
     """Runs a command into a log; returns (exit code or None on time-out, seconds)."""
     with run_slot():
@@ -203,13 +212,15 @@ def run_in_slot(command, log_path, cwd, timeout, env):
                 break
             if time.time() - start > timeout:
                 os.killpg(process.pid, 9)
-                os.wait4(process.pid, 0)
+                _, _, usage = os.wait4(process.pid, 0)
+                add_cpu(usage)
                 process.returncode = -9
                 log.write(f"\nkilled after {timeout} s\n")
                 return None, Seconds(time.time() - start)
             time.sleep(0.1)
         code = os.waitstatus_to_exitcode(status)
         process.returncode = code
+    add_cpu(usage)
     return code, Seconds(time.time() - start, usage.ru_utime + usage.ru_stime)
 
 
@@ -729,6 +740,7 @@ def main():
 
     for line in repair_target_lines(logs):
         print(line)
+    print(f"total CPU seconds of the builds and runs: {cpu_total['seconds']:.0f}")
     print(f"{passed} passed, {failed} failed")
     print(f"{known_failing + now_passing} known issues: {known_failing} still fail, {now_passing} now pass")
     return 1 if failed or broken else 0
