@@ -95,21 +95,17 @@ module hb_bira_alloc (
     end
   endfunction
 
+  // Spare counts of the build
+  localparam integer SPARE_ROWS = HB_SPARE_ROWS;
+  localparam integer SPARE_COLS = HB_SPARE_COLS;
+  `include "hb_bira_params.vh"
+
   localparam integer NM = HB_NMEM;
-  localparam integer SR = HB_SPARE_ROWS;
-  localparam integer SC = HB_SPARE_COLS;
-  localparam integer S = SR + SC;
-  localparam integer E = 2 * SR * SC;
-  localparam integer EV = (E > 0) ? E : 1;
   localparam integer TW = HB_TARGET_W;
   localparam integer BIT_W = 7;
   localparam integer MEM_W = 5;
   localparam integer COUNT_W = bits_for(S);
   localparam integer NORD = order_count(S, SC);
-
-  // Cells of the search: the stored cells, then two recorded positions per spare, rows first
-  localparam integer SLOTS = 2 * S;
-  localparam integer NCELL = EV + SLOTS;
   localparam integer CELL_W = bits_for(NCELL - 1);
 
   // Rounds: a kind with two spares is taken in ascending and in descending order, which is
@@ -393,7 +389,6 @@ module hb_bira_alloc (
   hb_bira_cells #(
       .SPARE_ROWS(SR),
       .SPARE_COLS(SC),
-      .STORED(EV),
       .BIT_W(BIT_W)
   ) u_cells (
       .cells_tab_valid(tab_valid_s1),
@@ -495,7 +490,6 @@ module hb_bira_alloc (
       hb_bira_order #(
           .SPARE_ROWS(SR),
           .SPARE_COLS(SC),
-          .STORED(EV),
           .CELL_W(CELL_W),
           .KINDS(CODE)
       ) u_order (

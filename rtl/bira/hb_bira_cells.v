@@ -30,23 +30,13 @@ module hb_bira_cells (
 );
   parameter integer SPARE_ROWS = 1;
   parameter integer SPARE_COLS = 0;
-  parameter integer STORED = 1;
   parameter integer BIT_W = 7;
   `include "hb_defs.vh"
+  `include "hb_bira_params.vh"
 
-  localparam integer SR = SPARE_ROWS;
-  localparam integer SC = SPARE_COLS;
-  localparam integer S = SR + SC;
-  localparam integer EV = STORED;
   localparam integer TW = HB_TARGET_W;
-  localparam integer SLOTS = 2 * S;
-  localparam integer NCELL = EV + SLOTS;
   localparam integer POS_ROWS_W = 2 * SR * BIT_W;
   localparam integer POS_W = POS_ROWS_W + 2 * SC * TW;
-
-  localparam [S-1:0] ROW_SPARES = (1 << SR) - 1;
-  localparam [S-1:0] COL_SPARES = ~ROW_SPARES;
-  localparam [NCELL-1:0] COL_SLOT_CELLS = ((1 << (2 * SC)) - 1) << (EV + 2 * SR);
 
   input wire [S-1:0] cells_tab_valid;
   input wire [S*TW-1:0] cells_tab_target;

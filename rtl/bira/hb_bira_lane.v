@@ -43,15 +43,8 @@ module hb_bira_lane (
   // A read returns its credit at the latest two cycles after its compare (the word register
   // and the registered filter drop), so this covers every read the lane has in flight.
   parameter integer DEPTH = 5 + 2 * STAGES + RLAT;
+  `include "hb_bira_params.vh"
 
-  localparam integer SR = SPARE_ROWS;
-  localparam integer SC = SPARE_COLS;
-  localparam integer S = SR + SC;
-  localparam integer E = 2 * SR * SC;
-  localparam integer EV = (E > 0) ? E : 1;
-  localparam integer SCV = (SC > 0) ? SC : 1;
-  localparam integer K = 2 * SC;
-  localparam integer KV = (K > 0) ? K : 1;
   localparam integer TW = HB_TARGET_W;
   localparam integer SBW = 7;
   localparam integer CRW = (DEPTH < 16) ? 4 : 6;

@@ -32,14 +32,8 @@ module hb_bira_lane_pick (
   parameter integer BW = 3;
   parameter integer SPARE_ROWS = 1;
   parameter integer SPARE_COLS = 0;
+  `include "hb_bira_params.vh"
 
-  localparam integer SR = SPARE_ROWS;
-  localparam integer SC = SPARE_COLS;
-  localparam integer E = 2 * SR * SC;
-  localparam integer EV = (E > 0) ? E : 1;
-  localparam integer SCV = (SC > 0) ? SC : 1;
-  localparam integer K = 2 * SC;
-  localparam integer KV = (K > 0) ? K : 1;
   localparam integer RQ = 1 + EV;
   localparam integer CQ = SCV + KV + EV;
   localparam integer PW = (SR > SCV) ? SR : SCV;
@@ -70,15 +64,7 @@ module hb_bira_lane_pick (
   output reg [SCV*BW-1:0] col_grant_target;
   output reg short_cols;
 
-  // Whether a flag is the lowest set one of up to 16, from an OR of the flags below it
-  // rather than from a carry chain
-  function automatic lowest_at;
-    input [15:0] flags;
-    input integer index;
-    begin
-      lowest_at = flags[index] && !(|(flags & ((16'd1 << index) - 16'd1)));
-    end
-  endfunction
+  `include "hb_bira_funcs.vh"
 
   // Rows and columns share this pick over PW bits. The narrower kind passes its sets
   // zero-extended, so the bits above its own spares are never picked.

@@ -48,15 +48,8 @@ module hb_bira_lane_queue (
   parameter integer SPARE_COLS = 0;
   parameter integer DEPTH = 6;
   `include "hb_defs.vh"
+  `include "hb_bira_params.vh"
 
-  localparam integer SR = SPARE_ROWS;
-  localparam integer SC = SPARE_COLS;
-  localparam integer S = SR + SC;
-  localparam integer E = 2 * SR * SC;
-  localparam integer EV = (E > 0) ? E : 1;
-  localparam integer SCV = (SC > 0) ? SC : 1;
-  localparam integer K = 2 * SC;
-  localparam integer KV = (K > 0) ? K : 1;
   localparam integer TW = HB_TARGET_W;
   localparam integer CRW = (DEPTH < 16) ? 4 : 6;
   localparam integer QW = RAW + SR + SCV + KV + KV * BW + 1;
@@ -96,18 +89,7 @@ module hb_bira_lane_queue (
   output reg [CRW-1:0] bira_credit_q;
   output wire bira_hold;
 
-  function automatic col_taken;
-    input [SCV-1:0] valid;
-    input [SCV*BW-1:0] bits;
-    input [BW-1:0] target;
-    integer index;
-    begin
-      col_taken = 1'b0;
-      for (index = 0; index < SC; index = index + 1) begin
-        if (valid[index] && bits[index*BW+:BW] == target) col_taken = 1'b1;
-      end
-    end
-  endfunction
+  `include "hb_bira_funcs.vh"
 
   // Word split
   assign bira_accept_s1 = bira_en && lane_cmp_fail_s1 && !sched_bira_clr_p;

@@ -44,14 +44,8 @@ module hb_bira_lane_step (
   parameter integer BW = 3;
   parameter integer SPARE_ROWS = 1;
   parameter integer SPARE_COLS = 0;
+  `include "hb_bira_params.vh"
 
-  localparam integer SR = SPARE_ROWS;
-  localparam integer SC = SPARE_COLS;
-  localparam integer E = 2 * SR * SC;
-  localparam integer EV = (E > 0) ? E : 1;
-  localparam integer SCV = (SC > 0) ? SC : 1;
-  localparam integer K = 2 * SC;
-  localparam integer KV = (K > 0) ? K : 1;
   localparam integer CT = ((SC > SR) ? SC : SR) + 1;
   localparam integer RQ = 1 + EV;
   localparam integer RC = SR + 1;
@@ -140,28 +134,7 @@ module hb_bira_lane_step (
     end
   endfunction
 
-  function automatic col_taken;
-    input [SCV-1:0] valid;
-    input [SCV*BW-1:0] bits;
-    input [BW-1:0] target;
-    integer index;
-    begin
-      col_taken = 1'b0;
-      for (index = 0; index < SC; index = index + 1) begin
-        if (valid[index] && bits[index*BW+:BW] == target) col_taken = 1'b1;
-      end
-    end
-  endfunction
-
-  // Whether a flag is the lowest set one of up to 16, from an OR of the flags below it
-  // rather than from a carry chain
-  function automatic lowest_at;
-    input [15:0] flags;
-    input integer index;
-    begin
-      lowest_at = flags[index] && !(|(flags & ((16'd1 << index) - 16'd1)));
-    end
-  endfunction
+  `include "hb_bira_funcs.vh"
 
   wire [CT-1:0] free_cols = count_floor({{(16 - SCV) {1'b0}}, free_col});
 

@@ -26,21 +26,11 @@ module hb_bira_order (
 );
   parameter integer SPARE_ROWS = 1;
   parameter integer SPARE_COLS = 0;
-  parameter integer STORED = 1;
   parameter integer CELL_W = 2;
   parameter integer KINDS = 0;
-
-  localparam integer SR = SPARE_ROWS;
-  localparam integer SC = SPARE_COLS;
-  localparam integer S = SR + SC;
-  localparam integer EV = STORED;
-  localparam integer SLOTS = 2 * S;
-  localparam integer NCELL = EV + SLOTS;
+  `include "hb_bira_params.vh"
 
   localparam [S-1:0] STEP_COLUMN = KINDS[S-1:0];
-  localparam [S-1:0] ROW_SPARES = (1 << SR) - 1;
-  localparam [S-1:0] COL_SPARES = ~ROW_SPARES;
-  localparam [NCELL-1:0] COL_SLOT_CELLS = ((1 << (2 * SC)) - 1) << (EV + 2 * SR);
   localparam [NCELL-1:0] CELL_ONE = 1;
   localparam [S-1:0] SPARE_ONE = 1;
 

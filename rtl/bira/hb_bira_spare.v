@@ -36,11 +36,8 @@ module hb_bira_spare (
   parameter integer BW = HB_MEM_BW[16*LANE+:16];
   parameter integer SPARE_ROWS = HB_SPARE_ROWS;
   parameter integer SPARE_COLS = HB_SPARE_COLS;
+  `include "hb_bira_params.vh"
 
-  localparam integer SR = SPARE_ROWS;
-  localparam integer SC = SPARE_COLS;
-  localparam integer S = SR + SC;
-  localparam integer SCV = (SC > 0) ? SC : 1;
   localparam integer TW = HB_TARGET_W;
   localparam integer ROW_CANDIDATES = 2 * SR;
   localparam integer COL_CANDIDATES = (SC > 0) ? 2 * SC : 1;

@@ -16,14 +16,9 @@ module hb_bira_word (
   parameter integer SPARE_ROWS = 1;
   parameter integer SPARE_COLS = 0;
   `include "hb_defs.vh"
+  `include "hb_bira_params.vh"
 
-  localparam integer SR = SPARE_ROWS;
-  localparam integer SC = SPARE_COLS;
-  localparam integer S = SR + SC;
   localparam integer TW = HB_TARGET_W;
-  localparam integer SCV = (SC > 0) ? SC : 1;
-  localparam integer K = 2 * SC;
-  localparam integer KV = (K > 0) ? K : 1;
   // Leaves of the bit trees, a power of two
   localparam integer LG = (DW > 1) ? $clog2(DW) : 1;
   localparam integer P = 1 << LG;

@@ -6,6 +6,12 @@
 // parameter of a module's own still warns.
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'HB_*'"
 
+// Analysis counts
+// Every analysis part includes the whole set of spare and cell counts from
+// hb_bira_params.vh and reads some of them. Only unused names declared in that file are
+// waived.
+lint_off -rule UNUSEDPARAM -file "*rtl/include/hb_bira_params.vh" -match "Parameter is not used: *"
+
 // Per-memory table fields
 // The packed tables in hb_cfg.vh hold 16-bit fields, and each lane unpacks its own into
 // integer localparams. The zero extension is intended, so only that exact message is

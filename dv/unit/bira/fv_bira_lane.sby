@@ -21,6 +21,8 @@ prep -top fv_bira_lane
 ../../../rtl/bira/hb_bira_lane_step.v
 ../../../rtl/bira/hb_bira_lane.v
 ../../../rtl/include/hb_defs.vh
+../../../rtl/include/hb_bira_params.vh
+../../../rtl/include/hb_bira_funcs.vh
 fv_bira_lane.sv
 
 [file hb_cfg.vh]

@@ -37,6 +37,8 @@ setundef -undriven -anyseq
 ../../../rtl/bira/hb_bira_lane.v
 ../../../rtl/bira/hb_bira_spare.v
 ../../../rtl/include/hb_defs.vh
+../../../rtl/include/hb_bira_params.vh
+../../../rtl/include/hb_bira_funcs.vh
 fv_release.sv
 
 # The program store is replaced by a RAM whose read ports return any value in every cycle.
