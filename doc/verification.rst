@@ -760,6 +760,102 @@ the same way. Written as an immediate assertion in a copy of the harness, with t
 harness's own done assertion taken out, it failed on the sender from before the fix and
 was proved on the fixed one, in ``resets`` and in ``hold``.
 
+Equivalence of text changes
+---------------------------
+
+A change that must leave the logic as it is, such as a file split, a shared include or a
+renamed wire, is proved equal to the RTL before it with ``make equiv``. The target reads
+``rtl/`` of a named revision and of the working tree with one build's memory table and one
+top module, synthesizes each side, and proves each side's netlist against the other side's
+RTL with the equivalence checker, so the claim holds both ways. Registers are matched
+freely, because synthesis drops constant and merged registers. Every output is compared on
+every input sequence, the resets included, with the reference free to power up in any
+state, so a changed reset value fails as well. With more than one clock the control rule
+is off, as in the proof of the routed netlist, so glitches on clocks and resets and the
+clock crossings are not judged. The target passes only when both proofs close, and a
+difference, a budget that runs out or a tool that cannot run fails it. It is not part of
+CI. Its variables and files are listed in ``tools/README.rst``. For example::
+
+   make equiv EQUIV_REF=d003b9d EQUIV_BUILD=small
+   make equiv EQUIV_REF=d003b9d EQUIV_BUILD=large EQUIV_TOP=hb_bira_alloc
+   make equiv EQUIV_REF=d003b9d EQUIV_BUILD=large EQUIV_TOP=hb_bira_lanes \
+     EQUIV_FILES=dv/equiv/hb_bira_lanes.v
+
+The top is read with its default parameters, and ``hb_top`` (the default) gives every unit
+the parameters of the build. A unit whose parameters come from its instance is proved
+through a wrapper that instantiates it as the builds do, read on both sides from the working
+tree. ``dv/equiv/hb_bira_lanes.v`` holds ``hb_bira_lane`` and ``hb_bira_spare`` of every
+lane of the build with their ``LANE``, each with inputs of its own, so the 32 lanes of the
+large build are proved without the rest of ``hb_top``. ``hb_bira_alloc`` takes its sizes
+from the memory table alone and is proved as its own top.
+
+The shared includes of the analysis unit were proved this way. The spare and cell counts of
+the lane and allocator parts moved into ``rtl/include/hb_bira_params.vh``, ``col_taken``
+and ``lowest_at`` into ``rtl/include/hb_bira_funcs.vh``, and ``hb_bira_cells`` and
+``hb_bira_order`` lost their ``STORED`` parameter, which every instance set to the same
+count. The reference was commit d003b9d. The cell counts are those of the target's own
+synthesis, which has no constraints, and both sides gave the same count in every row. The
+times are wall seconds on the shared eight-core machine under a load of 30 to 60. A whole
+call took 85 s for ``hb_bira_alloc``, 517 s for ``hb_top`` of the small build, 861 s for
+``hb_bira_lanes`` of the large build and 1,195 s for ``hb_top`` of large8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - top
+     - netlist
+     - synthesis of d003b9d and of the tree
+     - tree against d003b9d
+     - d003b9d against the tree
+   * - small
+     - ``hb_top``
+     - 127,578 cells, 14,484 registers
+     - 100 s, 132 s
+     - proved, 171 s
+     - proved, 114 s
+   * - small
+     - ``hb_bira_lanes``
+     - 7,810 cells, 2,024 registers
+     - 3 s, 3 s
+     - proved, 6 s
+     - proved, 7 s
+   * - large8
+     - ``hb_top``
+     - 329,703 cells, 26,452 registers
+     - 339 s, 410 s
+     - proved, 242 s
+     - proved, 204 s
+   * - large
+     - ``hb_bira_alloc``
+     - 24,037 cells, 1,455 registers
+     - 12 s, 14 s
+     - proved, 27 s
+     - proved, 31 s
+   * - large
+     - ``hb_bira_lanes``
+     - 579,707 cells, 35,919 registers
+     - 426 s, 229 s
+     - proved, 105 s
+     - proved, 101 s
+
+To see that the target can fail, two scratch copies of the tree each took a one-bit change
+and were run against d003b9d with ``hb_bira_lanes`` on the small build. One set the reset
+value of ``bira_recheck_q`` in ``hb_bira_lane`` to 1, and the other changed the mask of
+``lowest_at`` from ``- 16'd1`` to ``- 16'd0``. Neither was proved in either direction
+(exit 1, not equivalent, after 103 to 385 s, where the clean tree proved in seconds), and
+the target failed both times. The changes were not kept.
+
+The earlier proofs of this kind cannot be rerun from the repository. The file splits of
+release 1.0 (the lane analysis into ``hb_bira_lane_queue``, ``hb_bira_lane_step`` and
+``hb_bira_lane_pick``, the allocator into ``hb_bira_cells``, ``hb_bira_order`` and
+``hb_bira_best``, the scheduler into ``hb_sched`` and ``hb_sched_run``, and the sequencer
+into ``hb_seq`` and ``hb_seq_lanes``) and the later timing change of the update step and of
+the log count were each proved equal to the module before them by Yosys equivalence runs on
+the flattened modules, with shared registers matched and induction closed, at both builds'
+tables. Those runs were made from build folders whose scripts were not kept, and they were
+not repeated with ``make equiv``.
+
 Gate-level runs
 ---------------
 

@@ -242,8 +242,11 @@ are missed or weak and these checks are not done:
   analysis, the allocator, the scheduler and the sequencer were split in this release. Each
   split, and the later timing change of the update step and the log count, was proved equal
   to the module before it by a Yosys equivalence run on the flattened modules (shared
-  registers matched, induction closed) at both builds' tables, but those scripts are not kept
-  in the repository, so the proofs cannot be rerun from it.
+  registers matched, induction closed) at both builds' tables, but those scripts were not
+  kept, so these proofs cannot be rerun from the repository. `make equiv` now proves a text
+  change against an earlier revision from the repository itself, and the shared includes of
+  the analysis unit were proved with it (`doc/verification.rst`, Equivalence of text
+  changes).
 - `hb_rchain` reads the repair table (or the test image) while it shifts. The scheduler
   never writes the table during a broadcast, and a bound checker asserts that, but the chain
   does not hold a copy.
