@@ -611,8 +611,18 @@ std::string added_list(const std::vector<uint64_t>& spans, uint64_t plain, uint6
   return text.empty() ? "-" : text;
 }
 
-// Memories of the clean case: the deepest, and the smallest with the longest pipeline
-std::vector<int> clean_picks(hb_tb_env& env) {
+// Runs with analysis that +modes names: bira, bira+repair, or both by default
+bool wanted_modes(hb_tb_env& env, bool run_mode[2]) {
+  std::string modes = "," + env.plusarg("modes", "bira,bira+repair") + ",";
+  run_mode[0] = modes.find(",bira,") != std::string::npos;
+  run_mode[1] = modes.find(",bira+repair,") != std::string::npos;
+  return env.check(run_mode[0] || run_mode[1], "+modes=%s names no mode",
+                   env.plusarg("modes", "").c_str());
+}
+
+// Memories of the clean case: the deepest, and the smallest with the longest pipeline.
+// +picks names either or both.
+std::vector<int> clean_picks(hb_tb_env& env, const std::string& wanted) {
   int deepest = 0;
   int longest = -1;
   for (int i = 0; i < env.nmem; i++) {
@@ -627,8 +637,10 @@ std::vector<int> clean_picks(hb_tb_env& env) {
     int best_pipe = best.rlat + best.stages;
     if (pipe > best_pipe || (pipe == best_pipe && cfg.depth < best.depth)) longest = i;
   }
-  std::vector<int> picks = {deepest};
-  if (longest != deepest) picks.push_back(longest);
+  std::vector<int> picks;
+  if (wanted.find(",deepest,") != std::string::npos) picks.push_back(deepest);
+  if (wanted.find(",longest,") != std::string::npos && (picks.empty() || longest != deepest))
+    picks.push_back(longest);
   return picks;
 }
 
@@ -638,8 +650,14 @@ std::vector<int> clean_picks(hb_tb_env& env) {
 
 HB_TB_TEST(ar1_clean_cycles) {
   env.watchdog_cycles = 40000000;
+  std::string wanted = "," + env.plusarg("picks", "deepest,longest") + ",";
+  std::vector<int> picks = clean_picks(env, wanted);
+  if (!env.check(!picks.empty(), "+picks=%s names no memory", env.plusarg("picks", "").c_str()))
+    return;
+  bool run_mode[2];
+  if (!wanted_modes(env, run_mode)) return;
   run_probe probe(env);
-  for (int mem : clean_picks(env)) {
+  for (int mem : picks) {
     cycle_bench bench(env, probe, mem, 1);
     char label[96];
     std::snprintf(label, sizeof label, "mem %d clean", mem);
@@ -651,6 +669,7 @@ HB_TB_TEST(ar1_clean_cycles) {
     if (!plain.done || plain.spans.empty()) continue;
 
     for (int repair = 0; repair < 2; repair++) {
+      if (!run_mode[repair]) continue;
       if (repair && !bench.bring_up(label)) return;
       const char* mode = repair ? "bira+repair" : "bira";
       std::snprintf(label, sizeof label, "mem %d clean, %s", mem, mode);
@@ -703,12 +722,9 @@ HB_TB_TEST(ar5_fail_cycles) {
   int mem = static_cast<int>(env.plusarg_int("mem", 0));
   uint32_t hammer = static_cast<uint32_t>(env.plusarg_int("hammer", 32));
   std::string wanted = "," + env.plusarg("faults", "hammer,bitline,rows,every") + ",";
-  std::string modes = "," + env.plusarg("modes", "bira,bira+repair") + ",";
-  bool run_mode[2] = {modes.find(",bira,") != std::string::npos,
-                      modes.find(",bira+repair,") != std::string::npos};
   if (!env.check(mem >= 0 && mem < env.nmem, "+mem=%d is not a memory of this build", mem)) return;
-  if (!env.check(run_mode[0] || run_mode[1], "+modes=%s names no mode", env.plusarg("modes", "").c_str()))
-    return;
+  bool run_mode[2];
+  if (!wanted_modes(env, run_mode)) return;
   uint64_t bound = changing_words(env);
   run_probe probe(env);
   cycle_bench bench(env, probe, mem, hammer);
