@@ -162,12 +162,12 @@ plan, and the cases below changed the design. DR-22 is the case that led to the 
      - A clean 8,192-word memory, L = 2, two stages, analysis on. A read's queue credit comes back about 10 cycles after issue, so a queue of four words lets four reads through per 10 cycles and March C- takes about 13.5N cycles.
      - high
      - The queue is at least as deep as the lane's credit loop, with compact entries (row, up to four failing-bit indices, a flag for more), so a pass without fails never holds.
-     - ``ar1_clean_cycles_large`` and ``ar1_clean_cycles_small`` (the 8,192-word memory and the memory with the longest stages, each pass against the same pass without analysis), ``cycle_target_*``, ``log_cycles_*``, and the credit sum of ``fv_bira_lane``.
+     - ``ar1_clean_cycles_large_*`` and ``ar1_clean_cycles_small`` (the 8,192-word memory and the memory with the longest stages, each pass against the same pass without analysis), ``cycle_target_*``, ``log_cycles_*``, and the credit sum of ``fv_bira_lane``.
    * - DR-21
      - A hammer read of a word with one stuck cell. The words behind a state change also pass the filter, so about 21 times the queue depth of words reach the step instead of about 42, and a failing pass can hold for hundreds of cycles.
      - low
      - The step's first stage checks its word again and discards in one cycle a word that changes nothing. Only the words that change the state cost an extra cycle each, at most 21 per memory and pass on the large build.
-     - ``ar5_*`` (hammer of a stuck cell, a stuck bitline, two dead rows and a fail on every read, on 1,024 and 8,192 words, against the bound of the specification), the hammer cases of ``tb_lane``, and the drop and pop rules of ``fv_bira_lane``.
+     - ``ar5_*`` (hammer of a stuck cell, a stuck bitline, two dead rows and a fail on every read, on a 1,024-word memory of the large build and a 1,000-word memory of the small one, against the bound of the specification), the hammer cases of ``tb_lane``, and the drop and pop rules of ``fv_bira_lane``.
    * - DR-22
      - A cover of pass 1 gives spare row 1 to a failing row although spare row 1 has a faulty cell. The retest fails at that row again and leaves a whole row that no free spare can take, so the memory is given up, while the exhaustive allocator, which knows where the spares fail, covers the map with spare row 0. Every large-build miss of the map harness (93.6% before the change) had this form.
      - high

@@ -2548,6 +2548,16 @@ after it than a plain run starts after ``own_req``, so that distance is only pri
 test prints one ``AR1`` or ``AR5`` line per run with every figure as ``name=value``,
 including the whole run from START to ``irq`` with the spare test (``run``).
 
+``+picks`` names the memories of ``ar1_clean_cycles`` (``deepest``, ``longest``, or both by
+default) and ``+modes`` its runs with analysis (``bira``, ``bira+repair``, or both by
+default). Each memory starts with its own run without ``BIRA_EN``, and both modes are
+compared with it. The target holds for any N, so the large build measures its 8,192-word
+memory and its 128-word memory on separate lines, and the small build runs its 8,192- and
+2,048-word memories on one line, which is cheap with eight lanes. We give each mode of the
+large build's 8,192-word memory a line of its own (``ar1_clean_cycles_large_8192_bira`` and
+``_repair``), each with its own run without ``BIRA_EN``, because both modes on one line take
+about 575,000 cycles and such a line ran past the runner's limit on a loaded machine.
+
 The fault cases are placed on physical cells once the table has been broadcast:
 
 .. list-table::
@@ -2557,7 +2567,7 @@ The fault cases are placed on physical cells once the table has been broadcast:
      - program
      - faults
    * - ``hammer``
-     - wordline disturb with ``PARAM[2]`` reads a word (32, on 8,192 words 24 in the small build and 8 in the large build)
+     - wordline disturb with ``PARAM[2]`` reads a word (32 unless ``+hammer`` gives another count)
      - one cell stuck at 1, so each hammered read of its word fails
    * - ``bitline``
      - March C-
@@ -2569,12 +2579,16 @@ The fault cases are placed on physical cells once the table has been broadcast:
      - March C-
      - bits 0 and 1 of every word stuck at 0 and 1
 
-``+faults`` picks the cases and ``+modes`` the runs with analysis (``bira``,
-``bira+repair``, or both by default). Each case starts with its own run without ``BIRA_EN``,
-so a line of one mode repeats that run. On the large build's 8,192-word memory every case
-and mode has a line of its own (``ar5_hammer_cycles_large_8192_bira``,
-``ar5_hammer_cycles_large_8192_repair`` and so on), because one case with both modes
-comes close to the runner's time-out on a loaded machine.
+``+faults`` picks the cases and ``+modes`` the runs with analysis. Each case starts with its
+own run without ``BIRA_EN``, and the runs of both modes on a line are compared with that one
+run. The bound does not depend on the depth, so the cases run on the large build's 1,024-word
+memory and the small build's 1,000-word memory. The small build runs the hammer case on one
+line and the other three cases on another (``ar5_hammer_cycles_small_1000`` and
+``ar5_fail_cycles_small_1000``). The large build runs each case on a line of its own
+(``ar5_bitline_cycles_large_1024`` and so on), and the hammer case once per mode
+(``ar5_hammer_cycles_large_1024_bira`` and ``_repair``), each with its own run without
+``BIRA_EN``, because both modes of the hammer case on one line take about 365,000 cycles,
+which came close to the runner's limit under load.
 
 The repair results of every run with ``BIRA_EN`` are replayed on the model as in the repair
 tests, and with ``REPAIR_EN`` the March C- cases are also judged by the model's exhaustive
@@ -2582,8 +2596,9 @@ allocator. STATUS, ERR, ``MEM_FAIL``, ``MEM_UNREP``, ``MEM_REPAIRED``, ``MEM_STA
 accesses, the REPAIR window and the repair register of every memory must all agree, so a fail
 that the analysis lost or took twice shows up here.
 
-The table gives the figures of the current step, which takes no extra cycle inside a pass.
-A clean pass with ``BIRA_EN`` ends 13 cycles after its last access, as without it.
+The table gives the figures of the current step. Only the hammer case takes an extra cycle,
+one in its first pass. A clean pass with ``BIRA_EN`` ends 13 cycles after its last access, as
+without it.
 
 .. list-table::
    :header-rows: 1
@@ -2604,14 +2619,22 @@ A clean pass with ``BIRA_EN`` ends 13 cycles after its last access, as without i
      - clean
      - 0 (0)
      - 13 and 13
-   * - large, 1,024 and 8,192 words
-     - every fault case
+   * - large, 1,024 words
+     - bitline, rows and every
      - 0 (21)
-     - 29 to 31 and 12 to 13
-   * - small, 1,000 and 8,192 words
-     - every fault case
+     - 30 to 31 and 12
+   * - large, 1,024 words
+     - hammer
+     - 1 in pass 1, 0 in the retest (21)
+     - 30 and 12
+   * - small, 1,000 words
+     - bitline, rows and every
      - 0 (2)
-     - 26 to 27 and 12 to 13
+     - 27 and 12
+   * - small, 1,000 words
+     - hammer
+     - 1 in pass 1, 0 in the retest (2)
+     - 27 and 12
 
 Spare test
 ~~~~~~~~~~
