@@ -1230,11 +1230,13 @@ HB_TB_TEST(log_random) {
 HB_TB_TEST(log_cycles) {
   env.watchdog_cycles = 20000000;
   if (!env.power_up(false)) return;
+  int max_depth = static_cast<int>(env.plusarg_int("max_depth", 1 << 30));
   std::vector<int> candidates;
   for (int i = 0; i < env.nmem; i++)
-    if (env.mems[i].rlat == 2 && env.mems[i].stages == 2) candidates.push_back(i);
+    if (env.mems[i].rlat == 2 && env.mems[i].stages == 2 && env.mems[i].depth <= max_depth)
+      candidates.push_back(i);
   if (candidates.empty()) {
-    env.error("no memory with L = 2 and two stages in this build");
+    env.error("no memory of up to %d words with L = 2 and two stages in this build", max_depth);
     return;
   }
   std::sort(candidates.begin(), candidates.end(),

@@ -585,6 +585,7 @@ HB_TB_TEST(repair_maps) {
   int shards = static_cast<int>(env.plusarg_int("shards", 1));
   int shard = static_cast<int>(env.plusarg_int("shard", 0));
   int runs = static_cast<int>(env.plusarg_int("runs", 1));
+  int first = static_cast<int>(env.plusarg_int("first", 0));
   bool power_on = env.plusarg_int("por", 1) != 0;
   bool through_fuses = env.plusarg_int("fuses", 1) != 0;
   env.fuse->busy_min = static_cast<int>(env.plusarg_int("fuse_busy_min", 16));
@@ -594,7 +595,7 @@ HB_TB_TEST(repair_maps) {
   repair_maps test(env);
   test.rerun = env.plusarg_int("rerun", 1) != 0;
   test.groups = static_cast<uint32_t>(env.plusarg_int("groups", test.groups));
-  for (int run = shard; run < runs; run += shards) test.run(run, power_on, through_fuses);
+  for (int run = first + shard; run < runs; run += shards) test.run(run, power_on, through_fuses);
 
   const totals& sum = test.sum;
   double percent = sum.repairable ? 100.0 * sum.hits / sum.repairable : 0.0;

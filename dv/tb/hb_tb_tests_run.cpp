@@ -167,19 +167,26 @@ HB_TB_TEST(fault_campaign) {
   env.watchdog_cycles = 200000000;
   int shards = static_cast<int>(env.plusarg_int("shards", 1));
   int shard = static_cast<int>(env.plusarg_int("shard", 0));
+  uint32_t groups = static_cast<uint32_t>(env.plusarg_int("groups", 0xFFFFFFFFu));
   if (!env.power_up(false)) return;
   for (auto& master : env.masters) master->access_percent = 10;
 
-  std::vector<std::vector<campaign_group>> plans;
+  // A memory's faults and rounds depend on its own table row and the seed alone, so a line
+  // that takes some groups runs exactly their share of the whole campaign
+  std::vector<std::vector<campaign_group>> plans(env.nmem);
   size_t longest = 0;
   size_t listed = 0;
+  int chosen = 0;
   for (int i = 0; i < env.nmem; i++) {
+    if (!(groups >> env.mems[i].group & 1)) continue;
     std::vector<hb_fault> list = campaign_faults(env, i);
     listed += list.size();
-    plans.push_back(pack_faults(env.mems[i], list));
-    longest = std::max(longest, plans.back().size());
+    plans[i] = pack_faults(env.mems[i], list);
+    longest = std::max(longest, plans[i].size());
+    chosen++;
   }
-  env.info("fault campaign: %zu faults over %d memories in %zu rounds", listed, env.nmem, longest);
+  if (!env.check(chosen > 0, "+groups=0x%x selects no memory", groups)) return;
+  env.info("fault campaign: %zu faults over %d memories in %zu rounds", listed, chosen, longest);
 
   int injections = 0;
   int detected = 0;
@@ -571,11 +578,13 @@ HB_TB_TEST(cycle_target) {
   env.watchdog_cycles = 20000000;
   if (!env.power_up(false)) return;
 
+  int max_depth = static_cast<int>(env.plusarg_int("max_depth", 1 << 30));
   std::vector<int> candidates;
   for (int i = 0; i < env.nmem; i++)
-    if (env.mems[i].rlat == 2 && env.mems[i].stages == 2) candidates.push_back(i);
+    if (env.mems[i].rlat == 2 && env.mems[i].stages == 2 && env.mems[i].depth <= max_depth)
+      candidates.push_back(i);
   if (candidates.empty()) {
-    env.error("no memory with L = 2 and two stages in this build");
+    env.error("no memory of up to %d words with L = 2 and two stages in this build", max_depth);
     return;
   }
   std::vector<int> picks;

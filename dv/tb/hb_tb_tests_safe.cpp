@@ -674,13 +674,20 @@ HB_TB_TEST(safe_targets) {
   env.watchdog_cycles = 3000000;
   if (!env.power_up(false)) return;
   safe_watch watch(env, 0);
+
+  // One read latency with +rlat, both without
+  int latency = static_cast<int>(env.plusarg_int("rlat", 0));
+  env.check(latency >= 0 && latency <= 2, "+rlat=%d, 1 or 2 expected", latency);
   std::vector<int> chosen;
-  int at_two = deepest(env, 2, 2);
-  int at_one = deepest(env, 1, 2);
+  int at_two = latency == 1 ? -1 : deepest(env, 2, 2);
+  int at_one = latency == 2 ? -1 : deepest(env, 1, 2);
   if (at_two >= 0) chosen.push_back(at_two);
   if (at_one >= 0) chosen.push_back(at_one);
-  env.check(at_two >= 0 && env.mems[at_two].depth == 8192,
-            "no 8,192-word memory at read latency 2 with two stages in this build");
+  if (latency != 1)
+    env.check(at_two >= 0 && env.mems[at_two].depth == 8192,
+              "no 8,192-word memory at read latency 2 with two stages in this build");
+  if (latency != 2)
+    env.check(at_one >= 0, "no memory at read latency 1 with two stages in this build");
   if (at_one >= 0 && env.mems[at_one].depth != 8192)
     env.info("target at read latency 1: this build has no 8,192-word memory with two stages, "
              "so mem %d (%d words) is measured against 16N+256 and 2N+64 of its own N", at_one,
