@@ -526,12 +526,17 @@ HB_TB_TEST(user_programs) {
   }
 
   // Row-bounded loop whose elements take the other counter. The RWC flips wordline 0 on
-  // every pass, so each pass a memory should have skipped adds fails.
+  // every pass, so each pass a memory should have skipped adds fails. The group with the most
+  // memories of up to 1,024 words runs it, so that their row counts differ in one session.
   {
     clear_faults(env);
     uint32_t mask = 0;
-    for (int i = 0; i < env.nmem; i++)
-      if (env.mems[i].group == 0 && env.mems[i].depth <= 1024) mask |= 1u << i;
+    for (int group = 0; group < env.build.ngrp; group++) {
+      uint32_t members = 0;
+      for (int i = 0; i < env.nmem; i++)
+        if (env.mems[i].group == group && env.mems[i].depth <= 1024) members |= 1u << i;
+      if (__builtin_popcount(members) > __builtin_popcount(mask)) mask = members;
+    }
     hb_element fill;
     hb_element sweep;
     sweep.op_kind[0] = kind_rwc;

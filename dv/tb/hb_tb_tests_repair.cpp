@@ -862,38 +862,61 @@ struct build_picks {
   int single;
   int row_mem;
   int other;
-  int column_mem;
   int spare_row_mem;
   int spare_col_mem;
+  int wide;
+  int deep;
 };
 
+// The small build names its memories. With spare columns the picks come from the memories of
+// up to 1,024 words in order of depth, so the same test runs on the large build and on large8.
 build_picks picks(hb_tb_env& env) {
   build_picks b;
   b.large = env.build.spare_cols > 0;
-  if (b.large) {
-    b.single = 0;
-    b.row_mem = 5;
-    b.other = 23;
-    b.column_mem = 17;
-    b.spare_row_mem = 9;
-    b.spare_col_mem = 17;
-  } else {
+  if (!b.large) {
     b.single = 1;
     b.row_mem = 5;
     b.other = 3;
-    b.column_mem = -1;
     b.spare_row_mem = 1;
     b.spare_col_mem = -1;
+    b.wide = -1;
+    b.deep = 2;
+    return b;
   }
-  return b;
-}
+  std::vector<int> order;
+  for (int i = 0; i < env.nmem; i++)
+    if (env.mems[i].depth <= 1024) order.push_back(i);
+  std::stable_sort(order.begin(), order.end(),
+                   [&](int x, int y) { return env.mems[x].depth < env.mems[y].depth; });
+  std::vector<int> taken;
 
-// Some tests name large-build memories up to 29 by number, which large8 does not have
-bool has_large_numbers(hb_tb_env& env) {
-  if (env.build.spare_cols == 0 || env.nmem >= 32) return true;
-  env.error("the test names memories of the large build by number, and build %s has %d",
-            HB_TB_BUILD_NAME, env.nmem);
-  return false;
+  // First free memory that fits, unless a later one beats it
+  auto take = [&](const std::function<bool(int)>& fits, const std::function<bool(int, int)>& beats) {
+    int pick = -1;
+    for (int mem : order) {
+      if (std::find(taken.begin(), taken.end(), mem) != taken.end() || !fits(mem)) continue;
+      if (pick < 0 || beats(mem, pick)) pick = mem;
+    }
+    if (pick < 0) throw hb_tb_fatal("too few memories of up to 1,024 words for the repair tests");
+    taken.push_back(pick);
+    return pick;
+  };
+  auto any = [](int) { return true; };
+  auto earlier = [](int, int) { return false; };
+  b.single = take(any, earlier);
+  b.row_mem = take([&](int mem) { return env.mems[mem].cmux == 2; }, earlier);
+
+  // Fuse records aim a spare column at bit 20 of this one
+  b.other = take([&](int mem) { return env.mems[mem].width > 20; }, earlier);
+  b.spare_row_mem = take(any, [&](int x, int y) { return env.mems[x].rows < env.mems[y].rows; });
+  b.spare_col_mem = take(any, earlier);
+  b.wide = b.spare_col_mem;
+  for (int mem : order)
+    if (mem != b.single && mem != b.row_mem && mem != b.other &&
+        env.mems[mem].width > env.mems[b.wide].width)
+      b.wide = mem;
+  b.deep = order.back();
+  return b;
 }
 
 // A bit of the memory that no valid spare column serves
@@ -916,7 +939,6 @@ HB_TB_TEST(por_repair) {
   env.watchdog_cycles = 80000000;
   watch_ready(env);
   build_picks b = picks(env);
-  if (!has_large_numbers(env)) return;
   auto late = new_late(env);
   env.fuse->blank();
 
@@ -1034,7 +1056,6 @@ HB_TB_TEST(por_fused_only) {
   env.watchdog_cycles = 30000000;
   watch_ready(env);
   build_picks b = picks(env);
-  if (!has_large_numbers(env)) return;
   env.fuse->blank();
   env.fuse->preload_record(0, b.other, 0, 4);
   fault_cell(env, b.other, 4, 2, 1);
@@ -1056,12 +1077,11 @@ bool bring_up_loaded(hb_tb_env& env, const char* label) {
 HB_TB_TEST(dr10_spare) {
   env.watchdog_cycles = 40000000;
   build_picks b = picks(env);
-  if (!has_large_numbers(env)) return;
   auto late = new_late(env);
   env.fuse->blank();
   if (!bring_up_loaded(env, "load of blank fuses")) return;
   uint32_t mask;
-  int row_mem = b.large ? 0 : b.spare_row_mem;
+  int row_mem = b.large ? b.single : b.spare_row_mem;
   fault_row(env, row_mem, 4, b.large ? 4 : 3);
   arm_defective_spare(env, late, row_mem, false, 3);
   if (b.large) {
@@ -1091,17 +1111,16 @@ HB_TB_TEST(dr10_spare) {
 HB_TB_TEST(bira_many_fails) {
   env.watchdog_cycles = 40000000;
   build_picks b = picks(env);
-  if (!has_large_numbers(env)) return;
   auto late = new_late(env);
   env.fuse->blank();
   if (!bring_up_loaded(env, "load of blank fuses")) return;
   uint32_t mask;
   if (b.large) {
-    fault_row(env, 5, 3, 12);
-    fault_column(env, 23, 17, 12);
-    fault_row(env, 8, 10, 12);
-    fault_column(env, 8, 40, 12);
-    mask = (1u << 5) | (1u << 23) | (1u << 8);
+    fault_row(env, b.row_mem, 3, 12);
+    fault_column(env, b.other, 17, 12);
+    fault_row(env, b.wide, 10, 12);
+    fault_column(env, b.wide, env.mems[b.wide].width - 1, 12);
+    mask = (1u << b.row_mem) | (1u << b.other) | (1u << b.wide);
   } else {
     fault_row(env, 5, 3, 8);
     fault_row(env, 7, 2, 12);
@@ -1127,7 +1146,7 @@ HB_TB_TEST(bira_many_fails) {
   check_table(env, soft, "after REPAIR_APPLY with soft entries");
 
   // Without REPAIR_EN the spares are given after one pass and nothing is retested
-  int single = b.large ? 17 : b.single;
+  int single = b.large ? b.spare_row_mem : b.single;
   fault_cell(env, single, 9, 1);
   prediction q = bira_run(env, bira_cfg(env, 1u << single, false), late, "run without REPAIR_EN");
   env.check(q.mems[single].passes == 1 && !q.repaired, "mem %d: %d passes, repaired 0x%08x", single,
@@ -1141,7 +1160,6 @@ HB_TB_TEST(bira_many_fails) {
 HB_TB_TEST(fuse_append) {
   env.watchdog_cycles = 60000000;
   build_picks b = picks(env);
-  if (!has_large_numbers(env)) return;
   auto late = new_late(env);
   env.fuse->blank();
   env.fuse->preload_record(0, 2, 0, 3);
@@ -1154,10 +1172,10 @@ HB_TB_TEST(fuse_append) {
   // Three soft entries, programmed in memory order
   uint32_t mask;
   if (b.large) {
-    fault_cell(env, 0, 11, 6);
-    fault_row(env, 9, 2, 4);
-    fault_column(env, 17, 5, 5);
-    mask = (1u << 0) | (1u << 9) | (1u << 17);
+    fault_cell(env, b.single, 11, 6);
+    fault_row(env, b.spare_row_mem, 2, 4);
+    fault_column(env, b.spare_col_mem, 5, 5);
+    mask = (1u << b.single) | (1u << b.spare_row_mem) | (1u << b.spare_col_mem);
   } else {
     fault_cell(env, 1, 11, 6);
     fault_cell(env, 5, 20, 2);
@@ -1170,8 +1188,8 @@ HB_TB_TEST(fuse_append) {
   append_and_check(env, current, "append of three entries");
 
   // Two more soft entries for the faulty macro cases
-  int first_mem = b.large ? 27 : 4;
-  int second_mem = b.large ? 29 : 6;
+  int first_mem = b.large ? b.row_mem : 4;
+  int second_mem = b.large ? b.other : 6;
   fault_cell(env, first_mem, 6, 3);
   fault_cell(env, second_mem, 8, 4);
   bira_run(env, bira_cfg(env, (1u << first_mem) | (1u << second_mem)), late, "second run");
@@ -1249,7 +1267,7 @@ HB_TB_TEST(fuse_append) {
   env.check(env.apb->read(hb_reg::fuse_status) == fuse_status_of(full),
             "FUSE_STATUS 0x%08x after loading a full array, 0x%08x expected",
             env.apb->read(hb_reg::fuse_status), fuse_status_of(full));
-  int last_mem = b.large ? 13 : 0;
+  int last_mem = b.large ? b.row_mem : 0;
   fault_cell(env, last_mem, 2, 2);
   bira_run(env, bira_cfg(env, 1u << last_mem), late, "run with a full array");
   current = read_table(env);
@@ -1277,7 +1295,6 @@ struct chain_event {
 HB_TB_TEST(chain_readback) {
   env.watchdog_cycles = 40000000;
   build_picks b = picks(env);
-  if (!has_large_numbers(env)) return;
   env.fuse->blank();
   env.fuse->preload_record(0, 0, 0, 5);
   env.fuse->preload_record(1, env.nmem - 1, spare_count(env) - 1, 1);
@@ -1431,7 +1448,7 @@ HB_TB_TEST(dr7_append_cut) {
   int por_every = static_cast<int>(env.plusarg_int("por_every", 16));
   env.fuse->busy_min = 16;
   env.fuse->busy_max = 24;
-  int mem_a = b.large ? 0 : 1;
+  int mem_a = b.single;
   int mem_b = 5;
   fault_cell(env, mem_a, 3, 2, 1);
   fault_cell(env, mem_b, 1, 5, 0);
@@ -1607,7 +1624,6 @@ HB_TB_TEST(repair_ownership) {
 HB_TB_TEST(repair_cmds) {
   env.watchdog_cycles = 40000000;
   build_picks b = picks(env);
-  if (!has_large_numbers(env)) return;
   env.fuse->blank();
   if (!env.power_up(false)) return;
   auto nothing_started = [&](const char* label) {
@@ -1647,7 +1663,7 @@ HB_TB_TEST(repair_cmds) {
             "REPAIR_APPLY through the TAP did not load and broadcast once");
 
   // During a run with analysis
-  int deep = b.large ? 10 : 2;
+  int deep = b.deep;
   fault_cell(env, deep, 7, 3, 1);
   hb_run_cfg run_cfg = bira_cfg(env, 1u << deep);
   table start = read_table(env);
@@ -1702,7 +1718,6 @@ HB_TB_TEST(repair_cmds) {
 HB_TB_TEST(repair_abort) {
   env.watchdog_cycles = 40000000;
   build_picks b = picks(env);
-  if (!has_large_numbers(env)) return;
   env.fuse->blank();
   if (!bring_up_loaded(env, "load of blank fuses")) return;
 

@@ -545,8 +545,18 @@ void quiet(hb_tb_env& env, int mem) {
   env.masters[mem]->traffic = false;
 }
 
-// The memory of the directed cases: 1,024 words on the large build, 1,000 on the small
-int directed_mem(hb_tb_env& env) { return env.build.spare_cols ? 14 : 2; }
+// The memory of the directed cases: the deepest of up to 1,024 words with read latency 2 and
+// one stage, 1,024 words on the large build and 1,000 on the small one and on large8
+int directed_mem(hb_tb_env& env) {
+  int pick = -1;
+  for (int i = 0; i < env.nmem; i++) {
+    const hb_mem_cfg& cfg = env.mems[i];
+    if (cfg.depth > 1024 || cfg.rlat != 2 || cfg.stages != 1) continue;
+    if (pick < 0 || cfg.depth > env.mems[pick].depth) pick = i;
+  }
+  if (pick < 0) throw hb_tb_fatal("no memory of up to 1,024 words with L = 2 and one stage");
+  return pick;
+}
 
 // Waits until a memory of the session gets its n-th test image, as the test targets make it
 bool wait_image(hb_tb_env& env, int mem, const entries& start, size_t mark, int n, uint64_t limit) {
