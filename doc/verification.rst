@@ -67,7 +67,7 @@ counts.
    * - ``user_programs``
      - random user programs with every legal field (orders, directions, address modes, backgrounds 0 to 4, W, R and RWC, hammer, pauses, loops at both levels with parameter and per-memory counts), and illegal programs with their ERR.PROG, STATUS.ELEM and untouched memories
    * - ``fault_campaign``
-     - every stuck-at, transition and decoder fault of the model's campaign on every memory, counts against the model; split into shards
+     - every stuck-at, transition and decoder fault of the model's campaign on every memory, counts against the model, in rounds whose faults touch no common word. ``+shards`` and ``+shard`` split the rounds across lines, and ``+groups`` takes the memories of some groups only, which keeps each memory's faults and rounds
    * - ``alg_campaign``
      - one algorithm or user program against every fault class, each claimed class on every campaign memory, with the FAIL bit and count of every injection against the model (see Fault campaigns)
    * - ``dr4_disturb``
@@ -101,7 +101,7 @@ counts.
    * - ``chain_readback``
      - the broadcast bit stream and its steps, a repeated ``CMD.REPAIR_APPLY``, a repair port that spoils a bit (``ERR.REPAIR`` and ``ERR_INFO``), and the same at power-on with both repair commands refused while it runs
    * - ``dr7_append_cut``
-     - ``rst_n`` at a bit of a two-record append (every bit on the small build, every eleventh on the large), the next load, and the next append after the cut record
+     - ``rst_n`` at a bit of a two-record append (every bit), the next load, and the next append after the cut record
    * - ``repair_ownership``
      - memory 0 alone in a session of a repair run keeps its window through analysis, broadcast and retest, and later broadcasts and the functional traffic around the run leave it and the other memories alone
    * - ``repair_cmds``
@@ -115,7 +115,7 @@ counts.
    * - ``repair_smoke_fuse``
      - the repaired entry appended with ``CMD.FUSE_APPEND`` (USED, FUSED, no ERR.FUSE), then loaded by the next power-on, whose self-test passes with the entry fused
    * - ``cycle_target``
-     - March C- cycles at L = 2 with two stages on the smallest, a non-power-of-two and the largest such depth, against 10N+64
+     - March C- cycles at L = 2 with two stages on the smallest, a non-power-of-two and the largest such depth of up to ``+max_depth`` words, against 10N+64
    * - ``openocd``
      - OpenOCD over remote_bitbang reads IDCODE, writes and reads registers polling DONE, runs March C- and reads the results
    * - ``log_fill``
@@ -149,7 +149,7 @@ counts.
    * - ``log_empty``
      - a logged run with GROUP_EN 0 and one with MEM_EN 0, right after a run of several memories without LOG_EN: each ends at once with DONE and PASS, no request and an empty log
    * - ``log_repair``
-     - a logged run with BIRA_EN and REPAIR_EN on the every-read-fails memory whose spare column cells become stuck at 1 once the spare test has ended: the two spare columns take bits 0 and 1, the retest fails on every r0, and both passes are logged with SEQ running on (large build). The spare-test passes are not logged, and the LOG_WAIT check counts reads from pass 1 on. The small build has no spare column, and its smallest memory ends unrepairable after the first pass. Results, the repair table and the accesses of both passes are checked
+     - a logged run with BIRA_EN and REPAIR_EN on the every-read-fails memory whose spare column cells become stuck at 1 once the spare test has ended: the two spare columns take bits 0 and 1, the retest fails on every r0, and both passes are logged with SEQ running on (large8). The spare-test passes are not logged, and the LOG_WAIT check counts reads from pass 1 on. The small build has no spare column, and its smallest memory ends unrepairable after the first pass. Results, the repair table and the accesses of both passes are checked
    * - ``log_cycles``
      - the ``cycle_target`` memories with LOG_EN and no fail, against 10N+64, and the same cycle count from ``own_req`` to ``irq`` as without LOG_EN
    * - ``stale_grant``
@@ -162,6 +162,21 @@ counts.
      - CMD.ABORT while a retention pause counts: no read of the paused element, ABORTED well before the pause would end, ``MEM_DONE`` clear, then the whole program again against the model
    * - ``cover_early_aborts``
      - CMD.ABORT while the window waits for a held-back grant, and while image 1 of a session with analysis is shifting: no test access, the table back in the memory before its request falls, then a March C- against the model
+
+Most tests have a line on the small build and one on large8, whose eight memories are the
+first eight of the large build, table rows included, in the same four groups. The large
+build simulates about eight times slower per cycle, so it keeps the lines that need its 32
+lanes. These are the four groups of eight memories (``marchc_group``, ``por_on``), the
+register map and the repair chain of 32 memories (``regs_reset``, ``regs_random``,
+``chain_readback``), the memories that only it has (``builtins``, ``dr4_disturb``,
+``safe_periodic``, the per-algorithm campaigns, the NPSF lines, and ``safe_targets`` at
+L = 1 on 1,024 words), one run of each cycle target (``cycle_target`` and ``log_cycles`` up to 256
+words, ``npsf_cycles``) and run 0 of the repair target (``repair_maps``), besides the
+analysis cycle lines. The 8,192-word memory is memory 1 of both builds, so its March C-
+cycle figures, with and without LOG_EN, and its in-field figures come from the large8 lines.
+The large campaign of ``fault_campaign`` runs memories 8 to 31 on the large build
+(``+groups=0xe``) and memories 0 to 7 on large8 with the same seed, which gives them the
+same faults and rounds.
 
 Unit testbenches in SystemVerilog cover the access unit (``tb_tap``, ``tb_apb``), the
 scheduler (``tb_sched``), the sequencer (``tb_seq``), the lane (``tb_agen``, ``tb_port``,
@@ -850,21 +865,22 @@ until the exclusion is updated. The only exclusions are the constant functions o
 ``hb_bira_alloc`` and ``hb_sched_pack``, which size parameters at elaboration, so no
 simulation runs their lines.
 
-The test set holds every top-level test of the small build, 45 top-level tests of the
-large8 build and thirteen unit tests. The top-level tests of each build share one build
-and take seconds to a few minutes each under Verilator. The large build's own top-level
-tests are left out, because its coverage build of 32 lanes did not finish within the
-runner's one-hour build limit on the shared machine. The large8 build has the same lanes,
-spares and groups with eight memories, and its coverage build took 150 to 195 s. Its
-tests are those of the small set that take the memories from the build's table. Eight
-repair tests name memories by their large-build numbers (up to 29), so on large8 they stop
-with an error before the first run and are listed in ``dv/known_issues.txt``. The unit
-tests are those that reach what the top-level tests do not: ``tb_bira_lane``, ``tb_bira_alloc`` and
-``tb_bira_alloc_small`` for the spare columns and the allocator, ``tb_fuse``, ``tb_rchain``,
-``tb_sched`` and ``tb_seq`` for the large configuration of their units, ``tb_tap`` for
-refused register accesses, ``tb_safe``, ``tb_safe_large`` and ``tb_safe_lane`` for the
-in-field manager's alarms and grant faults on both builds and the lane's restore after a
-release, and ``tb_log`` and ``tb_log_large`` for the log behind the real lanes.
+The test set holds every top-level test of the small build, 45 top-level tests of the large8
+build and thirteen unit tests. The top-level tests of each build share one build and take
+seconds to a few minutes each under Verilator. The large build's own top-level tests are
+left out, because its coverage build of 32 lanes did not finish within the runner's one-hour
+build limit on the shared machine. The large8 build has the same lanes, spares and groups
+with eight memories, and its coverage build took 150 to 195 s. Its tests are those of the
+small set that take the memories from the build's table. Eight repair tests used to name
+memories by their large-build numbers (up to 29). They now pick them by depth, width and
+column mux and run on large8 in the test step, but the coverage set does not hold them yet.
+The unit tests are those that reach what the top-level tests do not: ``tb_bira_lane``,
+``tb_bira_alloc`` and ``tb_bira_alloc_small`` for the spare columns and the allocator,
+``tb_fuse``, ``tb_rchain``, ``tb_sched`` and ``tb_seq`` for the large configuration of their
+units, ``tb_tap`` for refused register accesses, ``tb_safe``, ``tb_safe_large`` and
+``tb_safe_lane`` for the in-field manager's alarms and grant faults on both builds and the
+lane's restore after a release, and ``tb_log`` and ``tb_log_large`` for the log behind the
+real lanes.
 
 Compiling the counted C++ takes most of the run, so the coverage builds use their own
 optimization. Everything is compiled with -O1, except the set-up code (constructors and the
@@ -2255,24 +2271,27 @@ place. With ``+rerun=1`` a second manufacturing run follows on the same faults, 
 entry is old. Old entries must stay as they are, and the results are judged as above
 against the allocator given those entries.
 
-``+runs=N`` sets the number of runs, and ``+shards`` and ``+shard`` split them across
-testlist lines as in ``fault_campaign``. ``+groups=MASK`` splits one run by groups. Every
-memory still gets its map, but only the memories of the named groups get their faults and
-are started and judged. The others must end the run with no result bit, no table entry, no
-spare record and no image. Map names are the seed, the run and the memory
-(``quarry.r3.m17``), so a printed miss can be rerun alone. ``+fuse_busy_min`` and
-``+fuse_busy_max`` narrow the fuse macro's programming time (16 to 40 cycles by default,
+``+runs=N`` sets the number of runs, ``+first=N`` starts them at run N, and ``+shards`` and
+``+shard`` split them across testlist lines as in ``fault_campaign``. ``+groups=MASK``
+splits one run by groups. Every memory still gets its map, but only the memories of the
+named groups get their faults and are started and judged. The others must end the run with
+no result bit, no table entry, no spare record and no image. Map names are the seed, the run
+and the memory (``quarry.r3.m17``), so a printed miss can be rerun alone. ``+fuse_busy_min``
+and ``+fuse_busy_max`` narrow the fuse macro's programming time (16 to 40 cycles by default,
 within the specified 16 to 200) to keep appends short.
 
 A top-level run is slow, and the spare test doubles the cycles of a large-build run (about
-790,000), which then takes about four minutes. The large build therefore runs each of the
-four runs of seed ``tarn`` (128 maps) in two lines, groups 0 and 1 (``_g01``) and groups 2
-and 3 (``_g23``), without the initial power-on, the fuses and the second run
-(``+por=0 +fuses=0 +rerun=0``). Sessions run one group at a time anyway, so the two lines
-of a run test the same sessions on the same maps as the whole run. Two small-build shards
-with everything on cover 8 maps each in under half a minute. The 2,000 maps of the
-requirement would take several hours this way, so they run on the analysis harness below.
-The lines run with::
+790,000), which then takes about four minutes. The large build therefore runs run 0 of seed
+``tarn`` (32 maps) in two lines, groups 0 and 1 (``_g01``) and groups 2 and 3 (``_g23``),
+without the initial power-on, the fuses and the second run (``+por=0 +fuses=0 +rerun=0``).
+Sessions run one group at a time anyway, so the two lines test the same sessions on the same
+maps as the whole run. Runs 1 to 12 of ``tarn`` (96 maps) run on large8 in four lines
+(``repair_maps_first8_large8_*``) with the same options. A map depends only on its name
+(seed, run and memory) and on the memory's table row, and large8 has the table rows of the
+large build's first eight memories, so each of its memories gets the map that the same
+memory of the large build would get in that run. Two small-build shards with everything on
+cover 8 maps each in under half a minute. The 2,000 maps of the requirement would take
+several hours this way, so they run on the analysis harness below. The lines run with::
 
    make test TEST_ARGS="-k repair_maps"
 
@@ -2860,7 +2879,7 @@ elements after the grant fell are counted as restored addresses for the release 
    * - ``safe_periodic``
      - SAFE_MASK with every memory (the large build's line leaves out the ten memories above 1,024 words to keep it under five minutes), the self-check on and a random BIT, and the functional masters running on every other memory: every memory once in turn and the first again, each window against the model, the contents word by word and ``own_intact`` high, the masters' own data checks, SAFE_STATUS.LAST after each window, STATUS.OWNER 3 with BUSY clear and ACTIVE during a window, no alarm, and no change to MEM_DONE, MEM_FAIL, MEM_SKIP, MEM_UNREP, MEM_REPAIRED, MEM_STAT, the repair table, LOG_STATUS and STATUS DONE, PASS and ABORTED
    * - ``safe_targets``
-     - the window time on the 8,192-word memory at read latency 2 with two stages (memory 1 of the large build, memory 0 of the small) and on the deepest memory at read latency 1 with two stages (memory 20 of the large build, 1,024 words, and memory 3 of the small, 256 words, because neither build has an 8,192-word one), and the release time with the grant falling at the element 1 to 2 boundary, early in element 2 and, on the 8,192-word memory, at address 3,000 of element 2 (the DR-1 case), each printed as a TARGET line and failing above its bound. The large build runs the window and the release parts as two lines
+     - the window time on the 8,192-word memory at read latency 2 with two stages (memory 1 of large8, which is memory 1 of the large build, and memory 0 of the small) and on the deepest memory at read latency 1 with two stages (memory 20 of the large build, 1,024 words, memory 3 of large8 and of the small build, 256 words, because no build has an 8,192-word one), and the release time with the grant falling at the element 1 to 2 boundary, early in element 2 and, on the 8,192-word memory, at address 3,000 of element 2 (the DR-1 case), each printed as a TARGET line and failing above its bound. ``+rlat`` takes one read latency only, and the large build's line measures memory 20 alone (``+rlat=1``)
    * - ``safe_release``
      - four memories of at most 512 words in turn, with the grant falling at the start and at the end of the self-check and of every element and at two random addresses of every element: the stop, the restore set, the contents word by word, ``own_intact`` from the model, the release bound for the restored addresses, neither SAFE_FAILED nor SAFE_SKIPPED, the next memory in turn, and at least six of the seven states reached by a stop
    * - ``safe_fault``
@@ -2886,7 +2905,7 @@ manager is not in it, and they are listed in ``dv/known_issues.txt``.
      - window (bound 16N+256)
      - release at the element 1 to 2 boundary (bound 2N+64)
      - release early in element 2 (bound 2R+64)
-   * - 8,192 words, both builds
+   * - 8,192 words, large8 and small build
      - 2
      - 114,742 (131,328)
      - 16,407 (16,448)
@@ -2905,7 +2924,11 @@ manager is not in it, and they are listed in ``dv/known_issues.txt``.
 The release at address 3,000 of element 2 on the 8,192-word memory restored 5,192 addresses
 in 10,405 cycles (bound 10,448). A grant time-out of T cycles dropped the request T+1 cycles
 after it rose, for T of 37, 100 and 1,000. The 17 lines took about 20 CPU-minutes together on
-a loaded machine, and the longest (``safe_targets_release_large``) about 4 minutes.
+a loaded machine, and the longest (the release part of ``safe_targets`` on the large build)
+about 4 minutes. The 8,192-word memory is now measured by ``safe_targets_large8`` (memory 1
+of large8, the same memory), which gave the same four 8,192-word figures, and the large
+build's line (``safe_targets_large``) measures its 1,024-word memory alone, in 17 CPU
+seconds.
 
 Every test watches the requests of all memories: a request outside SAFE_MASK (while no run
 may hold the engine), two in-field requests at once, or a request that rises after an edge
