@@ -35,4 +35,6 @@ rtl/bira/hb_bira_cells.v
 rtl/bira/hb_bira_order.v
 rtl/bira/hb_bira_best.v
 rtl/bira/hb_bira_alloc.v
+rtl/repair/hb_repair.v
+rtl/hb_engine.v
 rtl/hb_top.v

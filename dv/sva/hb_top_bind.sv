@@ -11,12 +11,12 @@ bind hb_top hb_rst_chk #(
       u_acc.u_apb_rx.rst_n,
       u_sched.rst_n,
       u_safe.rst_n,
-      u_fuse.rst_n,
-      u_rchain.rst_n,
-      u_alloc.rst_n,
-      u_seq.rst_n,
-      g_lane[0].u_lane.rst_n,
-      u_log.rst_n
+      u_repair.u_fuse.rst_n,
+      u_repair.u_rchain.rst_n,
+      u_repair.u_alloc.rst_n,
+      u_engine.u_seq.rst_n,
+      u_engine.g_lane[0].u_lane.rst_n,
+      u_engine.u_log.rst_n
     })
 );
 
@@ -28,13 +28,13 @@ bind hb_top hb_sched_image_chk u_hb_sched_image_chk (
     .lane_window(lane_window),
     .rep_shift(rep_shift),
     .rep_update(rep_update),
-    .rep_sdi_first(rep_sdi_first),
+    .rep_sdi_first(u_repair.rep_sdi_first),
     .fuse_tab_valid(fuse_tab_valid),
     .fuse_tab_target(fuse_tab_target),
     .sched_image(sched_image),
     .sched_session(sched_session),
     .sched_spare_pass(sched_spare_pass),
-    .lane_cmp_fail_s1(lane_cmp_fail_s1),
+    .lane_cmp_fail_s1(u_engine.lane_cmp_fail_s1),
     .lane_fail(lane_fail),
     .lane_fail_count(lane_fail_count),
     .log_next(log_status[15:8])
