@@ -33,7 +33,7 @@ SHARES = (
     ("sched", 2, 1, ("rtl/sched/*.v",)),
     ("safe", 2, 1, ("rtl/safe/hb_safe.v", "rtl/lane/hb_safe_lane.v")),
     ("lane", 1, 1, ("rtl/lane/hb_lane.v",)),
-    ("top", 1, 2, ("rtl/hb_top.v",)),
+    ("top", 1, 2, ("rtl/hb_top.v", "rtl/hb_engine.v", "rtl/repair/hb_repair.v")),
     ("lib", 0, 0, ("rtl/lib/*.v",)),
 )
 print_lock = threading.Lock()
