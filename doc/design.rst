@@ -42,6 +42,37 @@ Units
      - 1
      - in-field manager: period, memory in turn, claim, window, signature register, alarms, SAFE status; its lane part ``hb_safe_lane`` sits in every lane
 
+Hierarchy
+~~~~~~~~~
+
+``hb_top`` holds the units that steer the block: ``hb_acc`` (``u_acc``), ``hb_sched``
+(``u_sched``), ``hb_safe`` (``u_safe``) and the BIST-domain reset synchronizer. Everything
+else sits in two parents, which hold no logic of their own beyond a little wiring and one
+error register each:
+
+.. list-table::
+   :header-rows: 1
+
+   * - parent
+     - file
+     - contents
+   * - ``hb_engine`` (``u_engine``)
+     - ``rtl/hb_engine.v``
+     - ``hb_seq`` (``u_seq``), the lanes (``g_lane[i].u_lane``), ``hb_log`` (``u_log``), and
+       the capture of the lowest memory with a port error
+   * - ``hb_repair`` (``u_repair``)
+     - ``rtl/repair/hb_repair.v``
+     - ``hb_fuse`` (``u_fuse``), ``hb_rchain`` (``u_rchain``), ``hb_bira_alloc``
+       (``u_alloc``), the chain source of each memory, the free-spare flags, the chain
+       through the memories, and the memory of the last readback error
+
+The lane of memory 3 is therefore ``u_engine.g_lane[3].u_lane``, and the allocator is
+``u_repair.u_alloc``. The memory pins and functional masters of every lane are cut out of
+the packed buses in ``hb_engine``, at the offsets of the memory table, so a new per-memory
+pin only needs wiring there and in the port lists above it. ``hb_top`` ORs the engine
+requests of the scheduler and the in-field manager and builds ``err_set`` and the ERR_INFO
+word from the error pulses of all units.
+
 The register file lives inside ``hb_acc`` and is clocked by ``clk``. It owns every
 configuration register and the sticky ``ERR`` bits, which the other units set with one-cycle
 pulses on ``err_set``. Windows (program store, parameter table, log, repair table) belong to
@@ -303,19 +334,19 @@ Spare test
 A session with analysis starts with its spare test in the cycle in which it would otherwise
 start pass 1: the cycle after its last window is set, or at power-on the cycle in which the
 packer hands it over. The scheduler looks at ``lane_free_row`` and ``lane_free_col``, which
-the top derives from the table, for the memories of the session. When none of them has a
-free spare, pass 1 starts at once and the session costs nothing extra. Otherwise we pulse
+``hb_repair`` derives from the table, for the memories of the session. When none of them has
+a free spare, pass 1 starts at once and the session costs nothing extra. Otherwise we pulse
 ``sched_spare_clr_p`` to clear the session's records, latch the memories with free rows and
 with free columns, and start the first image broadcast.
 
-The scheduler tells the top which image to send on ``sched_image`` (0 table, 1 spare rows,
-2 spare columns). The top feeds the chain from each session memory's image fields, which its
-recorder keeps ready, and from the table for every other memory. ``sched_image`` and
-``sched_session`` hold still through the whole broadcast, because the chain reads its
-fields live. A spare-test pass runs the normal program on the memories with free spares of
-that kind, with ``sched_spare_pass`` set to the image number. While it is set,
-``sched_log_en`` and ``sched_bira_en`` are low, and the lanes keep their compares quiet, so
-the pass never reaches MEM_FAIL, the fail count, the log or the analysis.
+The scheduler tells ``hb_repair`` which image to send on ``sched_image`` (0 table, 1 spare
+rows, 2 spare columns). ``hb_repair`` feeds the chain from each session memory's image
+fields, which its recorder keeps ready, and from the table for every other memory.
+``sched_image`` and ``sched_session`` hold still through the whole broadcast, because the
+chain reads its fields live. A spare-test pass runs the normal program on the memories with
+free spares of that kind, with ``sched_spare_pass`` set to the image number. While it is
+set, ``sched_log_en`` and ``sched_bira_en`` are low, and the lanes keep their compares
+quiet, so the pass never reaches MEM_FAIL, the fail count, the log or the analysis.
 
 .. list-table::
    :header-rows: 1
@@ -904,7 +935,7 @@ at index ``S * i + s``, and position p of that spare at ``2 * (S * i + s) + p``)
 
 We read COUNT and MORE only where TESTED is set, because the spare test clears and writes the
 three together. Only the low 7 bits of a spare row's positions are carried, since they are
-bit indices. In ``hb_top`` these inputs come from the spare-test recorder of each lane
+bit indices. In the block these inputs come from the spare-test recorder of each lane
 (``hb_bira_spare``). With no record the allocator gives exactly the covers it gave before the
 records existed.
 
@@ -1085,12 +1116,12 @@ growth.
 Diagnosis log
 -------------
 
-``hb_log`` sits in ``hb_top`` and takes the compare records of all lanes. A logged run has
-one memory per session, so at most one record per cycle can fail. We AND each lane's
-failing record with its bit of ``sched_lane_act`` (registered once, and only while
-``sched_log_en`` is set) and OR the lanes together into one register stage, which keeps the
-path to a single 32-lane tree. In the next cycle the record is written into the lowest free
-slot and takes ``NEXT`` as its SEQ.
+``hb_log`` sits in ``hb_engine`` beside the lanes and takes the compare records of all of
+them. A logged run has one memory per session, so at most one record per cycle can fail. We
+AND each lane's failing record with its bit of ``sched_lane_act`` (registered once, and only
+while ``sched_log_en`` is set) and OR the lanes together into one register stage, which
+keeps the path to a single 32-lane tree. In the next cycle the record is written into the
+lowest free slot and takes ``NEXT`` as its SEQ.
 
 Credits
 ~~~~~~~

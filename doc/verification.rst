@@ -1007,10 +1007,10 @@ figures alone. Examples are the fuse busy time-out and the walk over a second sp
 ``hb_fuse``, the inner loop counters and an abort case of ``hb_seq``, an abort case of
 ``hb_sched`` and the refused access of ``hb_tap``.
 
-In the large configuration what stays uncovered is the ``default`` arm of the state
-machines of ``hb_fuse``, ``hb_rchain``, ``hb_sched`` and ``hb_safe_lane``, which no state
-encoding of theirs reaches, the ERR_INFO capture of a port error in ``hb_top``, which only a
-test access in functional mode would raise, and a few arms of ``if`` and ``?:``. These are
+In the large configuration what stays uncovered is the ``default`` arm of the state machines
+of ``hb_fuse``, ``hb_rchain``, ``hb_sched`` and ``hb_safe_lane``, which no state encoding of
+theirs reaches, the ERR_INFO capture of a port error in ``hb_engine``, which only a test
+access in functional mode would raise, and a few arms of ``if`` and ``?:``. These are
 Exit2-IR and some TMS choices of the TAP's next-state table, the saturation of the fail
 count in ``hb_cmp_lane`` and of a count sum in ``hb_bira_lane``, one return to idle in
 ``hb_xing_rx``, and in ``hb_safe`` the grant that finds SAFE_MASK cleared in its own cycle,
@@ -1099,7 +1099,7 @@ remainder:
      - 1
      - 1
    * - top
-     - ``hb_top.v``
+     - ``hb_top.v``, ``hb_engine.v``, ``hb_repair.v``
      - 3
      - 1
      - 2
@@ -1111,18 +1111,19 @@ remainder:
 
 Every unit has passing tests and its full share in the table, so no unit's share is still to
 come. The first table was drawn on commit 4812e1e with the seed ``tamarisk``, from a few
-units only, and was later redrawn by unit size on commit 241db62. Five rows of the first draw
-(m08, m09, m19, m26 and m32) were kept and count against the shares of acc, fuse and cmp. The
-other 25 drawn rows come from the redraw, which took them with ``shuf`` from the assignment
-and condition lines of each unit, one unit at a time with the seed ``heron``, in order while
-their kind still had room. The header of the table gives both commands, the files of each
-unit and every line that was skipped and why. One drawn row was rewritten since, because the
-line it drew has moved: m107 flips the same order choice in ``hb_addr_map.v``, which took over
-the stepping of ``hb_agen.v``. Each row gives the file, the exact old text, which must occur
-once in the file, the new text and the test that must catch the fault. A unit's own
-testbench is the test wherever one reaches the line, and the rows of ``hb_top`` use the
-shortest top-level test that runs the line (``log_empty_small`` and
-``chain_readback_small``).
+units only, and was later redrawn by unit size on commit 241db62. Five rows of the first
+draw (m08, m09, m19, m26 and m32) were kept and count against the shares of acc, fuse and
+cmp. The other 25 drawn rows come from the redraw, which took them with ``shuf`` from the
+assignment and condition lines of each unit, one unit at a time with the seed ``heron``, in
+order while their kind still had room. The header of the table gives both commands, the
+files of each unit and every line that was skipped and why. One drawn row was rewritten
+since, because the line it drew has moved: m107 flips the same order choice in
+``hb_addr_map.v``, which took over the stepping of ``hb_agen.v``. m123 and m124 keep their
+text and name ``hb_engine.v``, where the split of ``hb_top`` moved the port error capture.
+Each row gives the file, the exact old text, which must occur once in the file, the new text
+and the test that must catch the fault. A unit's own testbench is the test wherever one
+reaches the line, and the rows of the top unit use the shortest top-level test that runs the
+line (``log_empty_small`` and ``chain_readback_small``).
 
 The redraw also dropped two rows of the first table, m12 and m62, which had survived their
 test and were only waived. Both are reset values of ``hb_fuse`` registers. They are back at
