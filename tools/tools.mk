@@ -91,6 +91,17 @@ endef
 
 PNR_EQUIV_BUDGET := 3600
 
+# Equivalence of this tree's RTL with the RTL of a revision ($(1) revision, $(2) build,
+# $(3) top, $(4) output folder, $(5) extra source files read on both sides). The budget
+# holds for each of the two jobs.
+EQUIV_BUDGET ?= 3600
+EQUIV_THREADS ?= 2
+
+define rtl_equiv
+tools/equiv_rtl.sh '$(1)' $(2) $(3) $(4) $(SLOW_LIB) $(EQUIV_BUDGET) $(EQUIV_THREADS) \
+  "$(EQUIV_CLOCKS)" $(5)
+endef
+
 # Gate-level models of the standard cells
 CELL_MODELS := $(STDCELL_DIR)/verilog/sg13g2_stdcell.v $(STDCELL_DIR)/verilog/sg13g2_udp.v
 
