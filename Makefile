@@ -232,6 +232,22 @@ $(addprefix gate-,$(PNR_BUILDS)): gate-%:
 	done; \
 	exit $$status
 
+# Equivalence of this tree's RTL with the RTL of a revision, at one build and top (not in
+# CI). EQUIV_FILES are read on both sides, such as a wrapper that fixes the parameters of
+# the modules under proof.
+EQUIV_REF ?=
+EQUIV_BUILD ?= small
+EQUIV_TOP ?= $(TOP)
+EQUIV_FILES ?=
+EQUIV_CLOCKS ?= clk tck pclk
+EQUIV_DIR := $(BUILD_DIR)/equiv
+
+.PHONY: equiv
+
+equiv:
+	@test -n "$(EQUIV_REF)" || { echo "equiv: name the reference revision, as in EQUIV_REF=main"; exit 1; }
+	@$(call rtl_equiv,$(EQUIV_REF),$(EQUIV_BUILD),$(EQUIV_TOP),$(EQUIV_DIR)/$(EQUIV_BUILD)_$(EQUIV_TOP),$(EQUIV_FILES))
+
 # Formal proofs of unit properties, one SymbiYosys task each, run in parallel. A task is
 # named by its job and task (fv_fuse.large) and its job file is found under dv/unit.
 FORMAL_TASKS := fv_fuse.small fv_fuse.large fv_fuse.large_counts fv_fuse.small_due fv_fuse.large_due \
