@@ -19,6 +19,15 @@ clocks=$8
 shift 8
 extra_files=("$@")
 
+# Modules kept as black boxes on both sides (EQUIV_BOXES), each compared at its pins
+boxes=()
+for module in ${EQUIV_BOXES:-}; do
+  boxes+=(--blackbox "$module")
+done
+if [ ${#boxes[@]} -gt 0 ]; then
+  boxes+=(--boxes-by-parameters)
+fi
+
 fail() {
   echo "equiv $build $top: $1"
   exit 1
@@ -55,14 +64,14 @@ echo "$commit" > "$out/rev/commit"
 for side in rev tree; do
   start=$(date +%s)
   if ! (cd "$out/$side/src" && gatesyn ref --top "$top" --language 1364-2005 \
-    -f "rtl/$build.f" "${extra_files[@]}" --findings ../ref.found -o ../ref.v \
-    > ../ref.log 2>&1); then
+    -f "rtl/$build.f" "${extra_files[@]}" ${boxes[@]+"${boxes[@]}"} --findings ../ref.found \
+    -o ../ref.v > ../ref.log 2>&1); then
     tail -n 20 "$out/$side/ref.log"
     fail "the reference of the $side side could not be written"
   fi
   if ! (cd "$out/$side/src" && gatesyn --top "$top" --lib "$liberty" --same-polarity \
     --language 1364-2005 --threads "$threads" --stages ../stages -o ../net.v \
-    -f "rtl/$build.f" "${extra_files[@]}" > ../synth.log 2>&1); then
+    -f "rtl/$build.f" "${extra_files[@]}" ${boxes[@]+"${boxes[@]}"} > ../synth.log 2>&1); then
     tail -n 20 "$out/$side/synth.log"
     fail "the $side side could not be synthesized"
   fi
@@ -78,7 +87,7 @@ for clock in $clocks; do
     clock_list="$clock_list${clock_list:+, }'$clock'"
   fi
 done
-echo "equiv $build $top: rev is $commit, clocks [$clock_list]"
+echo "equiv $build $top: rev is $commit, clocks [$clock_list], boxes [${EQUIV_BOXES:-}]"
 
 # One job each way
 # Registers are free, as in the proof of the routed netlist, because synthesis drops

@@ -93,13 +93,13 @@ PNR_EQUIV_BUDGET := 3600
 
 # Equivalence of this tree's RTL with the RTL of a revision ($(1) revision, $(2) build,
 # $(3) top, $(4) output folder, $(5) extra source files read on both sides). The budget
-# holds for each of the two jobs.
+# holds for each of the two jobs. The modules of EQUIV_BOXES stay black boxes on both sides.
 EQUIV_BUDGET ?= 3600
 EQUIV_THREADS ?= 2
 
 define rtl_equiv
-tools/equiv_rtl.sh '$(1)' $(2) $(3) $(4) $(SLOW_LIB) $(EQUIV_BUDGET) $(EQUIV_THREADS) \
-  "$(EQUIV_CLOCKS)" $(5)
+EQUIV_BOXES='$(EQUIV_BOXES)' tools/equiv_rtl.sh '$(1)' $(2) $(3) $(4) $(SLOW_LIB) \
+  $(EQUIV_BUDGET) $(EQUIV_THREADS) "$(EQUIV_CLOCKS)" $(5)
 endef
 
 # Gate-level models of the standard cells
