@@ -234,11 +234,12 @@ $(addprefix gate-,$(PNR_BUILDS)): gate-%:
 
 # Equivalence of this tree's RTL with the RTL of a revision, at one build and top (not in
 # CI). EQUIV_FILES are read on both sides, such as a wrapper that fixes the parameters of
-# the modules under proof.
+# the modules under proof, and the modules of EQUIV_BOXES stay black boxes on both sides.
 EQUIV_REF ?=
 EQUIV_BUILD ?= small
 EQUIV_TOP ?= $(TOP)
 EQUIV_FILES ?=
+EQUIV_BOXES ?=
 EQUIV_CLOCKS ?= clk tck pclk
 EQUIV_DIR := $(BUILD_DIR)/equiv
 
@@ -246,7 +247,7 @@ EQUIV_DIR := $(BUILD_DIR)/equiv
 
 equiv:
 	@test -n "$(EQUIV_REF)" || { echo "equiv: name the reference revision, as in EQUIV_REF=main"; exit 1; }
-	@$(call rtl_equiv,$(EQUIV_REF),$(EQUIV_BUILD),$(EQUIV_TOP),$(EQUIV_DIR)/$(EQUIV_BUILD)_$(EQUIV_TOP),$(EQUIV_FILES))
+	@$(call rtl_equiv,$(EQUIV_REF),$(EQUIV_BUILD),$(EQUIV_TOP),$(EQUIV_DIR)/$(EQUIV_BUILD)_$(EQUIV_TOP)$(if $(EQUIV_BOXES),_boxed),$(EQUIV_FILES))
 
 # Formal proofs of unit properties, one SymbiYosys task each, run in parallel. A task is
 # named by its job and task (fv_fuse.large) and its job file is found under dv/unit.
