@@ -285,7 +285,7 @@ $(addprefix formal-,$(FORMAL_TASKS) $(FORMAL_OPEN_TASKS)): formal-%:
 
 # Line, branch and cover property coverage of a chosen test set, by Verilator
 COVERAGE_DIR := $(BUILD_DIR)/coverage
-COVERAGE_TESTS := dv/coverage/tests.txt
+COVERAGE_TESTS ?= dv/coverage/tests.txt
 COVERAGE_JOBS ?= $(shell nproc)
 
 coverage:
@@ -293,7 +293,7 @@ coverage:
 	@mkdir -p $(COVERAGE_DIR)
 	python3 dv/run_tests.py --coverage $(COVERAGE_TESTS) -j $(COVERAGE_JOBS) $(TEST_ARGS)
 	python3 dv/coverage/report.py --runs $(BUILD_DIR)/tb/coverage/run --out $(COVERAGE_DIR) \
-	  --exclusions dv/coverage/exclusions.txt --target 90
+	  --tests $(COVERAGE_TESTS) --exclusions dv/coverage/exclusions.txt --target 90
 
 # Deliberate one-line faults of dv/mutants.txt, each on a copy of the tree
 MUTANT_JOBS ?= $(shell nproc)

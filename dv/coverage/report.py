@@ -117,6 +117,23 @@ def merge(files, out_dir):
     return merged
 
 
+def rtl_point(fields, skip):
+    """Returns (source lines, branch key or None) of a counted RTL point, "excluded" for one that
+    an exclusion covers, or None for a point outside the RTL's lines and branches."""
+    name = relative(fields.get("f", ""))
+    kind = fields.get("t")
+    if not name.startswith("rtl" + os.sep) or kind not in ("line", "branch"):
+        return None
+    excluded = skip.get(name, set())
+    lines = span(fields)
+    if excluded is None or (lines and lines <= excluded) or int(fields.get("l", 0)) in excluded:
+        return "excluded"
+    branch = None
+    if kind == "branch" or fields.get("o") == "case":
+        branch = (name, fields.get("l"), fields.get("n"), fields.get("o"))
+    return [(name, line) for line in lines], branch
+
+
 def measure(merged, skip):
     """Returns ({file: [lines hit, lines, branches hit, branches]}, cover counts, excluded points)."""
     line_hits, branch_hits, covers = {}, {}, {}
@@ -124,24 +141,21 @@ def measure(merged, skip):
 
     # Points of one source line or branch arm are added up over instances and tests
     for fields, count in points(merged):
-        name = relative(fields.get("f", ""))
-        kind = fields.get("t")
-        if kind == "user":
-            key = (name, fields.get("l"), fields.get("o"))
+        if fields.get("t") == "user":
+            key = (relative(fields.get("f", "")), fields.get("l"), fields.get("o"))
             covers[key] = covers.get(key, 0) + count
             continue
-        if not name.startswith("rtl" + os.sep) or kind not in ("line", "branch"):
+        point = rtl_point(fields, skip)
+        if point is None:
             continue
-        excluded = skip.get(name, set())
-        lines = span(fields)
-        if excluded is None or (lines and lines <= excluded) or int(fields.get("l", 0)) in excluded:
+        if point == "excluded":
             dropped += 1
             continue
-        for line in lines:
-            line_hits[(name, line)] = line_hits.get((name, line), 0) + count
-        if kind == "branch" or fields.get("o") == "case":
-            key = (name, fields.get("l"), fields.get("n"), fields.get("o"))
-            branch_hits[key] = branch_hits.get(key, 0) + count
+        lines, branch = point
+        for key in lines:
+            line_hits[key] = line_hits.get(key, 0) + count
+        if branch is not None:
+            branch_hits[branch] = branch_hits.get(branch, 0) + count
 
     table = {}
     for (name, _), count in line_hits.items():
@@ -155,6 +169,42 @@ def measure(merged, skip):
     return table, covers, dropped
 
 
+def read_test_names(path):
+    with open(path) as handle:
+        fields = [line.split("#", 1)[0].split() for line in handle]
+    return [names[0] for names in fields if names]
+
+
+def hits(path, skip):
+    """Returns the (file, line) pairs and branch keys that one data file reaches."""
+    lines, branches = set(), set()
+    for fields, count in points(path):
+        point = rtl_point(fields, skip) if count else None
+        if point is None or point == "excluded":
+            continue
+        lines.update(point[0])
+        if point[1] is not None:
+            branches.add(point[1])
+    return lines, branches
+
+
+def print_unique(name, paths, skip):
+    """Prints the lines and branches of a configuration that exactly one of its tests reaches."""
+    reached = {path: hits(path, skip) for path in paths}
+    owners = {}
+    for path, (lines, branches) in reached.items():
+        for key in lines | branches:
+            owners.setdefault(key, []).append(path)
+    print(f"{name}: reached by one test alone")
+    for path in paths:
+        lines, branches = reached[path]
+        alone_lines = sum(1 for key in lines if len(owners[key]) == 1)
+        alone_branches = sum(1 for key in branches if len(owners[key]) == 1)
+        if alone_lines or alone_branches:
+            print(f"  {os.path.basename(os.path.dirname(path))}: {alone_lines} lines, "
+                  f"{alone_branches} branches")
+
+
 def figure(hit, total):
     return f"{hit:>5}/{total:<5} {percent(hit, total):5.1f}%"
 
@@ -166,11 +216,27 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--tests",
+                        help="the test names of the run, each of which must have left data")
+    parser.add_argument("--unique", action="store_true",
+                        help="also list what each test alone reaches in its configuration")
     options = parser.parse_args()
 
     # Runs by configuration
     groups = {name: [] for name in CONFIGURATIONS}
-    runs = sorted(glob.glob(os.path.join(options.runs, "*", "coverage.dat")))
+    if options.tests:
+        try:
+            names = read_test_names(options.tests)
+        except OSError as failure:
+            print(f"coverage: {failure}")
+            return 1
+        runs = [os.path.join(options.runs, name, "coverage.dat") for name in names]
+        missing = [name for name, path in zip(names, runs) if not os.path.exists(path)]
+        if missing or not runs:
+            print("coverage: no coverage.dat from " + (" ".join(missing) or "any test"))
+            return 1
+    else:
+        runs = sorted(glob.glob(os.path.join(options.runs, "*", "coverage.dat")))
     if not runs:
         print(f"coverage: no coverage.dat under {options.runs}")
         return 1
@@ -234,6 +300,8 @@ def main():
         line_percent = percent(totals[name][0], totals[name][1])
         branch_percent = percent(totals[name][2], totals[name][3])
         missed = sorted(key for key, count in covers.items() if count == 0)
+        if not covers:
+            failures.append(f"{name}: no cover property in the data")
         print(f"{name}: {len(groups[name])} tests, lines {line_percent:.1f}%, branches "
               f"{branch_percent:.1f}%, {dropped} excluded points, cover properties "
               f"{len(covers) - len(missed)} of {len(covers)} reached, target {options.target:.0f}%")
@@ -246,6 +314,8 @@ def main():
         if missed:
             failures.append(f"{name}: {len(missed)} cover properties never reached")
         print(f"  annotated sources in {os.path.join(options.out, name, 'annotated')}")
+        if options.unique:
+            print_unique(name, groups[name], skip)
 
     if failures:
         print("coverage: below target: " + ", ".join(failures))
