@@ -820,19 +820,21 @@ Coverage
 ``make coverage`` measures line and branch coverage of the RTL with Verilator, because the
 simulator counts neither. The runner builds the tests named in ``dv/coverage/tests.txt``
 with Verilator's line and cover property counters (``run_tests.py --coverage``), runs them
-on eight workers and keeps one ``coverage.dat`` per test. ``dv/coverage/report.py`` then
-merges the files with ``verilator_coverage``, writes annotated sources and prints the
-figures of every RTL file and of the whole RTL. The figures are kept per memory table, because the two tables elaborate different RTL
-(spare columns and four power groups only in the large one). A test counts toward the
-small figures or the large ones: a top-level test by its build, large8 with the large
-build, and a unit test by the table its file list includes. The runner writes that name
-into a ``configuration`` file beside each ``coverage.dat``, and the report merges and
-annotates each configuration on its own (``build/coverage/small/annotated`` and
-``build/coverage/large/annotated``) and prints one row per RTL file with both pairs of
-figures.
+on one worker per core (``COVERAGE_JOBS``) and keeps one ``coverage.dat`` per test.
+``dv/coverage/report.py`` then merges the files with ``verilator_coverage``, writes annotated
+sources and prints the figures of every RTL file and of the whole RTL. The figures are kept
+per memory table, because the two tables elaborate different RTL (spare columns and four
+power groups only in the large one). A test counts toward the small figures or the large
+ones: a top-level test by its build, large8 with the large build, and a unit test by the
+table its file list includes. The runner writes that name into a ``configuration`` file
+beside each ``coverage.dat``, and the report merges and annotates each configuration on its
+own (``build/coverage/small/annotated`` and ``build/coverage/large/annotated``) and prints
+one row per RTL file with both pairs of figures.
 The target fails when either configuration is below 90% of its lines or of its branches,
-when a cover property of the bound checkers is never reached in either, when a test fails
-or writes no data, and when an exclusion no longer matches the source.
+when a cover property of the bound checkers is never reached in either or the data of a
+configuration holds none, when a test fails, crashes or leaves no data, and when an
+exclusion no longer matches the source. The report reads the same list (``--tests``) and
+fails on any listed test without a ``coverage.dat``.
 
 Verilator places a point on every statement block and case item and one on each arm of an
 ``if`` and of a ``?:``. We count a source line as covered when a point that spans it was hit
@@ -850,35 +852,93 @@ until the exclusion is updated. The only exclusions are the constant functions o
 ``hb_bira_alloc`` and ``hb_sched_pack``, which size parameters at elaboration, so no
 simulation runs their lines.
 
-The test set holds every top-level test of the small build, 45 top-level tests of the
-large8 build and thirteen unit tests. The top-level tests of each build share one build
-and take seconds to a few minutes each under Verilator. The large build's own top-level
-tests are left out, because its coverage build of 32 lanes did not finish within the
-runner's one-hour build limit on the shared machine. The large8 build has the same lanes,
-spares and groups with eight memories, and its coverage build took 150 to 195 s. Its
-tests are those of the small set that take the memories from the build's table. Eight
-repair tests name memories by their large-build numbers (up to 29), so on large8 they stop
-with an error before the first run and are listed in ``dv/known_issues.txt``. The unit
-tests are those that reach what the top-level tests do not: ``tb_bira_lane``, ``tb_bira_alloc`` and
-``tb_bira_alloc_small`` for the spare columns and the allocator, ``tb_fuse``, ``tb_rchain``,
-``tb_sched`` and ``tb_seq`` for the large configuration of their units, ``tb_tap`` for
-refused register accesses, ``tb_safe``, ``tb_safe_large`` and ``tb_safe_lane`` for the
-in-field manager's alarms and grant faults on both builds and the lane's restore after a
-release, and ``tb_log`` and ``tb_log_large`` for the log behind the real lanes.
+Test set
+~~~~~~~~
 
-Compiling the counted C++ takes most of the run, so the coverage builds use their own
+The test step already runs every line of the test list under the simulator with all bound
+checkers, so the coverage step runs only the tests that its figures need. We chose them
+from one coverage run of 147 candidates: the 144 tests of the earlier list (every top-level
+test of the small build, 44 of large8 and thirteen unit tests) and the small-table unit
+tests ``tb_fuse_small``, ``tb_rchain_small`` and ``tb_sched_small``. Tests were picked by the
+lines and branches each adds per CPU second of its run (and of its own build, for a unit
+test), and then every test whose part the others already reach was dropped again. The list
+keeps each figure about a point or more above 90%, so RTL added later has a little room
+before a test must be added. Every test in it reaches something that no other test in it
+reaches, and ``report.py --unique`` prints how much.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - tests
+     - why they are there
+   * - large8 top level
+     - 9
+     - ``repair_smoke_fuse_large8`` alone takes a run through analysis, the spare test, repair
+       and the fuse append. The others reach the register file, the TAP, the log and the
+       in-field manager
+   * - small top level
+     - 18
+     - ``fuse_append_small`` reaches most of the fuse controller, ``builtins_small`` and
+       ``npsf_patterns_small`` the ROM, and the ``cover_*`` tests the sequencer's nested loops
+       and the early aborts
+   * - unit tests
+     - 4
+     - ``tb_seq`` gives the sequencer's elements, loops and built-in programs at the large
+       table for less CPU than the top-level program tests. ``tb_bira_alloc_small``,
+       ``tb_safe`` and ``tb_sched_small`` add 12 small branches of the allocator, the in-field
+       manager and the scheduler
+
+``dr6_resets`` is the only top-level test of either build that reaches ``c_request_withdrawn``
+(``tb_tap`` reaches it too, in the large configuration), so each configuration keeps it.
+
+With every candidate counted the small figures were 93.6% of lines and 91.2% of branches,
+and the large ones 99.6% and 98.3%. Beyond the list the small build gains only one branch of
+``tb_fuse_small`` and one of ``tb_safe_lane``, whose build alone took about 460 CPU seconds.
+The large figures lose what only the left-out tests reach. Most of it is the scheduler's
+packing of several groups under the power budget (23 branches of ``hb_sched_run``, all
+reached by ``tb_sched``), the fuse busy time-out and the walk over a second spare
+(``tb_fuse``), a few TAP paths, and rarer arms of the lane analysis that ``tb_bira_lane``,
+``repair_maps_large8`` and ``log_repair_large8`` reach.
+
+The candidate run was made at four workers on a machine loaded many times over, and took
+6,391 CPU seconds there. Its costliest items were the builds of large8 (743 CPU seconds),
+``tb_safe_lane`` (463), ``tb_log`` (393), ``tb_bira_lane`` and ``tb_safe_large`` (309 each),
+and the runs of ``log_repair_large8`` (405, and 872 s of its 900-second limit),
+``log_fill_large8`` (258) and ``log_abort_large8`` (203). The build of ``tb_log_large``, whose
+testbench carries all 32 lanes of the large table, ran past the runner's 1,800-second build
+limit and is not among the candidates counted above. The large figures of the earlier list,
+which counted it, were the same as those of the candidate run without it.
+
+The large build's own top-level tests are left out, because its coverage build of 32 lanes
+did not finish within the runner's one-hour build limit. The large8 build has the same
+lanes, spares and groups with eight memories. Eight repair tests name memories by their
+large-build numbers (up to 29), so they do not run on large8.
+
+To choose again after an RTL change, we write a list of every candidate, run it with
+``make coverage COVERAGE_TESTS=<list>``, and weigh the counts of ``report.py --unique`` on its
+data against the CPU seconds of each ``BUILT`` and ``PASS`` line.
+
+Builds
+~~~~~~
+
+Compiling the counted C++ takes most of a coverage run, so the coverage builds use their own
 optimization. Everything is compiled with -O1, except the set-up code (constructors and the
-registration of every coverage point), which runs once and is compiled with -O0. That code
-sits in a few very large functions. With everything at -O2 the small top-level build took
-2,739 s on the loaded machine, most of it in two files of such functions, and with the
-split it took 417 s (251 CPU seconds) there. A unit test may also ask for -O0
-after its name in ``dv/coverage/tests.txt``. The nine that do run for a few seconds, and
--O0 roughly halves their builds (``tb_sched`` from 548 to 214 CPU seconds) while their runs
-stay within a few seconds. Optimization changes no counter, so the figures do not depend on
-it. ``tb_tap`` carries ``-fno-gate``, which turns off Verilator's gate pass. With the
-counters that pass took 390 of the 415 s of its conversion, and without it the conversion
-takes 12 CPU seconds and the run gives the same points and counts (both checked on one
-seed). The runner prints a ``BUILT`` line with the wall and CPU seconds of every build.
+registration of every coverage point), which runs once and is compiled with -O0. A build of
+large8 timed file by file on a quieter machine took 385 CPU seconds, of which the generated
+model took 189 at -O1, its set-up code 53 at -O0, the testbench and the reference model 75,
+Verilator's runtime 12 and the conversion about 45. With -O0 for everything the small build
+took 147 CPU seconds in place of 180, but a run of ``fuse_append_small`` was still going after
+48 CPU seconds against 9.6 at -O1, so the top-level builds stay at -O1. Turning the counters
+off in the bound checkers and the unit testbenches, whose lines are not counted anyway, saved
+only 4% of the small build, and we left them on.
+
+A unit test may also ask for -O0 after its name in ``dv/coverage/tests.txt``. The four in the
+list do, because each runs for a second or two. ``-fno-gate`` turns off Verilator's gate pass
+for a unit build. It served ``tb_tap`` while that test was in the list, where the pass took
+390 of the 415 s of its conversion with the counters, and the run gave the same points and
+counts without it (checked on one seed). The runner prints a ``BUILT`` line with the wall and CPU seconds of
+every build.
 
 The in-field unit testbenches and ``tb_log`` first ran under the simulator only, and four
 habits of theirs needed changing for Verilator 5.052. They are best avoided in every
@@ -901,14 +961,40 @@ testbench:
   chip enable is not an access there, so the test passed. The reset of ``tb_log`` now falls
   at 1 ns, before the first clock edge, as in the top-level testbench.
 
-The figures below are those of one ``make coverage COVERAGE_JOBS=2`` from empty build
-folders, run on two workers because the machine was shared. It took 1,511 s and 2,964 CPU
-seconds: 1,386 in the 15 builds and 1,569 in the 133 runs, of which the 45 large8 runs took
-1,275. The large8 top-level build took 195 s (155 CPU seconds) and the small one 127 s
-(111). The longest runs are ``log_repair_large8`` (186 CPU seconds) and the two
-``fault_campaign_large8`` shards (about 135 each). On eight workers the step is bound by
-the longest build and the longest large8 runs that follow it rather than by the CPU total,
-but it was not timed there.
+Results
+~~~~~~~
+
+The figures below come from one ``make coverage COVERAGE_JOBS=6`` from an empty build folder,
+on a machine that other work was also using. It took 426 s and 991 CPU seconds (user and
+system time of the whole target): 788 in the six builds (large8 425, small 173, the four unit
+tests 190) and about 200 in the 31 runs, of which the nine large8 runs took 162. The large8
+build (347 s) and the large8 runs after it (the longest 76 s) set the wall time. With the
+earlier list the step took 2,669 s and 9,427 CPU seconds in the last full CI run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - configuration
+     - tests
+     - lines
+     - branches
+     - cover properties
+   * - small
+     - 21
+     - 3,014 of 3,238 (93.1%)
+     - 1,096 of 1,204 (91.0%)
+     - 3 of 3
+   * - large
+     - 10
+     - 3,169 of 3,253 (97.4%)
+     - 1,128 of 1,212 (93.1%)
+     - 3 of 3
+
+The cover properties are ``c_held_then_served`` and ``c_error_response`` in ``hb_apb_chk`` and
+``c_request_withdrawn`` in ``hb_xing_chk``. The large line total is one lower than with every
+candidate, because a line of ``hb_bira_lane`` (the ``g_new_col`` loop) carries a point only in
+the unit build of ``tb_bira_lane``. Each test reached exactly the same points in this run as in
+the candidate run. The files below 100% in either configuration are these:
 
 .. list-table::
    :header-rows: 1
@@ -918,105 +1004,138 @@ but it was not timed there.
      - small branches
      - large lines
      - large branches
+   * - ``rtl/acc/hb_regs.v``
+     - 148 of 148 (100.0%)
+     - 63 of 63 (100.0%)
+     - 148 of 148 (100.0%)
+     - 61 of 63 (96.8%)
    * - ``rtl/acc/hb_tap.v``
-     - 98 of 101 (97.0%)
-     - 75 of 82 (91.5%)
-     - 101 of 101 (100.0%)
-     - 79 of 82 (96.3%)
+     - 97 of 101 (96.0%)
+     - 77 of 82 (93.9%)
+     - 97 of 101 (96.0%)
+     - 73 of 82 (89.0%)
    * - ``rtl/acc/hb_xing_rx.v``
      - 27 of 27 (100.0%)
      - 23 of 24 (95.8%)
-     - 27 of 27 (100.0%)
-     - 23 of 24 (95.8%)
+     - 26 of 27 (96.3%)
+     - 22 of 24 (91.7%)
    * - ``rtl/bira/hb_bira_alloc.v``
-     - 217 of 221 (98.2%)
-     - 75 of 80 (93.8%)
-     - 221 of 221 (100.0%)
-     - 80 of 80 (100.0%)
+     - 139 of 140 (99.3%)
+     - 48 of 50 (96.0%)
+     - 140 of 140 (100.0%)
+     - 47 of 50 (94.0%)
+   * - ``rtl/bira/hb_bira_best.v``
+     - 54 of 55 (98.2%)
+     - 17 of 18 (94.4%)
+     - 51 of 55 (92.7%)
+     - 16 of 18 (88.9%)
+   * - ``rtl/bira/hb_bira_cells.v``
+     - 76 of 84 (90.5%)
+     - 8 of 12 (66.7%)
+     - 84 of 84 (100.0%)
+     - 11 of 12 (91.7%)
    * - ``rtl/bira/hb_bira_lane.v``
-     - 159 of 260 (61.2%)
-     - 23 of 78 (29.5%)
-     - 269 of 269 (100.0%)
-     - 77 of 78 (98.7%)
+     - 43 of 49 (87.8%)
+     - 6 of 10 (60.0%)
+     - 44 of 48 (91.7%)
+     - 8 of 10 (80.0%)
+   * - ``rtl/bira/hb_bira_lane_pick.v``
+     - 100 of 125 (80.0%)
+     - 15 of 26 (57.7%)
+     - 125 of 125 (100.0%)
+     - 26 of 26 (100.0%)
+   * - ``rtl/bira/hb_bira_lane_queue.v``
+     - 65 of 76 (85.5%)
+     - 16 of 20 (80.0%)
+     - 75 of 76 (98.7%)
+     - 18 of 20 (90.0%)
+   * - ``rtl/bira/hb_bira_lane_step.v``
+     - 184 of 255 (72.2%)
+     - 16 of 38 (42.1%)
+     - 253 of 255 (99.2%)
+     - 34 of 38 (89.5%)
+   * - ``rtl/bira/hb_bira_order.v``
+     - 64 of 72 (88.9%)
+     - 17 of 22 (77.3%)
+     - 67 of 72 (93.1%)
+     - 22 of 22 (100.0%)
+   * - ``rtl/bira/hb_bira_spare.v``
+     - 160 of 190 (84.2%)
+     - 26 of 46 (56.5%)
+     - 188 of 190 (98.9%)
+     - 42 of 46 (91.3%)
    * - ``rtl/bira/hb_bira_word.v``
-     - 20 of 37 (54.1%)
-     - 0 of 10 (0.0%)
-     - 49 of 49 (100.0%)
-     - 16 of 16 (100.0%)
+     - 19 of 48 (39.6%)
+     - 0 of 8 (0.0%)
+     - 63 of 64 (98.4%)
+     - 13 of 16 (81.2%)
    * - ``rtl/hb_top.v``
-     - 10 of 12 (83.3%)
-     - 5 of 8 (62.5%)
-     - 10 of 12 (83.3%)
-     - 4 of 8 (50.0%)
+     - 16 of 18 (88.9%)
+     - 13 of 16 (81.2%)
+     - 16 of 18 (88.9%)
+     - 12 of 16 (75.0%)
+   * - ``rtl/lane/hb_addr_map.v``
+     - 13 of 13 (100.0%)
+     - 14 of 14 (100.0%)
+     - 13 of 13 (100.0%)
+     - 13 of 14 (92.9%)
+   * - ``rtl/lane/hb_agen.v``
+     - 80 of 80 (100.0%)
+     - 34 of 34 (100.0%)
+     - 77 of 80 (96.2%)
+     - 34 of 34 (100.0%)
    * - ``rtl/lane/hb_cmp_lane.v``
      - 22 of 22 (100.0%)
      - 7 of 8 (87.5%)
      - 22 of 22 (100.0%)
      - 7 of 8 (87.5%)
    * - ``rtl/lane/hb_safe_lane.v``
-     - 129 of 130 (99.2%)
-     - 71 of 72 (98.6%)
-     - 129 of 130 (99.2%)
-     - 71 of 72 (98.6%)
+     - 123 of 124 (99.2%)
+     - 54 of 56 (96.4%)
+     - 123 of 124 (99.2%)
+     - 55 of 56 (98.2%)
    * - ``rtl/repair/hb_fuse.v``
-     - 216 of 229 (94.3%)
+     - 218 of 231 (94.4%)
      - 59 of 62 (95.2%)
-     - 227 of 229 (99.1%)
-     - 61 of 62 (98.4%)
+     - 205 of 231 (88.7%)
+     - 55 of 62 (88.7%)
    * - ``rtl/repair/hb_rchain.v``
-     - 110 of 115 (95.7%)
+     - 112 of 117 (95.7%)
      - 28 of 29 (96.6%)
-     - 113 of 115 (98.3%)
-     - 28 of 29 (96.6%)
+     - 112 of 117 (95.7%)
+     - 27 of 29 (93.1%)
    * - ``rtl/safe/hb_safe.v``
-     - 249 of 251 (99.2%)
+     - 258 of 260 (99.2%)
      - 99 of 102 (97.1%)
-     - 249 of 251 (99.2%)
-     - 99 of 102 (97.1%)
-   * - ``rtl/sched/hb_sched.v``
-     - 225 of 229 (98.3%)
-     - 89 of 92 (96.7%)
-     - 228 of 229 (99.6%)
-     - 91 of 92 (98.9%)
+     - 256 of 260 (98.5%)
+     - 96 of 102 (94.1%)
    * - ``rtl/sched/hb_sched_pack.v``
-     - 55 of 55 (100.0%)
+     - 56 of 56 (100.0%)
      - 11 of 12 (91.7%)
-     - 55 of 55 (100.0%)
+     - 55 of 56 (98.2%)
      - 12 of 12 (100.0%)
+   * - ``rtl/sched/hb_sched_run.v``
+     - 245 of 248 (98.8%)
+     - 99 of 106 (93.4%)
+     - 230 of 248 (92.7%)
+     - 78 of 106 (73.6%)
    * - ``rtl/seq/hb_seq.v``
-     - 282 of 289 (97.6%)
-     - 108 of 116 (93.1%)
-     - 289 of 289 (100.0%)
-     - 116 of 116 (100.0%)
-   * - all RTL
-     - 2,418 of 2,577 (93.8%)
-     - 998 of 1,100 (90.7%)
-     - 2,588 of 2,598 (99.6%)
-     - 1,089 of 1,106 (98.5%)
+     - 241 of 245 (98.4%)
+     - 104 of 104 (100.0%)
+     - 245 of 245 (100.0%)
+     - 104 of 104 (100.0%)
 
-Files not listed are at 100% of both in both configurations. The bound checkers hold three
-cover properties (``c_held_then_served`` and ``c_error_response`` in ``hb_apb_chk``,
-``c_request_withdrawn`` in ``hb_xing_chk``), and all three are reached in each
-configuration.
+Most of what the small configuration misses is the spare-column logic of the lane analysis
+(``hb_bira_lane_step``, ``hb_bira_lane_pick`` and ``hb_bira_word``), of the spare test
+(``hb_bira_spare``) and of the allocator. Its statements are elaborated, but the small table
+has no spare column, so their loops never iterate and their arms are never taken. No
+exclusion is taken for them.
 
-Most of what the small configuration misses is the spare-column logic of ``hb_bira_lane``,
-``hb_bira_word`` and ``hb_bira_alloc``. Its statements are elaborated, but the small table
-has no spare column, so their loops never iterate and their arms are never taken. The rest
-is reached only by unit tests that include the large table, so it counts toward the large
-figures alone. Examples are the fuse busy time-out and the walk over a second spare in
-``hb_fuse``, the inner loop counters and an abort case of ``hb_seq``, an abort case of
-``hb_sched`` and the refused access of ``hb_tap``.
-
-In the large configuration what stays uncovered is the ``default`` arm of the state
-machines of ``hb_fuse``, ``hb_rchain``, ``hb_sched`` and ``hb_safe_lane``, which no state
-encoding of theirs reaches, the ERR_INFO capture of a port error in ``hb_top``, which only a
-test access in functional mode would raise, and a few arms of ``if`` and ``?:``. These are
-Exit2-IR and some TMS choices of the TAP's next-state table, the saturation of the fail
-count in ``hb_cmp_lane`` and of a count sum in ``hb_bira_lane``, one return to idle in
-``hb_xing_rx``, and in ``hb_safe`` the grant that finds SAFE_MASK cleared in its own cycle,
-the period counter's high half and its hold while the scheduler is not ready, and the
-saturation of the grant timeout and self-check wait counters. They stay in the count and
-are not excluded, and so does everything the small configuration cannot reach.
+In the large configuration, besides what only the left-out tests reach (see Test set), the
+``default`` arms of state machines that no state encoding reaches stay uncovered (for example
+in ``hb_rchain`` and ``hb_safe_lane``), and so do the capture of a port error in ``hb_top``,
+which only a test access in functional mode would raise, and the repair chain's error
+capture, which ``chain_readback`` reaches on the small build only. These stay in the count.
 
 Mutation table
 --------------
