@@ -109,25 +109,6 @@ module hb_safe_chk (
     end
   end
 
-  // One client: every engine command of the manager lies inside its granted claim
-  a_commands_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (safe_seq_start_p || safe_seq_abort || safe_check_p || safe_restore_p) |-> held_q);
-
-  a_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n) (safe_req != {HB_NMEM{1'b0}}) |-> held_q);
-
-  a_req_one_memory :
-  assert property (@(posedge clk) disable iff (!rst_n) (safe_req & ~mem_q) == {HB_NMEM{1'b0}});
-
-  // A window never opens on a stale grant: the request rises only over a low grant
-  a_req_after_gnt_low :
-  assert property (@(posedge clk) disable iff (!rst_n) (safe_req & ~$past(
-      safe_req
-  ) & $past(
-      own_gnt
-  )) == {HB_NMEM{1'b0}});
-
   // Self-check signatures: d1, then d1 with the check bit flipped, each entered from zero,
   // which leaves the word itself in the register
   reg [HB_MISR_W-1:0] check_word_q;
@@ -136,41 +117,102 @@ module hb_safe_chk (
     else if (check_first) check_word_q <= sig_word_q;
   end
 
-  a_check_first_from_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) check_first |=> sig_q == $past(sig_word_q));
+  // Earlier cycles, never reset, as $past gives them
+  logic [  HB_NMEM-1:0] req_d1;
+  logic [  HB_NMEM-1:0] gnt_d1;
+  logic [  HB_NMEM-1:0] gnt_d2;
+  logic [  HB_NMEM-1:0] window_d1;
+  logic [  HB_NMEM-1:0] window_d2;
+  logic [HB_MISR_W-1:0] sig_word_d1;
+  logic [HB_MISR_W-1:0] check_word_d1;
+  logic [HB_MISR_W-1:0] check_mask_d1;
 
-  a_check_second_from_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) check_second |=> sig_q == ($past(
-      check_word_q
-  ) ^ $past(
-      safe_check_mask
-  )));
+  always @(posedge clk) begin
+    req_d1 <= safe_req;
+    gnt_d1 <= own_gnt;
+    gnt_d2 <= gnt_d1;
+    window_d1 <= lane_window;
+    window_d2 <= window_d1;
+    sig_word_d1 <= sig_word_q;
+    check_word_d1 <= check_word_q;
+    check_mask_d1 <= safe_check_mask;
+  end
 
-  a_req_one_hot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(safe_req));
+  // A check word taken in the cycle before. A reset drops it, as it drops the attempt.
+  logic check_first_d1;
+  logic check_second_d1;
 
-  // A check or march starts only on a window that a high grant over the request opened
-  a_command_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n) (safe_seq_start_p || safe_check_p) |->
-      ($past(
-      safe_req
-  ) & $past(
-      own_gnt, 2
-  ) & $past(
-      lane_window, 2
-  )) != {HB_NMEM{1'b0}});
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_first_d1  <= 1'b0;
+      check_second_d1 <= 1'b0;
+    end else begin
+      check_first_d1  <= check_first;
+      check_second_d1 <= check_second;
+    end
+  end
 
-  // Without a grant the request falls between SAFE_GNT_TO and SAFE_GNT_TO + 4 cycles after
-  // it rose
-  a_gnt_timeout_late :
-  assert property (@(posedge clk) disable iff (!rst_n) waiting_q |-> wait_q <= {16'd0, gnt_to_q} + 4);
+  // Rules
+  localparam int RULES = 11;
+  localparam int RULE_W = $clog2(RULES);
 
-  a_gnt_timeout_early :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      waiting_q && (req_past & ~safe_req) != {HB_NMEM{1'b0}} |-> wait_q >= {16'd0, gnt_to_q});
+  typedef enum logic [RULE_W-1:0] {
+    a_commands_held,
+    a_req_held,
+    a_req_one_memory,
+    a_req_after_gnt_low,
+    a_check_first_from_zero,
+    a_check_second_from_zero,
+    a_req_one_hot,
+    a_command_in_window,
+    a_gnt_timeout_late,
+    a_gnt_timeout_early,
+    a_release_bound
+  } rule_e;
 
-  a_release_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) releasing_q |->
-      (release_cycles_q <= 2 * depth + 64));
+  logic [RULES-1:0] broken;
+
+  always_comb begin
+    broken = '0;
+
+    // One client: every engine command of the manager lies inside its granted claim
+    broken[a_commands_held] = (safe_seq_start_p || safe_seq_abort || safe_check_p ||
+        safe_restore_p) && !held_q;
+    broken[a_req_held] = safe_req != {HB_NMEM{1'b0}} && !held_q;
+    broken[a_req_one_memory] = (safe_req & ~mem_q) != {HB_NMEM{1'b0}};
+    broken[a_req_one_hot] = !$onehot0(safe_req);
+
+    // A window never opens on a stale grant: the request rises only over a low grant
+    broken[a_req_after_gnt_low] = (safe_req & ~req_d1 & gnt_d1) != {HB_NMEM{1'b0}};
+
+    broken[a_check_first_from_zero] = check_first_d1 && sig_q != sig_word_d1;
+    broken[a_check_second_from_zero] = check_second_d1 && sig_q != (check_word_d1 ^ check_mask_d1);
+
+    // A check or march starts only on a window that a high grant over the request opened
+    broken[a_command_in_window] = (safe_seq_start_p || safe_check_p) &&
+        (req_d1 & gnt_d2 & window_d2) == {HB_NMEM{1'b0}};
+
+    // Without a grant the request falls between SAFE_GNT_TO and SAFE_GNT_TO + 4 cycles after
+    // it rose
+    broken[a_gnt_timeout_late] = waiting_q && wait_q > {16'd0, gnt_to_q} + 4;
+    broken[a_gnt_timeout_early] = waiting_q && (req_past & ~safe_req) != {HB_NMEM{1'b0}} &&
+        wait_q < {16'd0, gnt_to_q};
+
+    broken[a_release_bound] = releasing_q && release_cycles_q > 2 * depth + 64;
+  end
+
+  function automatic string rule_names(logic [RULES-1:0] rules);
+    string names = "";
+    rule_e rule;
+    for (int index = 0; index < RULES; index++) begin
+      rule = rule_e'(index);
+      if (rules[index]) names = {names, " ", rule.name()};
+    end
+    return names;
+  endfunction
+
+  a_rules :
+  assert property (@(posedge clk) disable iff (!rst_n) broken == '0)
+  else $error("hb_safe_chk: broken:%s", rule_names($sampled(broken)));
 
 endmodule
