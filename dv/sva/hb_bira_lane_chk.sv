@@ -96,26 +96,34 @@ module hb_bira_lane_chk (
     bira_store_bit
   };
 
-  // Every fail is taken in its own cycle
-  a_accept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      bira_accept_s1 == (bira_en && lane_cmp_fail_s1 && !sched_bira_clr_p));
+  // Last cycle's inputs of the rules
+  // A registered antecedent is cleared by the reset, as the reset drops an attempt in
+  // flight. An attempt from the edge that releases the reset would see the reset state, in
+  // which the flags are low and the results hold, so the rules lose no failure there.
+  logic accept_q;
+  logic [$bits(results)-1:0] results_q;
+  logic unrep_q;
+  logic fail_q;
+  logic idle_q;
 
-  a_stage :
-  assert property (@(posedge clk) disable iff (!rst_n) bira_valid_s2 == $past(bira_accept_s1));
+  always_ff @(posedge clk) begin
+    accept_q  <= bira_accept_s1;
+    results_q <= results;
+  end
 
-  // Every cell left open by a step gets a slot, unless the step gives up
-  a_no_loss :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      step_s2_q && !bira_unrep && !sched_bira_clr_p |-> step_unrep || ($countones(
-      slot_fill
-  ) == $countones(
-      cell_left
-  )));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unrep_q <= 1'b0;
+      fail_q  <= 1'b0;
+      idle_q  <= 1'b0;
+    end else begin
+      unrep_q <= bira_unrep && !sched_bira_clr_p;
+      fail_q  <= bira_fail && !sched_bira_clr_p;
+      idle_q  <= !bira_busy && !sched_bira_clr_p;
+    end
+  end
 
-  // A taken spare keeps its target for the whole pass, and only a free spare is taken
-  // The spares are checked as one vector against last cycle's copy, which keeps the number
-  // of concurrent assertions per lane small.
+  // Spares against last cycle's copy
   logic [S-1:0] past_valid;
   logic [S*TW-1:0] past_target;
   logic [S-1:0] past_tab_valid;
@@ -135,13 +143,6 @@ module hb_bira_lane_chk (
           bira_new_target[spare*TW+:TW] != past_target[spare*TW+:TW]);
     end
   end
-
-  a_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) past_live |-> spare_moved == '0);
-
-  a_old_untouched :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (bira_new_valid & ~past_valid & past_tab_valid) == '0);
 
   // No target is given to two spares of one kind
   always @(posedge clk) begin
@@ -184,20 +185,6 @@ module hb_bira_lane_chk (
     end
   end
 
-  // Flags hold within a pass
-  a_unrep_sticky :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      bira_unrep && !sched_bira_clr_p |=> bira_unrep);
-
-  a_fail_sticky :
-  assert property (@(posedge clk) disable iff (!rst_n) bira_fail && !sched_bira_clr_p |=> bira_fail);
-
-  // Quiet means final
-  a_idle_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !bira_busy && !sched_bira_clr_p |=> $stable(
-      results
-  ));
-
   // Reads in flight, counted from the lane's own events
   logic [CRW:0] in_flight;
   logic live;
@@ -211,43 +198,13 @@ module hb_bira_lane_chk (
       in_flight <= in_flight + lane_read_p - lane_credit_clean - lane_credit_drop - lane_cmp_fail_s1;
   end
 
-  // Every credit is a read in flight, a word in the filter or a queue entry, so the queue
-  // never overflows while the lane holds at zero credits
   logic past_live_credit;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) past_live_credit <= 1'b0;
     else past_live_credit <= live;
   end
 
-  a_credit_sum :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      past_live_credit && live |-> int'(bira_credit_q) + int'(in_flight) + int'(bira_valid_s2) +
-      int'(bira_drop_q) + int'(queue_count_q) == DEPTH);
-
-  a_hold_no_read :
-  assert property (@(posedge clk) disable iff (!rst_n) bira_hold |-> !lane_read_p);
-
-  a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      filter_push && !queue_pop |-> int'(queue_count_q) < DEPTH);
-
-  // A hold needs a backlog, so a run without fails never holds
-  a_hold_backlog :
-  assert property (@(posedge clk) disable iff (!rst_n) bira_hold |-> queue_count_q != '0);
-
-  // Every accepted word is dropped by the filter or leaves the queue to the step, once
-  a_word_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !sched_bira_clr_p && bira_valid_s2 |-> filter_push != filter_drop);
-
-  a_pop_head :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_count_q != '0);
-
-  // A word leaves the queue only into stage 1, unless the lane is already unrepairable
-  a_pop_to_step :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> step_go || bira_unrep);
-
-  // A dropped word has a cover for each failing bit
+  // Failing bits of the word in stage 2 that no spare or stored cell covers
   logic [ DW-1:0] word_bits;
   logic [RAW-1:0] word_row;
   logic [ DW-1:0] word_open;
@@ -284,11 +241,7 @@ module hb_bira_lane_chk (
     end
   end
 
-  a_drop_covered :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      filter_drop && !bira_unrep && !sched_bira_clr_p |-> word_open == '0);
-
-  // Steps that change the state stay within the bound of the specification
+  // Steps that change the state in this pass
   int steps;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -297,7 +250,88 @@ module hb_bira_lane_chk (
     else if (step_s2_q) steps <= steps + 1;
   end
 
-  a_step_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) steps <= STEP_BOUND);
+  // Rules
+  localparam int RULES = 17;
+  localparam int RULE_W = $clog2(RULES);
+
+  typedef enum logic [RULE_W-1:0] {
+    a_accept,
+    a_stage,
+    a_no_loss,
+    a_kept,
+    a_old_untouched,
+    a_unrep_sticky,
+    a_fail_sticky,
+    a_idle_stable,
+    a_credit_sum,
+    a_hold_no_read,
+    a_no_overflow,
+    a_hold_backlog,
+    a_word_once,
+    a_pop_head,
+    a_pop_to_step,
+    a_drop_covered,
+    a_step_bound
+  } rule_e;
+
+  logic [RULES-1:0] broken;
+
+  always_comb begin
+    broken = '0;
+
+    // Every fail is taken in its own cycle
+    broken[a_accept] = bira_accept_s1 != (bira_en && lane_cmp_fail_s1 && !sched_bira_clr_p);
+    broken[a_stage] = bira_valid_s2 != accept_q;
+
+    // Every cell left open by a step gets a slot, unless the step gives up
+    broken[a_no_loss] = step_s2_q && !bira_unrep && !sched_bira_clr_p &&
+        !(step_unrep || $countones(slot_fill) == $countones(cell_left));
+
+    // A taken spare keeps its target for the whole pass, and only a free spare is taken
+    broken[a_kept] = past_live && spare_moved != '0;
+    broken[a_old_untouched] = (bira_new_valid & ~past_valid & past_tab_valid) != '0;
+
+    // Flags hold within a pass, and quiet means final
+    broken[a_unrep_sticky] = unrep_q && !bira_unrep;
+    broken[a_fail_sticky] = fail_q && !bira_fail;
+    broken[a_idle_stable] = idle_q && results != results_q;
+
+    // Every credit is a read in flight, a word in the filter or a queue entry, so the queue
+    // never overflows while the lane holds at zero credits
+    broken[a_credit_sum] = past_live_credit && live && int'(bira_credit_q) + int'(in_flight) +
+        int'(bira_valid_s2) + int'(bira_drop_q) + int'(queue_count_q) != DEPTH;
+    broken[a_hold_no_read] = bira_hold && lane_read_p;
+    broken[a_no_overflow] = filter_push && !queue_pop && int'(queue_count_q) >= DEPTH;
+
+    // A hold needs a backlog, so a run without fails never holds
+    broken[a_hold_backlog] = bira_hold && queue_count_q == '0;
+
+    // Every accepted word is dropped by the filter or leaves the queue to the step, once
+    broken[a_word_once] = !sched_bira_clr_p && bira_valid_s2 && filter_push == filter_drop;
+    broken[a_pop_head] = queue_pop && queue_count_q == '0;
+
+    // A word leaves the queue only into stage 1, unless the lane is already unrepairable
+    broken[a_pop_to_step] = queue_pop && !(step_go || bira_unrep);
+
+    // A dropped word has a cover for each failing bit
+    broken[a_drop_covered] = filter_drop && !bira_unrep && !sched_bira_clr_p && word_open != '0;
+
+    // Steps that change the state stay within the bound of the specification
+    broken[a_step_bound] = steps > STEP_BOUND;
+  end
+
+  function automatic string rule_names(logic [RULES-1:0] rules);
+    string names = "";
+    rule_e rule;
+    for (int index = 0; index < RULES; index++) begin
+      rule = rule_e'(index);
+      if (rules[index]) names = {names, " ", rule.name()};
+    end
+    return names;
+  endfunction
+
+  a_rules :
+  assert property (@(posedge clk) disable iff (!rst_n) broken == '0)
+  else $error("hb_bira_lane_chk: broken:%s", rule_names($sampled(broken)));
 
 endmodule
