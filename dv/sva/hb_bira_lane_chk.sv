@@ -144,43 +144,36 @@ module hb_bira_lane_chk (
     end
   end
 
-  // No target is given to two spares of one kind
-  always @(posedge clk) begin
-    if (rst_n) begin
-      for (int first = 0; first < S; first++) begin
-        for (int second = first + 1; second < S; second++) begin
-          if ((first < SR) == (second < SR) && bira_new_valid[first] && bira_new_valid[second]) begin
-            a_distinct_targets :
-            assert (bira_new_target[first*TW+:TW] != bira_new_target[second*TW+:TW])
-            else $error("hb_bira_lane_chk: spares %0d and %0d share a target", first, second);
-          end
-        end
-      end
-      for (int first = 0; first < E; first++) begin
-        for (int second = first + 1; second < E; second++) begin
-          if (bira_store_valid[first] && bira_store_valid[second]) begin
-            a_store_unique :
-            assert (bira_store_row[first*TW+:TW] != bira_store_row[second*TW+:TW] ||
-                bira_store_bit[first*SBW+:SBW] != bira_store_bit[second*SBW+:SBW])
-            else $error("hb_bira_lane_chk: store entries %0d and %0d hold one cell", first, second);
-          end
-        end
+  // Pairs of spares and stored cells
+  logic target_shared;
+  logic cell_shared;
+  logic cell_covered;
+
+  always_comb begin
+    target_shared = 1'b0;
+    cell_shared   = 1'b0;
+    cell_covered  = 1'b0;
+    for (int first = 0; first < S; first++) begin
+      for (int second = first + 1; second < S; second++) begin
+        if ((first < SR) == (second < SR) && bira_new_valid[first] && bira_new_valid[second] &&
+            bira_new_target[first*TW+:TW] == bira_new_target[second*TW+:TW])
+          target_shared = 1'b1;
       end
     end
-  end
-
-  // Stored cells are open, because a new spare drops the cells it covers
-  always @(posedge clk) begin
-    if (rst_n) begin
-      for (int entry = 0; entry < E; entry++) begin
-        for (int spare = 0; spare < S; spare++) begin
-          if (bira_store_valid[entry] && bira_new_valid[spare]) begin
-            a_store_open :
-            assert ((spare < SR) ? bira_new_target[spare*TW+:TW] != bira_store_row[entry*TW+:TW] :
-                bira_new_target[spare*TW+:TW] != TW'(bira_store_bit[entry*SBW+:SBW]))
-            else $error("hb_bira_lane_chk: store entry %0d is covered by spare %0d", entry, spare);
-          end
-        end
+    for (int first = 0; first < E; first++) begin
+      for (int second = first + 1; second < E; second++) begin
+        if (bira_store_valid[first] && bira_store_valid[second] &&
+            bira_store_row[first*TW+:TW] == bira_store_row[second*TW+:TW] &&
+            bira_store_bit[first*SBW+:SBW] == bira_store_bit[second*SBW+:SBW])
+          cell_shared = 1'b1;
+      end
+    end
+    for (int entry = 0; entry < E; entry++) begin
+      for (int spare = 0; spare < S; spare++) begin
+        if (bira_store_valid[entry] && bira_new_valid[spare] && ((spare < SR) ?
+            bira_new_target[spare*TW+:TW] == bira_store_row[entry*TW+:TW] :
+            bira_new_target[spare*TW+:TW] == TW'(bira_store_bit[entry*SBW+:SBW])))
+          cell_covered = 1'b1;
       end
     end
   end
@@ -251,7 +244,7 @@ module hb_bira_lane_chk (
   end
 
   // Rules
-  localparam int RULES = 17;
+  localparam int RULES = 20;
   localparam int RULE_W = $clog2(RULES);
 
   typedef enum logic [RULE_W-1:0] {
@@ -260,6 +253,9 @@ module hb_bira_lane_chk (
     a_no_loss,
     a_kept,
     a_old_untouched,
+    a_distinct_targets,
+    a_store_unique,
+    a_store_open,
     a_unrep_sticky,
     a_fail_sticky,
     a_idle_stable,
@@ -290,6 +286,13 @@ module hb_bira_lane_chk (
     // A taken spare keeps its target for the whole pass, and only a free spare is taken
     broken[a_kept] = past_live && spare_moved != '0;
     broken[a_old_untouched] = (bira_new_valid & ~past_valid & past_tab_valid) != '0;
+
+    // No target is given to two spares of one kind, and stored cells are open, because a new
+    // spare drops the cells it covers. These are checked at edges where rst_n is already
+    // high and not at the edge that releases it.
+    broken[a_distinct_targets] = rst_n && target_shared;
+    broken[a_store_unique] = rst_n && cell_shared;
+    broken[a_store_open] = rst_n && cell_covered;
 
     // Flags hold within a pass, and quiet means final
     broken[a_unrep_sticky] = unrep_q && !bira_unrep;
