@@ -8,8 +8,8 @@ one table that the fuse macro fills at power-on and the block extends, and a ser
 broadcasts them to the memories. Software reaches the block through an IEEE 1149.1 TAP or an
 AMBA APB4 slave, and both land on one register file in the 80 MHz BIST clock domain.
 
-This is release 1.0. The figures below were measured on the commit named under Measured
-results.
+This is release 1.0 with its CI brought within its time budget and `hb_top` split into
+parent modules. The figures below were measured on the commit named under Measured results.
 
 ```
       tck tms tdi trst_n                 APB4 (pclk, presetn)
@@ -103,40 +103,40 @@ is `doc/design.rst`, and the verification environment is described in
 
 ## Measured results
 
-The figures were measured on commit 17a2cac, whose RTL is that of this release. The later
-commits change the CI runners and documents only. The test and coverage figures come from a
-clean clone of that commit run by `.ci/run`, and the synthesis and layout figures from
-`make synth` and `make pnr` on the same commit.
+The test, coverage, formal and mutation figures come from a clean clone of commit e2ac422
+run by `.ci/run` with an empty HOME. The synthesis and layout figures come from `make synth`
+and `make pnr` on commit 722b5ab, whose RTL is that of e2ac422 (the later commits change
+checkers, tests and documents only).
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| March C- cycles, L = 2, two stages, from the START write's first access cycle to `irq` | 10N+64 | 10N+57 (N = 128 large build), 10N+55 (N = 200), 10N+55 (N = 8,192) | `make test` (`cycle_target_large`) |
+| March C- cycles, L = 2, two stages, from the START write's first access cycle to `irq` | 10N+64 | 10N+57 (N = 128) and 10N+55 (N = 200) on the large build, 10N+56 (N = 2,048) and 10N+57 (N = 8,192) on large8 | `make test` (`cycle_target_large`, `cycle_target_large8`) |
 | the same on the small build | 10N+64 | 10N+55 (N = 2,048), 10N+56 (N = 8,192) | `make test` (`cycle_target_small`) |
-| the same with RUN_CFG.LOG_EN and no fail | 10N+64 | 1,334, 2,057 and 81,976 cycles (N = 128, 200 and 8,192, large build), 20,535 and 81,974 (N = 2,048 and 8,192, small build), and from the first request to `irq` equal to the runs without LOG_EN | `make test` (`log_cycles_*`) |
-| transparent March C-, window set to request falling, 8,192 words, L = 2, two stages | 16N+256 = 131,328 | 114,742 cycles (both builds) | `make test` (`safe_targets_*`) |
+| the same with RUN_CFG.LOG_EN and no fail | 10N+64 | 1,334 and 2,057 cycles (N = 128 and 200, large build), 20,535 and 81,977 (N = 2,048 and 8,192, large8), 20,535 and 81,974 (N = 2,048 and 8,192, small build), and from the first request to `irq` equal to the runs without LOG_EN | `make test` (`log_cycles_*`) |
+| transparent March C-, window set to request falling, 8,192 words, L = 2, two stages | 16N+256 = 131,328 | 114,742 cycles (large8 and small build) | `make test` (`safe_targets_large8`, `safe_targets_small`) |
 | the same at L = 1 (no 8,192-word memory has L = 1, so the large build's 1,024-word and the small build's 256-word memories) | 16N+256 | 10,292 cycles (N = 1,024, bound 16,640), 2,612 (N = 256, bound 4,352) | `make test` (`safe_targets_*`) |
-| early release, grant falling to request falling, 8,192 words, L = 2, at the element 1 to 2 boundary (every word restored) | 2N+64 = 16,448 | 16,407 cycles | `make test` (`safe_targets_*`) |
-| the same at address 3,000 of element 2 (5,192 words restored) | 2R+64 = 10,448 | 10,405 cycles | `make test` (`safe_targets_*`) |
+| early release, grant falling to request falling, 8,192 words, L = 2, at the element 1 to 2 boundary (every word restored) | 2N+64 = 16,448 | 16,407 cycles | `make test` (`safe_targets_large8`, `safe_targets_small`) |
+| the same at address 3,000 of element 2 (5,192 words restored) | 2R+64 = 10,448 | 10,405 cycles | `make test` (`safe_targets_large8`, `safe_targets_small`) |
 | Procedure II cycles on one memory, START write to `irq` | 161N+384 | 161N+292 (N = 128), 161N+291 (N = 2,048), 161N+292 (N = 8,192) | `make test` (`npsf_cycles_*`) |
-| fault campaign, stuck-at, transition and decoder faults on every memory with March C- | every injection detected, counts equal to the model | 2,142 of 2,142 (large), 520 of 520 (small) | `make test` (`fault_campaign_*`) |
+| fault campaign, stuck-at, transition and decoder faults on every memory with March C- | every injection detected, counts equal to the model | 2,142 of 2,142 (large: 1,624 on memories 8 to 31 of the large build and 518 on memories 0 to 7, run on large8, whose memories 0 to 7 have the same table rows and get the same faults), 520 of 520 (small) | `make test` (`fault_campaign_large_*`, `fault_campaign_first8_large8_*`, `fault_campaign_small_*`) |
 | fault campaigns per algorithm (ALG 0 to 10, March C- column-fast, pause programs) against ten fault classes | every injection of a claimed class detected, every injection equal to the model in FAIL and count | no claimed fault missed and no disagreement on either build (classes and counts in `doc/verification.rst`) | `make test` (`campaign_*`) |
 | static NPSF faults under Procedure II | every injection detected, counts equal to the model | 68 of 68, 31 of the 32 pattern and value pairs | `make test` (`npsf_faults_*`) |
 | analysis pass without fails, March C- with BIRA_EN, from the pass's first access to `irq` | 10N+64, and the cycles of the same pass without BIRA_EN | 81,952 cycles (10N+32) on the 8,192-word memories of both builds, 1,312 (N = 128, large build) and 20,512 (N = 2,048, small build), each equal to the run without BIRA_EN. The whole run with its spare test takes 251,332 cycles (large, N = 8,192) and 164,203 (small, N = 8,192) from START | `make test` (`ar1_clean_cycles_*`) |
-| analysis pass with fails, added cycles per pass against the same pass without BIRA_EN (a stuck bitline, two dead rows, a fail on every read, and a hammer of 8, 24 or 32 on one stuck cell) | at most 21 per memory and pass (large build), 2 (small build) | 0 in every pass of the bitline, row and every-read cases and 1 in the first pass of the hammer case, on 1,024 and 8,192 words (large) and 1,000 and 8,192 words (small) | `make test` (`ar5_*`, see the known issues) |
+| analysis pass with fails, added cycles per pass against the same pass without BIRA_EN (a stuck bitline, two dead rows, a fail on every read, and a hammer of 32 on one stuck cell) | at most 21 per memory and pass (large build), 2 (small build) | 0 in every pass of the bitline, row and every-read cases and 1 in the first pass of the hammer case, on 1,024 words (large) and 1,000 words (small); the bound does not depend on the depth, and the 8,192-word lines of release 1.0 are no longer run | `make test` (`ar5_*`) |
 | repair target on the analysis lanes and the allocator, 2,000 seeded maps per build with faults in the spares, spare test and retest passes | 99% of the maps that the exhaustive allocator repairs | 2,564 of 2,567 (99.9%): 1,270 of 1,273 (99.8%) on the large build and 1,294 of 1,294 on the small one, no false repair | `make test` (`bira_maps_*`) |
-| repair target end to end at the top level (spare test, fuses, chain, retest) | 99% of the maps that the exhaustive allocator repairs | 76 of 76 repairable maps of 128 (large build), 14 of 14 (small build, 32 maps, through the fuses and a second power-on) and 5 of 5 (large8), no false repair | `make test` (`repair_maps_*`) |
-| power-on with `por_repair_en` on the large build, rise of `rst_n` to `ready` | none given | 576,985 cycles (7.2 ms) on a clean memory set, 589,111 with one faulty spare row | `make test` (`spare_por_clean_large`, `spare_por_faulty_large`) |
+| repair target end to end at the top level (spare test, fuses, chain, retest) | 99% of the maps that the exhaustive allocator repairs | 16 of 16 repairable maps of 32 (large build, one map per memory), 57 of 57 of 96 (the maps of memories 0 to 7 in twelve more runs, on large8), 14 of 14 (small build, 32 maps, through the fuses and a second power-on) and 5 of 5 (large8, its own seed), no false repair | `make test` (`repair_maps_*`) |
+| power-on with `por_repair_en` on large8, rise of `rst_n` to `ready` | none given | 466,483 cycles (5.8 ms) on a clean memory set, 477,013 with one faulty spare row (the large build's own power-on is no longer measured) | `make test` (`spare_por_large8`) |
 | repair broadcast, start to done | at most 2 sum(LEN)+16 cycles | 1,814 cycles (large, sum(LEN) 904), 134 (small, sum(LEN) 64) | `make test` (`tb_rchain*`) and `make formal` (`fv_rchain`) |
-| line and branch coverage, small build (top-level tests of the small build and unit tests of its tables) | 90% | 93.4% of lines (3,025 of 3,238), 91.0% of branches (1,096 of 1,204) | `make coverage` |
-| line and branch coverage, large configuration (top-level tests of large8 and unit tests of the large tables) | 90% | 99.6% of lines (3,240 of 3,254), 98.3% of branches (1,191 of 1,212) | `make coverage` |
+| line and branch coverage, small build (chosen top-level tests of the small build and unit tests of its tables) | 90% | 93.4% of lines (3,016 of 3,229), 90.9% of branches (1,093 of 1,202), cover properties 3 of 3, from 21 tests | `make coverage` |
+| line and branch coverage, large configuration (chosen top-level tests of large8 and unit tests of the large tables) | 90% | 97.6% of lines (3,166 of 3,244), 93.1% of branches (1,126 of 1,210), cover properties 3 of 3, from 10 tests | `make coverage` |
 | mutation table, 32 one-line faults: 30 shared among the units by size and 2 returned from the first draw | every fault killed or proved equivalent, at most two waived | 24 killed, 6 proved equivalent, 2 waived, 0 survived, 0 errors | `make mutants` |
 | formal proofs | every task proved | all 17 tasks proved unbounded (the fuse controller with its wait before a pulse, the repair chain with its shift counts and cycle bound, the log, the crossing with steady, held and free resets, the scheduler, the in-field window and release bound, the port mode mux and the lane analysis) | `make formal` |
 | worst setup slack at 80 MHz, slow corner, small build | 0 or more | +2.20 ns, 68,376 cells (in the watchdog counter) | `make synth` |
 | worst setup slack at 80 MHz, slow corner, large build | 0 or more | +0.41 ns, 457,995 cells (in the word split of the lane analysis) | `make synth` |
-| small build laid out whole: unrouted nets, router DRC violations, ports without delay | 0 | 0, 0 and 0 (92,461 cells, 1,500,218 um2 of cells on a 1,592 um square die) | `make pnr` (`pnr-small`) |
-| the same, worst setup and hold slack, slow and fast corners, every clock | 0 or more | setup +2.37 ns (slow) and +2.66 ns (fast) on `clk`, hold +0.66 ns (slow) and +0.12 ns (fast) on `clk` | `make pnr` (`pnr-small`) |
-| large build reduced to eight memories (large8): unrouted nets, router DRC violations, ports without delay | 0 | 0, 0 and 0 (209,337 cells, 3,084,520 um2 of cells on a 2,305 um square die) | `make pnr` (`pnr-large8`) |
-| the same, worst setup and hold slack, slow and fast corners, every clock | 0 or more | setup +2.28 ns (slow) and +2.62 ns (fast) on `clk`, hold +0.67 ns (slow) and +0.14 ns (fast) on `clk` | `make pnr` (`pnr-large8`) |
+| small build laid out whole: unrouted nets, router DRC violations, ports without delay | 0 | 0, 0 and 0 (93,494 cells, 1,507,906 um2 of cells on a 1,592 um square die) | `make pnr` (`pnr-small`) |
+| the same, worst setup and hold slack, slow and fast corners, every clock | 0 or more | setup +2.41 ns (slow) and +2.68 ns (fast) on `clk`, hold +0.74 ns (slow) and +0.14 ns (fast) on `clk` | `make pnr` (`pnr-small`) |
+| large build reduced to eight memories (large8): unrouted nets, router DRC violations, ports without delay | 0 | 0, 0 and 0 (211,088 cells, 3,077,329 um2 of cells on a 2,305 um square die) | `make pnr` (`pnr-large8`) |
+| the same, worst setup and hold slack, slow and fast corners, every clock | 0 or more | setup +2.39 ns (slow) and +2.68 ns (fast) on `clk`, hold +0.69 ns (slow) and +0.14 ns (fast) on `clk` | `make pnr` (`pnr-large8`) |
 | routed netlist against the RTL, both builds | proved equal | proved for both | `make pnr` |
 | synthesized netlists, one top-level test each | pass | `regs_reset_small` passes on the small netlist, `regs_reset_large8` on the large8 netlist | `make pnr` (`gate-*`) |
 | synthesized netlists from unknown state, control outputs after reset | every one known | all 46 known on every cycle from the fourth cycle of reset on, with `por_en` low (to 200 cycles after reset) and with `por_en` high (through the power-on sequence to `ready`, 82,107 cycles on the small build and 153,977 on large8) | `make pnr` (`gate-*`) |
@@ -148,9 +148,9 @@ The synthesis figures are the synthesis tool's own estimate with the technology 
 layout figures are the router's, on parasitics extracted from the routed wires. In the
 layout the TCK and PCLK domains have more than 6 ns of setup slack and 0.2 ns or more of
 hold slack in both builds. Per-corner figures of every clock are in
-`build/pnr/<build>/summary.txt` after a run. On a machine that a CI run was loading at the
-same time, the whole call (synthesis, layout, checks, equivalence, gate-level and reset runs)
-took 27 minutes for the small build and 17 minutes for large8.
+`build/pnr/<build>/summary.txt` after a run. On a machine that other runs were loading
+lightly, the whole call (synthesis, layout, checks, equivalence, gate-level and reset runs)
+took 243 seconds for the small build and 430 seconds for large8.
 
 ## Running the checks
 
@@ -172,22 +172,11 @@ lines give each step's result with its wall and CPU seconds. The simulations, bu
 equivalence jobs of every step take one of a pool of run slots, one per core, before they
 start, so the 900-second limit of a test and the limits of builds and equivalence jobs
 count the run itself.
-The last CI run on record, from a clean clone of commit 4e4f371 on eight cores, took
-3,113 seconds: test 3,104 s (16,158 CPU seconds), coverage 2,273 s (6,503), lint 662 s
-(291), elab 20 s (7), formal 279 s (285) and mutants 602 s (659). It failed on the hammer
-line of the 8,192-word `ar5_*` test, which ran past 900 seconds, and the `ar5_*`,
-`repair_maps_large_*` and `fault_campaign_large_*` lines were then split further (see the
-known issues). A `.ci/run` of a clean clone of commit 17a2cac, with an empty HOME, on eight
-cores that a layout run of both builds was also using, passed test (284 of 284 in 3,832 s,
-19,172 CPU seconds), lint, elab and formal (17 tasks). Its coverage step lost the coverage
-build of `tb_log_large` to the 1,800-second build limit and `log_repair_large8` to the
-900-second test limit, and its mutants step lost the proofs of m09 and m122 to their
-1,800-second limit (each proves in about a minute on its own). That run had no slot pool
-yet, and the pool was added after it. `make mutants` was then run again with the pool on
-the later commit 34e1ac2 (all 32 rows: 24 killed, 6 proved equivalent, 2 waived, 0
-survived, 0 errors in 269 s on eight workers), but the whole of `.ci/run` was not. CI still
-takes well over the half hour it aims at, because the spare test roughly doubles the
-simulated cycles of every test with analysis.
+The last CI run on record, `.ci/run` on a clean clone of commit e2ac422 with an empty HOME
+on eight cores, passed in 926 seconds of wall time and 6,384 CPU seconds (builds
+included): test 851 s (4,552 CPU seconds, 244 of 244 passed), mutants 926 s (585), coverage
+722 s (814), lint 552 s (214), formal 396 s (213) and elab 79 s (6). The test runner prints
+its total CPU seconds at the end. The step times overlap, because the steps run side by side.
 `make ci CI_STEPS="lint elab"` runs a chosen set of steps.
 `make test TEST_ARGS="-k marchc"` runs a subset, and `TEST_ARGS=--verilator` runs the same
 tests under Verilator. The tools, their versions and the step each one runs are listed in
@@ -195,26 +184,35 @@ tests under Verilator. The tools, their versions and the step each one runs are 
 
 ## Known issues
 
-`dv/known_issues.txt` is empty. The fault-case cycle tests on the 8,192-word memory of the
-large build ran past the runner's 900-second limit on a loaded machine, because every run
-with analysis adds two spare-test passes. They now run one case and one mode per line
-(`ar5_*_cycles_large_8192_bira` and `_repair`), with the hammer at 8 repeats, and each line
-repeats its own run without BIRA_EN. The lines give the figures of the results table. The
-lines with REPAIR_EN and the hammer line without it are the longest of the test step, at
-250 to 355 CPU seconds on a machine loaded two to three times over. Under CI load a line
-takes 1.6 to 2 times its CPU time, so these may take up to about 700 seconds. These targets
-are missed or weak and these checks are not done:
+`dv/known_issues.txt` is empty. These targets are missed or weak and these checks are not
+done:
 
-- Coverage of the small build is at 91.0% of branches, above its target by little. The
+- Two-port register files (pair operations, partner addresses and port-interaction faults)
+  and the other later work of the requirements (ROM signature test, a reconfigurable access
+  network, ECC-protected memories and TCAM march support) are not built. Every memory of the
+  three builds is single-port.
+- Most of the simulator's time on the large build goes to the bound checkers: March C- over
+  all groups (`marchc_group_large`) took about 115 CPU seconds with every checker and about
+  10 without, and about 84 once `hb_bira_lane_chk` held its rules in one assertion. Of what
+  is left, `hb_bira_spare_chk` (one per lane, already one assertion) is the largest part
+  when bound alone, and the checkers cost more together than the sum of their costs alone.
+  The control, crossing and in-field checkers also hold their rules in one assertion each,
+  which did not change that time measurably.
+- Checks that need the whole large build stay on it (the 32-memory scheduling and budget
+  tests, the memories that only it has, the registers and chain of 32 memories, and one run
+  of each cycle and repair target), and the others run on large8. The top-level repair-map
+  test gives the large build's 32 memories one map each (`repair_maps_large_0_*`) and runs
+  twelve more maps of memories 0 to 7 on large8, so the three further maps of memories 8 to
+  31 that release 1.0 ran are no longer run. The power-on figure with `por_repair_en` is
+  measured on large8 only.
+- Coverage of the small build is at 90.9% of branches, above its target by little. The
   branches it misses are mostly spare-column logic of the lane analysis, `hb_bira_word`,
   `hb_bira_spare` and the allocator, which the small build's table (no spare columns) cannot
-  reach, and no exclusion is taken for them. The coverage figures above come from the
-  per-test data of the `make coverage` step of a `.ci/run` on commit 17a2cac (the RTL of this
-  release), on a machine that a layout run was loading too. There the coverage build of
-  `tb_log_large` ran past the runner's 1,800-second build limit and `log_repair_large8` past
-  its 900-second test limit. Both were then run again with the slot pool on the same RTL
-  (build 749 s, test 521 s) and their data added, and the report over all 144 tests gives
-  the figures above. The coverage step as a whole has not passed since the pool was added.
+  reach, and no exclusion is taken for them. The coverage step runs the tests that its
+  figures need (`dv/coverage/tests.txt`), chosen from one coverage run of 147 candidates,
+  and the large configuration loses there what only the left-out unit tests reached (the
+  scheduler's packing of several groups under the budget in `tb_sched`, the fuse busy
+  time-out in `tb_fuse`). Every line of the test list still runs in the test step.
 - The spare test cannot see every spare fault. Two kinds remain, and the retest passes
   handle them where free spares allow: a faulty cell where a spare row crosses a spare column
   (tested by neither image, because a spare column hides the spare-row cells under it and the
@@ -234,19 +232,23 @@ are missed or weak and these checks are not done:
   large build's 457,995 cells, which grew by about 145,000 in this release (the analysis
   queue, the update step's registers and precomputed column requests, the records and the
   allocator's rounds).
-- `hb_top` (763 lines of logic) is past the house limit of about 600 lines of logic per
-  file and is not yet split. Its chain mux and error capture are only about 40 lines, so a
-  split that reaches the limit must group units under new parent modules, which changes the
-  instance paths that the bound checkers, the testbench and the layout scripts name.
-  `hb_sched_run` (612), `hb_lane` (615) and `hb_regs` (648) are near the limit. The lane
-  analysis, the allocator, the scheduler and the sequencer were split in this release. Each
-  split, and the later timing change of the update step and the log count, was proved equal
-  to the module before it by a Yosys equivalence run on the flattened modules (shared
-  registers matched, induction closed) at both builds' tables, but those scripts were not
-  kept, so these proofs cannot be rerun from the repository. `make equiv` now proves a text
-  change against an earlier revision from the repository itself, and the shared includes of
-  the analysis unit were proved with it (`doc/verification.rst`, Equivalence of text
-  changes).
+- `hb_sched_run` (612 lines of logic), `hb_lane` (615) and `hb_regs` (648) are at or just
+  past the house limit of about 600 lines of logic per file. `hb_top` (576) now holds the
+  access unit, the scheduler and the in-field manager, with the sequencer, lanes and log
+  under `hb_engine` and the fuse controller, chain and allocator under `hb_repair`. The
+  splits of release 1.0 (lane analysis, allocator, scheduler, sequencer) and its timing
+  change of the update step and the log count were proved equal to the modules before them
+  by Yosys equivalence runs whose scripts were not kept, so these proofs cannot be rerun
+  from the repository. `make equiv` now proves a text change against an earlier revision
+  from the repository itself, and the shared includes of the analysis unit were proved with
+  it on the small and large8 tops and the large build's lanes and allocator
+  (`doc/verification.rst`, Equivalence of text changes). The split of `hb_top` was proved
+  by `dv/equiv/top_split.sh` against the RTL before it: by the equivalence checker with the
+  ten untouched units kept as black boxes on all three builds, and by Yosys on the small and
+  large8 tops flattened whole. The checker gave no answer on the whole tops, because the
+  flattened names of the moved registers changed, and the large build was not proved whole.
+  The boxed proof runs only while `rtl/` differs from its reference in the split files
+  alone, so it cannot be rerun on later commits.
 - `hb_rchain` reads the repair table (or the test image) while it shifts. The scheduler
   never writes the table during a broadcast, and a bound checker asserts that, but the chain
   does not hold a copy.
@@ -275,8 +277,7 @@ are missed or weak and these checks are not done:
   reaches.
 - Coverage of the large configuration counts the top-level tests of large8 (eight lanes).
   The full large build's coverage build did not finish within the runner's one-hour build
-  limit, so its own top-level tests are not counted. The repair tests that pick memories by
-  their large-build numbers (eight of them) do not run on large8.
+  limit, so its own top-level tests are not counted.
 - `make pnr` lays out the small build whole although it has more than 40,000 cells, as the
   requirements ask for that build, and the large build only reduced to eight memories
   (`rtl/large8.f`). The full large build is synthesized and timed by `make synth` alone.
