@@ -44,12 +44,14 @@ module hb_engine (
     fn_ce,
     fn_we,
     fn_addr,
+    fn_waddr,
     fn_wdata,
     fn_bmask,
     fn_rdata,
     mem_ce,
     mem_we,
     mem_addr,
+    mem_waddr,
     mem_wdata,
     mem_bmask,
     mem_rdata,
@@ -139,6 +141,7 @@ module hb_engine (
   input wire [HB_NMEM-1:0] fn_ce;
   input wire [HB_NMEM-1:0] fn_we;
   input wire [HB_AW_SUM-1:0] fn_addr;
+  input wire [HB_WAW_SUM-1:0] fn_waddr;
   input wire [HB_DW_SUM-1:0] fn_wdata;
   input wire [HB_DW_SUM-1:0] fn_bmask;
   output wire [HB_DW_SUM-1:0] fn_rdata;
@@ -147,6 +150,7 @@ module hb_engine (
   output wire [HB_NMEM-1:0] mem_ce;
   output wire [HB_NMEM-1:0] mem_we;
   output wire [HB_AW_SUM-1:0] mem_addr;
+  output wire [HB_WAW_SUM-1:0] mem_waddr;
   output wire [HB_DW_SUM-1:0] mem_wdata;
   output wire [HB_DW_SUM-1:0] mem_bmask;
   input wire [HB_DW_SUM-1:0] mem_rdata;
@@ -405,5 +409,8 @@ module hb_engine (
       .log_credit_free(log_credit_free),
       .log_credit_ret_p(log_credit_ret_p)
   );
+
+  // Placeholder until the two-port lanes drive the write port
+  assign mem_waddr = fn_waddr;
 
 endmodule

@@ -33,12 +33,14 @@ module hb_top (
     fn_ce,
     fn_we,
     fn_addr,
+    fn_waddr,
     fn_wdata,
     fn_bmask,
     fn_rdata,
     mem_ce,
     mem_we,
     mem_addr,
+    mem_waddr,
     mem_wdata,
     mem_bmask,
     mem_rdata,
@@ -102,6 +104,7 @@ module hb_top (
   input wire [HB_NMEM-1:0] fn_ce;
   input wire [HB_NMEM-1:0] fn_we;
   input wire [HB_AW_SUM-1:0] fn_addr;
+  input wire [HB_WAW_SUM-1:0] fn_waddr;
   input wire [HB_DW_SUM-1:0] fn_wdata;
   input wire [HB_DW_SUM-1:0] fn_bmask;
   output wire [HB_DW_SUM-1:0] fn_rdata;
@@ -110,6 +113,7 @@ module hb_top (
   output wire [HB_NMEM-1:0] mem_ce;
   output wire [HB_NMEM-1:0] mem_we;
   output wire [HB_AW_SUM-1:0] mem_addr;
+  output wire [HB_WAW_SUM-1:0] mem_waddr;
   output wire [HB_DW_SUM-1:0] mem_wdata;
   output wire [HB_DW_SUM-1:0] mem_bmask;
   input wire [HB_DW_SUM-1:0] mem_rdata;
@@ -532,12 +536,14 @@ module hb_top (
       .fn_ce(fn_ce),
       .fn_we(fn_we),
       .fn_addr(fn_addr),
+      .fn_waddr(fn_waddr),
       .fn_wdata(fn_wdata),
       .fn_bmask(fn_bmask),
       .fn_rdata(fn_rdata),
       .mem_ce(mem_ce),
       .mem_we(mem_we),
       .mem_addr(mem_addr),
+      .mem_waddr(mem_waddr),
       .mem_wdata(mem_wdata),
       .mem_bmask(mem_bmask),
       .mem_rdata(mem_rdata),

@@ -12,6 +12,7 @@ struct hb_build_cfg {
   int fuse_words;
   int aw_sum;
   int dw_sum;
+  int waw_sum;
 };
 
 struct hb_mem_cfg {
@@ -35,6 +36,8 @@ struct hb_mem_cfg {
   int wbg;
   int aoff;
   int doff;
+  int ports;
+  int waoff;
   int perm[16];
   int inv[16];
 };

@@ -24,8 +24,13 @@ localparam integer HB_EL_PAUSE_LSB = 49;
 localparam integer HB_EL_PAUSE_W = 4;
 localparam integer HB_EL_HAMMER_LSB = 53;
 localparam integer HB_EL_HAMMER_W = 4;
-localparam integer HB_EL_RSVD_LSB = 57;
-localparam integer HB_EL_RSVD_W = 6;
+localparam integer HB_EL_PROW_LSB = 57;
+localparam integer HB_EL_PROW_W = 2;
+localparam integer HB_EL_PCOL_BIT = 59;
+localparam integer HB_EL_PPOL_BIT = 60;
+localparam integer HB_EL_SPOL_BIT = 61;
+localparam integer HB_EL_RSVD_LSB = 62;
+localparam integer HB_EL_RSVD_W = 1;
 localparam integer HB_EL_PARITY_BIT = 63;
 
 // Operation code, three bits per operation: {kind[1:0], inv}
@@ -34,7 +39,17 @@ localparam integer HB_MAX_OPS = 8;
 localparam [1:0] HB_OPK_W = 2'd0;
 localparam [1:0] HB_OPK_R = 2'd1;
 localparam [1:0] HB_OPK_RWC = 2'd2;
-localparam [1:0] HB_OPK_RSVD = 2'd3;
+localparam [1:0] HB_OPK_PAIR = 2'd3;
+
+// Pair fields of an element as broadcast to the lanes: {SPOL, PPOL, PCOL, PROW[1:0]}. The
+// low bit of a pair's operation code is its form: 0 reads the current word and writes the
+// partner, 1 writes the current word and reads the partner.
+localparam integer HB_PAIR_W = 5;
+localparam integer HB_PAIR_PROW_LSB = 0;
+localparam integer HB_PAIR_PCOL_BIT = 2;
+localparam integer HB_PAIR_PPOL_BIT = 3;
+localparam integer HB_PAIR_SPOL_BIT = 4;
+localparam [1:0] HB_PROW_RSVD = 2'd3;
 
 // Address modes
 localparam [1:0] HB_AMODE_ALL = 2'd0;
@@ -76,7 +91,8 @@ localparam [4:0] HB_ALG_PROC1 = 5'd8;
 localparam [4:0] HB_ALG_PROC2 = 5'd9;
 localparam [4:0] HB_ALG_DISTURB = 5'd10;
 localparam [4:0] HB_ALG_TMARCHCM = 5'd11;
-localparam [4:0] HB_ALG_LAST = 5'd11;
+localparam [4:0] HB_ALG_TWOPORT = 5'd12;
+localparam [4:0] HB_ALG_LAST = 5'd12;
 localparam [4:0] HB_ALG_USER = 5'd31;
 
 // Engine owners
@@ -105,6 +121,7 @@ localparam [11:0] HB_REG_MEM_REPAIRED = 12'h038;
 localparam [11:0] HB_REG_IRQ_EN = 12'h03C;
 localparam [11:0] HB_REG_ERR_INFO = 12'h040;
 localparam [11:0] HB_REG_SCRATCH = 12'h044;
+localparam [11:0] HB_REG_MEM_PORTS = 12'h048;
 localparam [11:0] HB_REG_LOG_STATUS = 12'h050;
 localparam [11:0] HB_REG_LOG_FREE = 12'h054;
 localparam [11:0] HB_REG_FUSE_STATUS = 12'h060;

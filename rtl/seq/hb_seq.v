@@ -377,7 +377,7 @@ module hb_seq (
     integer op_index;
     seq_chk_ops_bad = 1'b0;
     for (op_index = 0; op_index < HB_MAX_OPS; op_index = op_index + 1) begin
-      if ((op_index <= seq_chk_nops) && (seq_elem_s1[op_index*HB_OP_W+1+:SEQ_KIND_W] == HB_OPK_RSVD)) begin
+      if ((op_index <= seq_chk_nops) && (seq_elem_s1[op_index*HB_OP_W+1+:SEQ_KIND_W] == HB_OPK_PAIR)) begin
         seq_chk_ops_bad = 1'b1;
       end
     end
