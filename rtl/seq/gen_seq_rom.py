@@ -21,15 +21,22 @@ LSTART_LSB = 39
 LCOUNT_LSB = 45
 PAUSE_LSB = 49
 HAMMER_LSB = 53
+PROW_LSB = 57
+PCOL_BIT = 59
+PPOL_BIT = 60
+SPOL_BIT = 61
 PARITY_BIT = 63
 
 OP_CODES = {"w0": 0, "w1": 1, "r0": 2, "r1": 3}
 # Read-then-write-complement, used by the transparent test
 OP_CODES.update({"rwc0": 4, "rwc1": 5})
+# Pairs of form 0 (read here, write the partner) and form 1 (write here, read the partner)
+OP_CODES.update({"p0": 6, "p1": 7})
 DIR_CODES = {"U": 0, "D": 1, "A": 0}
 DIR_SYMBOLS = {"U": "up", "D": "down", "A": "any"}
 AMODE_CODES = {"ALL": 0, "WL": 1, "NBR": 2}
 LCOUNT_ROWS = 14
+BG_CHECKER = 1
 BG_NPSF_A = 5
 BG_NPSF_B = 6
 
@@ -150,6 +157,20 @@ ALGORITHMS = [
             ("U", "ALL", "r0"),
         ],
     ),
+    # March C- on the checkerboard, with pairs on the row neighbor position, the word one
+    # row up and the word two rows up in elements 0 to 2
+    (
+        12,
+        "two-port March",
+        [
+            ("U", "ALL", "w0,p0,p1", {"bg": BG_CHECKER, "pcol": 1}),
+            ("U", "ALL", "r0,p1,p0,w1", {"bg": BG_CHECKER, "prow": 1}),
+            ("U", "ALL", "r1,p1,p0,w0", {"bg": BG_CHECKER, "prow": 2, "ppol": 1, "spol": 1}),
+            ("D", "ALL", "r0,w1", {"bg": BG_CHECKER}),
+            ("D", "ALL", "r1,w0", {"bg": BG_CHECKER}),
+            ("A", "ALL", "r0", {"bg": BG_CHECKER}),
+        ],
+    ),
 ]
 
 # An unbuilt or unknown ALG fetches this word, whose parity is odd, so the run ends with
@@ -172,6 +193,10 @@ def encode(direction, amode, ops, extra, last):
     word |= extra.get("lstart", 0) << LSTART_LSB
     word |= extra.get("lcount", 0) << LCOUNT_LSB
     word |= extra.get("hammer", 0) << HAMMER_LSB
+    word |= extra.get("prow", 0) << PROW_LSB
+    word |= extra.get("pcol", 0) << PCOL_BIT
+    word |= extra.get("ppol", 0) << PPOL_BIT
+    word |= extra.get("spol", 0) << SPOL_BIT
     parity = bin(word).count("1") & 1
     return word | (parity << PARITY_BIT)
 
@@ -182,6 +207,9 @@ def notation(direction, amode, ops, extra):
         text += " BG %d" % extra["bg"]
     if "hammer" in extra:
         text += " hammer PARAM[%d]" % extra["hammer"]
+    for key in ("prow", "pcol", "ppol", "spol"):
+        if extra.get(key):
+            text += " %s %d" % (key.upper(), extra[key])
     if extra.get("loop"):
         if extra["lcount"] == LCOUNT_ROWS:
             text += " loop to %d over rows" % extra["lstart"]

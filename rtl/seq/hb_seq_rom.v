@@ -202,6 +202,23 @@ module hb_seq_rom (
         6'd5: rom_elem = 64'h0000000080000002;
         default: rom_elem = 64'h8000000000000000;
       endcase
+      // two-port March
+      5'd12:
+      case (rom_index)
+        // up ALL(w0,p0,p1) BG 1 PCOL 1
+        6'd0: rom_elem = 64'h08000001020001F0;
+        // up ALL(r0,p1,p0,w1) BG 1 PROW 1
+        6'd1: rom_elem = 64'h82000001030003BA;
+        // up ALL(r1,p1,p0,w0) BG 1 PROW 2 PPOL 1 SPOL 1
+        6'd2: rom_elem = 64'hB4000001030001BB;
+        // down ALL(r0,w1) BG 1
+        6'd3: rom_elem = 64'h800000010900000A;
+        // down ALL(r1,w0) BG 1
+        6'd4: rom_elem = 64'h8000000109000003;
+        // any ALL(r0) BG 1
+        6'd5: rom_elem = 64'h8000000180000002;
+        default: rom_elem = 64'h8000000000000000;
+      endcase
       default: rom_elem = 64'h8000000000000000;
     endcase
   end
