@@ -12,6 +12,10 @@ bind hb_seq hb_seq_chk u_seq_chk (
     .seq_bc_start(seq_bc_start),
     .seq_bc_tag(seq_bc_tag),
     .seq_bc_run(seq_bc_run),
+    .seq_bc_ops(seq_bc_ops),
+    .seq_bc_nops(seq_bc_nops),
+    .seq_bc_bg(seq_bc_bg),
+    .seq_bc_prow(seq_bc_pair[HB_PAIR_PROW_LSB+:HB_EL_PROW_W]),
     .seq_fetch_valid_s1(seq_fetch_valid_s1),
     .seq_elem_s1(seq_elem_s1)
 );

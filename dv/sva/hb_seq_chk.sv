@@ -12,6 +12,10 @@ module hb_seq_chk (
     seq_bc_start,
     seq_bc_tag,
     seq_bc_run,
+    seq_bc_ops,
+    seq_bc_nops,
+    seq_bc_bg,
+    seq_bc_prow,
     seq_fetch_valid_s1,
     seq_elem_s1
 );
@@ -30,6 +34,10 @@ module hb_seq_chk (
   input logic seq_bc_start;
   input logic seq_bc_tag;
   input logic seq_bc_run;
+  input logic [HB_EL_OPS_W-1:0] seq_bc_ops;
+  input logic [HB_EL_NOPS_W-1:0] seq_bc_nops;
+  input logic [HB_EL_BG_W-1:0] seq_bc_bg;
+  input logic [HB_EL_PROW_W-1:0] seq_bc_prow;
   input logic seq_fetch_valid_s1;
   input logic [HB_EL_W-1:0] seq_elem_s1;
 
@@ -39,9 +47,20 @@ module hb_seq_chk (
   logic chk_first;
   logic chk_matched;
   logic chk_bad_seen;
+  logic chk_pair_listed;
 
   assign chk_accept = sched_seq_start_p && !seq_busy;
   assign chk_all_match = &(lane_tag ~^{HB_NMEM{seq_bc_tag}});
+
+  // Pair among the listed operations of the broadcast element
+  always_comb begin
+    chk_pair_listed = 1'b0;
+    for (int op = 0; op < HB_MAX_OPS; op++) begin
+      if (op <= int'(seq_bc_nops) && seq_bc_ops[HB_OP_W*op+1+:2] == HB_OPK_PAIR) begin
+        chk_pair_listed = 1'b1;
+      end
+    end
+  end
 
   // Run bookkeeping
   always_ff @(posedge clk or negedge rst_n) begin
@@ -86,7 +105,7 @@ module hb_seq_chk (
   end
 
   // Rules
-  localparam int RULES = 11;
+  localparam int RULES = 13;
   localparam int RULE_W = $clog2(RULES);
 
   typedef enum logic [RULE_W-1:0] {
@@ -100,7 +119,9 @@ module hb_seq_chk (
     DONE_PULSE,
     ERR_WITH_DONE,
     NO_START_AFTER_PARITY,
-    PARITY_REPORTED
+    PARITY_REPORTED,
+    PAIR_ROW_DEFINED,
+    NO_PAIR_ON_NPSF
   } rule_e;
 
   logic [RULES-1:0] broken;
@@ -126,6 +147,11 @@ module hb_seq_chk (
     broken[ERR_WITH_DONE] = seq_err_prog_p && !seq_done_p;
     broken[NO_START_AFTER_PARITY] = seq_bc_start && chk_bad_seen;
     broken[PARITY_REPORTED] = seq_done_p && chk_bad_seen && !seq_aborted && !seq_err_prog_p;
+
+    // No broadcast element has the reserved partner row or a pair on a neighborhood background
+    broken[PAIR_ROW_DEFINED] = seq_bc_start && seq_bc_prow == HB_PROW_RSVD;
+    broken[NO_PAIR_ON_NPSF] = seq_bc_start && chk_pair_listed &&
+        (seq_bc_bg == HB_BG_NPSF_A || seq_bc_bg == HB_BG_NPSF_B);
   end
 
   function automatic string rule_names(logic [RULES-1:0] rules);

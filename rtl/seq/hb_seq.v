@@ -32,6 +32,7 @@ module hb_seq (
     seq_bc_run,
     seq_bc_abort,
     seq_bc_ops,
+    seq_bc_pair,
     seq_bc_nops,
     seq_bc_dir,
     seq_bc_order,
@@ -77,6 +78,7 @@ module hb_seq (
   output wire seq_bc_run;
   output wire seq_bc_abort;
   output wire [HB_EL_OPS_W-1:0] seq_bc_ops;
+  output wire [HB_PAIR_W-1:0] seq_bc_pair;
   output wire [HB_EL_NOPS_W-1:0] seq_bc_nops;
   output wire seq_bc_dir;
   output wire seq_bc_order;
@@ -192,6 +194,7 @@ module hb_seq (
   reg [HB_PROG_AW-1:0] seq_el_index_s2;
   reg [HB_PROG_AW-1:0] seq_el_next_s2;
   reg [HB_EL_OPS_W-1:0] seq_el_ops_s2;
+  reg [HB_PAIR_W-1:0] seq_el_pair_s2;
   reg [HB_EL_NOPS_W-1:0] seq_el_nops_s2;
   reg seq_el_dir_s2;
   reg seq_el_order_s2;
@@ -209,7 +212,7 @@ module hb_seq (
   reg [SEQ_CNT_W-1:0] seq_el_hammer_s2;
 
   // Check stage
-  reg seq_chk_ops_bad;
+  reg seq_chk_pair_any;
   reg [SEQ_CNT_W-1:0] seq_chk_count;
   reg [SEQ_CNT_W-1:0] seq_chk_hammer;
   reg [HB_PARAM_W-1:0] seq_chk_pause;
@@ -223,8 +226,11 @@ module hb_seq (
   wire [HB_EL_LCOUNT_W-1:0] seq_chk_lcount = seq_elem_s1[HB_EL_LCOUNT_LSB+:HB_EL_LCOUNT_W];
   wire [HB_EL_PAUSE_W-1:0] seq_chk_pause_sel = seq_elem_s1[HB_EL_PAUSE_LSB+:HB_EL_PAUSE_W];
   wire [HB_EL_HAMMER_W-1:0] seq_chk_hammer_sel = seq_elem_s1[HB_EL_HAMMER_LSB+:HB_EL_HAMMER_W];
-  wire seq_chk_bad = seq_chk_parity_bad | seq_chk_ops_bad | (seq_chk_amode == HB_AMODE_RSVD) |
-      (seq_chk_bg > HB_BG_LAST) | (|seq_elem_s1[HB_EL_RSVD_LSB+:HB_EL_RSVD_W]) |
+  wire seq_chk_npsf = (seq_chk_bg == HB_BG_NPSF_A) | (seq_chk_bg == HB_BG_NPSF_B);
+  wire seq_chk_bad = seq_chk_parity_bad | (seq_chk_pair_any & seq_chk_npsf) |
+      (seq_chk_amode == HB_AMODE_RSVD) | (seq_chk_bg > HB_BG_LAST) |
+      (seq_elem_s1[HB_EL_PROW_LSB+:HB_EL_PROW_W] == HB_PROW_RSVD) |
+      (|seq_elem_s1[HB_EL_RSVD_LSB+:HB_EL_RSVD_W]) |
       (seq_chk_loop & (seq_chk_lstart > seq_fetch_index_s1)) |
       ((seq_fetch_index_s1 == SEQ_LAST_ELEM) & ~seq_chk_end);
 
@@ -250,6 +256,7 @@ module hb_seq (
   reg seq_bc_run_q;
   reg seq_bc_abort_q;
   reg [HB_EL_OPS_W-1:0] seq_bc_ops_q;
+  reg [HB_PAIR_W-1:0] seq_bc_pair_q;
   reg [HB_EL_NOPS_W-1:0] seq_bc_nops_q;
   reg seq_bc_dir_q;
   reg seq_bc_order_q;
@@ -375,10 +382,10 @@ module hb_seq (
   // Element check and parameter look-up
   always @(*) begin : element_check
     integer op_index;
-    seq_chk_ops_bad = 1'b0;
+    seq_chk_pair_any = 1'b0;
     for (op_index = 0; op_index < HB_MAX_OPS; op_index = op_index + 1) begin
       if ((op_index <= seq_chk_nops) && (seq_elem_s1[op_index*HB_OP_W+1+:SEQ_KIND_W] == HB_OPK_PAIR)) begin
-        seq_chk_ops_bad = 1'b1;
+        seq_chk_pair_any = 1'b1;
       end
     end
     seq_chk_pause  = seq_param_q[seq_chk_pause_sel*HB_PARAM_W+:HB_PARAM_W];
@@ -393,6 +400,7 @@ module hb_seq (
       seq_el_index_s2 <= {HB_PROG_AW{1'b0}};
       seq_el_next_s2 <= {HB_PROG_AW{1'b0}};
       seq_el_ops_s2 <= {HB_EL_OPS_W{1'b0}};
+      seq_el_pair_s2 <= {HB_PAIR_W{1'b0}};
       seq_el_nops_s2 <= {HB_EL_NOPS_W{1'b0}};
       seq_el_dir_s2 <= 1'b0;
       seq_el_order_s2 <= 1'b0;
@@ -413,6 +421,8 @@ module hb_seq (
       seq_el_index_s2 <= seq_fetch_index_s1;
       seq_el_next_s2 <= seq_fetch_index_s1 + 1'b1;
       seq_el_ops_s2 <= seq_elem_s1[HB_EL_OPS_LSB+:HB_EL_OPS_W];
+      // SPOL, PPOL, PCOL and PROW lie next to each other in broadcast order
+      seq_el_pair_s2 <= seq_elem_s1[HB_EL_PROW_LSB+:HB_PAIR_W];
       seq_el_nops_s2 <= seq_chk_nops;
       seq_el_dir_s2 <= seq_elem_s1[HB_EL_DIR_BIT];
       seq_el_order_s2 <= seq_elem_s1[HB_EL_ORDER_BIT];
@@ -607,6 +617,7 @@ module hb_seq (
       seq_bc_run_q <= 1'b0;
       seq_bc_abort_q <= 1'b0;
       seq_bc_ops_q <= {HB_EL_OPS_W{1'b0}};
+      seq_bc_pair_q <= {HB_PAIR_W{1'b0}};
       seq_bc_nops_q <= {HB_EL_NOPS_W{1'b0}};
       seq_bc_dir_q <= 1'b0;
       seq_bc_order_q <= 1'b0;
@@ -635,6 +646,7 @@ module hb_seq (
         seq_bc_tag_q <= ~seq_bc_tag_q;
         seq_bc_run_q <= 1'b1;
         seq_bc_ops_q <= seq_el_ops_s2;
+        seq_bc_pair_q <= seq_el_pair_s2;
         seq_bc_nops_q <= seq_el_nops_s2;
         seq_bc_dir_q <= seq_el_dir_s2;
         seq_bc_order_q <= seq_el_order_s2;
@@ -668,6 +680,7 @@ module hb_seq (
   assign seq_bc_run = seq_bc_run_q;
   assign seq_bc_abort = seq_bc_abort_q;
   assign seq_bc_ops = seq_bc_ops_q;
+  assign seq_bc_pair = seq_bc_pair_q;
   assign seq_bc_nops = seq_bc_nops_q;
   assign seq_bc_dir = seq_bc_dir_q;
   assign seq_bc_order = seq_bc_order_q;

@@ -18,6 +18,7 @@ module tb_seq;
   typedef struct {
     int elem;
     logic [23:0] ops;
+    logic [HB_PAIR_W-1:0] pair;
     int nops;
     bit dir;
     bit order;
@@ -32,6 +33,7 @@ module tb_seq;
   typedef struct {
     int elem;
     logic [23:0] ops;
+    logic [HB_PAIR_W-1:0] pair;
     int nops;
     bit dir;
     bit order;
@@ -78,6 +80,7 @@ module tb_seq;
   wire seq_bc_run;
   wire seq_bc_abort;
   wire [HB_EL_OPS_W-1:0] seq_bc_ops;
+  wire [HB_PAIR_W-1:0] seq_bc_pair;
   wire [HB_EL_NOPS_W-1:0] seq_bc_nops;
   wire seq_bc_dir;
   wire seq_bc_order;
@@ -121,6 +124,7 @@ module tb_seq;
       .seq_bc_run(seq_bc_run),
       .seq_bc_abort(seq_bc_abort),
       .seq_bc_ops(seq_bc_ops),
+      .seq_bc_pair(seq_bc_pair),
       .seq_bc_nops(seq_bc_nops),
       .seq_bc_dir(seq_bc_dir),
       .seq_bc_order(seq_bc_order),
@@ -133,6 +137,16 @@ module tb_seq;
       .seq_bc_transparent(seq_bc_transparent),
       .seq_bc_log_en(seq_bc_log_en),
       .seq_bc_bira_en(seq_bc_bira_en)
+  );
+
+  // Second copy of the ROM, read directly for the word check of the two-port March
+  logic [HB_PROG_AW-1:0] rom_index = '0;
+  wire [HB_EL_W-1:0] rom_elem;
+
+  hb_seq_rom u_rom_probe (
+      .rom_alg  (HB_ALG_TWOPORT),
+      .rom_index(rom_index),
+      .rom_elem (rom_elem)
   );
 
   // Results
@@ -264,6 +278,7 @@ module tb_seq;
       seen_t item;
       item.elem = seq_bc_elem;
       item.ops = seq_bc_ops;
+      item.pair = seq_bc_pair;
       item.nops = seq_bc_nops;
       item.dir = seq_bc_dir;
       item.order = seq_bc_order;
@@ -345,12 +360,14 @@ module tb_seq;
   // Element words, built from the field table of the element format
   function automatic logic [63:0] element(
       string ops, bit dir = 0, int amode = 0, bit last = 0, int bg = 0, bit isel = 0, bit loop = 0,
-      bit lvl = 0, int lstart = 0, int lcount = 0, int pause = 0, int hammer = 0);
+      bit lvl = 0, int lstart = 0, int lcount = 0, int pause = 0, int hammer = 0, int prow = 0,
+      bit pcol = 0, bit ppol = 0, bit spol = 0);
     logic [63:0] word = '0;
     int count = 0;
     for (int pos = 0; pos + 1 < ops.len(); pos += 3) begin
       logic [2:0] code;
-      code[2:1] = (ops.getc(pos) == "w") ? 2'd0 : (ops.getc(pos) == "r") ? 2'd1 : 2'd2;
+      byte letter = ops.getc(pos);
+      code[2:1] = (letter == "w") ? 2'd0 : (letter == "r") ? 2'd1 : (letter == "c") ? 2'd2 : 2'd3;
       code[0] = ops.getc(pos + 1) == "1";
       word[3*count+:3] = code;
       count++;
@@ -367,6 +384,10 @@ module tb_seq;
     word[48:45] = 4'(lcount);
     word[52:49] = 4'(pause);
     word[56:53] = 4'(hammer);
+    word[58:57] = 2'(prow);
+    word[59] = pcol;
+    word[60] = ppol;
+    word[61] = spol;
     word[63] = ^word[62:0];
     return word;
   endfunction
@@ -378,11 +399,13 @@ module tb_seq;
 
   // Reference interpreter of a stored program, written from the programs section
   function automatic bit elem_legal(logic [63:0] word, int index);
+    bit npsf = word[35:32] == 4'd5 || word[35:32] == 4'd6;
     if (^word) return 0;
-    for (int op = 0; op <= int'(word[26:24]); op++) if (word[3*op+1+:2] == 2'd3) return 0;
+    for (int op = 0; op <= int'(word[26:24]); op++) if (npsf && word[3*op+1+:2] == 2'd3) return 0;
     if (word[30:29] == 2'd3) return 0;
     if (word[35:32] > 4'd6) return 0;
-    if (word[62:57] != 6'd0) return 0;
+    if (word[58:57] == 2'd3) return 0;
+    if (word[62]) return 0;
     if (word[37] && int'(word[44:39]) > index) return 0;
     if (index == HB_PROG_DEPTH - 1 && !word[31]) return 0;
     return 1;
@@ -424,6 +447,7 @@ module tb_seq;
       end
       item.elem = index;
       item.ops = word[23:0];
+      item.pair = {word[61], word[60], word[59], word[58:57]};
       item.nops = word[26:24];
       item.dir = word[27];
       item.order = word[28];
@@ -456,7 +480,7 @@ module tb_seq;
   endfunction
 
   // Built-in element lists as given in the algorithm table: A either order, U up, D down,
-  // and c for a read-then-write-complement
+  // c for a read-then-write-complement and p for a pair
   function automatic void table_list(string text, ref elem_t want[$]);
     int pos = 0;
     want.delete();
@@ -465,6 +489,7 @@ module tb_seq;
       int count = 0;
       item.elem = want.size();
       item.ops = '0;
+      item.pair = '0;
       item.dir = text.getc(pos) == "D";
       item.order = 0;
       item.amode = 0;
@@ -477,8 +502,8 @@ module tb_seq;
       while (text.getc(
           pos
       ) != ")") begin
-        item.ops[3*count+2] = text.getc(pos) == "c";
-        item.ops[3*count+1] = text.getc(pos) == "r";
+        item.ops[3*count+2] = text.getc(pos) == "c" || text.getc(pos) == "p";
+        item.ops[3*count+1] = text.getc(pos) == "r" || text.getc(pos) == "p";
         item.ops[3*count]   = text.getc(pos + 1) == "1";
         count++;
         pos += 2;
@@ -495,6 +520,7 @@ module tb_seq;
     elem_t item;
     item.elem = elem;
     item.ops = {21'd0, 1'b0, op.getc(0) == "r", op.getc(1) == "1"};
+    item.pair = '0;
     item.nops = 0;
     item.dir = 0;
     item.order = 0;
@@ -593,24 +619,25 @@ module tb_seq;
     end
     for (int k = 0; k < limit && k < seen.size(); k++) begin
       if (seen[k].elem != want[k].elem || seen[k].ops != want[k].ops ||
+          seen[k].pair != want[k].pair ||
           seen[k].nops != want[k].nops || seen[k].dir != want[k].dir ||
           seen[k].order != want[k].order || seen[k].amode != want[k].amode ||
           seen[k].bg != want[k].bg || seen[k].hammer != want[k].hammer ||
           seen[k].iter != want[k].iter || seen[k].skip != want[k].skip) begin
         if (prefix_ok) begin
           $display(
-              "  %s element %0d: seen elem %0d ops %h nops %0d dir %0d amode %0d hammer %0d iter %0d skip %h",
-              name, k, seen[k].elem, seen[k].ops, seen[k].nops, seen[k].dir, seen[k].amode,
-              seen[k].hammer, seen[k].iter, seen[k].skip);
+              "  %s element %0d: seen elem %0d ops %h pair %b nops %0d dir %0d amode %0d bg %0d hammer %0d iter %0d skip %h",
+              name, k, seen[k].elem, seen[k].ops, seen[k].pair, seen[k].nops, seen[k].dir,
+              seen[k].amode, seen[k].bg, seen[k].hammer, seen[k].iter, seen[k].skip);
           $display(
-              "  %s element %0d: want elem %0d ops %h nops %0d dir %0d amode %0d hammer %0d iter %0d skip %h",
-              name, k, want[k].elem, want[k].ops, want[k].nops, want[k].dir, want[k].amode,
-              want[k].hammer, want[k].iter, want[k].skip);
+              "  %s element %0d: want elem %0d ops %h pair %b nops %0d dir %0d amode %0d bg %0d hammer %0d iter %0d skip %h",
+              name, k, want[k].elem, want[k].ops, want[k].pair, want[k].nops, want[k].dir,
+              want[k].amode, want[k].bg, want[k].hammer, want[k].iter, want[k].skip);
         end
         prefix_ok = 0;
       end
     end
-    check(prefix_ok, {name, ": element fields, iterations, skip masks and hammer counts"});
+    check(prefix_ok, {name, ": element and pair fields, iterations, skip masks and hammer counts"});
 
     // Timing: start to the first element, barrier to the next start, pauses
     for (int k = 0; k < seen.size(); k++) begin
@@ -801,6 +828,74 @@ module tb_seq;
 
   endtask
 
+  // Two-port March, encoded here from the element table of the specification
+  task automatic test_twoport();
+    logic [63:0] table_word[6];
+    elem_t want[$];
+    bit words_ok = 1;
+    table_word[0] = element("w0,p0,p1", .bg(1), .pcol(1));
+    table_word[1] = element("r0,p1,p0,w1", .bg(1), .prow(1));
+    table_word[2] = element("r1,p1,p0,w0", .bg(1), .prow(2), .ppol(1), .spol(1));
+    table_word[3] = element("r0,w1", .dir(1), .bg(1));
+    table_word[4] = element("r1,w0", .dir(1), .bg(1));
+    table_word[5] = element("r0", .bg(1), .last(1));
+    foreach (table_word[k]) begin
+      rom_index = 6'(k);
+      #1;
+      if (rom_elem !== table_word[k]) begin
+        $display("  ALG 12 element %0d: ROM %h, table %h", k, rom_elem, table_word[k]);
+        words_ok = 0;
+      end
+      if (!elem_legal(table_word[k], k)) words_ok = 0;
+    end
+    check(words_ok, "ALG 12 ROM words equal the element table and are legal");
+
+    // Broadcast fields, pair fields as {SPOL, PPOL, PCOL, PROW}
+    table_list("U(w0,p0,p1);U(r0,p1,p0,w1);U(r1,p1,p0,w0);D(r0,w1);D(r1,w0);A(r0)", want);
+    foreach (want[k]) want[k].bg = 1;
+    want[0].pair = 5'b00100;
+    want[1].pair = 5'b00001;
+    want[2].pair = 5'b11010;
+    run_check("ALG 12 one lane", HB_ALG_TWOPORT, 0, random_lane(), want);
+    run_check("ALG 12 all lanes", HB_ALG_TWOPORT, 0, '1, want);
+    run_check("ALG 12 random lanes", HB_ALG_TWOPORT, 0, random_lanes(), want);
+  endtask
+
+  // Every pair field value on pairs of both forms among the other kinds
+  task automatic test_pairs();
+    elem_t want[$];
+    int error_elem;
+    string kinds[4] = '{"w", "r", "c", "p"};
+    logic [63:0] word;
+    for (int index = 0; index < 24; index++) begin
+      string ops = "";
+      int count = 1 + $urandom_range(HB_MAX_OPS - 1);
+      int pair_at = $urandom_range(count - 1);
+      bit pcol = (index / 3) % 2;
+      bit ppol = (index / 6) % 2;
+      bit spol = index / 12;
+      for (int op = 0; op < count; op++) begin
+        string kind = (op == pair_at) ? "p" : kinds[$urandom_range(3)];
+        ops = {ops, (op == 0) ? "" : ",", kind, $urandom_range(1) ? "1" : "0"};
+      end
+      word = element(
+          ops,
+          .dir($urandom_range(1)),
+          .bg(index % 5),
+          .prow(index % 3),
+          .pcol(pcol),
+          .ppol(ppol),
+          .spol(spol),
+          .last(index == 23)
+      );
+      prog_write(index, word);
+    end
+    interpret(0, '1, want, error_elem);
+    check(error_elem < 0 && want.size() == 24, "pair program passes the reference");
+    run_check("pair fields", HB_ALG_USER, 0, '1, want, error_elem);
+    run_check("pair fields, random lanes", HB_ALG_USER, 0, random_lanes(), want, error_elem);
+  endtask
+
   // User programs: nested loops, ISEL and per-memory bounds
   task automatic test_loops();
     elem_t want[$];
@@ -912,10 +1007,18 @@ module tb_seq;
     word = element("r0,w1");
     bad.push_back(word ^ 64'h20);
     what.push_back("parity");
-    word = element("r0,w1");
-    word[5:4] = 2'd3;
+    bad.push_back(element("r0,p1", .bg(5)));
+    what.push_back("pair on BG 5");
+    bad.push_back(element("w1,p0,r0", .bg(6), .prow(1)));
+    what.push_back("pair on BG 6");
+    word = element("r0,w1,r1", .bg(5));
+    word[8:7] = 2'd3;
     bad.push_back(with_parity(word));
-    what.push_back("reserved kind in the list");
+    what.push_back("pair as the last listed operation on BG 5");
+    bad.push_back(element("r0,p0", .prow(3)));
+    what.push_back("PROW 3 with a pair");
+    bad.push_back(element("r0,w1", .prow(3), .pcol(1)));
+    what.push_back("PROW 3 without a pair");
     word = element("r0,w1", .amode(3));
     bad.push_back(word);
     what.push_back("reserved AMODE");
@@ -924,9 +1027,9 @@ module tb_seq;
     bad.push_back(element("r0", .bg(15)));
     what.push_back("reserved BG 15");
     word = element("r0");
-    word[60] = 1'b1;
+    word[62] = 1'b1;
     bad.push_back(with_parity(word));
-    what.push_back("reserved bit");
+    what.push_back("reserved bit 62");
     bad.push_back(element("r0", .loop(1), .lstart(45)));
     what.push_back("LSTART above its own index");
     foreach (bad[k]) begin
@@ -942,14 +1045,22 @@ module tb_seq;
     end
 
     // Legal look-alikes
-    word = element("r0,w1");
+    word = element("r0,w1", .bg(5));
     word[8:7] = 2'd3;
     prog_write(41, with_parity(word));
     prog_write(42, element("r1", .lstart(50)));
     interpret(40, '1, want, error_elem);
     check(error_elem < 0, "legal look-alikes pass the reference");
-    run_check("reserved kind past NOPS and LSTART without LOOP", HB_ALG_USER, 40, '1, want,
+    run_check("pair past NOPS on BG 5 and LSTART without LOOP", HB_ALG_USER, 40, '1, want,
               error_elem);
+    word = element("r0,w1", .bg(6));
+    word[23:21] = 3'b110;
+    prog_write(41, with_parity(word));
+    prog_write(42, element("p1,r0,p0", .bg(4), .prow(2), .pcol(1), .ppol(1), .spol(1)));
+    prog_write(43, element("r0", .bg(6), .prow(2), .pcol(1), .ppol(1), .spol(1), .last(1)));
+    interpret(40, '1, want, error_elem);
+    check(error_elem < 0, "pair look-alikes pass the reference");
+    run_check("pairs off BG 5 and 6, pair fields on BG 6", HB_ALG_USER, 40, '1, want, error_elem);
 
     // The first element bad, and the store running past its last element
     prog_write(45, element("w0") ^ 64'h1);
@@ -1028,6 +1139,8 @@ module tb_seq;
     test_errors();
     test_aborts();
     test_flags();
+    test_twoport();
+    test_pairs();
     check(!bc_while_idle, "no broadcast outside a run");
     check(!win_idle_nonzero, "window read data zero without a read");
 
