@@ -23,6 +23,7 @@
 #define HB_IRQ_EN 0x03Cu
 #define HB_ERR_INFO 0x040u
 #define HB_SCRATCH 0x044u
+#define HB_MEM_PORTS 0x048u
 #define HB_LOG_STATUS 0x050u
 #define HB_LOG_FREE 0x054u
 #define HB_FUSE_STATUS 0x060u
@@ -67,6 +68,7 @@
 #define HB_ALG_PROCEDURE_2 9u
 #define HB_ALG_DISTURB 10u
 #define HB_ALG_TRANSPARENT_MARCH_C_MINUS 11u
+#define HB_ALG_TWO_PORT_MARCH 12u
 #define HB_ALG_USER 31u
 
 /* STATUS */
@@ -157,6 +159,8 @@
 #define HB_OP_W 0u
 #define HB_OP_R 1u
 #define HB_OP_RWC 2u
+#define HB_OP_PAIR 3u
+/* For a pair, inv gives the form: 0 reads here and writes the partner, 1 the reverse */
 #define HB_OP(kind, inv) ((((uint64_t)(kind) & 3u) << 1) | ((uint64_t)(inv) & 1u))
 #define HB_EL_OP(k, op) ((uint64_t)(op) << (3u * (k)))
 #define HB_EL_NOPS(n) ((uint64_t)((n) - 1u) << 24)
@@ -172,6 +176,10 @@
 #define HB_EL_LCOUNT(k) ((uint64_t)(k) << 45)
 #define HB_EL_PAUSE(k) ((uint64_t)(k) << 49)
 #define HB_EL_HAMMER(k) ((uint64_t)(k) << 53)
+#define HB_EL_PROW(r) ((uint64_t)(r) << 57)
+#define HB_EL_PCOL (1ull << 59)
+#define HB_EL_PPOL (1ull << 60)
+#define HB_EL_SPOL (1ull << 61)
 #define HB_EL_PARITY (1ull << 63)
 
 #define HB_AMODE_ALL 0u

@@ -172,7 +172,8 @@ module hb_regs (
   localparam integer R_SAFE_STATUS = 25;
   localparam integer R_SAFE_FAILED = 26;
   localparam integer R_SAFE_SKIPPED = 27;
-  localparam integer R_COUNT = 28;
+  localparam integer R_MEM_PORTS = 28;
+  localparam integer R_COUNT = 29;
 
   // Windows, named by the byte address bits from their LSB up
   localparam integer MS_LSB = 8;
@@ -278,6 +279,7 @@ module hb_regs (
       HB_REG_SAFE_STATUS: dec_sel[R_SAFE_STATUS] = 1'b1;
       HB_REG_SAFE_FAILED: dec_sel[R_SAFE_FAILED] = 1'b1;
       HB_REG_SAFE_SKIPPED: dec_sel[R_SAFE_SKIPPED] = 1'b1;
+      HB_REG_MEM_PORTS: dec_sel[R_MEM_PORTS] = 1'b1;
       default: dec_sel = {R_COUNT{1'b0}};
     endcase
   end
@@ -285,7 +287,7 @@ module hb_regs (
   wire dec_local_ro = dec_sel[R_ID] | dec_sel[R_BUILD] | dec_sel[R_STATUS] |
       dec_sel[R_MEM_DONE] | dec_sel[R_MEM_FAIL] | dec_sel[R_MEM_SKIP] | dec_sel[R_MEM_UNREP] |
       dec_sel[R_MEM_REPAIRED] | dec_sel[R_ERR_INFO] | dec_sel[R_LOG_STATUS] |
-      dec_sel[R_FUSE_STATUS] | dec_sel[R_SAFE_STATUS];
+      dec_sel[R_FUSE_STATUS] | dec_sel[R_SAFE_STATUS] | dec_sel[R_MEM_PORTS];
   wire dec_run_reg = dec_sel[R_RUN_CFG] | dec_sel[R_GROUP_EN] | dec_sel[R_MEM_EN] |
       dec_sel[R_BUDGET] | dec_sel[R_WDOG];
   wire dec_window = dec_in_repair | dec_in_prog | dec_in_param | dec_in_log;
@@ -382,7 +384,7 @@ module hb_regs (
   // A start pulse still on its way to the scheduler counts as busy, because the
   // scheduler raises sched_busy only in the cycle after it.
   wire s1_engine_held = sched_busy | (sched_owner == HB_OWN_POR) | cmd_start_q;
-  wire s1_alg_defined = (run_alg_q <= HB_ALG_PROC2) | (run_alg_q == HB_ALG_DISTURB) |
+  wire s1_alg_defined = (run_alg_q <= HB_ALG_DISTURB) | (run_alg_q == HB_ALG_TWOPORT) |
       (run_alg_q == HB_ALG_USER);
 
   // The fuse controller and the scheduler show FUSE_STATUS.BUSY up to three cycles after
@@ -639,6 +641,7 @@ module hb_regs (
   assign local_values[32*R_SAFE_STATUS+:32] = safe_status & SAFE_STATUS_MASK;
   assign local_values[32*R_SAFE_FAILED+:32] = widen_mem(safe_failed_q);
   assign local_values[32*R_SAFE_SKIPPED+:32] = widen_mem(safe_skipped_q);
+  assign local_values[32*R_MEM_PORTS+:32] = widen_mem(HB_TWO_PORT_MASK[HB_NMEM-1:0]);
 
   // Local read mux, one-hot select from stage 1
   always @(*) begin : b_reg_index

@@ -27,6 +27,7 @@ localparam logic [11:0] A_MEM_REPAIRED = 12'h038;
 localparam logic [11:0] A_IRQ_EN = 12'h03C;
 localparam logic [11:0] A_ERR_INFO = 12'h040;
 localparam logic [11:0] A_SCRATCH = 12'h044;
+localparam logic [11:0] A_MEM_PORTS = 12'h048;
 localparam logic [11:0] A_LOG_STATUS = 12'h050;
 localparam logic [11:0] A_LOG_FREE = 12'h054;
 localparam logic [11:0] A_FUSE_STATUS = 12'h060;
@@ -493,6 +494,7 @@ function automatic int reg_kind(logic [11:0] a, output logic [31:0] writable, ou
   case (a)
     A_ID, A_BUILD, A_STATUS, A_MEM_DONE, A_MEM_FAIL, A_MEM_SKIP, A_MEM_UNREP: return K_RO;
     A_MEM_REPAIRED, A_ERR_INFO, A_LOG_STATUS, A_FUSE_STATUS, A_SAFE_STATUS: return K_RO;
+    A_MEM_PORTS: return K_RO;
     A_CMD: return K_W1P;
     A_ERR, A_SAFE_FAILED, A_SAFE_SKIPPED: return K_W1C;
     A_LOG_FREE: return K_WO;
@@ -525,6 +527,16 @@ function automatic int reg_kind(logic [11:0] a, output logic [31:0] writable, ou
     default: return K_NONE;
   endcase
   return K_RW;
+endfunction
+
+// Two-port memories of each build as interface.rst lists them
+function automatic logic [31:0] two_port_memories();
+  case (HB_BUILD_ID)
+    1: return (32'd1 << 3) | (32'd1 << 6) | (32'd1 << 13) | (32'd1 << 17) | (32'd1 << 27);
+    2: return (32'd1 << 4) | (32'd1 << 5);
+    3: return (32'd1 << 3) | (32'd1 << 6);
+    default: return 32'hFFFF_FFFF;
+  endcase
 endfunction
 
 function automatic logic [31:0] model_read(logic [11:0] a);
@@ -592,6 +604,7 @@ function automatic logic [31:0] model_read(logic [11:0] a);
     A_IRQ_EN: return m_irq_en;
     A_ERR_INFO: return err_info & 32'h0000_1F1F;
     A_SCRATCH: return m_scratch;
+    A_MEM_PORTS: return two_port_memories();
     A_LOG_STATUS: return log_status & 32'h0000_FF3F;
     A_FUSE_STATUS: return fuse_status & 32'h00FF_FF03;
     A_SAFE_CTRL: return m_safe_ctrl;
@@ -612,7 +625,7 @@ endfunction
 
 function automatic bit start_allowed();
   int alg = int'(m_run_cfg[4:0]);
-  bit defined = (alg <= 10) || (alg == 31);
+  bit defined = (alg <= 10) || (alg == 12) || (alg == 31);
   return command_free() && defined && (!m_run_cfg[17] || fuse_status[1]);
 endfunction
 

@@ -147,7 +147,6 @@ module tb_apb;
     int waits;
     int starts;
     holes = {
-      12'h048,
       12'h04C,
       12'h058,
       12'h05C,
@@ -208,7 +207,7 @@ module tb_apb;
       starts = start_pulses;
       apb_checked(1'b1, A_CMD, 32'h1, 4'h1, $sformatf("START with ALG %0d", alg));
       settle(4);
-      check(start_pulses == starts + ((alg <= 10 || alg == 31) ? 1 : 0), $sformatf(
+      check(start_pulses == starts + ((alg <= 10 || alg == 12 || alg == 31) ? 1 : 0), $sformatf(
             "start pulse count with ALG %0d", alg));
     end
     apb_write(A_RUN_CFG, 32'h4, "ALG March C-");

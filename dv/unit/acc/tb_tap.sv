@@ -93,7 +93,7 @@ module tb_tap;
       tap_checked(1'b1, A_BUDGET, 32'h0000_1234, idle, "BUDGET write");
       tap_checked(1'b0, A_BUDGET, 32'd0, idle, "BUDGET read");
       tap_checked(1'b1, A_STATUS, 32'h1, idle, "read-only write gives ERROR");
-      tap_checked(1'b0, 12'h048, 32'd0, idle, "unmapped read gives ERROR");
+      tap_checked(1'b0, 12'h04C, 32'd0, idle, "unmapped read gives ERROR");
       tap_checked(1'b1, A_PARAM + 12'd12, 32'h0000_0077, idle, "PARAM write");
       tap_checked(1'b0, A_PARAM + 12'd12, 32'd0, idle, "PARAM read");
       tap_checked(1'b0, A_LOG + 12'd36, 32'd0, idle, "LOG read");
