@@ -3,7 +3,8 @@
 // repeating the operation list at each address as often as the hammer count asks. We count
 // rows and columns up from zero in every mode and apply the direction only when mapping the
 // counts to a physical address, so the counters are always cleared between elements and the
-// first address of an element needs no load cycle.
+// first address of an element needs no load cycle. On a two-port memory a pair also
+// issues the partner's coordinates and pin address beside the current word's.
 module hb_agen (
     clk,
     rst_n,
@@ -13,6 +14,7 @@ module hb_agen (
     lane_act_s0,
     lane_bc_ops_s0,
     lane_bc_nops_s0,
+    lane_bc_pair_s0,
     lane_bc_dir_s0,
     lane_bc_order_s0,
     lane_bc_amode_s0,
@@ -37,10 +39,16 @@ module hb_agen (
     agen_row_s1,
     agen_col_s1,
     agen_addr_s1,
+    agen_pair_s1,
+    agen_pform_s1,
+    agen_paddr_s1,
     agen_load_s0,
     agen_row_s0,
     agen_col_s0,
     agen_inv_s0,
+    agen_prow_s0,
+    agen_pcol_s0,
+    agen_pinv_s0,
     agen_busy,
     agen_tag,
     agen_hold,
@@ -57,6 +65,7 @@ module hb_agen (
   parameter integer CAW = 0;
   parameter integer AW = 6;
   parameter integer RLAT = 1;
+  parameter integer TWO_PORT = 0;
   parameter [63:0] APERM = 64'hFEDC_BA98_7654_3210;
   parameter [15:0] AINV = 16'd0;
   `include "hb_defs.vh"
@@ -65,6 +74,30 @@ module hb_agen (
   localparam integer CREDIT_W = HB_LS_COUNT_W;
   localparam integer COL_W = (CAW > 0) ? CAW : 1;
   localparam integer ROW_LAST = ROWS - 1;
+
+  // Partner row check: a row value plus a constant bias plus PROW below ROWS, as one
+  // compare with a constant per PROW value
+  function below;
+    input [RAW-1:0] value;
+    input integer limit;
+    begin
+      below = (limit > 0) && ({{(32 - RAW) {1'b0}}, value} < $unsigned(limit));
+    end
+  endfunction
+
+  function partner_fits;
+    input [RAW-1:0] value;
+    input [HB_EL_PROW_W-1:0] offset;
+    input integer bias;
+    begin
+      case (offset)
+        2'd0: partner_fits = below(value, ROWS - bias);
+        2'd1: partner_fits = below(value, ROWS - bias - 1);
+        2'd2: partner_fits = below(value, ROWS - bias - 2);
+        default: partner_fits = below(value, ROWS - bias - 3);
+      endcase
+    end
+  endfunction
 
   // Slot phases of one operation
   localparam [1:0] PH_OP = 2'd0;
@@ -79,6 +112,7 @@ module hb_agen (
   input wire lane_act_s0;
   input wire [HB_EL_OPS_W-1:0] lane_bc_ops_s0;
   input wire [HB_EL_NOPS_W-1:0] lane_bc_nops_s0;
+  input wire [HB_PAIR_W-1:0] lane_bc_pair_s0;
   input wire lane_bc_dir_s0;
   input wire lane_bc_order_s0;
   input wire [HB_EL_AMODE_W-1:0] lane_bc_amode_s0;
@@ -103,10 +137,16 @@ module hb_agen (
   output reg [RAW-1:0] agen_row_s1;
   output reg [COL_W-1:0] agen_col_s1;
   output wire [AW-1:0] agen_addr_s1;
+  output wire agen_pair_s1;
+  output wire agen_pform_s1;
+  output wire [AW-1:0] agen_paddr_s1;
   output wire agen_load_s0;
   output wire [RAW-1:0] agen_row_s0;
   output wire [COL_W-1:0] agen_col_s0;
   output wire agen_inv_s0;
+  output wire [RAW-1:0] agen_prow_s0;
+  output wire [COL_W-1:0] agen_pcol_s0;
+  output wire agen_pinv_s0;
   output reg agen_busy;
   output reg agen_tag;
   output reg agen_hold;
@@ -194,11 +234,25 @@ module hb_agen (
   wire [RAW-1:0] row_wordline = agen_row_count[0] ? wordline_second : wordline_first;
   wire [RAW-1:0] row_phys = amode_all ? row_sweep : row_wordline;
 
+  // Pair fields
+  wire [HB_EL_PROW_W-1:0] pair_prow = lane_bc_pair_s0[HB_PAIR_PROW_LSB+:HB_EL_PROW_W];
+  wire pair_pcol = lane_bc_pair_s0[HB_PAIR_PCOL_BIT];
+  wire pair_ppol = lane_bc_pair_s0[HB_PAIR_PPOL_BIT];
+  wire pair_spol = lane_bc_pair_s0[HB_PAIR_SPOL_BIT];
+  wire pair_second;
+
   // Current operation
+  // The inv bit of a pair is its form: 0 reads here and writes the partner, 1 the reverse.
+  // A read or write of the partner happens only with the secondary access, so a pair that
+  // loses it is a plain access of the current word and its missing read takes no credit.
   wire [HB_OP_W-1:0] op_code = lane_bc_ops_s0[HB_OP_W*agen_op_index+:HB_OP_W];
   wire [1:0] op_kind = op_code[HB_OP_W-1:1];
   wire op_inv = op_code[0];
-  wire op_reads = (op_kind != HB_OPK_W);
+  wire op_pair = (op_kind == HB_OPK_PAIR);
+  wire op_pol = op_pair ? pair_ppol : op_inv;
+  wire op_reads = (op_kind == HB_OPK_R) || (op_kind == HB_OPK_RWC) ||
+      (op_pair && (!op_inv || pair_second));
+  wire op_writes = (op_kind == HB_OPK_W) || (op_pair && (op_inv || pair_second));
   wire op_boundary = elem_live && (agen_phase == PH_OP) && !lane_bc_abort_s0;
   wire credit_out = lane_log_live_s0 && (agen_credit_q == {CREDIT_W{1'b0}});
   wire log_hold = op_boundary && op_reads && credit_out;
@@ -213,7 +267,7 @@ module hb_agen (
   assign agen_load_s0 = op_slot;
   assign agen_row_s0  = row_phys;
   assign agen_col_s0  = col_phys;
-  assign agen_inv_s0  = op_inv;
+  assign agen_inv_s0  = op_pol;
 
   // Stepping
   wire last_op = (agen_op_index == lane_bc_nops_s0);
@@ -233,10 +287,10 @@ module hb_agen (
       agen_col_s1 <= {COL_W{1'b0}};
     end else begin
       agen_valid_s1 <= op_slot || issue_cw;
-      agen_rd_s1 <= op_slot && (op_kind != HB_OPK_W);
-      agen_wr_s1 <= op_slot && (op_kind == HB_OPK_W);
+      agen_rd_s1 <= op_slot && op_reads;
+      agen_wr_s1 <= op_slot && op_writes;
       agen_cw_s1 <= issue_cw;
-      if (op_slot) agen_inv_s1 <= op_inv;
+      if (op_slot) agen_inv_s1 <= op_pol;
       if (op_slot) agen_op_s1 <= agen_op_index;
       if (op_slot || issue_cw) begin
         agen_row_s1 <= row_phys;
@@ -333,5 +387,81 @@ module hb_agen (
       .scramble_col (agen_col_s1),
       .scramble_addr(agen_addr_s1)
   );
+
+  // Pair partner of a two-port memory
+  // The partner is row r + PROW at position (c + PCOL) mod CMUX. We decide whether that row
+  // exists from the counts and the element's wordline against one constant per offset,
+  // because an adder behind the map mux would lengthen the issue decision.
+  generate
+    if (TWO_PORT != 0) begin : g_partner
+      reg agen_pair_q;
+      reg agen_pform_q;
+      reg [RAW-1:0] agen_prow_s1;
+      reg [COL_W-1:0] agen_pcol_s1;
+
+      // Partner row range
+      wire fits_up = partner_fits(agen_row_count, pair_prow, 0);
+      wire fits_down = ({{(32 - RAW) {1'b0}}, agen_row_count} >=
+                        {{(32 - HB_EL_PROW_W) {1'b0}}, pair_prow});
+      wire fits_wordline = partner_fits(wordline, pair_prow, 0);
+      wire fits_below = partner_fits(wordline, pair_prow, -1);
+      wire fits_above = partner_fits(wordline, pair_prow, 1);
+      wire nbr_above = nbr_both ? (agen_row_count[0] ^ lane_bc_dir_s0) : !has_below;
+      wire fits_nbr = nbr_above ? fits_above : fits_below;
+      wire fits_sweep = lane_bc_dir_s0 ? fits_down : fits_up;
+      wire row_fits = amode_all ? fits_sweep : (amode_nbr ? fits_nbr : fits_wordline);
+      wire same_word = (pair_prow == {HB_EL_PROW_W{1'b0}}) && (!pair_pcol || (CMUX == 1));
+      assign pair_second = row_fits && !same_word;
+
+      // Partner coordinates
+      assign agen_prow_s0 = row_phys + {{(RAW - HB_EL_PROW_W) {1'b0}}, pair_prow};
+      if (CAW > 0) begin : g_pcol
+        assign agen_pcol_s0 = col_phys + {{(COL_W - 1) {1'b0}}, pair_pcol};
+      end else begin : g_no_pcol
+        assign agen_pcol_s0 = 1'b0;
+      end
+      assign agen_pinv_s0 = pair_spol;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          agen_pair_q <= 1'b0;
+          agen_pform_q <= 1'b0;
+          agen_prow_s1 <= {RAW{1'b0}};
+          agen_pcol_s1 <= {COL_W{1'b0}};
+        end else begin
+          agen_pair_q <= op_slot && op_pair && pair_second;
+          if (op_slot) agen_pform_q <= op_pair && op_inv;
+          if (op_slot || issue_cw) begin
+            agen_prow_s1 <= agen_prow_s0;
+            agen_pcol_s1 <= agen_pcol_s0;
+          end
+        end
+      end
+
+      assign agen_pair_s1  = agen_pair_q;
+      assign agen_pform_s1 = agen_pform_q;
+
+      hb_addr_scramble #(
+          .RAW  (RAW),
+          .CAW  (CAW),
+          .AW   (AW),
+          .APERM(APERM),
+          .AINV (AINV)
+      ) u_partner_scramble (
+          .scramble_row (agen_prow_s1),
+          .scramble_col (agen_pcol_s1),
+          .scramble_addr(agen_paddr_s1)
+      );
+    end else begin : g_no_partner
+      wire partner_unused = ^{pair_prow, pair_pcol, pair_spol};
+      assign pair_second = 1'b0;
+      assign agen_pair_s1 = 1'b0;
+      assign agen_pform_s1 = 1'b0;
+      assign agen_paddr_s1 = {AW{1'b0}};
+      assign agen_prow_s0 = {RAW{1'b0}};
+      assign agen_pcol_s0 = {COL_W{1'b0}};
+      assign agen_pinv_s0 = 1'b0;
+    end
+  endgenerate
 
 endmodule
