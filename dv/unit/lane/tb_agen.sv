@@ -7,6 +7,11 @@ package tb_agen_pkg;
   int issue_copies = 0;
   int held_cycles = 0;
   int held_elements = 0;
+  int credit_held_cycles = 0;
+  int credit_spends = 0;
+  int partner_pairs = 0;
+  int lone_pairs = 0;
+  int partner_copies = 0;
 
   // Hold plans of the analysis hold
   localparam int HOLD_NONE = 0;
@@ -19,6 +24,9 @@ package tb_agen_pkg;
   localparam int SLOT_GAP = 1;
   localparam int SLOT_CW = 2;
 
+  // Log credits that the checkers return at most, counting those on the way
+  localparam int CREDIT_CAP = 3;
+
   typedef struct packed {
     logic [1:0]  kind;
     logic        rd;
@@ -26,6 +34,11 @@ package tb_agen_pkg;
     logic        inv;
     logic [15:0] row;
     logic [15:0] col;
+    logic        pair_op;
+    logic        pair;
+    logic        pform;
+    logic [15:0] prow;
+    logic [15:0] pcol;
   } slot_t;
 
   function automatic void fail(string what);
@@ -47,16 +60,19 @@ module tb_agen_check #(
     parameter int AW = 6,
     parameter int WBG = 4,
     parameter int RLAT = 1,
+    parameter int TWO_PORT = 0,
     parameter logic [63:0] APERM = 0,
     parameter logic [15:0] AINV = 0
 ) (
     input logic clk,
+    input logic rst_n,
     input logic start,
     input logic tag,
     input logic abort,
     input logic act,
     input logic [23:0] ops,
     input logic [2:0] nops,
+    input logic [4:0] pair,
     input logic dir,
     input logic order,
     input logic [1:0] amode,
@@ -65,7 +81,12 @@ module tb_agen_check #(
     input logic [1:0] bound,
     input logic [1:0] hold_plan,
     input logic hold_start,
+    input logic log_live,
+    input logic [5:0] credit_free,
     output logic hold,
+    output logic credit_ret,
+    output logic credit_clean,
+    output logic credit_drop,
     input logic valid_s1,
     input logic rd_s1,
     input logic wr_s1,
@@ -74,6 +95,10 @@ module tb_agen_check #(
     input logic [15:0] row_s1,
     input logic [15:0] col_s1,
     input logic [AW-1:0] addr_s1,
+    input logic pair_s1,
+    input logic pform_s1,
+    input logic [AW-1:0] paddr_s1,
+    input logic read_p,
     input logic busy,
     input logic agen_tag,
     input logic agen_hold
@@ -99,6 +124,18 @@ module tb_agen_check #(
   logic plan_hold = 1'b0;
   logic hold_q = 1'b0;
   assign hold = plan_hold || hold_start;
+
+  // Log credits, modelled one cycle behind the issue decision like the hold
+  logic live_q = 1'b0;
+  int free_q = 0;
+  int back_q = 0;
+  int credit = 0;
+  logic read_p_q = 1'b0;
+  initial begin
+    credit_ret = 1'b0;
+    credit_clean = 1'b0;
+    credit_drop = 1'b0;
+  end
 
   function automatic int pin_address(int row, int col);
     int phys;
@@ -155,12 +192,28 @@ module tb_agen_check #(
           slot_t slot;
           logic [1:0] kind;
           kind = ops[3*k+1+:2];
+          slot = '0;
           slot.row = seq_row[index];
           slot.col = seq_col[index];
           slot.inv = ops[3*k];
           slot.kind = SLOT_OP;
           slot.wr = (kind == 0);
           slot.rd = (kind != 0);
+          if (kind == 3) begin
+            int prow;
+            int pcol;
+            prow = pair[1:0];
+            pcol = pair[2];
+            slot.pair_op = 1'b1;
+            slot.pform = ops[3*k];
+            slot.inv = pair[3];
+            slot.prow = seq_row[index] + prow;
+            slot.pcol = (seq_col[index] + pcol) % CMUX;
+            slot.pair = (TWO_PORT != 0) && (seq_row[index] + prow < ROWS) &&
+                !(prow == 0 && (pcol == 0 || CMUX == 1));
+            slot.rd = !slot.pform || slot.pair;
+            slot.wr = slot.pform || slot.pair;
+          end
           expected.push_back(slot);
           if (kind == 2) begin
             for (int g = 1; g < RLAT; g++) begin
@@ -209,16 +262,25 @@ module tb_agen_check #(
 
   always @(posedge clk) begin
     bit stall;
+    bit credit_stall;
+    bit want_log_hold;
+    bit spend;
     int next;
-    if (running && agen_hold !== 1'b0) begin
-      fail($sformatf("memory %0d: agen_hold without a logged session", LABEL));
+    int room;
+    credit_stall = live_q && credit == 0;
+    want_log_hold = running && credit_stall && !abort_seen && is_read(position);
+    spend = 0;
+    if (rst_n && agen_hold !== want_log_hold) begin
+      fail($sformatf("memory %0d: agen_hold %b at slot %0d with %0d credits, expected %b", LABEL,
+                     agen_hold, position, credit, want_log_hold));
       running = 0;
     end
     if (running) begin
-      if (hold_q && !abort_seen && is_read(position)) begin
+      if ((hold_q || credit_stall) && !abort_seen && is_read(position)) begin
         // Held before a read: nothing issues, the position stays and the tag is not back
         held_cycles++;
         element_held++;
+        if (credit_stall) credit_held_cycles++;
         if (valid_s1 !== 1'b0 || agen_tag === element_tag) begin
           fail($sformatf("memory %0d slot %0d of %0d issued or ended while held", LABEL, position,
                          expected.size()));
@@ -229,6 +291,7 @@ module tb_agen_check #(
         bit issue;
         slot  = expected[position];
         issue = (slot.kind != SLOT_GAP);
+        spend = (slot.kind == SLOT_OP) && slot.rd;
         if (valid_s1 !== issue) element_bad = 1;
         if (issue) begin
           if (rd_s1 !== (slot.kind == SLOT_OP && slot.rd)) element_bad = 1;
@@ -237,6 +300,14 @@ module tb_agen_check #(
           if (slot.kind == SLOT_OP && inv_s1 !== slot.inv) element_bad = 1;
           if (row_s1 !== slot.row || col_s1 !== slot.col) element_bad = 1;
           if (addr_s1 !== pin_address(slot.row, slot.col)) element_bad = 1;
+          if (pair_s1 !== (slot.kind == SLOT_OP && slot.pair)) element_bad = 1;
+          if (slot.kind == SLOT_OP && slot.pair) begin
+            partner_pairs++;
+            if (pform_s1 !== slot.pform) element_bad = 1;
+            if (paddr_s1 !== pin_address(slot.prow, slot.pcol)) element_bad = 1;
+          end else if (slot.kind == SLOT_OP && slot.pair_op) begin
+            lone_pairs++;
+          end
           if (slot.kind == SLOT_OP && full_sweep) begin
             if (addr_s1 >= DEPTH || visited[addr_s1]) element_bad = 1;
             else visited[addr_s1] = 1;
@@ -268,6 +339,16 @@ module tb_agen_check #(
       end
       if (abort) abort_seen = 1;
     end
+
+    // Credit spend of the decision checked above, and the count it leaves
+    if (rst_n && read_p_q !== spend) begin
+      fail($sformatf("memory %0d: credit spend %b at slot %0d, expected %b", LABEL, read_p_q,
+                     position, spend));
+      running = 0;
+    end
+    if (spend) credit_spends++;
+    credit = live_q ? credit + back_q - int'(spend) : free_q;
+
     if (start) begin
       build();
       plan();
@@ -283,12 +364,33 @@ module tb_agen_check #(
     end
 
     // Hold for the next decision. The one taken at this edge stalls when the hold it sees is
-    // up before a read and no abort cuts the element there.
-    stall = running && hold && is_read(position) && !abort_seen;
-    if (stall && hold_left[position] > 0) hold_left[position]--;
+    // up, or no credit is left, before a read and no abort cuts the element there.
+    stall = running && (hold || (log_live && credit == 0)) && is_read(position) && !abort_seen;
+    if (stall && hold && hold_left[position] > 0) hold_left[position]--;
     next = stall ? position : position + 1;
     hold_q <= hold;
     plan_hold <= running && next < expected.size() && hold_left[next] > 0;
+
+    // Credits back for the next cycle, within the cap whatever the reads take
+    room = CREDIT_CAP - credit - int'(credit_ret) - int'(credit_clean) - int'(credit_drop);
+    credit_ret <= 1'b0;
+    credit_clean <= 1'b0;
+    credit_drop <= 1'b0;
+    if (running && log_live) begin
+      if (room > 0 && $urandom_range(1, 0) == 0) begin
+        credit_ret <= 1'b1;
+        room--;
+      end
+      if (room > 0 && $urandom_range(3, 0) == 0) begin
+        credit_clean <= 1'b1;
+        room--;
+      end
+      if (room > 0 && $urandom_range(3, 0) == 0) credit_drop <= 1'b1;
+    end
+    live_q <= log_live;
+    free_q <= int'(credit_free);
+    back_q <= int'(credit_ret) + int'(credit_clean) + int'(credit_drop);
+    read_p_q <= read_p;
   end
 endmodule
 
@@ -304,6 +406,7 @@ module tb_agen_build #(
     input logic act,
     input logic [23:0] ops,
     input logic [2:0] nops,
+    input logic [4:0] pair,
     input logic dir,
     input logic order,
     input logic [1:0] amode,
@@ -312,6 +415,8 @@ module tb_agen_build #(
     input logic [1:0] bound,
     input logic [1:0] hold_plan,
     input logic hold_start,
+    input logic log_live,
+    input logic [5:0] credit_free,
     output logic all_done
 );
   generate
@@ -332,6 +437,7 @@ module tb_agen;
   localparam logic [1:0] OPK_W = 2'd0;
   localparam logic [1:0] OPK_R = 2'd1;
   localparam logic [1:0] OPK_RWC = 2'd2;
+  localparam logic [1:0] OPK_PAIR = 2'd3;
 
   logic clk = 0;
   logic rst_n = 0;
@@ -341,6 +447,7 @@ module tb_agen;
   logic act = 1;
   logic [23:0] ops = 0;
   logic [2:0] nops = 0;
+  logic [4:0] pair = 0;
   logic dir = 0;
   logic order = 0;
   logic [1:0] amode = 0;
@@ -349,6 +456,8 @@ module tb_agen;
   logic [1:0] bound = 0;
   logic [1:0] hold_plan = HOLD_NONE;
   logic hold_start = 0;
+  logic log_live = 0;
+  logic [5:0] credit_free = 0;
   logic large_done;
   logic small_done;
   int cycles = 0;
@@ -376,6 +485,7 @@ module tb_agen;
       .act(act),
       .ops(ops),
       .nops(nops),
+      .pair(pair),
       .dir(dir),
       .order(order),
       .amode(amode),
@@ -384,6 +494,8 @@ module tb_agen;
       .bound(bound),
       .hold_plan(hold_plan),
       .hold_start(hold_start),
+      .log_live(log_live),
+      .credit_free(credit_free),
       .all_done(large_done)
   );
 
@@ -398,6 +510,7 @@ module tb_agen;
       .act(act),
       .ops(ops),
       .nops(nops),
+      .pair(pair),
       .dir(dir),
       .order(order),
       .amode(amode),
@@ -406,6 +519,8 @@ module tb_agen;
       .bound(bound),
       .hold_plan(hold_plan),
       .hold_start(hold_start),
+      .log_live(log_live),
+      .credit_free(credit_free),
       .all_done(small_done)
   );
 
@@ -413,15 +528,25 @@ module tb_agen;
     return {kind, inv};
   endfunction
 
-  // One element: start for a cycle, hold the fields, wait for every memory's tag
+  // Pair fields {SPOL, PPOL, PCOL, PROW}
+  function automatic logic [4:0] pair_fields(int prow, int pcol, int ppol, int spol);
+    return {1'(spol), 1'(ppol), 1'(pcol), 2'(prow)};
+  endfunction
+
+  // One element: start for a cycle, hold the fields, wait for every memory's tag. A logged
+  // session starts with e_free credits, and -1 runs the element outside one.
   task automatic run_element(input logic [23:0] e_ops, input int e_nops, input logic e_dir,
                              input logic e_order, input int e_amode, input int e_hammer,
                              input int e_iter, input int e_bound, input int abort_after = -1,
-                             input int e_hold_plan = HOLD_NONE, input int hold_cycles = 0);
+                             input int e_hold_plan = HOLD_NONE, input int hold_cycles = 0,
+                             input logic [4:0] e_pair = 5'd0, input int e_free = -1);
+    credit_free = (e_free >= 0) ? 6'(e_free) : 6'd0;
     @(negedge clk);
     tag = !tag;
     ops = e_ops;
     nops = e_nops[2:0];
+    pair = e_pair;
+    log_live = e_free >= 0;
     dir = e_dir;
     order = e_order;
     amode = e_amode[1:0];
@@ -442,8 +567,13 @@ module tb_agen;
     hold_start = 0;
     repeat (3) @(negedge clk);
     abort = 0;
+    log_live = 0;
     elements++;
   endtask
+
+  // Targets at the first and last rows of the two-port memories (64, 75, 100 and 128 rows)
+  localparam int T_PAIR[20] = '{0, 1, 2, 3, 61, 62, 63, 64, 72, 73, 74, 75, 97, 98, 99, 100, 125,
+                                126, 127, 128};
 
   localparam int T_VALUES[20] = '{0, 1, 2, 3, 4, 15, 31, 47, 63, 64, 74, 99, 124, 127, 128, 255,
                                   319, 383, 511, 512};
@@ -530,12 +660,89 @@ module tb_agen;
       run_element(read_pair, 2, offset[0], 0, 1, 2, 7, 0, offset, HOLD_EVERY_READ, offset % 3);
     end
 
+    // Pairs over every address: each partner offset in both directions and orders, the
+    // element lists of the two-port March and single pairs of either form
+    begin
+      logic [23:0] write_pairs;
+      logic [23:0] read_pairs;
+      write_pairs = {15'd0, op(OPK_PAIR, 1), op(OPK_PAIR, 0), op(OPK_W, 0)};
+      read_pairs = {12'd0, op(OPK_W, 1), op(OPK_PAIR, 0), op(OPK_PAIR, 1), op(OPK_R, 0)};
+      for (int prow = 0; prow < 3; prow++)
+      for (int pcol = 0; pcol < 2; pcol++)
+      for (int d = 0; d < 2; d++)
+      for (int o = 0; o < 2; o++) begin
+        if ((prow + pcol + o) % 2 == 0)
+          run_element(write_pairs, 2, d[0], o[0], 0, 1, 0, 0, -1, HOLD_NONE, 0,
+                      pair_fields(prow, pcol, d, o));
+        else
+          run_element(read_pairs, 3, d[0], o[0], 0, 1, 0, 0, -1, HOLD_NONE, 0,
+                      pair_fields(prow, pcol, o, d));
+      end
+      for (int form = 0; form < 2; form++)
+      for (int d = 0; d < 2; d++)
+      run_element({21'd0, op(OPK_PAIR, form[0])}, 0, d[0], form[0], 0, 1, 0, 0, -1, HOLD_NONE, 0,
+                  pair_fields(1 + d, 1, form, 1 - form));
+      run_element({21'd0, op(OPK_PAIR, 1)}, 0, 1, 0, 0, 2, 0, 0, -1, HOLD_NONE, 0,
+                  pair_fields(2, 1, 1, 0));
+
+      // One wordline and its neighbors, with targets on the first and last rows of every
+      // two-port memory, hammered, and some in logged sessions
+      for (int a = 1; a <= 2; a++)
+      for (int i = 0; i < 20; i++)
+      for (int f = 0; f < 3; f++)
+      for (int d = 0; d < 2; d++)
+      run_element(f == 1 ? read_pairs : write_pairs, f == 1 ? 3 : 2, d[0], f[0], a, 1 + (i % 3),
+                  T_PAIR[i], 0, -1, HOLD_NONE, 0, pair_fields(f == 0 ? 0 : f, 1 - (f % 2), d, f),
+                  (i % 4 == 3) ? f : -1);
+    end
+
+    // Logged sessions: every read that happens spends a credit and waits for one, and a pair
+    // that loses its read neither spends nor waits
+    for (int n = 0; n < 4; n++)
+    run_element(n[0] ? {21'd0, op(OPK_PAIR, 1)} : {18'd0, op(OPK_PAIR, 0), op(OPK_PAIR, 1)}, n / 2,
+                n[0], n[1], 0, 1, 0, 0, -1, HOLD_NONE, 0, pair_fields(1 + n[0], n[1], 0, 1), n);
+    run_element(mixed, 3, 1, 0, 0, 1, 0, 0, -1, HOLD_NONE, 0, 5'd0, 2);
+    for (int i = 0; i < 20; i++)
+    run_element({15'd0, op(OPK_PAIR, 1), op(OPK_RWC, 0), op(OPK_PAIR, 0)}, 2, i[0], 0, 1 + i[1],
+                1 + i[2], T_PAIR[i], 0, -1, (i % 3 == 0) ? HOLD_RANDOM : HOLD_NONE, 0,
+                pair_fields(1 + i[0], i[1], i[2], i[3]), i % 4);
+
+    // Analysis holds and aborts around pairs
+    for (int p = HOLD_POINTS; p <= HOLD_RANDOM; p++)
+    for (int d = 0; d < 2; d++) begin
+      run_element({15'd0, op(OPK_PAIR, 0), op(OPK_PAIR, 1), op(OPK_W, 0)}, 2, d[0], 0, 1, 2, 99,
+                  0, -1, p, 1, pair_fields(1, 1, d, 0));
+      run_element({18'd0, op(OPK_PAIR, 1), op(OPK_R, 1)}, 1, d[0], d[0], 2, 3, 126, 0, -1, p, 2,
+                  pair_fields(2, 0, 0, d));
+    end
+    for (int offset = 1; offset < 10; offset++)
+    run_element({15'd0, op(OPK_PAIR, 0), op(OPK_PAIR, 1), op(OPK_R, 0)}, 2, offset[0], 0, 2, 2,
+                74, 0, offset, HOLD_EVERY_READ, offset % 3, pair_fields(offset % 3, 1, 1, 0),
+                (offset % 2 == 0) ? 1 : -1);
+
+    // Random short elements with pairs, partner offsets and credits
+    for (int n = 0; n < 200; n++) begin
+      logic [23:0] random_ops;
+      for (int k = 0; k < 8; k++) random_ops[3*k+:3] = {2'($urandom_range(3, 0)), 1'($urandom())};
+      run_element(random_ops, $urandom_range(7, 0), 1'($urandom()), 1'($urandom()),
+                  $urandom_range(2, 1), $urandom_range(3, 1), $urandom_range(140, 0),
+                  $urandom_range(2, 0), -1, $urandom_range(3, 0), 0,
+                  pair_fields($urandom_range(2, 0), $urandom_range(1, 0), $urandom_range(1, 0),
+                              $urandom_range(1, 0)), int'($urandom_range(4, 0)) - 1);
+    end
+
     repeat (5) @(negedge clk);
     $display("tb_agen: %0d elements, %0d cycles", elements, cycles);
-    $display("tb_agen: %0d issue-stage copies checked", issue_copies);
-    $display("tb_agen: %0d held cycles in %0d elements", held_cycles, held_elements);
+    $display("tb_agen: %0d issue-stage copies checked, %0d with a partner", issue_copies,
+             partner_copies);
+    $display("tb_agen: %0d held cycles in %0d elements, %0d of them without a credit",
+             held_cycles, held_elements, credit_held_cycles);
+    $display("tb_agen: %0d pairs with the secondary access, %0d without, %0d credits spent",
+             partner_pairs, lone_pairs, credit_spends);
     $display("tb_agen: %0d passed, %0d failed", passed, failed);
-    if (failed != 0 || passed == 0 || issue_copies == 0 || held_elements == 0)
+    if (failed != 0 || passed == 0 || issue_copies == 0 || held_elements == 0 ||
+        credit_held_cycles == 0 || partner_pairs == 0 || lone_pairs == 0 || partner_copies == 0 ||
+        credit_spends == 0)
       $fatal(1, "tb_agen failed");
     $finish;
   end
