@@ -131,6 +131,7 @@ module tb_agen_check #(
   int back_q = 0;
   int credit = 0;
   logic read_p_q = 1'b0;
+  bit credit_bad = 0;
   initial begin
     credit_ret = 1'b0;
     credit_clean = 1'b0;
@@ -270,10 +271,11 @@ module tb_agen_check #(
     credit_stall = live_q && credit == 0;
     want_log_hold = running && credit_stall && !abort_seen && is_read(position);
     spend = 0;
-    if (rst_n && agen_hold !== want_log_hold) begin
+    if (rst_n && !credit_bad && agen_hold !== want_log_hold) begin
       fail($sformatf("memory %0d: agen_hold %b at slot %0d with %0d credits, expected %b", LABEL,
                      agen_hold, position, credit, want_log_hold));
       running = 0;
+      credit_bad = 1;
     end
     if (running) begin
       if ((hold_q || credit_stall) && !abort_seen && is_read(position)) begin
@@ -341,10 +343,11 @@ module tb_agen_check #(
     end
 
     // Credit spend of the decision checked above, and the count it leaves
-    if (rst_n && read_p_q !== spend) begin
+    if (rst_n && !credit_bad && read_p_q !== spend) begin
       fail($sformatf("memory %0d: credit spend %b at slot %0d, expected %b", LABEL, read_p_q,
                      position, spend));
       running = 0;
+      credit_bad = 1;
     end
     if (spend) credit_spends++;
     credit = live_q ? credit + back_q - int'(spend) : free_q;
