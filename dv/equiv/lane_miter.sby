@@ -15,7 +15,7 @@ mode prove
 abc pdr
 
 [script]
-read_verilog -I {gold}/rtl/include -I {gold}/rtl/cfg/small {gold}/rtl/lane/hb_lane.v {gold}/rtl/lane/hb_agen.v {gold}/rtl/lane/hb_addr_map.v {gold}/rtl/lane/hb_addr_scramble.v {gold}/rtl/lane/hb_dgen.v {gold}/rtl/lane/hb_port.v {gold}/rtl/lane/hb_safe_lane.v {gold}/rtl/lane/hb_cmp_lane.v {gold}/rtl/bira/hb_bira_lane.v {gold}/rtl/bira/hb_bira_lane_queue.v {gold}/rtl/bira/hb_bira_lane_pick.v {gold}/rtl/bira/hb_bira_lane_step.v {gold}/rtl/bira/hb_bira_word.v {gold}/rtl/bira/hb_bira_spare.v
+read_verilog -I {gold}/rtl/include -I {gold}/rtl/cfg/small {gold}/rtl/lane/hb_lane.v {gold}/rtl/lane/hb_agen.v {gold}/rtl/lane/hb_addr_map.v {gold}/rtl/lane/hb_addr_scramble.v {gold}/rtl/lane/hb_dgen.v {gold}/rtl/lane/hb_port.v {gold}/rtl/lane/hb_lane_port.v {gold}/rtl/lane/hb_safe_lane.v {gold}/rtl/lane/hb_cmp_lane.v {gold}/rtl/bira/hb_bira_lane.v {gold}/rtl/bira/hb_bira_lane_queue.v {gold}/rtl/bira/hb_bira_lane_pick.v {gold}/rtl/bira/hb_bira_lane_step.v {gold}/rtl/bira/hb_bira_word.v {gold}/rtl/bira/hb_bira_spare.v
 rename hb_lane hb_lane_gold
 read_verilog -I {gate}/rtl/include -I {gate}/rtl/cfg/small {gate}/rtl/lane/hb_lane.v
 rename hb_lane hb_lane_gate

@@ -10,6 +10,7 @@ module hb_lane (
     seq_bc_run,
     seq_bc_abort,
     seq_bc_ops,
+    seq_bc_pair,
     seq_bc_nops,
     seq_bc_dir,
     seq_bc_order,
@@ -35,12 +36,14 @@ module hb_lane (
     fn_ce,
     fn_we,
     fn_addr,
+    fn_waddr,
     fn_wdata,
     fn_bmask,
     fn_rdata,
     mem_ce,
     mem_we,
     mem_addr,
+    mem_waddr,
     mem_wdata,
     mem_bmask,
     mem_rdata,
@@ -99,6 +102,7 @@ module hb_lane (
   input wire seq_bc_run;
   input wire seq_bc_abort;
   input wire [HB_EL_OPS_W-1:0] seq_bc_ops;
+  input wire [HB_PAIR_W-1:0] seq_bc_pair;
   input wire [HB_EL_NOPS_W-1:0] seq_bc_nops;
   input wire seq_bc_dir;
   input wire seq_bc_order;
@@ -124,12 +128,14 @@ module hb_lane (
   input wire fn_ce;
   input wire fn_we;
   input wire [AW-1:0] fn_addr;
+  input wire [AW-1:0] fn_waddr;
   input wire [DW-1:0] fn_wdata;
   input wire [DW-1:0] fn_bmask;
   output wire [DW-1:0] fn_rdata;
   output wire mem_ce;
   output wire mem_we;
   output wire [AW-1:0] mem_addr;
+  output wire [AW-1:0] mem_waddr;
   output wire [DW-1:0] mem_wdata;
   output wire [DW-1:0] mem_bmask;
   input wire [DW-1:0] mem_rdata;
@@ -178,17 +184,14 @@ module hb_lane (
   localparam integer RAW = HB_MEM_RAW[16*LANE+:16];
   localparam integer CAW = HB_MEM_CAW[16*LANE+:16];
   localparam integer RLAT = HB_MEM_RLAT[16*LANE+:16];
-  localparam integer STAGES = HB_MEM_STAGES[16*LANE+:16];
-  localparam integer CE_POL = HB_MEM_CE_POL[16*LANE+:16];
-  localparam integer WE_POL = HB_MEM_WE_POL[16*LANE+:16];
-  localparam integer MASK_POL = HB_MEM_MASK_POL[16*LANE+:16];
   localparam integer LAYOUT = HB_MEM_LAYOUT[16*LANE+:16];
   localparam integer TWIST = HB_MEM_TWIST[16*LANE+:16];
   localparam [63:0] APERM = HB_MEM_APERM[64*LANE+:64];
   localparam [15:0] AINV = HB_MEM_AINV[16*LANE+:16];
+  localparam integer TWO_PORT = (HB_MEM_PORTS[16*LANE+:16] == 2) ? 1 : 0;
   localparam integer COL_W = (CAW > 0) ? CAW : 1;
   localparam integer COUNT_W = 16;
-  localparam integer RTAG_W = HB_CTX_W + HB_EL_NOPS_W + AW;
+  localparam integer RTAG_W = HB_CTX_W + HB_EL_NOPS_W + AW + TWO_PORT * (1 + AW);
   localparam [COUNT_W-1:0] ROWS_WIDE = ROWS[COUNT_W-1:0];
   localparam [COUNT_W-1:0] ROW_LAST_WIDE = ROWS_WIDE - 1'b1;
 
@@ -226,6 +229,7 @@ module hb_lane (
   reg lane_bira_en_s0;
   reg lane_bc_tag_s0;
   reg [HB_EL_OPS_W-1:0] lane_bc_ops_s0;
+  reg [HB_PAIR_W-1:0] lane_bc_pair_s0;
   reg [HB_EL_NOPS_W-1:0] lane_bc_nops_s0;
   reg lane_bc_dir_s0;
   reg lane_bc_order_s0;
@@ -267,6 +271,7 @@ module hb_lane (
     if (!rst_n) begin
       lane_bc_tag_s0 <= 1'b0;
       lane_bc_ops_s0 <= {HB_EL_OPS_W{1'b0}};
+      lane_bc_pair_s0 <= {HB_PAIR_W{1'b0}};
       lane_bc_nops_s0 <= {HB_EL_NOPS_W{1'b0}};
       lane_bc_dir_s0 <= 1'b0;
       lane_bc_order_s0 <= 1'b0;
@@ -281,6 +286,7 @@ module hb_lane (
     end else if (seq_bc_start) begin
       lane_bc_tag_s0 <= seq_bc_tag;
       lane_bc_ops_s0 <= seq_bc_ops;
+      lane_bc_pair_s0 <= seq_bc_pair;
       lane_bc_nops_s0 <= seq_bc_nops;
       lane_bc_dir_s0 <= seq_bc_dir;
       lane_bc_order_s0 <= seq_bc_order;
@@ -330,6 +336,12 @@ module hb_lane (
   wire [RAW-1:0] agen_row_s0;
   wire [COL_W-1:0] agen_col_s0;
   wire agen_inv_s0;
+  wire agen_pair_s1;
+  wire agen_pform_s1;
+  wire [AW-1:0] agen_paddr_s1;
+  wire [RAW-1:0] agen_prow_s0;
+  wire [COL_W-1:0] agen_pcol_s0;
+  wire agen_pinv_s0;
   wire agen_busy;
   wire agen_tag;
   wire agen_hold;
@@ -351,7 +363,8 @@ module hb_lane (
       .AW   (AW),
       .RLAT (RLAT),
       .APERM(APERM),
-      .AINV (AINV)
+      .AINV (AINV),
+      .TWO_PORT(TWO_PORT)
   ) u_agen (
       .clk(clk),
       .rst_n(rst_n),
@@ -360,6 +373,7 @@ module hb_lane (
       .lane_bc_abort_s0(lane_bc_abort_s0),
       .lane_act_s0(lane_act_s0),
       .lane_bc_ops_s0(lane_bc_ops_s0),
+      .lane_bc_pair_s0(lane_bc_pair_s0),
       .lane_bc_nops_s0(lane_bc_nops_s0),
       .lane_bc_dir_s0(lane_bc_dir_s0),
       .lane_bc_order_s0(lane_bc_order_s0),
@@ -389,6 +403,12 @@ module hb_lane (
       .agen_row_s0(agen_row_s0),
       .agen_col_s0(agen_col_s0),
       .agen_inv_s0(agen_inv_s0),
+      .agen_pair_s1(agen_pair_s1),
+      .agen_pform_s1(agen_pform_s1),
+      .agen_paddr_s1(agen_paddr_s1),
+      .agen_prow_s0(agen_prow_s0),
+      .agen_pcol_s0(agen_pcol_s0),
+      .agen_pinv_s0(agen_pinv_s0),
       .agen_busy(agen_busy),
       .agen_tag(agen_tag),
       .agen_hold(agen_hold),
@@ -482,45 +502,53 @@ module hb_lane (
       .safe_sig_data(lane_sig_data)
   );
 
-  // Port
-  wire port_valid_s1 = agen_valid_s1 || safe_valid_s1;
-  wire port_rd_s1 = agen_rd_s1 || safe_rd_s1;
-  wire port_cw_s1 = agen_cw_s1 || safe_cw_s1;
-  wire [AW-1:0] port_addr_s1 = safe_valid_s1 ? safe_addr_s1 : agen_addr_s1;
-  wire [HB_EL_NOPS_W-1:0] port_op_s1 = safe_valid_s1 ? {HB_EL_NOPS_W{1'b0}} : agen_op_s1;
-  wire [RTAG_W-1:0] agen_rtag_s1 = {lane_ctx_s1, port_op_s1, port_addr_s1};
+  // Port, with the partner's word and the pair steering of a two-port memory
+  wire [RTAG_W-1:0] cmp_rtag_s1;
+  wire [HB_CTX_W-1:0] cmp_ctx_s1;
+  wire cmp_pair_read_s1;
+  wire [AW-1:0] cmp_bira_addr_s1;
 
-  hb_port #(
-      .AW      (AW),
-      .DW      (DW),
-      .STAGES  (STAGES),
-      .RLAT    (RLAT),
-      .CE_POL  (CE_POL),
-      .WE_POL  (WE_POL),
-      .MASK_POL(MASK_POL),
-      .RTAG_W  (RTAG_W)
+  hb_lane_port #(
+      .LANE(LANE)
   ) u_port (
       .clk(clk),
       .rst_n(rst_n),
-      .agen_valid_s1(port_valid_s1),
-      .agen_rd_s1(port_rd_s1),
+      .agen_load_s0(agen_load_s0),
+      .agen_prow_s0(agen_prow_s0),
+      .agen_pcol_s0(agen_pcol_s0),
+      .agen_pinv_s0(agen_pinv_s0),
+      .lane_bc_bg_s0(lane_bc_bg_s0),
+      .lane_bc_iter_s0(lane_bc_iter_s0),
+      .lane_bc_ops_s0(lane_bc_ops_s0),
+      .lane_ctx_s1(lane_ctx_s1),
+      .agen_valid_s1(agen_valid_s1),
+      .agen_rd_s1(agen_rd_s1),
       .agen_wr_s1(agen_wr_s1),
-      .agen_cw_s1(port_cw_s1),
-      .agen_addr_s1(port_addr_s1),
-      .agen_rtag_s1(agen_rtag_s1),
+      .agen_cw_s1(agen_cw_s1),
+      .agen_op_s1(agen_op_s1),
+      .agen_addr_s1(agen_addr_s1),
+      .agen_pair_s1(agen_pair_s1),
+      .agen_pform_s1(agen_pform_s1),
+      .agen_paddr_s1(agen_paddr_s1),
       .dgen_data_s1(dgen_data_s1),
+      .safe_valid_s1(safe_valid_s1),
+      .safe_rd_s1(safe_rd_s1),
+      .safe_cw_s1(safe_cw_s1),
+      .safe_addr_s1(safe_addr_s1),
       .sched_por_tm(sched_por_tm),
       .own_req(own_req),
       .own_gnt(own_gnt),
       .fn_ce(fn_ce),
       .fn_we(fn_we),
       .fn_addr(fn_addr),
+      .fn_waddr(fn_waddr),
       .fn_wdata(fn_wdata),
       .fn_bmask(fn_bmask),
       .fn_rdata(fn_rdata),
       .mem_ce(mem_ce),
       .mem_we(mem_we),
       .mem_addr(mem_addr),
+      .mem_waddr(mem_waddr),
       .mem_wdata(mem_wdata),
       .mem_bmask(mem_bmask),
       .mem_rdata(mem_rdata),
@@ -530,12 +558,21 @@ module hb_lane (
       .port_ret_rdata(port_ret_rdata),
       .port_ret_expect(port_ret_expect),
       .port_ret_rtag(port_ret_rtag),
-      .port_busy(port_busy)
+      .port_busy(port_busy),
+      .cmp_valid_s1(cmp_valid_s1),
+      .cmp_fail_s1(lane_cmp_fail_s1),
+      .cmp_rtag_s1(cmp_rtag_s1),
+      .cmp_ctx_s1(cmp_ctx_s1),
+      .cmp_op_s1(lane_cmp_op_s1),
+      .cmp_addr_s1(lane_cmp_addr_s1),
+      .cmp_pair_read_s1(cmp_pair_read_s1),
+      .cmp_bira_addr_s1(cmp_bira_addr_s1),
+      .lane_credit_clean(lane_credit_clean),
+      .lane_credit_drop(lane_credit_drop)
   );
 
   // Compare. In transparent mode the expected word comes from the in-field part.
   wire cmp_busy;
-  wire [RTAG_W-1:0] cmp_rtag_s1;
   wire lane_spare_quiet;
   wire [SPARES-1:0] lane_spare_flag;
   wire [DW-1:0] cmp_expect = lane_transparent_s0 ? safe_expect : port_ret_expect;
@@ -564,12 +601,8 @@ module hb_lane (
   // Compare record
   assign lane_cmp_valid_s1 = cmp_valid_s1;
   assign lane_cmp_bits_s1  = cmp_bits_s1;
-  wire [HB_CTX_W-1:0] cmp_ctx_s1 = cmp_rtag_s1[RTAG_W-1-:HB_CTX_W];
-
-  assign lane_cmp_addr_s1 = cmp_rtag_s1[0+:AW];
-  assign lane_cmp_op_s1   = cmp_rtag_s1[AW+:HB_EL_NOPS_W];
-  assign lane_cmp_elem_s1 = lane_ctx_elem[cmp_ctx_s1];
-  assign lane_cmp_iter_s1 = lane_ctx_iter[cmp_ctx_s1];
+  assign lane_cmp_elem_s1  = lane_ctx_elem[cmp_ctx_s1];
+  assign lane_cmp_iter_s1  = lane_ctx_iter[cmp_ctx_s1];
 
   // Redundancy analysis
   hb_bira_lane #(
@@ -588,7 +621,7 @@ module hb_lane (
       .lane_credit_drop(lane_credit_drop),
       .lane_cmp_fail_s1(lane_cmp_fail_s1),
       .lane_cmp_bits_s1(lane_cmp_bits_s1),
-      .lane_cmp_addr_s1(lane_cmp_addr_s1),
+      .lane_cmp_addr_s1(cmp_bira_addr_s1),
       .bira_hold(lane_bira_hold),
       .bira_busy(lane_bira_busy),
       .bira_fail(lane_bira_fail),
@@ -601,7 +634,8 @@ module hb_lane (
   );
 
   // Spare test. Its reads are quiet at the compare, so they never count, log or reach the
-  // analysis, and only the recorder sees their failing bits.
+  // analysis, and only the recorder sees their failing bits. It never sees a pair's read,
+  // which can fail on the partner's lines rather than on the spare.
   hb_bira_spare #(
       .LANE(LANE)
   ) u_spare (
@@ -613,7 +647,7 @@ module hb_lane (
       .lane_act(sched_lane_act),
       .tab_valid(lane_tab_valid),
       .tab_target(lane_tab_target),
-      .lane_cmp_valid_s1(lane_cmp_valid_s1),
+      .lane_cmp_valid_s1(lane_cmp_valid_s1 && !cmp_pair_read_s1),
       .lane_cmp_bits_s1(lane_cmp_bits_s1),
       .lane_cmp_addr_s1(lane_cmp_addr_s1),
       .spare_quiet(lane_spare_quiet),
@@ -628,44 +662,6 @@ module hb_lane (
       .image2_target(lane_image2_target)
   );
 
-  // Clean reads return their log and analysis credits
-  // With return stages we take the compare one cycle early from the return registers,
-  // because the small log's eight credits cover the longest read loop only that way.
-  generate
-    if (STAGES > 0) begin : g_credit_early
-      assign lane_credit_clean = port_ret_valid && (port_ret_rdata == port_ret_expect);
-    end else begin : g_credit_cmp
-      assign lane_credit_clean = lane_cmp_valid_s1 && !lane_cmp_fail_s1;
-    end
-  endgenerate
-
-  // A read dropped at the port never compares, so its credit comes back at the drop. The
-  // read flag is delayed to the pins beside the operation.
-  wire lane_rd_at_pin;
-
-  generate
-    if (STAGES > 0) begin : g_rd_stages
-      reg [STAGES-1:0] lane_rd_q;
-      integer stage_index;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          lane_rd_q <= {STAGES{1'b0}};
-        end else begin
-          lane_rd_q[0] <= agen_rd_s1;
-          for (stage_index = 1; stage_index < STAGES; stage_index = stage_index + 1) begin
-            lane_rd_q[stage_index] <= lane_rd_q[stage_index-1];
-          end
-        end
-      end
-
-      assign lane_rd_at_pin = lane_rd_q[STAGES-1];
-    end else begin : g_rd_direct
-      assign lane_rd_at_pin = agen_rd_s1;
-    end
-  endgenerate
-
-  assign lane_credit_drop = lane_port_err_p && lane_rd_at_pin;
   assign lane_log_hold = agen_hold;
 
   // Barrier answers, both taken from the registers of one edge

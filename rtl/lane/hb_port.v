@@ -2,7 +2,8 @@
 // are muxed onto the pins while the lane is in test mode. Read data comes back through the
 // same number of registers with the expected word kept beside it. Outside test mode the pins
 // are a plain combinational copy of the functional master, and any BIST operation that
-// arrives then is dropped and flagged.
+// arrives then is dropped and flagged. On a two-port register file the chip enable and
+// address belong to the read port, and the write port takes its own address and data.
 module hb_port (
     clk,
     rst_n,
@@ -11,20 +12,24 @@ module hb_port (
     agen_wr_s1,
     agen_cw_s1,
     agen_addr_s1,
+    agen_waddr_s1,
     agen_rtag_s1,
     dgen_data_s1,
+    dgen_wdata_s1,
     sched_por_tm,
     own_req,
     own_gnt,
     fn_ce,
     fn_we,
     fn_addr,
+    fn_waddr,
     fn_wdata,
     fn_bmask,
     fn_rdata,
     mem_ce,
     mem_we,
     mem_addr,
+    mem_waddr,
     mem_wdata,
     mem_bmask,
     mem_rdata,
@@ -44,13 +49,16 @@ module hb_port (
   parameter integer WE_POL = 1;
   parameter integer MASK_POL = 1;
   parameter integer RTAG_W = 1;
+  parameter integer TWO_PORT = 0;
 
   localparam CE_ACTIVE = (CE_POL != 0);
   localparam WE_ACTIVE = (WE_POL != 0);
   localparam MASK_ACTIVE = (MASK_POL != 0);
 
-  // Operation word toward the memory: {valid, rd, wr, cw, read tag, addr, data}
-  localparam integer OP_W = 4 + RTAG_W + AW + DW;
+  // Operation word toward the memory: {valid, rd, wr, cw, write address and data of a
+  // two-port memory, read tag, addr, data}
+  localparam integer WPORT_W = (TWO_PORT != 0) ? AW + DW : 0;
+  localparam integer OP_W = 4 + WPORT_W + RTAG_W + AW + DW;
   localparam integer OP_VALID = OP_W - 1;
   localparam integer OP_RD = OP_W - 2;
   localparam integer OP_WR = OP_W - 3;
@@ -68,20 +76,24 @@ module hb_port (
   input wire agen_wr_s1;
   input wire agen_cw_s1;
   input wire [AW-1:0] agen_addr_s1;
+  input wire [AW-1:0] agen_waddr_s1;
   input wire [RTAG_W-1:0] agen_rtag_s1;
   input wire [DW-1:0] dgen_data_s1;
+  input wire [DW-1:0] dgen_wdata_s1;
   input wire sched_por_tm;
   input wire own_req;
   input wire own_gnt;
   input wire fn_ce;
   input wire fn_we;
   input wire [AW-1:0] fn_addr;
+  input wire [AW-1:0] fn_waddr;
   input wire [DW-1:0] fn_wdata;
   input wire [DW-1:0] fn_bmask;
   output wire [DW-1:0] fn_rdata;
   output wire mem_ce;
   output wire mem_we;
   output wire [AW-1:0] mem_addr;
+  output wire [AW-1:0] mem_waddr;
   output wire [DW-1:0] mem_wdata;
   output wire [DW-1:0] mem_bmask;
   input wire [DW-1:0] mem_rdata;
@@ -111,13 +123,29 @@ module hb_port (
   wire [OP_W-1:0] pin_op = out_chain[STAGES*OP_W+:OP_W];
   wire [STAGES:0] out_valid;
 
-  assign out_chain[0+:OP_W] = {
-    agen_valid_s1, agen_rd_s1, agen_wr_s1, agen_cw_s1, agen_rtag_s1, agen_addr_s1, dgen_data_s1
-  };
   assign out_valid[0] = 1'b0;
 
   genvar stage;
   generate
+    if (TWO_PORT != 0) begin : g_op_two
+      assign out_chain[0+:OP_W] = {
+        agen_valid_s1,
+        agen_rd_s1,
+        agen_wr_s1,
+        agen_cw_s1,
+        agen_waddr_s1,
+        dgen_wdata_s1,
+        agen_rtag_s1,
+        agen_addr_s1,
+        dgen_data_s1
+      };
+    end else begin : g_op_one
+      wire op_unused = ^{agen_waddr_s1, dgen_wdata_s1};
+      assign out_chain[0+:OP_W] = {
+        agen_valid_s1, agen_rd_s1, agen_wr_s1, agen_cw_s1, agen_rtag_s1, agen_addr_s1, dgen_data_s1
+      };
+    end
+
     for (stage = 0; stage < STAGES; stage = stage + 1) begin : g_out
       reg [OP_W-1:0] op_q;
       always @(posedge clk or negedge rst_n) begin
@@ -136,9 +164,27 @@ module hb_port (
   wire [AW-1:0] pin_addr = pin_op[DW+:AW];
   wire [DW-1:0] pin_data = pin_op[0+:DW];
   wire [RTAG_W-1:0] pin_rtag = pin_op[DW+AW+:RTAG_W];
-  wire bist_ce = pin_valid ? CE_ACTIVE : !CE_ACTIVE;
+  wire pin_ce_on;
+  wire [DW-1:0] pin_wdata;
+
+  // Write port of a two-port memory
+  generate
+    if (TWO_PORT != 0) begin : g_pins_two
+      assign pin_ce_on = pin_valid && pin_op[OP_RD];
+      wire [AW-1:0] pin_waddr = pin_op[DW+AW+RTAG_W+DW+:AW];
+      assign pin_wdata = pin_op[DW+AW+RTAG_W+:DW];
+      assign mem_waddr = port_tm ? pin_waddr : fn_waddr;
+    end else begin : g_pins_one
+      wire fn_waddr_unused = ^fn_waddr;
+      assign pin_ce_on = pin_valid;
+      assign pin_wdata = pin_data;
+      assign mem_waddr = {AW{1'b0}};
+    end
+  endgenerate
+
+  wire bist_ce = pin_ce_on ? CE_ACTIVE : !CE_ACTIVE;
   wire bist_we = (pin_valid && pin_write) ? WE_ACTIVE : !WE_ACTIVE;
-  wire [DW-1:0] bist_wdata = pin_cw ? ~mem_rdata : pin_data;
+  wire [DW-1:0] bist_wdata = pin_cw ? ~mem_rdata : pin_wdata;
 
   assign mem_ce = port_tm ? bist_ce : fn_ce;
   assign mem_we = port_tm ? bist_we : fn_we;

@@ -7,6 +7,7 @@ rtl/lane/hb_agen.v
 rtl/lane/hb_dgen.v
 rtl/lane/hb_port.v
 rtl/lane/hb_cmp_lane.v
+rtl/lane/hb_lane_port.v
 rtl/lane/hb_safe_lane.v
 rtl/bira/hb_bira_word.v
 rtl/bira/hb_bira_lane_queue.v

@@ -1,4 +1,4 @@
-// Unit test of hb_port over stages, read latencies and strobe polarities
+// Unit test of hb_port over port types, stages, read latencies and strobe polarities
 
 package tb_port_pkg;
   int passed = 0;
@@ -7,6 +7,9 @@ package tb_port_pkg;
   int reads_checked = 0;
   int complement_writes = 0;
   int port_errors = 0;
+  int pairs_checked = 0;
+  int read_drops = 0;
+  int write_drops = 0;
 
   function automatic void check(bit ok, string what);
     if (ok) begin
@@ -21,8 +24,11 @@ package tb_port_pkg;
   endfunction
 endpackage
 
-// One port with its SRAM, a functional master and a BIST driver
+// One port with its SRAM, a functional master and a BIST driver. A two-port register file
+// reads at mem_addr and writes at mem_waddr in the same cycle, the read seeing the word from
+// before the write, and the driver then also issues pairs of a read and a write of two words.
 module tb_port_unit #(
+    parameter int TWO_PORT = 0,
     parameter int STAGES = 0,
     parameter int RLAT = 1,
     parameter int CE_POL = 1,
@@ -43,29 +49,37 @@ module tb_port_unit #(
   localparam int DW = 12;
   localparam int DEPTH = 1 << AW;
   string NAME;
-  initial NAME = $sformatf("S%0d L%0d pol %0d%0d%0d", STAGES, RLAT, CE_POL, WE_POL, MASK_POL);
+  initial
+    NAME = $sformatf(
+        "%0dP S%0d L%0d pol %0d%0d%0d", TWO_PORT + 1, STAGES, RLAT, CE_POL, WE_POL, MASK_POL
+    );
 
   // Operation kinds of the BIST driver
   localparam int OP_NONE = 0;
   localparam int OP_W = 1;
   localparam int OP_R = 2;
   localparam int OP_CW = 3;
+  localparam int OP_PAIR = 4;
 
   logic valid_s1 = 0;
   logic rd_s1 = 0;
   logic wr_s1 = 0;
   logic cw_s1 = 0;
   logic [AW-1:0] addr_s1 = 0;
+  logic [AW-1:0] waddr_s1 = 0;
   logic [DW-1:0] data_s1 = 0;
+  logic [DW-1:0] wdata_s1 = 0;
   logic fn_ce = 0;
   logic fn_we = 0;
   logic [AW-1:0] fn_addr = 0;
+  logic [AW-1:0] fn_waddr = 0;
   logic [DW-1:0] fn_wdata = 0;
   logic [DW-1:0] fn_bmask = 0;
   logic [DW-1:0] fn_rdata;
   logic mem_ce;
   logic mem_we;
   logic [AW-1:0] mem_addr;
+  logic [AW-1:0] mem_waddr;
   logic [DW-1:0] mem_wdata;
   logic [DW-1:0] mem_bmask;
   logic [DW-1:0] mem_rdata = 0;
@@ -83,7 +97,8 @@ module tb_port_unit #(
       .RLAT(RLAT),
       .CE_POL(CE_POL),
       .WE_POL(WE_POL),
-      .MASK_POL(MASK_POL)
+      .MASK_POL(MASK_POL),
+      .TWO_PORT(TWO_PORT)
   ) u_port (
       .clk(clk),
       .rst_n(rst_n),
@@ -92,19 +107,23 @@ module tb_port_unit #(
       .agen_wr_s1(wr_s1),
       .agen_cw_s1(cw_s1),
       .agen_addr_s1(addr_s1),
+      .agen_waddr_s1(waddr_s1),
       .dgen_data_s1(data_s1),
+      .dgen_wdata_s1(wdata_s1),
       .sched_por_tm(sched_por_tm),
       .own_req(own_req),
       .own_gnt(own_gnt),
       .fn_ce(fn_ce),
       .fn_we(fn_we),
       .fn_addr(fn_addr),
+      .fn_waddr(fn_waddr),
       .fn_wdata(fn_wdata),
       .fn_bmask(fn_bmask),
       .fn_rdata(fn_rdata),
       .mem_ce(mem_ce),
       .mem_we(mem_we),
       .mem_addr(mem_addr),
+      .mem_waddr(mem_waddr),
       .mem_wdata(mem_wdata),
       .mem_bmask(mem_bmask),
       .mem_rdata(mem_rdata),
@@ -124,17 +143,28 @@ module tb_port_unit #(
   initial foreach (array[i]) array[i] = DW'($urandom());
 
   always @(posedge clk) begin
+    bit read;
+    bit write;
+    logic [AW-1:0] write_addr;
+    if (TWO_PORT != 0) begin
+      read = mem_ce == CE_POL[0];
+      write = mem_we == WE_POL[0];
+      write_addr = mem_waddr;
+    end else begin
+      read = mem_ce == CE_POL[0] && mem_we != WE_POL[0];
+      write = mem_ce == CE_POL[0] && mem_we == WE_POL[0];
+      write_addr = mem_addr;
+    end
     if (read_pending_valid) mem_rdata <= read_pending;
     read_pending_valid <= 0;
-    if (mem_ce == CE_POL[0]) begin
-      if (mem_we == WE_POL[0]) begin
-        for (int b = 0; b < DW; b++) if (mem_bmask[b] == MASK_POL[0]) array[mem_addr][b] <= mem_wdata[b];
-      end else if (RLAT == 1) begin
-        mem_rdata <= array[mem_addr];
-      end else begin
-        read_pending <= array[mem_addr];
-        read_pending_valid <= 1;
-      end
+    if (read && RLAT == 1) begin
+      mem_rdata <= array[mem_addr];
+    end else if (read) begin
+      read_pending <= array[mem_addr];
+      read_pending_valid <= 1;
+    end
+    if (write) begin
+      for (int b = 0; b < DW; b++) if (mem_bmask[b] == MASK_POL[0]) array[write_addr][b] <= mem_wdata[b];
     end
   end
 
@@ -143,12 +173,16 @@ module tb_port_unit #(
     fn_ce <= 1'($urandom());
     fn_we <= 1'($urandom());
     fn_addr <= AW'($urandom());
+    fn_waddr <= AW'($urandom());
     fn_wdata <= DW'($urandom());
     fn_bmask <= DW'($urandom());
   end
 
-  // BIST driver: writes, reads and read-then-complement-writes at random
+  // BIST driver: writes, reads, read-then-complement-writes and on a two-port memory pairs
+  // at random. The write port's address and word always differ from the read port's, so a
+  // port that takes the wrong one fails. A complement-write goes to the address of its read.
   int rwc_left = 0;
+  logic [AW-1:0] rwc_addr;
   always @(negedge clk) begin
     valid_s1 <= 0;
     rd_s1 <= 0;
@@ -159,16 +193,28 @@ module tb_port_unit #(
       if (rwc_left == 1) begin
         valid_s1 <= 1;
         cw_s1 <= 1;
+        addr_s1 <= rwc_addr;
+        waddr_s1 <= rwc_addr;
       end
     end else if (bist_on && $urandom_range(3, 0) != 0) begin
       int pick;
-      pick = $urandom_range(2, 0);
+      logic [AW-1:0] addr;
+      logic [AW-1:0] waddr;
+      pick  = $urandom_range((TWO_PORT != 0) ? 3 : 2, 0);
+      addr  = AW'($urandom());
+      waddr = AW'($urandom());
+      if (waddr == addr) waddr = addr + 1'b1;
       valid_s1 <= 1;
-      addr_s1 <= AW'($urandom());
       data_s1 <= DW'($urandom());
-      if (pick == 0) wr_s1 <= 1;
-      else rd_s1 <= 1;
-      if (pick == 2) rwc_left <= RLAT;
+      wdata_s1 <= DW'($urandom());
+      addr_s1 <= addr;
+      waddr_s1 <= waddr;
+      if (pick == 0 || pick == 3) wr_s1 <= 1;
+      if (pick != 0) rd_s1 <= 1;
+      if (pick == 2) begin
+        rwc_left <= RLAT;
+        rwc_addr <= addr;
+      end
     end
   end
 
@@ -177,7 +223,9 @@ module tb_port_unit #(
     int due;
     int kind;
     logic [AW-1:0] addr;
+    logic [AW-1:0] waddr;
     logic [DW-1:0] data;
+    logic [DW-1:0] wdata;
   } pin_op_t;
 
   typedef struct {
@@ -221,11 +269,15 @@ module tb_port_unit #(
     // Pins and flags of this cycle
     check(fn_rdata === mem_rdata, {NAME, " fn_rdata copy"});
     check(lane_window === (window && own_req), $sformatf("%s window flag at cycle %0d", NAME, cycle));
+    if (TWO_PORT == 0) check(mem_waddr === '0, {NAME, " write address of a single-port memory"});
     if (!test_mode) begin
       check(mem_ce === fn_ce && mem_we === fn_we && mem_addr === fn_addr &&
-                mem_wdata === fn_wdata && mem_bmask === fn_bmask,
+                mem_wdata === fn_wdata && mem_bmask === fn_bmask &&
+                (TWO_PORT == 0 || mem_waddr === fn_waddr),
             $sformatf("%s pass-through at cycle %0d", NAME, cycle));
-      if (fn_ce == CE_POL[0] && fn_we == WE_POL[0]) begin
+      if (TWO_PORT != 0 && fn_we == WE_POL[0]) begin
+        for (int b = 0; b < DW; b++) if (fn_bmask[b] == MASK_POL[0]) shadow[fn_waddr][b] = fn_wdata[b];
+      end else if (TWO_PORT == 0 && fn_ce == CE_POL[0] && fn_we == WE_POL[0]) begin
         for (int b = 0; b < DW; b++) if (fn_bmask[b] == MASK_POL[0]) shadow[fn_addr][b] = fn_wdata[b];
       end
     end else begin
@@ -236,17 +288,48 @@ module tb_port_unit #(
     if (valid_s1 && rst_n) begin
       pin_op_t op;
       op.due = cycle + STAGES;
-      op.kind = wr_s1 ? OP_W : (rd_s1 ? OP_R : OP_CW);
+      op.kind = (rd_s1 && wr_s1) ? OP_PAIR : (wr_s1 ? OP_W : (rd_s1 ? OP_R : OP_CW));
       op.addr = addr_s1;
+      op.waddr = (TWO_PORT != 0) ? waddr_s1 : addr_s1;
       op.data = data_s1;
+      op.wdata = (TWO_PORT != 0) ? wdata_s1 : data_s1;
       pin_queue.push_back(op);
     end
     if (pin_queue.size() != 0 && pin_queue[0].due == cycle) begin
       pin_op_t op;
+      bit reads;
+      bit writes;
       op = pin_queue.pop_front();
+      reads = op.kind == OP_R || op.kind == OP_PAIR;
+      writes = op.kind != OP_R;
       if (!test_mode) begin
         check(lane_port_err_p === 1'b1, $sformatf("%s port error at cycle %0d", NAME, cycle));
         port_errors++;
+        if (TWO_PORT != 0 && reads) read_drops++;
+        if (TWO_PORT != 0 && writes) write_drops++;
+      end else if (TWO_PORT != 0) begin
+        check(lane_port_err_p === 1'b0 && mem_ce === (reads ? CE_POL[0] : !CE_POL[0]) &&
+                  mem_we === (writes ? WE_POL[0] : !WE_POL[0]) &&
+                  (!reads || mem_addr === op.addr) && (!writes || mem_waddr === op.waddr),
+              $sformatf("%s operation pins at cycle %0d", NAME, cycle));
+        if (reads) begin
+          ret_t ret;
+          ret.due = cycle + RLAT + STAGES;
+          ret.rdata = shadow[op.addr];
+          ret.expected = op.data;
+          last_read = shadow[op.addr];
+          ret_queue.push_back(ret);
+        end
+        if (op.kind == OP_CW) begin
+          check(mem_wdata === ~last_read && mem_waddr === op.addr,
+                $sformatf("%s complement-write at cycle %0d", NAME, cycle));
+          shadow[op.waddr] = ~last_read;
+          complement_writes++;
+        end else if (writes) begin
+          check(mem_wdata === op.wdata, $sformatf("%s write data at cycle %0d", NAME, cycle));
+          shadow[op.waddr] = op.wdata;
+        end
+        if (op.kind == OP_PAIR) pairs_checked++;
       end else begin
         check(lane_port_err_p === 1'b0 && mem_ce === CE_POL[0] && mem_addr === op.addr &&
                   mem_we === ((op.kind == OP_R) ? !WE_POL[0] : WE_POL[0]),
@@ -270,6 +353,7 @@ module tb_port_unit #(
     end else begin
       check(lane_port_err_p === 1'b0, $sformatf("%s stray port error at cycle %0d", NAME, cycle));
       if (test_mode) check(mem_ce === !CE_POL[0], $sformatf("%s idle chip enable", NAME));
+      if (test_mode && TWO_PORT != 0) check(mem_we === !WE_POL[0], $sformatf("%s idle write enable", NAME));
     end
 
     // Read returns
@@ -308,25 +392,28 @@ module tb_port;
     end
   end
 
-  // Every stage count and latency, each with the two strobe polarity sets
-  for (genvar stages = 0; stages <= 2; stages++) begin : g_stages
-    for (genvar rlat = 1; rlat <= 2; rlat++) begin : g_rlat
-      for (genvar pol = 0; pol < 2; pol++) begin : g_pol
-        tb_port_unit #(
-            .STAGES(stages),
-            .RLAT(rlat),
-            .CE_POL(pol),
-            .WE_POL(1 - pol),
-            .MASK_POL(pol)
-        ) u_unit (
-            .clk(clk),
-            .rst_n(rst_n),
-            .sched_por_tm(sched_por_tm),
-            .own_req(own_req),
-            .own_gnt(own_gnt),
-            .bist_on(bist_on),
-            .cycle(cycle)
-        );
+  // Both port types at every stage count and latency, each with the two strobe polarity sets
+  for (genvar ports = 1; ports <= 2; ports++) begin : g_ports
+    for (genvar stages = 0; stages <= 2; stages++) begin : g_stages
+      for (genvar rlat = 1; rlat <= 2; rlat++) begin : g_rlat
+        for (genvar pol = 0; pol < 2; pol++) begin : g_pol
+          tb_port_unit #(
+              .TWO_PORT(ports - 1),
+              .STAGES(stages),
+              .RLAT(rlat),
+              .CE_POL(pol),
+              .WE_POL(1 - pol),
+              .MASK_POL(pol)
+          ) u_unit (
+              .clk(clk),
+              .rst_n(rst_n),
+              .sched_por_tm(sched_por_tm),
+              .own_req(own_req),
+              .own_gnt(own_gnt),
+              .bist_on(bist_on),
+              .cycle(cycle)
+          );
+        end
       end
     end
   end
@@ -398,11 +485,18 @@ module tb_port;
     own_req = 0;
     idle(30);
 
-    check(reads_checked > 1000, $sformatf("read returns seen: %0d", reads_checked));
-    check(complement_writes > 200, $sformatf("complement-writes seen: %0d", complement_writes));
-    check(port_errors > 100, $sformatf("port errors seen: %0d", port_errors));
-    $display("tb_port: %0d reads, %0d complement-writes, %0d port errors", reads_checked,
-             complement_writes, port_errors);
+    check(reads_checked > 2000, $sformatf("read returns seen: %0d", reads_checked));
+    check(complement_writes > 400, $sformatf("complement-writes seen: %0d", complement_writes));
+    check(port_errors > 200, $sformatf("port errors seen: %0d", port_errors));
+    check(pairs_checked > 500, $sformatf("pairs seen: %0d", pairs_checked));
+    check(read_drops > 50 && write_drops > 50, $sformatf(
+          "dropped two-port operations seen: %0d on the read port, %0d on the write port",
+          read_drops,
+          write_drops
+          ));
+    $display(
+        "tb_port: %0d reads, %0d complement-writes, %0d pairs, %0d port errors (%0d two-port reads, %0d two-port writes)",
+        reads_checked, complement_writes, pairs_checked, port_errors, read_drops, write_drops);
     $display("tb_port: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_port failed");
     $finish;
