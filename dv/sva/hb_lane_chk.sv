@@ -1,5 +1,6 @@
 // Lane invariants: every element applies its list once per hammer repeat to every address
-// of its sequence, in order, and reports its tag only after the last issue
+// of its sequence, in order, with each pair's partner, and reports its tag only after the
+// last issue
 module hb_lane_chk (
     clk,
     rst_n,
@@ -8,6 +9,7 @@ module hb_lane_chk (
     seq_bc_run,
     seq_bc_abort,
     seq_bc_ops,
+    seq_bc_pair,
     seq_bc_nops,
     seq_bc_dir,
     seq_bc_order,
@@ -21,6 +23,15 @@ module hb_lane_chk (
     agen_wr_s1,
     agen_cw_s1,
     agen_addr_s1,
+    agen_pair_s1,
+    agen_pform_s1,
+    agen_paddr_s1,
+    sched_por_tm,
+    lane_window,
+    mem_ce,
+    mem_we,
+    mem_addr,
+    mem_waddr,
     lane_tag,
     lane_idle,
     sched_clr_p,
@@ -45,6 +56,9 @@ module hb_lane_chk (
   localparam int AW = int'(HB_MEM_AW[16*LANE+:16]);
   localparam int RLAT = int'(HB_MEM_RLAT[16*LANE+:16]);
   localparam int STAGES = int'(HB_MEM_STAGES[16*LANE+:16]);
+  localparam bit TWO_PORT = HB_MEM_PORTS[16*LANE+:16] == 16'd2;
+  localparam bit CE_ACTIVE = HB_MEM_CE_POL[16*LANE+:16] != 16'd0;
+  localparam bit WE_ACTIVE = HB_MEM_WE_POL[16*LANE+:16] != 16'd0;
   localparam int READ_TRIP = 2 * STAGES + RLAT + 1;
   localparam logic [63:0] APERM = HB_MEM_APERM[64*LANE+:64];
   localparam logic [15:0] AINV = HB_MEM_AINV[16*LANE+:16];
@@ -56,6 +70,7 @@ module hb_lane_chk (
   input wire seq_bc_run;
   input wire seq_bc_abort;
   input wire [HB_EL_OPS_W-1:0] seq_bc_ops;
+  input wire [HB_PAIR_W-1:0] seq_bc_pair;
   input wire [HB_EL_NOPS_W-1:0] seq_bc_nops;
   input wire seq_bc_dir;
   input wire seq_bc_order;
@@ -69,6 +84,15 @@ module hb_lane_chk (
   input wire agen_wr_s1;
   input wire agen_cw_s1;
   input wire [AW-1:0] agen_addr_s1;
+  input wire agen_pair_s1;
+  input wire agen_pform_s1;
+  input wire [AW-1:0] agen_paddr_s1;
+  input wire sched_por_tm;
+  input wire lane_window;
+  input wire mem_ce;
+  input wire mem_we;
+  input wire [AW-1:0] mem_addr;
+  input wire [AW-1:0] mem_waddr;
   input wire lane_tag;
   input wire lane_idle;
   input wire sched_clr_p;
@@ -103,16 +127,27 @@ module hb_lane_chk (
     else idle_q <= lane_idle && !sched_clr_p;
   end
 
+  // Log credits at the end of a logged run, tracked from the credit count further below
+  int credit_count;
+  int credit_free;
+  int credit_back;
+  bit credit_live;
+  bit credit_was_live;
+
   // Issue only inside a session and a run, and an idle lane has no compare left, so its
-  // results hold
-  localparam int RULES = 4;
+  // results hold. When a logged run ends, the credits that the lane counted must equal the
+  // log's free entries that it reloads from. A two-port lane never has both ports on one
+  // word in test mode.
+  localparam int RULES = 6;
   localparam int RULE_W = $clog2(RULES);
 
   typedef enum logic [RULE_W-1:0] {
     ISSUE_ACTIVE,
     ISSUE_RUNNING,
     IDLE_RESULTS,
-    IDLE_QUIET
+    IDLE_QUIET,
+    CREDIT_AT_END,
+    PORTS_APART
   } rule_e;
 
   logic [RULES-1:0] broken;
@@ -123,6 +158,10 @@ module hb_lane_chk (
     broken[ISSUE_RUNNING] = agen_valid_s1 && !run_past[1];
     broken[IDLE_RESULTS] = idle_q && (lane_fail != fail_past || lane_fail_count != fail_count_past);
     broken[IDLE_QUIET] = lane_idle && agen_valid_s1;
+    broken[CREDIT_AT_END] = credit_was_live && !credit_live &&
+        credit_count + credit_back != credit_free;
+    broken[PORTS_APART] = TWO_PORT && (sched_por_tm || lane_window) && mem_ce == CE_ACTIVE &&
+        mem_we == WE_ACTIVE && mem_addr == mem_waddr;
   end
 
   function automatic string rule_names(logic [RULES-1:0] rules);
@@ -141,6 +180,7 @@ module hb_lane_chk (
 
   // Element fields as broadcast
   logic [HB_EL_OPS_W-1:0] el_ops;
+  logic [HB_PAIR_W-1:0] el_pair;
   int el_nops;
   bit el_dir;
   bit el_order;
@@ -187,10 +227,9 @@ module hb_lane_chk (
     return t + 1;
   endfunction
 
-  function automatic int expected_pin(int n);
+  // Physical row and column position of address n of the sequence
+  function automatic void expected_place(int n, output int row, output int col);
     int m;
-    int row;
-    int col;
     m = el_dir ? count - 1 - n : n;
     if (el_amode == HB_AMODE_WL) begin
       row = el_iter;
@@ -205,7 +244,34 @@ module hb_lane_chk (
       row = m / CMUX;
       col = m % CMUX;
     end
+  endfunction
+
+  function automatic int expected_pin(int n);
+    int row;
+    int col;
+    expected_place(n, row, col);
     return scramble(row, col);
+  endfunction
+
+  // A pair's secondary access happens on a two-port memory when its partner lies in the
+  // array and is another word
+  function automatic bit partner_access(int n);
+    int row;
+    int col;
+    int prow;
+    expected_place(n, row, col);
+    prow = int'(el_pair[HB_PAIR_PROW_LSB+:2]);
+    if (!TWO_PORT || row + prow >= ROWS) return 0;
+    return prow != 0 || (el_pair[HB_PAIR_PCOL_BIT] && CMUX > 1);
+  endfunction
+
+  function automatic int partner_pin(int n);
+    int row;
+    int col;
+    expected_place(n, row, col);
+    return scramble(
+        row + int'(el_pair[HB_PAIR_PROW_LSB+:2]), (col + int'(el_pair[HB_PAIR_PCOL_BIT])) % CMUX
+    );
   endfunction
 
   function automatic int element_count(logic [HB_EL_AMODE_W-1:0] amode, int t);
@@ -224,6 +290,12 @@ module hb_lane_chk (
       abort_delay <= 2'b00;
     end else begin
       int kind;
+      bit form;
+      bit pair;
+      bit secondary;
+      bit reads;
+      bit writes;
+      bit pair_ok;
       bit want_valid;
       bit want_rd;
       bit want_wr;
@@ -234,6 +306,7 @@ module hb_lane_chk (
 
       if (seq_bc_start) begin
         el_ops <= seq_bc_ops;
+        el_pair <= seq_bc_pair;
         el_nops <= int'(seq_bc_nops);
         el_dir <= seq_bc_dir;
         el_order <= seq_bc_order;
@@ -265,20 +338,27 @@ module hb_lane_chk (
         int next_slot;
         bit done;
         kind = int'(el_ops[HB_OP_W*(start_delay[1]?0 : op_index)+1+:2]);
+        form = el_ops[HB_OP_W*(start_delay[1]?0 : op_index)];
         next_position = start_delay[1] ? 0 : position;
         next_op = start_delay[1] ? 0 : op_index;
         next_repeat = start_delay[1] ? 0 : repeat_index;
         next_slot = start_delay[1] ? 0 : slot;
+
+        // A pair reads in form 0 and writes in form 1, and does both with its secondary access
+        pair = kind == int'(HB_OPK_PAIR);
+        secondary = pair && partner_access(next_position);
+        reads = pair ? (!form || secondary) : kind != int'(HB_OPK_W);
+        writes = pair ? (form || secondary) : kind == int'(HB_OPK_W);
         if (next_slot == 0 && abort_delay[1]) begin
           // Cut by an abort at this operation boundary
           a_abort_stop :
           assert (!agen_valid_s1 && lane_tag == el_tag)
           else $error("hb_lane_chk %0d: abort did not stop at the operation boundary", LANE);
           live <= 1'b0;
-        end else if (agen_hold || (bira_hold_q && next_slot == 0 && kind != int'(HB_OPK_W))) begin
+        end else if (agen_hold || (bira_hold_q && next_slot == 0 && reads)) begin
           // Held for a log or analysis credit: nothing issues and the position stays
           a_hold_at_read :
-          assert (next_slot == 0 && kind != int'(HB_OPK_W) && !agen_valid_s1)
+          assert (next_slot == 0 && reads && !agen_valid_s1)
           else
             $error("hb_lane_chk %0d: held away from a read boundary, or issued while held", LANE);
           a_tag_held :
@@ -291,8 +371,8 @@ module hb_lane_chk (
           live <= 1'b1;
         end else begin
           want_valid = (next_slot == 0) || (next_slot == RLAT);
-          want_rd = (next_slot == 0) && (kind != int'(HB_OPK_W));
-          want_wr = (next_slot == 0) && (kind == int'(HB_OPK_W));
+          want_rd = (next_slot == 0) && reads;
+          want_wr = (next_slot == 0) && writes;
           want_cw = (next_slot != 0) && (next_slot == RLAT);
           a_issue_kind :
           assert (agen_valid_s1 == want_valid && (!want_valid ||
@@ -303,6 +383,22 @@ module hb_lane_chk (
                 LANE,
                 next_slot,
                 next_position
+            );
+          pair_ok = agen_pair_s1 == (next_slot == 0 && secondary);
+          if (agen_pair_s1 && secondary) begin
+            pair_ok = pair_ok && agen_pform_s1 == form;
+            pair_ok = pair_ok && int'(agen_paddr_s1) == partner_pin(next_position);
+          end
+          a_issue_pair :
+          assert (pair_ok)
+          else
+            $error(
+                "hb_lane_chk %0d: pair of address %0d issued secondary %0d form %0d partner %0h",
+                LANE,
+                next_position,
+                agen_pair_s1,
+                agen_pform_s1,
+                agen_paddr_s1
             );
           if (want_valid) begin
             a_issue_address :
@@ -353,7 +449,7 @@ module hb_lane_chk (
         end
       end else begin
         a_no_stray_issue :
-        assert (!agen_valid_s1 && !agen_hold)
+        assert (!agen_valid_s1 && !agen_hold && !agen_pair_s1)
         else $error("hb_lane_chk %0d: issue or hold outside an element", LANE);
       end
     end
@@ -363,17 +459,13 @@ module hb_lane_chk (
   // We rebuild the count one cycle late, when the issue register shows what was decided.
   // A read may issue only with a credit, a hold needs an empty count, and the count stays
   // within the log.
-  int credit_count;
-  bit credit_live;
-  int credit_free;
-  int credit_back;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_count <= 0;
-      credit_live  <= 1'b0;
-      credit_free  <= 0;
-      credit_back  <= 0;
+      credit_live <= 1'b0;
+      credit_was_live <= 1'b0;
+      credit_free <= 0;
+      credit_back <= 0;
     end else begin
       int count_now;
       if (credit_live) begin
@@ -394,9 +486,10 @@ module hb_lane_chk (
       assert (count_now >= 0 && count_now <= HB_LOG_DEPTH)
       else $error("hb_lane_chk %0d: credit count %0d outside the log", LANE, count_now);
       credit_count <= count_now;
-      credit_live  <= lane_log_live_s0;
-      credit_free  <= int'(lane_credit_free_s0);
-      credit_back  <= int'(lane_credit_ret_s0) + int'(lane_credit_clean) + int'(lane_credit_drop);
+      credit_live <= lane_log_live_s0;
+      credit_was_live <= credit_live;
+      credit_free <= int'(lane_credit_free_s0);
+      credit_back <= int'(lane_credit_ret_s0) + int'(lane_credit_clean) + int'(lane_credit_drop);
     end
   end
 
