@@ -14,8 +14,15 @@ module tb_lane;
 
   logic clk = 0;
   logic rst_n = 0;
+  // Log stand-in: its free entries less the fails of memory 3 that it took, plus the entries
+  // that software freed, each free with its credit return in the same cycle
   logic [HB_LS_COUNT_W-1:0] log_credit_free = 0;
   logic log_credit_ret_p = 0;
+  bit log_taking = 0;
+  int log_fails = 0;
+  int log_frees = 0;
+  wire [HB_LS_COUNT_W-1:0] log_free_now =
+      log_credit_free - HB_LS_COUNT_W'(log_fails) + HB_LS_COUNT_W'(log_frees);
   logic seq_bc_bira_en = 0;
   logic sched_bira_clr_p = 0;
   bit logged_done;
@@ -63,6 +70,7 @@ module tb_lane;
     logic mem_ce;
     logic mem_we;
     logic [AW-1:0] mem_addr;
+    logic [AW-1:0] mem_waddr;
     logic [DW-1:0] mem_wdata;
     logic [DW-1:0] mem_bmask;
     logic [DW-1:0] mem_rdata;
@@ -89,6 +97,7 @@ module tb_lane;
         .seq_bc_run(sequencer.seq_bc_run),
         .seq_bc_abort(sequencer.seq_bc_abort),
         .seq_bc_ops(sequencer.seq_bc_ops),
+        .seq_bc_pair(sequencer.seq_bc_pair),
         .seq_bc_nops(sequencer.seq_bc_nops),
         .seq_bc_dir(sequencer.seq_bc_dir),
         .seq_bc_order(sequencer.seq_bc_order),
@@ -109,17 +118,19 @@ module tb_lane;
         .sched_bira_clr_p(sched_bira_clr_p),
         .lane_tab_valid('0),
         .lane_tab_target('0),
-        .log_credit_free(log_credit_free),
+        .log_credit_free(log_free_now),
         .log_credit_ret_p(log_credit_ret_p),
         .fn_ce(!HB_MEM_CE_POL[16*lane]),
         .fn_we(!HB_MEM_WE_POL[16*lane]),
         .fn_addr({AW{1'b0}}),
+        .fn_waddr({AW{1'b0}}),
         .fn_wdata({DW{1'b0}}),
         .fn_bmask({DW{1'b0}}),
         .fn_rdata(fn_rdata),
         .mem_ce(mem_ce),
         .mem_we(mem_we),
         .mem_addr(mem_addr),
+        .mem_waddr(mem_waddr),
         .mem_wdata(mem_wdata),
         .mem_bmask(mem_bmask),
         .mem_rdata(mem_rdata),
@@ -146,6 +157,7 @@ module tb_lane;
 
     tb_lane_sram #(
         .LANE(lane),
+        .TWO_PORT(HB_MEM_PORTS[16*lane+:16] == 2),
         .ROWS(HB_MEM_ROWS[16*lane+:16]),
         .CMUX(HB_MEM_CMUX[16*lane+:16]),
         .AW(AW),
@@ -163,11 +175,14 @@ module tb_lane;
         .mem_ce(mem_ce),
         .mem_we(mem_we),
         .mem_addr(mem_addr),
+        .mem_waddr(mem_waddr),
         .mem_wdata(mem_wdata),
         .mem_bmask(mem_bmask),
         .mem_rdata(mem_rdata)
     );
   end
+
+  always @(posedge clk) if (log_taking && g_lane[3].u_lane.lane_cmp_fail_s1) log_fails <= log_fails + 1;
 
   // One element with every field scrambled after the start
   task automatic element(logic [23:0] ops, int nops, bit dir, bit order, int amode, int bg,
@@ -544,6 +559,7 @@ module tb_lane;
     sched_lane_act = NM'(8);
     sequencer.seq_bc_run = 0;
     log_credit_free = 3;
+    log_taking = 1;
     sequencer.seq_bc_log_en = 1;
     repeat (4) @(negedge clk);
     sequencer.seq_bc_run = 1;
@@ -560,6 +576,7 @@ module tb_lane;
           @(negedge clk);
           if (g_lane[3].u_lane.agen_hold) begin
             log_credit_ret_p = 1;
+            log_frees++;
             @(negedge clk);
             log_credit_ret_p = 0;
             repeat (6) @(negedge clk);
@@ -574,6 +591,10 @@ module tb_lane;
     end
     wait_analysis();
     sequencer.seq_bc_log_en = 0;
+    repeat (4) @(negedge clk);
+    log_taking = 0;
+    log_fails = 0;
+    log_frees = 0;
     log_credit_free = HB_LS_COUNT_W'(HB_LOG_DEPTH);
     expect_counts(3, 32, "logged hammer");
     expect_spare_rows(NM'(8), "logged hammer");

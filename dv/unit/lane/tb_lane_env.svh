@@ -44,9 +44,12 @@ endpackage
 // range_errors without it. With RECORD set, every read also notes which of the 32 values of
 // the cell and its four neighbors (bit 0 north, 1 east, 2 south, 3 west) each bit saw. A
 // stuck-at cell is applied at reads, and a static NPSF forces its victim after every write
-// while the neighbors inside the array hold its pattern.
+// while the neighbors inside the array hold its pattern. A two-port register file reads at
+// mem_addr with mem_ce and writes at mem_waddr with mem_we, the read seeing the array from
+// before the write, and both ports on one word in one cycle is a failed check.
 module tb_lane_sram #(
     parameter int LANE = 0,
+    parameter bit TWO_PORT = 0,
     parameter int ROWS = 64,
     parameter int CMUX = 1,
     parameter int AW = 6,
@@ -66,6 +69,7 @@ module tb_lane_sram #(
     input logic mem_ce,
     input logic mem_we,
     input logic [AW-1:0] mem_addr,
+    input logic [AW-1:0] mem_waddr,
     input logic [DW-1:0] mem_wdata,
     input logic [DW-1:0] mem_bmask,
     output logic [DW-1:0] mem_rdata
@@ -81,6 +85,7 @@ module tb_lane_sram #(
   int reads = 0;
   int writes = 0;
   int range_errors = 0;
+  int both_ports = 0;
 
   bit stuck_on = 0;
   int stuck_row;
@@ -152,28 +157,33 @@ module tb_lane_sram #(
   endfunction
 
   always @(posedge clk) begin
+    bit read;
+    bit write;
+    int read_phys;
+    int write_phys;
+    read = mem_ce == CE_POL[0] && (TWO_PORT || mem_we != WE_POL[0]);
+    write = (TWO_PORT || mem_ce == CE_POL[0]) && mem_we == WE_POL[0];
+    read_phys = phys_address(int'(mem_addr));
+    write_phys = phys_address(int'(TWO_PORT ? mem_waddr : mem_addr));
     if (pending_valid) mem_rdata <= pending;
     pending_valid <= 0;
-    if (mem_ce == CE_POL[0]) begin
-      int phys;
+    if (read && write) begin
+      both_ports++;
+      check(read_phys != write_phys, $sformatf(
+            "lane %0d both ports on pin address %0h", LANE, mem_addr));
+    end
+
+    // The read takes the array from before the cycle's write
+    if (read) begin
       int r;
       int c;
       logic [DW-1:0] word;
-      phys = phys_address(int'(mem_addr));
-      r = phys / CMUX;
-      c = phys % CMUX;
+      r = read_phys / CMUX;
+      c = read_phys % CMUX;
       if (STRICT)
         check(r < ROWS, $sformatf("lane %0d pin address %0h out of range", LANE, mem_addr));
       if (r >= ROWS) begin
         range_errors++;
-      end else if (mem_we == WE_POL[0]) begin
-        writes++;
-        for (int b = 0; b < DW; b++) begin
-          if (mem_bmask[b] == MASK_POL[0]) begin
-            cells[r][phys_col(b, c)] = mem_wdata[b] ^ twist(r, phys_col(b, c));
-          end
-        end
-        if (fault_on && fault_sensitized()) cells[fault_row][fault_col] = fault_value;
       end else begin
         reads++;
         for (int b = 0; b < DW; b++) begin
@@ -187,6 +197,26 @@ module tb_lane_sram #(
           pending <= word;
           pending_valid <= 1;
         end
+      end
+    end
+    if (write) begin
+      int r;
+      int c;
+      r = write_phys / CMUX;
+      c = write_phys % CMUX;
+      if (STRICT)
+        check(r < ROWS, $sformatf(
+              "lane %0d pin address %0h out of range", LANE, TWO_PORT ? mem_waddr : mem_addr));
+      if (r >= ROWS) begin
+        range_errors++;
+      end else begin
+        writes++;
+        for (int b = 0; b < DW; b++) begin
+          if (mem_bmask[b] == MASK_POL[0]) begin
+            cells[r][phys_col(b, c)] = mem_wdata[b] ^ twist(r, phys_col(b, c));
+          end
+        end
+        if (fault_on && fault_sensitized()) cells[fault_row][fault_col] = fault_value;
       end
     end
   end
@@ -335,6 +365,7 @@ interface tb_lane_seq #(
   logic seq_bc_transparent = 0;
   logic seq_bc_log_en = 0;
   logic [HB_EL_OPS_W-1:0] seq_bc_ops = 0;
+  logic [HB_PAIR_W-1:0] seq_bc_pair = 0;
   logic [HB_EL_NOPS_W-1:0] seq_bc_nops = 0;
   logic seq_bc_dir = 0;
   logic seq_bc_order = 0;
@@ -357,10 +388,12 @@ interface tb_lane_seq #(
   localparam int SCRAMBLE_HAMMER = 64;
   localparam int SCRAMBLE_ITER = 128;
   localparam int SCRAMBLE_SKIP = 256;
-  localparam int SCRAMBLE_ALL = 511;
+  localparam int SCRAMBLE_PAIR = 512;
+  localparam int SCRAMBLE_ALL = 1023;
 
   task automatic start(logic [23:0] ops, int nops, bit dir, bit order, int amode, int bg,
-                       int hammer, int iter, logic [NM-1:0] skip, int index, int scramble);
+                       int hammer, int iter, logic [NM-1:0] skip, int index, int scramble,
+                       logic [HB_PAIR_W-1:0] pair = 0);
     @(negedge clk);
     seq_bc_tag = !seq_bc_tag;
     seq_bc_ops = ops;
@@ -373,6 +406,7 @@ interface tb_lane_seq #(
     seq_bc_iter = iter[15:0];
     seq_bc_skip = skip;
     seq_bc_elem = index[HB_PROG_AW-1:0];
+    seq_bc_pair = pair;
     seq_bc_start = 1;
     @(negedge clk);
     seq_bc_start = 0;
@@ -385,6 +419,7 @@ interface tb_lane_seq #(
     if ((scramble & SCRAMBLE_HAMMER) != 0) seq_bc_hammer = 16'($urandom());
     if ((scramble & SCRAMBLE_ITER) != 0) seq_bc_iter = 16'($urandom());
     if ((scramble & SCRAMBLE_SKIP) != 0) seq_bc_skip = NM'($urandom());
+    if ((scramble & SCRAMBLE_PAIR) != 0) seq_bc_pair = HB_PAIR_W'($urandom());
   endtask
 
   // With abort_after set, the abort rises that many cycles after the start and is left up

@@ -51,6 +51,7 @@ module tb_lane_npsf;
     logic mem_ce;
     logic mem_we;
     logic [AW-1:0] mem_addr;
+    logic [AW-1:0] mem_waddr;
     logic [DW-1:0] mem_wdata;
     logic [DW-1:0] mem_bmask;
     logic [DW-1:0] mem_rdata;
@@ -66,6 +67,7 @@ module tb_lane_npsf;
         .seq_bc_run(sequencer.seq_bc_run),
         .seq_bc_abort(1'b0),
         .seq_bc_ops(sequencer.seq_bc_ops),
+        .seq_bc_pair(sequencer.seq_bc_pair),
         .seq_bc_nops(sequencer.seq_bc_nops),
         .seq_bc_dir(sequencer.seq_bc_dir),
         .seq_bc_order(sequencer.seq_bc_order),
@@ -88,12 +90,14 @@ module tb_lane_npsf;
         .fn_ce(!HB_MEM_CE_POL[16*lane]),
         .fn_we(!HB_MEM_WE_POL[16*lane]),
         .fn_addr({AW{1'b0}}),
+        .fn_waddr({AW{1'b0}}),
         .fn_wdata({DW{1'b0}}),
         .fn_bmask({DW{1'b0}}),
         .fn_rdata(fn_rdata),
         .mem_ce(mem_ce),
         .mem_we(mem_we),
         .mem_addr(mem_addr),
+        .mem_waddr(mem_waddr),
         .mem_wdata(mem_wdata),
         .mem_bmask(mem_bmask),
         .mem_rdata(mem_rdata),
@@ -109,6 +113,7 @@ module tb_lane_npsf;
 
     tb_lane_sram #(
         .LANE(lane),
+        .TWO_PORT(HB_MEM_PORTS[16*lane+:16] == 2),
         .ROWS(HB_MEM_ROWS[16*lane+:16]),
         .CMUX(HB_MEM_CMUX[16*lane+:16]),
         .AW(AW),
@@ -128,6 +133,7 @@ module tb_lane_npsf;
         .mem_ce(mem_ce),
         .mem_we(mem_we),
         .mem_addr(mem_addr),
+        .mem_waddr(mem_waddr),
         .mem_wdata(mem_wdata),
         .mem_bmask(mem_bmask),
         .mem_rdata(mem_rdata)

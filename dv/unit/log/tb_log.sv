@@ -50,9 +50,11 @@ package tb_log_pkg;
 endpackage
 
 // Word-level SRAM with read faults: a faulty address returns its word XOR a fixed mask, and
-// the monitor turns every read that then differs from the last good write into an entry
+// the monitor turns every read that then differs from the last good write into an entry. A
+// two-port register file reads at mem_addr with mem_ce and writes at mem_waddr with mem_we.
 module tb_log_sram #(
     parameter int LANE = 0,
+    parameter bit TWO_PORT = 0,
     parameter int DEPTH = 64,
     parameter int AW = 6,
     parameter int DW = 8,
@@ -64,6 +66,7 @@ module tb_log_sram #(
     input logic mem_ce,
     input logic mem_we,
     input logic [AW-1:0] mem_addr,
+    input logic [AW-1:0] mem_waddr,
     input logic [DW-1:0] mem_wdata,
     output logic [DW-1:0] mem_rdata
 );
@@ -107,10 +110,13 @@ module tb_log_sram #(
       lane_elements[LANE].delete();
       lane_flush[LANE] = 0;
     end
-    if (mem_ce == CE_POL[0]) begin
+    if (mem_ce == CE_POL[0] || (TWO_PORT && mem_we == WE_POL[0])) begin
       int a;
       int kind;
-      a = int'(mem_addr);
+      a = int'((TWO_PORT && mem_we == WE_POL[0]) ? mem_waddr : mem_addr);
+      if (TWO_PORT)
+        check(mem_ce != CE_POL[0] || mem_we != WE_POL[0], $sformatf(
+              "lane %0d read and write in one cycle", LANE));
       check(a < DEPTH, $sformatf("lane %0d pin address %0h out of range", LANE, mem_addr));
       if (!in_element) begin
         if (lane_elements[LANE].size() == 0) begin
@@ -230,6 +236,7 @@ module tb_log;
     logic mem_ce;
     logic mem_we;
     logic [AW-1:0] mem_addr;
+    logic [AW-1:0] mem_waddr;
     logic [DW-1:0] mem_wdata;
     logic [DW-1:0] mem_bmask;
     logic [DW-1:0] mem_rdata;
@@ -249,6 +256,7 @@ module tb_log;
         .seq_bc_run(seq_bc_run),
         .seq_bc_abort(seq_bc_abort),
         .seq_bc_ops(seq_bc_ops),
+        .seq_bc_pair({HB_PAIR_W{1'b0}}),
         .seq_bc_nops(seq_bc_nops),
         .seq_bc_dir(seq_bc_dir),
         .seq_bc_order(1'b0),
@@ -271,12 +279,14 @@ module tb_log;
         .fn_ce(!HB_MEM_CE_POL[16*lane]),
         .fn_we(!HB_MEM_WE_POL[16*lane]),
         .fn_addr({AW{1'b0}}),
+        .fn_waddr({AW{1'b0}}),
         .fn_wdata({DW{1'b0}}),
         .fn_bmask({DW{1'b0}}),
         .fn_rdata(fn_rdata),
         .mem_ce(mem_ce),
         .mem_we(mem_we),
         .mem_addr(mem_addr),
+        .mem_waddr(mem_waddr),
         .mem_wdata(mem_wdata),
         .mem_bmask(mem_bmask),
         .mem_rdata(mem_rdata),
@@ -306,6 +316,7 @@ module tb_log;
 
     tb_log_sram #(
         .LANE(lane),
+        .TWO_PORT(HB_MEM_PORTS[16*lane+:16] == 2),
         .DEPTH(HB_MEM_DEPTH[16*lane+:16]),
         .AW(AW),
         .DW(DW),
@@ -317,6 +328,7 @@ module tb_log;
         .mem_ce(mem_ce),
         .mem_we(mem_we),
         .mem_addr(mem_addr),
+        .mem_waddr(mem_waddr),
         .mem_wdata(mem_wdata),
         .mem_rdata(mem_rdata)
     );

@@ -73,6 +73,7 @@ module tb_safe_lane;
     logic mem_ce;
     logic mem_we;
     logic [AW-1:0] mem_addr;
+    logic [AW-1:0] mem_waddr;
     logic [DW-1:0] mem_wdata;
     logic [DW-1:0] mem_bmask;
     logic [DW-1:0] mem_rdata;
@@ -88,6 +89,7 @@ module tb_safe_lane;
         .seq_bc_run(sequencer.seq_bc_run),
         .seq_bc_abort(sequencer.seq_bc_abort),
         .seq_bc_ops(sequencer.seq_bc_ops),
+        .seq_bc_pair(sequencer.seq_bc_pair),
         .seq_bc_nops(sequencer.seq_bc_nops),
         .seq_bc_dir(sequencer.seq_bc_dir),
         .seq_bc_order(1'b0),
@@ -113,12 +115,14 @@ module tb_safe_lane;
         .fn_ce(!HB_MEM_CE_POL[16*lane]),
         .fn_we(!HB_MEM_WE_POL[16*lane]),
         .fn_addr({AW{1'b0}}),
+        .fn_waddr({AW{1'b0}}),
         .fn_wdata({DW{1'b0}}),
         .fn_bmask({DW{1'b0}}),
         .fn_rdata(fn_rdata),
         .mem_ce(mem_ce),
         .mem_we(mem_we),
         .mem_addr(mem_addr),
+        .mem_waddr(mem_waddr),
         .mem_wdata(mem_wdata),
         .mem_bmask(mem_bmask),
         .mem_rdata(mem_rdata),
@@ -157,6 +161,7 @@ module tb_safe_lane;
     // Words at the pin address: one row per word and no scramble
     tb_lane_sram #(
         .LANE(lane),
+        .TWO_PORT(HB_MEM_PORTS[16*lane+:16] == 2),
         .ROWS(HB_MEM_DEPTH[16*lane+:16]),
         .CMUX(1),
         .AW(AW),
@@ -170,6 +175,7 @@ module tb_safe_lane;
         .mem_ce(mem_ce),
         .mem_we(mem_we),
         .mem_addr(mem_addr),
+        .mem_waddr(mem_waddr),
         .mem_wdata(mem_wdata),
         .mem_bmask(mem_bmask),
         .mem_rdata(mem_rdata)
