@@ -87,6 +87,22 @@ module tb_lane;
       if (u_lane.agen_hold) log_hold_cycles++;
     end
 
+    // Last failing compare: the address read for the log, its operation, and the address
+    // and pair flag that the analysis and the spare test take
+    int fail_addr = -1;
+    int fail_op = -1;
+    int fail_bira_addr = -1;
+    bit fail_pair_read = 0;
+
+    always @(posedge clk) begin
+      if (u_lane.lane_cmp_fail_s1) begin
+        fail_addr <= int'(u_lane.lane_cmp_addr_s1);
+        fail_op <= int'(u_lane.lane_cmp_op_s1);
+        fail_bira_addr <= int'(u_lane.cmp_bira_addr_s1);
+        fail_pair_read <= u_lane.cmp_pair_read_s1;
+      end
+    end
+
     hb_lane #(
         .LANE(lane)
     ) u_lane (
@@ -186,9 +202,10 @@ module tb_lane;
 
   // One element with every field scrambled after the start
   task automatic element(logic [23:0] ops, int nops, bit dir, bit order, int amode, int bg,
-                         int hammer, int iter, logic [NM-1:0] skip, int abort_after = -1);
+                         int hammer, int iter, logic [NM-1:0] skip, int abort_after = -1,
+                         logic [HB_PAIR_W-1:0] pair = 0);
     sequencer.start(ops, nops, dir, order, amode, bg, hammer, iter, skip, 0,
-                    sequencer.SCRAMBLE_ALL);
+                    sequencer.SCRAMBLE_ALL, pair);
     sequencer.barrier(abort_after);
     sequencer.seq_bc_abort = 0;
   endtask
@@ -331,6 +348,125 @@ module tb_lane;
       return g_lane[7].bira_new_valid[0] ? int'(g_lane[7].bira_new_target[HB_TARGET_W-1:0]) : -1;
     endcase
   endfunction
+
+  // Per-lane values of the generate block, which a function can reach only by a constant index
+`define TB_LANE_GET(expr) \
+    case (lane) \
+      0: return g_lane[0].expr; \
+      1: return g_lane[1].expr; \
+      2: return g_lane[2].expr; \
+      3: return g_lane[3].expr; \
+      4: return g_lane[4].expr; \
+      5: return g_lane[5].expr; \
+      6: return g_lane[6].expr; \
+      default: return g_lane[7].expr; \
+    endcase
+
+  function automatic int lane_both_ports(int lane);
+    `TB_LANE_GET(u_sram.both_ports)
+  endfunction
+
+  function automatic int lane_pin_at(int lane, int r, int c);
+    `TB_LANE_GET(u_sram.pin_at(r, c))
+  endfunction
+
+  function automatic int lane_stuck_pin(int lane);
+    `TB_LANE_GET(u_sram.stuck_pin())
+  endfunction
+
+  function automatic int lane_stuck_position(int lane);
+    `TB_LANE_GET(u_sram.stuck_position())
+  endfunction
+
+  function automatic int lane_fail_addr(int lane);
+    `TB_LANE_GET(fail_addr)
+  endfunction
+
+  function automatic int lane_fail_op(int lane);
+    `TB_LANE_GET(fail_op)
+  endfunction
+
+  function automatic int lane_fail_bira_addr(int lane);
+    `TB_LANE_GET(fail_bira_addr)
+  endfunction
+
+  function automatic bit lane_fail_pair_read(int lane);
+    `TB_LANE_GET(fail_pair_read)
+  endfunction
+
+  function automatic bit two_port(int lane);
+    return HB_MEM_PORTS[16*lane+:16] == 16'd2;
+  endfunction
+
+  // Secondary accesses of the two-port March: both pairs of every word in element 0 when the
+  // row has a second position, and both pairs of every word with a partner row in elements 1
+  // and 2
+  function automatic int march_secondaries(int lane);
+    int rows;
+    int cmux;
+    rows = int'(HB_MEM_ROWS[16*lane+:16]);
+    cmux = int'(HB_MEM_CMUX[16*lane+:16]);
+    if (!two_port(lane)) return 0;
+    return 2 * ((cmux > 1) ? rows * cmux : 0) + 2 * (rows - 1) * cmux + 2 * (rows - 2) * cmux;
+  endfunction
+
+  // One stuck-cell fail per lane as a pair read sees it: the address read for the log, the
+  // operation, the pair flag, and the analysis row with the spare row that it takes
+  task automatic expect_pair_fail(logic [NM-1:0] lanes, int op_index, int row_offset,
+                                  string what);
+    for (int lane = 0; lane < NM; lane++) begin
+      int want_count;
+      int want_bira;
+      bit want_pair;
+      want_count = lanes[lane] ? 1 : 0;
+      want_pair = two_port(lane);
+      want_bira = two_port(lane) ? lane_pin_at(
+          lane, 37 + row_offset, lane_stuck_position(lane)
+      ) : lane_stuck_pin(lane);
+      check(int'(lane_fail_count[HB_MS_COUNT_W*lane+:HB_MS_COUNT_W]) == want_count, $sformatf(
+            "%s: lane %0d count %0d, expected %0d",
+            what,
+            lane,
+            lane_fail_count[HB_MS_COUNT_W*lane+:HB_MS_COUNT_W],
+            want_count
+            ));
+      if (!lanes[lane]) begin
+        check(!lane_bira_fail[lane] && lane_new_row(lane) == -1, $sformatf(
+              "%s: lane %0d analysis fail %0d spare row %0d, expected none",
+              what,
+              lane,
+              lane_bira_fail[lane],
+              lane_new_row(lane)
+              ));
+        continue;
+      end
+      check(lane_fail_addr(lane) == lane_stuck_pin(lane) && lane_fail_op(lane) == op_index &&
+                lane_fail_pair_read(lane) == want_pair && lane_fail_bira_addr(lane) == want_bira,
+            $sformatf(
+            "%s: lane %0d record address %0h operation %0d pair read %0d analysis address %0h, expected %0h %0d %0d %0h",
+            what,
+            lane,
+            lane_fail_addr(lane),
+            lane_fail_op(lane),
+            lane_fail_pair_read(lane),
+            lane_fail_bira_addr(lane),
+            lane_stuck_pin(lane),
+            op_index,
+            want_pair,
+            want_bira
+            ));
+      check(lane_bira_fail[lane] && !lane_bira_unrep[lane] &&
+                lane_new_row(lane) == (want_bira >> HB_MEM_CAW[16*lane+:16]), $sformatf(
+            "%s: lane %0d analysis fail %0d unrepairable %0d spare row %0d, expected %0d",
+            what,
+            lane,
+            lane_bira_fail[lane],
+            lane_bira_unrep[lane],
+            lane_new_row(lane),
+            want_bira >> HB_MEM_CAW[16*lane+:16]
+            ));
+    end
+  endtask
 
   task automatic start_analysis();
     @(negedge clk);
@@ -599,6 +735,62 @@ module tb_lane;
     expect_counts(3, 32, "logged hammer");
     expect_spare_rows(NM'(8), "logged hammer");
     sched_lane_act = {NM{1'b1}};
+    seq_bc_bira_en = 0;
+    stuck_all(0, 0, 0);
+
+    // Two-port March on the checkerboard. The pairs change no cell and every read is clean,
+    // and exactly the expected secondary accesses put both ports to work, on the two-port
+    // lanes only.
+    begin
+      int both_before[NM];
+      for (int lane = 0; lane < NM; lane++) both_before[lane] = lane_both_ports(lane);
+      sequencer.clear_results();
+      element({15'd0, op(HB_OPK_PAIR, 1), op(HB_OPK_PAIR, 0), op(HB_OPK_W, 0)}, 2, 0, 0, 0,
+              HB_BG_CHECKER, 1, 0, 0, -1, 5'b00100);
+      check_arrays(1, 0, 0);
+      element({12'd0, op(HB_OPK_W, 1), op(HB_OPK_PAIR, 0), op(HB_OPK_PAIR, 1), op(HB_OPK_R, 0)},
+              3, 0, 0, 0, HB_BG_CHECKER, 1, 0, 0, -1, 5'b00001);
+      check_arrays(1, 0, 1);
+      element({12'd0, op(HB_OPK_W, 0), op(HB_OPK_PAIR, 0), op(HB_OPK_PAIR, 1), op(HB_OPK_R, 1)},
+              3, 0, 0, 0, HB_BG_CHECKER, 1, 0, 0, -1, 5'b11010);
+      check_arrays(1, 0, 0);
+      element({18'd0, op(HB_OPK_W, 1), op(HB_OPK_R, 0)}, 1, 1, 0, 0, HB_BG_CHECKER, 1, 0, 0);
+      element({18'd0, op(HB_OPK_W, 0), op(HB_OPK_R, 1)}, 1, 1, 0, 0, HB_BG_CHECKER, 1, 0, 0);
+      element(r0, 0, 0, 0, 0, HB_BG_CHECKER, 1, 0, 0);
+      check_arrays(1, 0, 0);
+      repeat (12) @(negedge clk);
+      expect_counts(-1, 0, "two-port March on clean memories");
+      for (int lane = 0; lane < NM; lane++) begin
+        check(lane_both_ports(lane) - both_before[lane] == march_secondaries(lane), $sformatf(
+              "two-port March: lane %0d used both ports in %0d cycles, expected %0d",
+              lane,
+              lane_both_ports(lane) - both_before[lane],
+              march_secondaries(lane)
+              ));
+      end
+    end
+
+    // A stuck-at-1 cell read by form-1 pairs one row below it, which read the partner: a
+    // two-port memory logs the partner's address with the pair's operation index and
+    // analyzes the fail at the row that the write port wrote, while on a single-port memory
+    // the pair is a plain write
+    element(w0, 0, 0, 0, 0, 0, 1, 0, 0);
+    sequencer.clear_results();
+    stuck_all(1, 37, 5);
+    seq_bc_bira_en = 1;
+    start_analysis();
+    element({18'd0, op(HB_OPK_PAIR, 1), op(HB_OPK_W, 0)}, 1, 0, 0, 0, 0, 1, 0, 0, -1, 5'b00001);
+    wait_analysis();
+    for (int lane = 0; lane < NM; lane++) skip_some[lane] = two_port(lane);
+    expect_pair_fail(skip_some, 1, -1, "form-1 pair reading a stuck cell");
+
+    // The same cell read by form-0 pairs, which write the partner one row up, where the
+    // analysis of a two-port memory places the fail
+    sequencer.clear_results();
+    start_analysis();
+    element({21'd0, op(HB_OPK_PAIR, 0)}, 0, 0, 0, 0, 0, 1, 0, 0, -1, 5'b00001);
+    wait_analysis();
+    expect_pair_fail({NM{1'b1}}, 0, 1, "form-0 pair reading a stuck cell");
     seq_bc_bira_en = 0;
     stuck_all(0, 0, 0);
 

@@ -130,6 +130,17 @@ module tb_lane_sram #(
     return -1;
   endfunction
 
+  // Column position of the word that holds the stuck cell
+  function automatic int stuck_position();
+    return phys_address(stuck_pin()) % CMUX;
+  endfunction
+
+  // Pin address of physical row r at column position c
+  function automatic int pin_at(int r, int c);
+    for (int pin = 0; pin < (1 << AW); pin++) if (phys_address(pin) == r * CMUX + c) return pin;
+    return -1;
+  endfunction
+
   function automatic bit read_cell(int r, int pc);
     if (stuck_on && r == stuck_row && pc == stuck_col) return stuck_value;
     return cells[r][pc];
