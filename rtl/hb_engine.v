@@ -205,6 +205,7 @@ module hb_engine (
   wire seq_bc_transparent;
   wire seq_bc_log_en;
   wire seq_bc_bira_en;
+  wire [HB_PAIR_W-1:0] seq_bc_pair;
 
   // Barrier and port errors
   wire [HB_NMEM-1:0] lane_tag;
@@ -267,7 +268,8 @@ module hb_engine (
       .seq_bc_elem(seq_bc_elem),
       .seq_bc_transparent(seq_bc_transparent),
       .seq_bc_log_en(seq_bc_log_en),
-      .seq_bc_bira_en(seq_bc_bira_en)
+      .seq_bc_bira_en(seq_bc_bira_en),
+      .seq_bc_pair(seq_bc_pair)
   );
 
   // One lane per memory
@@ -278,6 +280,20 @@ module hb_engine (
       localparam integer DOFF = HB_MEM_DOFF[16*lane_index+:16];
       localparam integer AW = HB_MEM_AW[16*lane_index+:16];
       localparam integer DW = HB_MEM_WIDTH[16*lane_index+:16];
+      localparam integer PORTS = HB_MEM_PORTS[16*lane_index+:16];
+      localparam integer WAOFF = HB_MEM_WAOFF[16*lane_index+:16];
+
+      // Write port. Only two-port memories have a slice of the write-address buses.
+      wire [AW-1:0] lane_fn_waddr;
+      wire [AW-1:0] lane_mem_waddr;
+
+      if (PORTS == 2) begin : g_two_port
+        assign lane_fn_waddr = fn_waddr[WAOFF+:AW];
+        assign mem_waddr[WAOFF+:AW] = lane_mem_waddr;
+      end else begin : g_one_port
+        assign lane_fn_waddr = {AW{1'b0}};
+        wire lane_waddr_unused = ^lane_mem_waddr;
+      end
 
       hb_lane #(
           .LANE(lane_index)
@@ -301,6 +317,7 @@ module hb_engine (
           .seq_bc_transparent(seq_bc_transparent),
           .seq_bc_log_en(seq_bc_log_en),
           .seq_bc_bira_en(seq_bc_bira_en),
+          .seq_bc_pair(seq_bc_pair),
           .sched_lane_act(sched_lane_act[lane_index]),
           .sched_por_tm(sched_por_tm),
           .own_req(own_req[lane_index]),
@@ -314,12 +331,14 @@ module hb_engine (
           .fn_ce(fn_ce[lane_index]),
           .fn_we(fn_we[lane_index]),
           .fn_addr(fn_addr[AOFF+:AW]),
+          .fn_waddr(lane_fn_waddr),
           .fn_wdata(fn_wdata[DOFF+:DW]),
           .fn_bmask(fn_bmask[DOFF+:DW]),
           .fn_rdata(fn_rdata[DOFF+:DW]),
           .mem_ce(mem_ce[lane_index]),
           .mem_we(mem_we[lane_index]),
           .mem_addr(mem_addr[AOFF+:AW]),
+          .mem_waddr(lane_mem_waddr),
           .mem_wdata(mem_wdata[DOFF+:DW]),
           .mem_bmask(mem_bmask[DOFF+:DW]),
           .mem_rdata(mem_rdata[DOFF+:DW]),
@@ -409,8 +428,5 @@ module hb_engine (
       .log_credit_free(log_credit_free),
       .log_credit_ret_p(log_credit_ret_p)
   );
-
-  // Placeholder until the two-port lanes drive the write port
-  assign mem_waddr = fn_waddr;
 
 endmodule
