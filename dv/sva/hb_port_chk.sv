@@ -1,4 +1,5 @@
-// Memory port invariants: functional pins untouched outside test mode, window protocol
+// Memory port invariants: functional pins untouched outside test mode on every port, window
+// protocol
 module hb_port_chk (
     clk,
     rst_n,
@@ -10,15 +11,18 @@ module hb_port_chk (
     lane_port_err_p,
     pin_valid,
     pin_cw,
+    pin_wr,
     fn_ce,
     fn_we,
     fn_addr,
+    fn_waddr,
     fn_wdata,
     fn_bmask,
     fn_rdata,
     mem_ce,
     mem_we,
     mem_addr,
+    mem_waddr,
     mem_wdata,
     mem_bmask,
     mem_rdata,
@@ -28,11 +32,14 @@ module hb_port_chk (
   parameter integer AW = 6;
   parameter integer DW = 8;
   parameter integer CE_POL = 1;
+  parameter integer WE_POL = 1;
   parameter integer MASK_POL = 1;
   parameter integer STAGES = 0;
   parameter integer RLAT = 1;
+  parameter integer TWO_PORT = 0;
 
   localparam CE_ACTIVE = (CE_POL != 0);
+  localparam WE_ACTIVE = (WE_POL != 0);
   localparam MASK_ACTIVE = (MASK_POL != 0);
 
   input wire clk;
@@ -45,15 +52,18 @@ module hb_port_chk (
   input wire lane_port_err_p;
   input wire pin_valid;
   input wire pin_cw;
+  input wire pin_wr;
   input wire fn_ce;
   input wire fn_we;
   input wire [AW-1:0] fn_addr;
+  input wire [AW-1:0] fn_waddr;
   input wire [DW-1:0] fn_wdata;
   input wire [DW-1:0] fn_bmask;
   input wire [DW-1:0] fn_rdata;
   input wire mem_ce;
   input wire mem_we;
   input wire [AW-1:0] mem_addr;
+  input wire [AW-1:0] mem_waddr;
   input wire [DW-1:0] mem_wdata;
   input wire [DW-1:0] mem_bmask;
   input wire [DW-1:0] mem_rdata;
@@ -61,6 +71,12 @@ module hb_port_chk (
   input wire port_ret_valid;
 
   wire  test_mode = sched_por_tm || lane_window;
+
+  // Enables of a BIST operation at the pins. On a two-port memory the chip enable is the
+  // read port's and the write enable the write port's.
+  wire  bist_read = pin_valid && (TWO_PORT == 0 || pin_rd);
+  wire  bist_write = pin_valid && (pin_wr || pin_cw);
+  wire  write_port_copy = TWO_PORT == 0 || mem_waddr === fn_waddr;
 
   // Previous cycle
   logic window_past;
@@ -98,8 +114,8 @@ module hb_port_chk (
     else back_q <= BACK'({back_q, taken});
   end
 
-  // Rules, the first three checked in reset too
-  localparam int RULES = 11;
+  // Rules, the first four checked in reset too
+  localparam int RULES = 12;
   localparam int RULE_W = $clog2(RULES);
 
   typedef enum logic [RULE_W-1:0] {
@@ -113,7 +129,8 @@ module hb_port_chk (
     CHIP_ENABLE,
     FULL_MASK,
     COMPLEMENT_WRITE,
-    RETURN_FROM_TEST
+    RETURN_FROM_TEST,
+    WRITE_ENABLE
   } rule_e;
 
   localparam logic [RULES-1:0] IN_RESET = RULES'(4'b1111);
@@ -125,7 +142,8 @@ module hb_port_chk (
 
     // Functional mode
     broken[FUNCTIONAL_PINS] = !test_mode && !((mem_ce === fn_ce) && (mem_we === fn_we) &&
-        (mem_addr === fn_addr) && (mem_wdata === fn_wdata) && (mem_bmask === fn_bmask));
+        (mem_addr === fn_addr) && (mem_wdata === fn_wdata) && (mem_bmask === fn_bmask) &&
+        write_port_copy);
     broken[READ_COPY] = fn_rdata !== mem_rdata;
     broken[RESET_FUNCTIONAL] = !rst_n && lane_window;
 
@@ -139,7 +157,8 @@ module hb_port_chk (
     broken[RETURN_FROM_TEST] = port_ret_valid != back_q[BACK-1];
 
     // BIST drive in test mode
-    broken[CHIP_ENABLE] = test_mode && mem_ce != (pin_valid ? CE_ACTIVE : !CE_ACTIVE);
+    broken[CHIP_ENABLE] = test_mode && mem_ce != (bist_read ? CE_ACTIVE : !CE_ACTIVE);
+    broken[WRITE_ENABLE] = test_mode && mem_we != (bist_write ? WE_ACTIVE : !WE_ACTIVE);
     broken[FULL_MASK] = test_mode && mem_bmask != {DW{MASK_ACTIVE}};
     broken[COMPLEMENT_WRITE] = test_mode && pin_valid && pin_cw && mem_wdata != ~mem_rdata;
   end
