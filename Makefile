@@ -254,7 +254,7 @@ equiv:
 FORMAL_TASKS := fv_fuse.small fv_fuse.large fv_fuse.large_counts fv_fuse.small_due fv_fuse.large_due \
   fv_rchain.small fv_rchain.large \
   fv_log.tiny fv_xing.steady fv_xing.resets fv_xing.hold fv_sched.small fv_safe.tiny \
-  fv_port.direct fv_port.staged fv_bira_lane.tiny fv_release.rlat2
+  fv_port.direct fv_port.staged fv_port.twoport fv_bira_lane.tiny fv_release.rlat2
 # Tasks whose proof does not close yet. make formal leaves them out, and each one runs
 # alone by name (make formal-fv_log.tiny runs one task), where it fails while it stays undecided.
 FORMAL_OPEN_TASKS :=
