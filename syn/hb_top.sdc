@@ -32,14 +32,14 @@ set_load 0.01 [all_outputs]
 
 # BIST domain inputs
 set_input_delay $clk_io -clock clk [get_ports {rst_n por_en por_repair_en}]
-set_input_delay $clk_io -clock clk [get_ports {fn_ce* fn_we* fn_addr* fn_wdata* fn_bmask*}]
+set_input_delay $clk_io -clock clk [get_ports {fn_ce* fn_we* fn_addr* fn_waddr* fn_wdata* fn_bmask*}]
 set_input_delay $mem_rdata_delay -clock clk [get_ports mem_rdata*]
 set_input_delay $clk_io -clock clk [get_ports {own_gnt* rep_sdo* fuse_rdata* fuse_busy}]
 
 # BIST domain outputs
 set_output_delay $clk_io -clock clk [get_ports {ready ready_pass irq alarm}]
 set_output_delay $clk_io -clock clk [get_ports fn_rdata*]
-set_output_delay $clk_io -clock clk [get_ports {mem_ce* mem_we* mem_addr* mem_wdata* mem_bmask*}]
+set_output_delay $clk_io -clock clk [get_ports {mem_ce* mem_we* mem_addr* mem_waddr* mem_wdata* mem_bmask*}]
 set_output_delay $clk_io -clock clk [get_ports {own_req* own_intact*}]
 set_output_delay $clk_io -clock clk [get_ports {rep_shift rep_update rep_capture rep_sdi*}]
 set_output_delay $clk_io -clock clk [get_ports {fuse_addr* fuse_rd fuse_pgm fuse_pgm_bit*}]

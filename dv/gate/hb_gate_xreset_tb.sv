@@ -65,6 +65,7 @@ module hb_gate_xreset_tb;
   wire [HB_NMEM-1:0] mem_ce;
   wire [HB_NMEM-1:0] mem_we;
   wire [HB_AW_SUM-1:0] mem_addr;
+  wire [HB_WAW_SUM-1:0] mem_waddr;
   wire [HB_DW_SUM-1:0] mem_wdata;
   wire [HB_DW_SUM-1:0] mem_bmask;
   wire [HB_NMEM-1:0] own_req;
@@ -113,12 +114,14 @@ module hb_gate_xreset_tb;
       .fn_ce({HB_NMEM{1'b0}}),
       .fn_we({HB_NMEM{1'b0}}),
       .fn_addr({HB_AW_SUM{1'b0}}),
+      .fn_waddr({HB_WAW_SUM{1'b0}}),
       .fn_wdata({HB_DW_SUM{1'b0}}),
       .fn_bmask({HB_DW_SUM{1'b0}}),
       .fn_rdata(fn_rdata),
       .mem_ce(mem_ce),
       .mem_we(mem_we),
       .mem_addr(mem_addr),
+      .mem_waddr(mem_waddr),
       .mem_wdata(mem_wdata),
       .mem_bmask(mem_bmask),
       .mem_rdata({HB_DW_SUM{1'b0}}),
