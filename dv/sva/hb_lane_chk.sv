@@ -254,24 +254,18 @@ module hb_lane_chk (
   endfunction
 
   // A pair's secondary access happens on a two-port memory when its partner lies in the
-  // array and is another word
-  function automatic bit partner_access(int n);
+  // array and is another word. The partner's pin address comes back in pin.
+  function automatic bit partner_access(int n, output int pin);
     int row;
     int col;
     int prow;
+    int pcol;
     expected_place(n, row, col);
     prow = int'(el_pair[HB_PAIR_PROW_LSB+:2]);
+    pcol = int'(el_pair[HB_PAIR_PCOL_BIT]);
+    pin  = scramble(row + prow, (col + pcol) % CMUX);
     if (!TWO_PORT || row + prow >= ROWS) return 0;
-    return prow != 0 || (el_pair[HB_PAIR_PCOL_BIT] && CMUX > 1);
-  endfunction
-
-  function automatic int partner_pin(int n);
-    int row;
-    int col;
-    expected_place(n, row, col);
-    return scramble(
-        row + int'(el_pair[HB_PAIR_PROW_LSB+:2]), (col + int'(el_pair[HB_PAIR_PCOL_BIT])) % CMUX
-    );
+    return prow != 0 || (pcol != 0 && CMUX > 1);
   endfunction
 
   function automatic int element_count(logic [HB_EL_AMODE_W-1:0] amode, int t);
@@ -296,6 +290,7 @@ module hb_lane_chk (
       bit reads;
       bit writes;
       bit pair_ok;
+      int partner;
       bit want_valid;
       bit want_rd;
       bit want_wr;
@@ -346,7 +341,7 @@ module hb_lane_chk (
 
         // A pair reads in form 0 and writes in form 1, and does both with its secondary access
         pair = kind == int'(HB_OPK_PAIR);
-        secondary = pair && partner_access(next_position);
+        secondary = pair && partner_access(next_position, partner);
         reads = pair ? (!form || secondary) : kind != int'(HB_OPK_W);
         writes = pair ? (form || secondary) : kind == int'(HB_OPK_W);
         if (next_slot == 0 && abort_delay[1]) begin
@@ -387,7 +382,7 @@ module hb_lane_chk (
           pair_ok = agen_pair_s1 == (next_slot == 0 && secondary);
           if (agen_pair_s1 && secondary) begin
             pair_ok = pair_ok && agen_pform_s1 == form;
-            pair_ok = pair_ok && int'(agen_paddr_s1) == partner_pin(next_position);
+            pair_ok = pair_ok && int'(agen_paddr_s1) == partner;
           end
           a_issue_pair :
           assert (pair_ok)
