@@ -400,6 +400,8 @@ module hb_agen (
       reg [COL_W-1:0] agen_pcol_s1;
 
       // Partner row range
+      // A down sweep's row is ROWS - 1 minus the count, so its partner exists once the count
+      // reaches PROW.
       wire fits_up = partner_fits(agen_row_count, pair_prow, 0);
       wire fits_down = ({{(32 - RAW) {1'b0}}, agen_row_count} >=
                         {{(32 - HB_EL_PROW_W) {1'b0}}, pair_prow});
