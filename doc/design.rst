@@ -410,6 +410,22 @@ that the march used, and a change to the mapping reaches both. ``hb_agen`` passe
 row count of the sweep to the map (one or two rows in the wordline modes), and the wordline
 choice itself stays in ``hb_agen``.
 
+On a two-port memory (``TWO_PORT`` 1) ``hb_agen`` also works out the partner of every
+operation. Whether a pair's secondary access happens is decided in the issue cycle, but not
+from the physical row, because an adder behind the map mux would sit in front of the issue
+decision. We compare the count with a constant per ``PROW`` value instead. An up sweep's
+partner exists while the count is below ``rows - PROW``, a down sweep's once the count reaches
+``PROW``, and the wordline modes compare the target wordline, which is fixed for the element.
+On the 100-row memories with ``PROW`` 2, for example, rows 98 and 99 get no secondary access
+in either direction, which a down sweep meets at counts 0 and 1. The partner's row, position
+and ``SPOL`` go to the lane's second data generator in the issue cycle (``agen_prow_s0``,
+``agen_pcol_s0``, ``agen_pinv_s0``), the row and position are registered beside
+``agen_row_s1`` and ``agen_col_s1``, and a second scramble gives the partner's pin address
+``agen_paddr_s1``, valid with ``agen_pair_s1``. A pair without its secondary access is a
+plain read or write of the current word, so a read that it loses neither spends a log credit
+nor waits for one. On a single-port memory none of this is built and the partner outputs are
+zero.
+
 Data generation
 ---------------
 

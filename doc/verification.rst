@@ -199,8 +199,25 @@ middle of the element, at its last read, on consecutive reads, at hammer turns, 
 read, and on random slots that include writes and the write half of an RWC. A hold that is up
 in one cycle must keep the next read out of the issue register in the following cycle and
 keep the tag from coming back. A hold anywhere else changes nothing, and every slot of the
-unheld stream must still issue once and in order. ``agen_hold`` must stay low throughout,
-because no session is logged.
+unheld stream must still issue once and in order.
+
+Pairs run on every memory of both tables. The checker applies the partner rule itself (row
+r + ``PROW``, position (c + ``PCOL``) mod cmux, secondary access only inside the array and off
+the current word). On a two-port memory it expects ``agen_pair_s1``, the read and write flags
+of each form and the partner's pin address, and it compares the issue-stage copy of the
+partner's row, position and ``SPOL`` for every operation whose partner row exists. On a
+single-port memory a pair must issue as a plain read (form 0) or write (form 1) of the current
+word with ``PPOL``, and every partner output must stay zero. The pair elements cover every
+partner offset in both directions and orders, the two lists of the two-port March, targets of
+``AMODE`` 1 and 2 on the first and last three rows of each two-port memory (64, 75, 100 and 128
+rows), hammer counts up to 3, holds and aborts.
+
+Some elements run in a logged session with 0 to 3 credits. Each checker then returns credits
+at random on all three return inputs, never more than three in hand or on the way, and keeps
+its own count from the reads of its expected stream. ``agen_read_p`` must fire for exactly the
+reads that happen, so a pair whose read is lost spends nothing. A read that finds the count
+empty must be held, with ``agen_hold`` in the next cycle, and ``agen_hold`` must stay low
+everywhere else.
 
 ``tb_sched`` drives the scheduler with behavioral models of the sequencer, the lanes, the
 memory owners, the fuse controller, the repair chain and the spare allocator. In a run with
