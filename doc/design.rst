@@ -411,15 +411,21 @@ row count of the sweep to the map (one or two rows in the wordline modes), and t
 choice itself stays in ``hb_agen``.
 
 On a two-port memory (``TWO_PORT`` 1) ``hb_agen`` also works out the partner of every
-operation. Whether a pair's secondary access happens is decided in the issue cycle, but not
-from the physical row, because an adder behind the map mux would sit in front of the issue
-decision. We compare the count with a constant per ``PROW`` value instead. An up sweep's
-partner exists while the count is below ``rows - PROW``, a down sweep's once the count reaches
-``PROW``, and the wordline modes compare the target wordline, which is fixed for the element.
-On the 100-row memories with ``PROW`` 2, for example, rows 98 and 99 get no secondary access
-in either direction, which a down sweep meets at counts 0 and 1. The partner's row, position
-and ``SPOL`` go to the lane's second data generator in the issue cycle (``agen_prow_s0``,
-``agen_pcol_s0``, ``agen_pinv_s0``), the row and position are registered beside
+operation. Whether a pair's secondary access happens decides whether a pair of form 1 reads,
+and so whether it waits for a credit, which puts the range check in front of the issue
+decision. We therefore never derive it from the physical row. We compare the count with a
+constant per ``PROW`` value instead. An up sweep's partner exists while the count is below
+``rows - PROW``, a down sweep's once the count reaches ``PROW``, and the wordline modes
+compare the target wordline, which is fixed for the element. On the 100-row memories with
+``PROW`` 2, for example, rows 98 and 99 get no secondary access in either direction, which a
+down sweep meets at counts 0 and 1. The result is registered for the count in use and for the
+count after the next step, and a flag of the last step picks one, so the issue decision takes
+the range from a flop. Only the first address of an element is checked in the issue cycle,
+from the element's fields alone, because the counts are zero there.
+
+The partner's row, position and ``SPOL`` go to the lane's second data generator in the issue
+cycle (``agen_prow_s0``, ``agen_pcol_s0``, ``agen_pinv_s0``). The row adds ``PROW`` to each
+input of the mode mux rather than to its output. The row and position are registered beside
 ``agen_row_s1`` and ``agen_col_s1``, and a second scramble gives the partner's pin address
 ``agen_paddr_s1``, valid with ``agen_pair_s1``. A pair without its secondary access is a
 plain read or write of the current word, so a read that it loses neither spends a log credit

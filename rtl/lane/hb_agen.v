@@ -99,6 +99,32 @@ module hb_agen (
     end
   endfunction
 
+  // Partner row check at one row count of the element. A down sweep's row is ROWS - 1 minus
+  // the count, so its partner exists once the count reaches PROW.
+  function partner_in_rows;
+    input [RAW-1:0] count;
+    input [HB_EL_PROW_W-1:0] offset;
+    input dir;
+    input sweep;
+    input neighbors;
+    input both_sides;
+    input lower_exists;
+    input [RAW-1:0] target;
+    reg above;
+    begin
+      above = both_sides ? (count[0] ^ dir) : !lower_exists;
+      if (sweep && dir) begin
+        partner_in_rows = ({{(32 - RAW) {1'b0}}, count} >= {{(32 - HB_EL_PROW_W) {1'b0}}, offset});
+      end else if (sweep) begin
+        partner_in_rows = partner_fits(count, offset, 0);
+      end else if (neighbors) begin
+        partner_in_rows = above ? partner_fits(target, offset, 1) : partner_fits(target, offset, -1);
+      end else begin
+        partner_in_rows = partner_fits(target, offset, 0);
+      end
+    end
+  endfunction
+
   // Slot phases of one operation
   localparam [1:0] PH_OP = 2'd0;
   localparam [1:0] PH_GAP = 2'd1;
@@ -389,34 +415,56 @@ module hb_agen (
   );
 
   // Pair partner of a two-port memory
-  // The partner is row r + PROW at position (c + PCOL) mod CMUX. We decide whether that row
-  // exists from the counts and the element's wordline against one constant per offset,
-  // because an adder behind the map mux would lengthen the issue decision.
+  // The partner is row r + PROW at position (c + PCOL) mod CMUX. The issue decision waits on
+  // whether the partner row exists, so we register that for the count in use and for the
+  // count after a step, and only an element's first address decides it in the issue cycle,
+  // where the counts are zero. The partner row adds PROW ahead of the mode mux, which keeps
+  // the adder out of the partner's data path.
   generate
     if (TWO_PORT != 0) begin : g_partner
       reg agen_pair_q;
       reg agen_pform_q;
       reg [RAW-1:0] agen_prow_s1;
       reg [COL_W-1:0] agen_pcol_s1;
+      reg fits_here_q;
+      reg fits_next_q;
+      reg stepped_q;
 
       // Partner row range
-      // A down sweep's row is ROWS - 1 minus the count, so its partner exists once the count
-      // reaches PROW.
-      wire fits_up = partner_fits(agen_row_count, pair_prow, 0);
-      wire fits_down = ({{(32 - RAW) {1'b0}}, agen_row_count} >=
-                        {{(32 - HB_EL_PROW_W) {1'b0}}, pair_prow});
-      wire fits_wordline = partner_fits(wordline, pair_prow, 0);
-      wire fits_below = partner_fits(wordline, pair_prow, -1);
-      wire fits_above = partner_fits(wordline, pair_prow, 1);
-      wire nbr_above = nbr_both ? (agen_row_count[0] ^ lane_bc_dir_s0) : !has_below;
-      wire fits_nbr = nbr_above ? fits_above : fits_below;
-      wire fits_sweep = lane_bc_dir_s0 ? fits_down : fits_up;
-      wire row_fits = amode_all ? fits_sweep : (amode_nbr ? fits_nbr : fits_wordline);
+      wire sweep_first = partner_in_rows({RAW{1'b0}}, pair_prow, lane_bc_dir_s0, 1'b1, 1'b0,
+                                         nbr_both, has_below, wordline);
+      wire line_first = partner_in_rows({RAW{1'b0}}, pair_prow, lane_bc_dir_s0, 1'b0, amode_nbr,
+                                        nbr_both, has_below, wordline);
+      wire fits_first = amode_all ? sweep_first : line_first;
+      wire fits_here = partner_in_rows(agen_row_count, pair_prow, lane_bc_dir_s0, amode_all,
+                                       amode_nbr, nbr_both, has_below, wordline);
+      wire fits_next = partner_in_rows(row_next, pair_prow, lane_bc_dir_s0, amode_all, amode_nbr,
+                                       nbr_both, has_below, wordline);
+      wire row_fits = lane_bc_start_s0 ? fits_first : (stepped_q ? fits_next_q : fits_here_q);
       wire same_word = (pair_prow == {HB_EL_PROW_W{1'b0}}) && (!pair_pcol || (CMUX == 1));
       assign pair_second = row_fits && !same_word;
 
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          fits_here_q <= 1'b0;
+          fits_next_q <= 1'b0;
+          stepped_q <= 1'b0;
+        end else begin
+          fits_here_q <= fits_here;
+          fits_next_q <= fits_next;
+          stepped_q <= addr_step;
+        end
+      end
+
       // Partner coordinates
-      assign agen_prow_s0 = row_phys + {{(RAW - HB_EL_PROW_W) {1'b0}}, pair_prow};
+      wire [RAW-1:0] prow_wide = {{(RAW - HB_EL_PROW_W) {1'b0}}, pair_prow};
+      wire [RAW-1:0] partner_up = agen_row_count + prow_wide;
+      wire [RAW-1:0] partner_down = ROW_LAST[RAW-1:0] + prow_wide - agen_row_count;
+      wire [RAW-1:0] partner_first = wordline_first + prow_wide;
+      wire [RAW-1:0] partner_second = wordline_second + prow_wide;
+      wire [RAW-1:0] partner_sweep = lane_bc_dir_s0 ? partner_down : partner_up;
+      wire [RAW-1:0] partner_line = agen_row_count[0] ? partner_second : partner_first;
+      assign agen_prow_s0 = amode_all ? partner_sweep : partner_line;
       if (CAW > 0) begin : g_pcol
         assign agen_pcol_s0 = col_phys + {{(COL_W - 1) {1'b0}}, pair_pcol};
       end else begin : g_no_pcol

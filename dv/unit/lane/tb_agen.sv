@@ -695,7 +695,7 @@ module tb_agen;
       for (int f = 0; f < 3; f++)
       for (int d = 0; d < 2; d++)
       run_element(f == 1 ? read_pairs : write_pairs, f == 1 ? 3 : 2, d[0], f[0], a, 1 + (i % 3),
-                  T_PAIR[i], 0, -1, HOLD_NONE, 0, pair_fields(f == 0 ? 0 : f, 1 - (f % 2), d, f),
+                  T_PAIR[i], 0, -1, HOLD_NONE, 0, pair_fields(f, 1 - (f % 2), d, f),
                   (i % 4 == 3) ? f : -1);
     end
 
