@@ -100,25 +100,26 @@ module hb_agen (
   endfunction
 
   // Partner row check at one row count of the element. A down sweep's row is ROWS - 1 minus
-  // the count, so its partner exists once the count reaches PROW.
+  // the count, so its partner exists once the count reaches PROW. The neighbor mode visits
+  // its first wordline at count 0 and the other one, if any, at count 1.
   function partner_in_rows;
     input [RAW-1:0] count;
     input [HB_EL_PROW_W-1:0] offset;
     input dir;
     input sweep;
     input neighbors;
-    input both_sides;
-    input lower_exists;
+    input above_first;
     input [RAW-1:0] target;
     reg above;
     begin
-      above = both_sides ? (count[0] ^ dir) : !lower_exists;
+      above = count[0] ^ above_first;
       if (sweep && dir) begin
         partner_in_rows = ({{(32 - RAW) {1'b0}}, count} >= {{(32 - HB_EL_PROW_W) {1'b0}}, offset});
       end else if (sweep) begin
         partner_in_rows = partner_fits(count, offset, 0);
       end else if (neighbors) begin
-        partner_in_rows = above ? partner_fits(target, offset, 1) : partner_fits(target, offset, -1);
+        partner_in_rows = above ? partner_fits(target, offset, 1) :
+            partner_fits(target, offset, -1);
       end else begin
         partner_in_rows = partner_fits(target, offset, 0);
       end
@@ -431,15 +432,20 @@ module hb_agen (
       reg stepped_q;
 
       // Partner row range
-      wire sweep_first = partner_in_rows({RAW{1'b0}}, pair_prow, lane_bc_dir_s0, 1'b1, 1'b0,
-                                         nbr_both, has_below, wordline);
-      wire line_first = partner_in_rows({RAW{1'b0}}, pair_prow, lane_bc_dir_s0, 1'b0, amode_nbr,
-                                        nbr_both, has_below, wordline);
+      wire above_first = nbr_both ? lane_bc_dir_s0 : !has_below;
+      wire sweep_first = partner_in_rows(
+          {RAW{1'b0}}, pair_prow, lane_bc_dir_s0, 1'b1, 1'b0, above_first, wordline
+      );
+      wire line_first = partner_in_rows(
+          {RAW{1'b0}}, pair_prow, lane_bc_dir_s0, 1'b0, amode_nbr, above_first, wordline
+      );
       wire fits_first = amode_all ? sweep_first : line_first;
-      wire fits_here = partner_in_rows(agen_row_count, pair_prow, lane_bc_dir_s0, amode_all,
-                                       amode_nbr, nbr_both, has_below, wordline);
-      wire fits_next = partner_in_rows(row_next, pair_prow, lane_bc_dir_s0, amode_all, amode_nbr,
-                                       nbr_both, has_below, wordline);
+      wire fits_here = partner_in_rows(
+          agen_row_count, pair_prow, lane_bc_dir_s0, amode_all, amode_nbr, above_first, wordline
+      );
+      wire fits_next = partner_in_rows(
+          row_next, pair_prow, lane_bc_dir_s0, amode_all, amode_nbr, above_first, wordline
+      );
       wire row_fits = lane_bc_start_s0 ? fits_first : (stepped_q ? fits_next_q : fits_here_q);
       wire same_word = (pair_prow == {HB_EL_PROW_W{1'b0}}) && (!pair_pcol || (CMUX == 1));
       assign pair_second = row_fits && !same_word;
@@ -448,11 +454,11 @@ module hb_agen (
         if (!rst_n) begin
           fits_here_q <= 1'b0;
           fits_next_q <= 1'b0;
-          stepped_q <= 1'b0;
+          stepped_q   <= 1'b0;
         end else begin
           fits_here_q <= fits_here;
           fits_next_q <= fits_next;
-          stepped_q <= addr_step;
+          stepped_q   <= addr_step;
         end
       end
 
@@ -474,7 +480,7 @@ module hb_agen (
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          agen_pair_q <= 1'b0;
+          agen_pair_q  <= 1'b0;
           agen_pform_q <= 1'b0;
           agen_prow_s1 <= {RAW{1'b0}};
           agen_pcol_s1 <= {COL_W{1'b0}};
@@ -504,13 +510,13 @@ module hb_agen (
       );
     end else begin : g_no_partner
       wire partner_unused = ^{pair_prow, pair_pcol, pair_spol};
-      assign pair_second = 1'b0;
-      assign agen_pair_s1 = 1'b0;
+      assign pair_second   = 1'b0;
+      assign agen_pair_s1  = 1'b0;
       assign agen_pform_s1 = 1'b0;
       assign agen_paddr_s1 = {AW{1'b0}};
-      assign agen_prow_s0 = {RAW{1'b0}};
-      assign agen_pcol_s0 = {COL_W{1'b0}};
-      assign agen_pinv_s0 = 1'b0;
+      assign agen_prow_s0  = {RAW{1'b0}};
+      assign agen_pcol_s0  = {COL_W{1'b0}};
+      assign agen_pinv_s0  = 1'b0;
     end
   endgenerate
 
