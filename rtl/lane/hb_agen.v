@@ -417,18 +417,20 @@ module hb_agen (
 
   // Pair partner of a two-port memory
   // The partner is row r + PROW at position (c + PCOL) mod CMUX. The issue decision waits on
-  // whether the partner row exists, so we register that for the count in use and for the
-  // count after a step, and only an element's first address decides it in the issue cycle,
-  // where the counts are zero. The partner row adds PROW ahead of the mode mux, which keeps
-  // the adder out of the partner's data path.
+  // whether the partner row exists. A sweep's check is registered for the count in use and
+  // for the count after a step, so only an element's first address decides it in the issue
+  // cycle, where the counts are zero. The wordline modes take their rows from the element.
+  // The mode picks between the two as late as it can, because the mode fields drive every
+  // lane and reach the lane through a deep buffer tree. The partner row adds PROW ahead of the
+  // mode mux, which keeps the adder out of the partner's data path.
   generate
     if (TWO_PORT != 0) begin : g_partner
       reg agen_pair_q;
       reg agen_pform_q;
       reg [RAW-1:0] agen_prow_s1;
       reg [COL_W-1:0] agen_pcol_s1;
-      reg fits_here_q;
-      reg fits_next_q;
+      reg sweep_here_q;
+      reg sweep_next_q;
       reg stepped_q;
 
       // Partner row range
@@ -436,29 +438,29 @@ module hb_agen (
       wire sweep_first = partner_in_rows(
           {RAW{1'b0}}, pair_prow, lane_bc_dir_s0, 1'b1, 1'b0, above_first, wordline
       );
-      wire line_first = partner_in_rows(
-          {RAW{1'b0}}, pair_prow, lane_bc_dir_s0, 1'b0, amode_nbr, above_first, wordline
+      wire sweep_here = partner_in_rows(
+          agen_row_count, pair_prow, lane_bc_dir_s0, 1'b1, 1'b0, above_first, wordline
       );
-      wire fits_first = amode_all ? sweep_first : line_first;
-      wire fits_here = partner_in_rows(
-          agen_row_count, pair_prow, lane_bc_dir_s0, amode_all, amode_nbr, above_first, wordline
+      wire sweep_next = partner_in_rows(
+          row_next, pair_prow, lane_bc_dir_s0, 1'b1, 1'b0, above_first, wordline
       );
-      wire fits_next = partner_in_rows(
-          row_next, pair_prow, lane_bc_dir_s0, amode_all, amode_nbr, above_first, wordline
+      wire sweep_fits = lane_bc_start_s0 ? sweep_first : (stepped_q ? sweep_next_q : sweep_here_q);
+      wire line_fits = partner_in_rows(
+          agen_row_count, pair_prow, lane_bc_dir_s0, 1'b0, amode_nbr, above_first, wordline
       );
-      wire row_fits = lane_bc_start_s0 ? fits_first : (stepped_q ? fits_next_q : fits_here_q);
+      wire row_fits = amode_all ? sweep_fits : line_fits;
       wire same_word = (pair_prow == {HB_EL_PROW_W{1'b0}}) && (!pair_pcol || (CMUX == 1));
       assign pair_second = row_fits && !same_word;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          fits_here_q <= 1'b0;
-          fits_next_q <= 1'b0;
-          stepped_q   <= 1'b0;
+          sweep_here_q <= 1'b0;
+          sweep_next_q <= 1'b0;
+          stepped_q <= 1'b0;
         end else begin
-          fits_here_q <= fits_here;
-          fits_next_q <= fits_next;
-          stepped_q   <= addr_step;
+          sweep_here_q <= sweep_here;
+          sweep_next_q <= sweep_next;
+          stepped_q <= addr_step;
         end
       end
 
