@@ -418,10 +418,14 @@ constant per ``PROW`` value instead. An up sweep's partner exists while the coun
 ``rows - PROW``, a down sweep's once the count reaches ``PROW``, and the wordline modes
 compare the target wordline, which is fixed for the element. On the 100-row memories with
 ``PROW`` 2, for example, rows 98 and 99 get no secondary access in either direction, which a
-down sweep meets at counts 0 and 1. The result is registered for the count in use and for the
-count after the next step, and a flag of the last step picks one, so the issue decision takes
-the range from a flop. Only the first address of an element is checked in the issue cycle,
-from the element's fields alone, because the counts are zero there.
+down sweep meets at counts 0 and 1. A sweep's result is registered for the count in use and
+for the count after the next step, and a flag of the last step picks one, so the issue
+decision takes the range from a flop. Only the first address of an element is checked in the
+issue cycle, from the element's fields alone, because the counts are zero there. The wordline
+modes need no register, because their one or two rows come from the element. The address mode
+picks between the sweep and the wordline result last. The mode fields are the same in every
+lane, and synthesis shares their registers among the lanes, so they arrive through a deep
+buffer tree, and in the large build the worst paths of ``hb_agen`` start there.
 
 The partner's row, position and ``SPOL`` go to the lane's second data generator in the issue
 cycle (``agen_prow_s0``, ``agen_pcol_s0``, ``agen_pinv_s0``). The row adds ``PROW`` to each
