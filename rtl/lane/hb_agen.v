@@ -3,7 +3,8 @@
 // repeating the operation list at each address as often as the hammer count asks. We count
 // rows and columns up from zero in every mode and apply the direction only when mapping the
 // counts to a physical address, so the counters are always cleared between elements and the
-// first address of an element needs no load cycle.
+// first address of an element needs no load cycle. On a two-port memory a pair also
+// issues the partner's coordinates and pin address beside the current word's.
 module hb_agen (
     clk,
     rst_n,
@@ -13,6 +14,7 @@ module hb_agen (
     lane_act_s0,
     lane_bc_ops_s0,
     lane_bc_nops_s0,
+    lane_bc_pair_s0,
     lane_bc_dir_s0,
     lane_bc_order_s0,
     lane_bc_amode_s0,
@@ -37,10 +39,16 @@ module hb_agen (
     agen_row_s1,
     agen_col_s1,
     agen_addr_s1,
+    agen_pair_s1,
+    agen_pform_s1,
+    agen_paddr_s1,
     agen_load_s0,
     agen_row_s0,
     agen_col_s0,
     agen_inv_s0,
+    agen_prow_s0,
+    agen_pcol_s0,
+    agen_pinv_s0,
     agen_busy,
     agen_tag,
     agen_hold,
@@ -57,6 +65,7 @@ module hb_agen (
   parameter integer CAW = 0;
   parameter integer AW = 6;
   parameter integer RLAT = 1;
+  parameter integer TWO_PORT = 0;
   parameter [63:0] APERM = 64'hFEDC_BA98_7654_3210;
   parameter [15:0] AINV = 16'd0;
   `include "hb_defs.vh"
@@ -65,6 +74,57 @@ module hb_agen (
   localparam integer CREDIT_W = HB_LS_COUNT_W;
   localparam integer COL_W = (CAW > 0) ? CAW : 1;
   localparam integer ROW_LAST = ROWS - 1;
+
+  // Partner row check: a row value plus a constant bias plus PROW below ROWS, as one
+  // compare with a constant per PROW value
+  function below;
+    input [RAW-1:0] value;
+    input integer limit;
+    begin
+      below = (limit > 0) && ({{(32 - RAW) {1'b0}}, value} < $unsigned(limit));
+    end
+  endfunction
+
+  function partner_fits;
+    input [RAW-1:0] value;
+    input [HB_EL_PROW_W-1:0] offset;
+    input integer bias;
+    begin
+      case (offset)
+        2'd0: partner_fits = below(value, ROWS - bias);
+        2'd1: partner_fits = below(value, ROWS - bias - 1);
+        2'd2: partner_fits = below(value, ROWS - bias - 2);
+        default: partner_fits = below(value, ROWS - bias - 3);
+      endcase
+    end
+  endfunction
+
+  // Partner row check at one row count of the element. A down sweep's row is ROWS - 1 minus
+  // the count, so its partner exists once the count reaches PROW. The neighbor mode visits
+  // its first wordline at count 0 and the other one, if any, at count 1.
+  function partner_in_rows;
+    input [RAW-1:0] count;
+    input [HB_EL_PROW_W-1:0] offset;
+    input dir;
+    input sweep;
+    input neighbors;
+    input above_first;
+    input [RAW-1:0] target;
+    reg above;
+    begin
+      above = count[0] ^ above_first;
+      if (sweep && dir) begin
+        partner_in_rows = ({{(32 - RAW) {1'b0}}, count} >= {{(32 - HB_EL_PROW_W) {1'b0}}, offset});
+      end else if (sweep) begin
+        partner_in_rows = partner_fits(count, offset, 0);
+      end else if (neighbors) begin
+        partner_in_rows = above ? partner_fits(target, offset, 1) :
+            partner_fits(target, offset, -1);
+      end else begin
+        partner_in_rows = partner_fits(target, offset, 0);
+      end
+    end
+  endfunction
 
   // Slot phases of one operation
   localparam [1:0] PH_OP = 2'd0;
@@ -79,6 +139,7 @@ module hb_agen (
   input wire lane_act_s0;
   input wire [HB_EL_OPS_W-1:0] lane_bc_ops_s0;
   input wire [HB_EL_NOPS_W-1:0] lane_bc_nops_s0;
+  input wire [HB_PAIR_W-1:0] lane_bc_pair_s0;
   input wire lane_bc_dir_s0;
   input wire lane_bc_order_s0;
   input wire [HB_EL_AMODE_W-1:0] lane_bc_amode_s0;
@@ -103,10 +164,16 @@ module hb_agen (
   output reg [RAW-1:0] agen_row_s1;
   output reg [COL_W-1:0] agen_col_s1;
   output wire [AW-1:0] agen_addr_s1;
+  output wire agen_pair_s1;
+  output wire agen_pform_s1;
+  output wire [AW-1:0] agen_paddr_s1;
   output wire agen_load_s0;
   output wire [RAW-1:0] agen_row_s0;
   output wire [COL_W-1:0] agen_col_s0;
   output wire agen_inv_s0;
+  output wire [RAW-1:0] agen_prow_s0;
+  output wire [COL_W-1:0] agen_pcol_s0;
+  output wire agen_pinv_s0;
   output reg agen_busy;
   output reg agen_tag;
   output reg agen_hold;
@@ -194,11 +261,25 @@ module hb_agen (
   wire [RAW-1:0] row_wordline = agen_row_count[0] ? wordline_second : wordline_first;
   wire [RAW-1:0] row_phys = amode_all ? row_sweep : row_wordline;
 
+  // Pair fields
+  wire [HB_EL_PROW_W-1:0] pair_prow = lane_bc_pair_s0[HB_PAIR_PROW_LSB+:HB_EL_PROW_W];
+  wire pair_pcol = lane_bc_pair_s0[HB_PAIR_PCOL_BIT];
+  wire pair_ppol = lane_bc_pair_s0[HB_PAIR_PPOL_BIT];
+  wire pair_spol = lane_bc_pair_s0[HB_PAIR_SPOL_BIT];
+  wire pair_second;
+
   // Current operation
+  // The inv bit of a pair is its form: 0 reads here and writes the partner, 1 the reverse.
+  // A read or write of the partner happens only with the secondary access, so a pair that
+  // loses it is a plain access of the current word and its missing read takes no credit.
   wire [HB_OP_W-1:0] op_code = lane_bc_ops_s0[HB_OP_W*agen_op_index+:HB_OP_W];
   wire [1:0] op_kind = op_code[HB_OP_W-1:1];
   wire op_inv = op_code[0];
-  wire op_reads = (op_kind != HB_OPK_W);
+  wire op_pair = (op_kind == HB_OPK_PAIR);
+  wire op_pol = op_pair ? pair_ppol : op_inv;
+  wire op_reads = (op_kind == HB_OPK_R) || (op_kind == HB_OPK_RWC) ||
+      (op_pair && (!op_inv || pair_second));
+  wire op_writes = (op_kind == HB_OPK_W) || (op_pair && (op_inv || pair_second));
   wire op_boundary = elem_live && (agen_phase == PH_OP) && !lane_bc_abort_s0;
   wire credit_out = lane_log_live_s0 && (agen_credit_q == {CREDIT_W{1'b0}});
   wire log_hold = op_boundary && op_reads && credit_out;
@@ -213,7 +294,7 @@ module hb_agen (
   assign agen_load_s0 = op_slot;
   assign agen_row_s0  = row_phys;
   assign agen_col_s0  = col_phys;
-  assign agen_inv_s0  = op_inv;
+  assign agen_inv_s0  = op_pol;
 
   // Stepping
   wire last_op = (agen_op_index == lane_bc_nops_s0);
@@ -233,10 +314,10 @@ module hb_agen (
       agen_col_s1 <= {COL_W{1'b0}};
     end else begin
       agen_valid_s1 <= op_slot || issue_cw;
-      agen_rd_s1 <= op_slot && (op_kind != HB_OPK_W);
-      agen_wr_s1 <= op_slot && (op_kind == HB_OPK_W);
+      agen_rd_s1 <= op_slot && op_reads;
+      agen_wr_s1 <= op_slot && op_writes;
       agen_cw_s1 <= issue_cw;
-      if (op_slot) agen_inv_s1 <= op_inv;
+      if (op_slot) agen_inv_s1 <= op_pol;
       if (op_slot) agen_op_s1 <= agen_op_index;
       if (op_slot || issue_cw) begin
         agen_row_s1 <= row_phys;
@@ -333,5 +414,112 @@ module hb_agen (
       .scramble_col (agen_col_s1),
       .scramble_addr(agen_addr_s1)
   );
+
+  // Pair partner of a two-port memory
+  // The partner is row r + PROW at position (c + PCOL) mod CMUX. The issue decision waits on
+  // whether the partner row exists. A sweep's check is registered for the count in use and
+  // for the count after a step, so only an element's first address decides it in the issue
+  // cycle, where the counts are zero. The wordline modes take their rows from the element.
+  // The mode picks between the two as late as it can, because the mode fields drive every
+  // lane and reach the lane through a deep buffer tree. The partner row adds PROW ahead of the
+  // mode mux, which keeps the adder out of the partner's data path.
+  generate
+    if (TWO_PORT != 0) begin : g_partner
+      reg agen_pair_q;
+      reg agen_pform_q;
+      reg [RAW-1:0] agen_prow_s1;
+      reg [COL_W-1:0] agen_pcol_s1;
+      reg sweep_here_q;
+      reg sweep_next_q;
+      reg stepped_q;
+
+      // Partner row range
+      wire above_first = nbr_both ? lane_bc_dir_s0 : !has_below;
+      wire sweep_first = partner_in_rows(
+          {RAW{1'b0}}, pair_prow, lane_bc_dir_s0, 1'b1, 1'b0, above_first, wordline
+      );
+      wire sweep_here = partner_in_rows(
+          agen_row_count, pair_prow, lane_bc_dir_s0, 1'b1, 1'b0, above_first, wordline
+      );
+      wire sweep_next = partner_in_rows(
+          row_next, pair_prow, lane_bc_dir_s0, 1'b1, 1'b0, above_first, wordline
+      );
+      wire sweep_fits = lane_bc_start_s0 ? sweep_first : (stepped_q ? sweep_next_q : sweep_here_q);
+      wire line_fits = partner_in_rows(
+          agen_row_count, pair_prow, lane_bc_dir_s0, 1'b0, amode_nbr, above_first, wordline
+      );
+      wire row_fits = amode_all ? sweep_fits : line_fits;
+      wire same_word = (pair_prow == {HB_EL_PROW_W{1'b0}}) && (!pair_pcol || (CMUX == 1));
+      assign pair_second = row_fits && !same_word;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sweep_here_q <= 1'b0;
+          sweep_next_q <= 1'b0;
+          stepped_q <= 1'b0;
+        end else begin
+          sweep_here_q <= sweep_here;
+          sweep_next_q <= sweep_next;
+          stepped_q <= addr_step;
+        end
+      end
+
+      // Partner coordinates
+      wire [RAW-1:0] prow_wide = {{(RAW - HB_EL_PROW_W) {1'b0}}, pair_prow};
+      wire [RAW-1:0] partner_up = agen_row_count + prow_wide;
+      wire [RAW-1:0] partner_down = ROW_LAST[RAW-1:0] + prow_wide - agen_row_count;
+      wire [RAW-1:0] partner_first = wordline_first + prow_wide;
+      wire [RAW-1:0] partner_second = wordline_second + prow_wide;
+      wire [RAW-1:0] partner_sweep = lane_bc_dir_s0 ? partner_down : partner_up;
+      wire [RAW-1:0] partner_line = agen_row_count[0] ? partner_second : partner_first;
+      assign agen_prow_s0 = amode_all ? partner_sweep : partner_line;
+      if (CAW > 0) begin : g_pcol
+        assign agen_pcol_s0 = col_phys + {{(COL_W - 1) {1'b0}}, pair_pcol};
+      end else begin : g_no_pcol
+        assign agen_pcol_s0 = 1'b0;
+      end
+      assign agen_pinv_s0 = pair_spol;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          agen_pair_q  <= 1'b0;
+          agen_pform_q <= 1'b0;
+          agen_prow_s1 <= {RAW{1'b0}};
+          agen_pcol_s1 <= {COL_W{1'b0}};
+        end else begin
+          agen_pair_q <= op_slot && op_pair && pair_second;
+          if (op_slot) agen_pform_q <= op_pair && op_inv;
+          if (op_slot || issue_cw) begin
+            agen_prow_s1 <= agen_prow_s0;
+            agen_pcol_s1 <= agen_pcol_s0;
+          end
+        end
+      end
+
+      assign agen_pair_s1  = agen_pair_q;
+      assign agen_pform_s1 = agen_pform_q;
+
+      hb_addr_scramble #(
+          .RAW  (RAW),
+          .CAW  (CAW),
+          .AW   (AW),
+          .APERM(APERM),
+          .AINV (AINV)
+      ) u_partner_scramble (
+          .scramble_row (agen_prow_s1),
+          .scramble_col (agen_pcol_s1),
+          .scramble_addr(agen_paddr_s1)
+      );
+    end else begin : g_no_partner
+      wire partner_unused = ^{pair_prow, pair_pcol, pair_spol};
+      assign pair_second   = 1'b0;
+      assign agen_pair_s1  = 1'b0;
+      assign agen_pform_s1 = 1'b0;
+      assign agen_paddr_s1 = {AW{1'b0}};
+      assign agen_prow_s0  = {RAW{1'b0}};
+      assign agen_pcol_s0  = {COL_W{1'b0}};
+      assign agen_pinv_s0  = 1'b0;
+    end
+  endgenerate
 
 endmodule
