@@ -192,6 +192,24 @@ the neighborhood record) and the sequencer stand-in that broadcasts an element a
 the barrier. ``tb_safe_lane`` uses the model with one row per word and no scramble, so its
 memory is indexed by the pin address.
 
+``tb_port`` runs both port types at every stage count and read latency with both polarity
+sets. Its two-port units read and write two different words in one cycle, and the test
+checks the read and write pins of every operation, the complement-write through the write
+port, the pass-through of both addresses, and drops on either port outside test mode. The
+memory model of ``tb_lane_env.svh`` is two-port for memories 4 and 5 of the small build,
+and fails a cycle in which both ports meet on one word. There ``tb_lane`` runs the two-port
+March on the checkerboard over every memory and counts the cycles with both ports active
+against the pairs whose partner exists. It then reads a stuck cell through form-1 and
+form-0 pairs and checks the log record (address read and operation index), the pair-read
+flag and the row that the analysis takes, which is the row that the write port wrote.
+
+``hb_lane_chk`` follows each pair in the issue stream (secondary access, form and partner
+address), and its rule vector adds CREDIT_AT_END (when a logged run ends, the credits that
+the lane counted equal the log's free entries that it reloads from) and PORTS_APART (a
+two-port lane never enables both ports on one address in test mode). ``tb_lane`` keeps its
+log stand-in consistent for that rule, taking an entry for every fail of a logged run and
+returning it with its credit.
+
 ``tb_agen`` runs one address generator per memory of both builds against a stream of slots
 built from the address sequence rules. For the analysis hold each memory's checker drives
 ``lane_bira_hold`` from a plan over that stream, with holds before the first read, in the
