@@ -25,7 +25,7 @@ Units
      - program store and parameter table, built-in ROM, element fetch and check, loops, pauses, broadcast, with the session bounds and the barrier and idle trees in ``hb_seq_lanes``
    * - ``hb_lane``
      - per memory
-     - ``hb_agen``, ``hb_dgen``, ``hb_lane_port`` (the merge of in-field and march operations, the pair steering and partner data of a two-port memory, ``hb_port`` and the credit returns), the lane part of ``hb_cmp``, the lane analysis ``hb_bira_lane`` and the spare-test recorder ``hb_bira_spare``
+     - ``hb_agen``, ``hb_dgen``, ``hb_lane_port`` (the merge of in-field and march operations, the pair steering and partner data of a two-port memory, ``hb_port``, the lane part of ``hb_cmp`` and the credit returns), the lane analysis ``hb_bira_lane`` and the spare-test recorder ``hb_bira_spare``
    * - ``hb_bira_alloc``
      - 1
      - shared spare allocator, with the compare stage ``hb_bira_cells``, one ``hb_bira_order`` per ordering and the cover choice ``hb_bira_best``

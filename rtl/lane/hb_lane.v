@@ -191,7 +191,6 @@ module hb_lane (
   localparam integer TWO_PORT = (HB_MEM_PORTS[16*LANE+:16] == 2) ? 1 : 0;
   localparam integer COL_W = (CAW > 0) ? CAW : 1;
   localparam integer COUNT_W = 16;
-  localparam integer RTAG_W = HB_CTX_W + HB_EL_NOPS_W + AW + TWO_PORT * (1 + AW);
   localparam [COUNT_W-1:0] ROWS_WIDE = ROWS[COUNT_W-1:0];
   localparam [COUNT_W-1:0] ROW_LAST_WIDE = ROWS_WIDE - 1'b1;
 
@@ -448,8 +447,6 @@ module hb_lane (
   // In-field issue, merged with the address generator's, which is idle whenever it runs
   wire port_ret_valid;
   wire [DW-1:0] port_ret_rdata;
-  wire [DW-1:0] port_ret_expect;
-  wire [RTAG_W-1:0] port_ret_rtag;
   wire port_busy;
   wire cmp_valid_s1;
   wire [DW-1:0] cmp_bits_s1;
@@ -502,8 +499,11 @@ module hb_lane (
       .safe_sig_data(lane_sig_data)
   );
 
-  // Port, with the partner's word and the pair steering of a two-port memory
-  wire [RTAG_W-1:0] cmp_rtag_s1;
+  // Port and compare, with the partner's word and the pair steering of a two-port memory.
+  // In transparent mode the expected word comes from the in-field part.
+  wire cmp_busy;
+  wire lane_spare_quiet;
+  wire [SPARES-1:0] lane_spare_flag;
   wire [HB_CTX_W-1:0] cmp_ctx_s1;
   wire cmp_pair_read_s1;
   wire [AW-1:0] cmp_bira_addr_s1;
@@ -556,46 +556,24 @@ module hb_lane (
       .lane_port_err_p(lane_port_err_p),
       .port_ret_valid(port_ret_valid),
       .port_ret_rdata(port_ret_rdata),
-      .port_ret_expect(port_ret_expect),
-      .port_ret_rtag(port_ret_rtag),
       .port_busy(port_busy),
+      .sched_clr_p(sched_clr_p),
+      .cmp_quiet(lane_transparent_s0 | lane_spare_quiet),
+      .cmp_transparent(lane_transparent_s0),
+      .safe_expect(safe_expect),
+      .cmp_busy(cmp_busy),
       .cmp_valid_s1(cmp_valid_s1),
       .cmp_fail_s1(lane_cmp_fail_s1),
-      .cmp_rtag_s1(cmp_rtag_s1),
+      .cmp_bits_s1(cmp_bits_s1),
       .cmp_ctx_s1(cmp_ctx_s1),
       .cmp_op_s1(lane_cmp_op_s1),
       .cmp_addr_s1(lane_cmp_addr_s1),
       .cmp_pair_read_s1(cmp_pair_read_s1),
       .cmp_bira_addr_s1(cmp_bira_addr_s1),
+      .lane_fail(lane_fail),
+      .lane_fail_count(lane_fail_count),
       .lane_credit_clean(lane_credit_clean),
       .lane_credit_drop(lane_credit_drop)
-  );
-
-  // Compare. In transparent mode the expected word comes from the in-field part.
-  wire cmp_busy;
-  wire lane_spare_quiet;
-  wire [SPARES-1:0] lane_spare_flag;
-  wire [DW-1:0] cmp_expect = lane_transparent_s0 ? safe_expect : port_ret_expect;
-
-  hb_cmp_lane #(
-      .DW(DW),
-      .RTAG_W(RTAG_W)
-  ) u_cmp (
-      .clk(clk),
-      .rst_n(rst_n),
-      .sched_clr_p(sched_clr_p),
-      .cmp_quiet(lane_transparent_s0 | lane_spare_quiet),
-      .port_ret_valid(port_ret_valid),
-      .port_ret_rdata(port_ret_rdata),
-      .port_ret_expect(cmp_expect),
-      .port_ret_rtag(port_ret_rtag),
-      .cmp_busy(cmp_busy),
-      .cmp_valid_s1(cmp_valid_s1),
-      .cmp_fail_s1(lane_cmp_fail_s1),
-      .cmp_bits_s1(cmp_bits_s1),
-      .cmp_rtag_s1(cmp_rtag_s1),
-      .lane_fail(lane_fail),
-      .lane_fail_count(lane_fail_count)
   );
 
   // Compare record

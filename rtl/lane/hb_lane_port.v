@@ -1,6 +1,6 @@
 // Memory side of one lane: the in-field unit's operations merged with the address
-// generator's, the memory port, the read tag and the credits that clean or dropped reads give
-// back. On a two-port register file we also compute the partner's word in a second data
+// generator's, the memory port, the lane comparator with the read tag, and the credits that
+// clean or dropped reads give back. On a two-port register file we also compute the partner's word in a second data
 // generator and steer the current and partner addresses and words to the read and write
 // ports. Those selects come from registers and each data path passes one AND-OR level ahead
 // of the port's stages.
@@ -50,17 +50,22 @@ module hb_lane_port (
     lane_port_err_p,
     port_ret_valid,
     port_ret_rdata,
-    port_ret_expect,
-    port_ret_rtag,
     port_busy,
+    sched_clr_p,
+    cmp_quiet,
+    cmp_transparent,
+    safe_expect,
+    cmp_busy,
     cmp_valid_s1,
     cmp_fail_s1,
-    cmp_rtag_s1,
+    cmp_bits_s1,
     cmp_ctx_s1,
     cmp_op_s1,
     cmp_addr_s1,
     cmp_pair_read_s1,
     cmp_bira_addr_s1,
+    lane_fail,
+    lane_fail_count,
     lane_credit_clean,
     lane_credit_drop
 );
@@ -131,17 +136,22 @@ module hb_lane_port (
   output wire lane_port_err_p;
   output wire port_ret_valid;
   output wire [DW-1:0] port_ret_rdata;
-  output wire [DW-1:0] port_ret_expect;
-  output wire [RTAG_W-1:0] port_ret_rtag;
   output wire port_busy;
-  input wire cmp_valid_s1;
-  input wire cmp_fail_s1;
-  input wire [RTAG_W-1:0] cmp_rtag_s1;
+  input wire sched_clr_p;
+  input wire cmp_quiet;
+  input wire cmp_transparent;
+  input wire [DW-1:0] safe_expect;
+  output wire cmp_busy;
+  output wire cmp_valid_s1;
+  output wire cmp_fail_s1;
+  output wire [DW-1:0] cmp_bits_s1;
   output wire [HB_CTX_W-1:0] cmp_ctx_s1;
   output wire [HB_EL_NOPS_W-1:0] cmp_op_s1;
   output wire [AW-1:0] cmp_addr_s1;
   output wire cmp_pair_read_s1;
   output wire [AW-1:0] cmp_bira_addr_s1;
+  output wire lane_fail;
+  output wire [HB_MS_COUNT_W-1:0] lane_fail_count;
   output wire lane_credit_clean;
   output wire lane_credit_drop;
 
@@ -155,6 +165,9 @@ module hb_lane_port (
   wire [RTAG_W-1:0] port_rtag_s1;
   wire [DW-1:0] port_expect_s1;
   wire [DW-1:0] port_wdata_s1;
+  wire [DW-1:0] port_ret_expect;
+  wire [RTAG_W-1:0] port_ret_rtag;
+  wire [RTAG_W-1:0] cmp_rtag_s1;
 
   generate
     if (TWO_PORT != 0) begin : g_two
@@ -273,6 +286,28 @@ module hb_lane_port (
       .port_ret_expect(port_ret_expect),
       .port_ret_rtag(port_ret_rtag),
       .port_busy(port_busy)
+  );
+
+  // Compare
+  hb_cmp_lane #(
+      .DW(DW),
+      .RTAG_W(RTAG_W)
+  ) u_cmp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sched_clr_p(sched_clr_p),
+      .cmp_quiet(cmp_quiet),
+      .port_ret_valid(port_ret_valid),
+      .port_ret_rdata(port_ret_rdata),
+      .port_ret_expect(cmp_transparent ? safe_expect : port_ret_expect),
+      .port_ret_rtag(port_ret_rtag),
+      .cmp_busy(cmp_busy),
+      .cmp_valid_s1(cmp_valid_s1),
+      .cmp_fail_s1(cmp_fail_s1),
+      .cmp_bits_s1(cmp_bits_s1),
+      .cmp_rtag_s1(cmp_rtag_s1),
+      .lane_fail(lane_fail),
+      .lane_fail_count(lane_fail_count)
   );
 
   // Compare record
