@@ -1420,8 +1420,14 @@ else. Next they check which flops and outputs the register reaches within a cycl
 fail if that set ever changes. For ``seq_win_param_data_s1`` it is the output
 ``seq_win_rdata`` alone. For ``lane_bc_iter_s0`` it is the address generator's
 ``agen_row_s1`` and the data generator's ``dgen_data_s1``, in each of the eight lanes of the
-small build. The faulty copy then takes every other signal that enters this logic from the
-clean copy, and ``abc pdr`` proves the listed flops and outputs equal from reset on.
+small build. On the two-port lanes 4 and 5 it also reaches the partner's row register and
+word, and the address generator's decision whether a pair's secondary access happens
+(``pair_second``), which decides whether the slot reads and so reaches most of the lane.
+There the structural check runs with that decision of the faulty copy taken from the clean
+copy, so that the decision is the only further way out of the listed logic, and the proof
+lists the decision beside the flops. The faulty copy then takes every other signal that
+enters this logic from the clean copy, and ``abc pdr`` proves the listed flops and outputs
+equal from reset on.
 
 The cut is sound because of the order in which a difference can spread. As long as the
 listed flops and outputs agree, every other flop of the two copies sees the same values and
@@ -1436,7 +1442,7 @@ Both jobs were seen to fail. Each rejects at its structural check the other row 
 (m105, m121) and a fault in its cut logic that the unit test catches, such as the window read
 register loaded from entry 0 only or the lane register loaded with bit 0 cleared. With the
 structural check taken out, ``abc pdr`` finds a counterexample for each of these two faults
-within five steps. The sequencer job takes about a minute and the lane job about four, most
+within five steps. The sequencer job takes about a minute and the lane job about two, most
 of it in building the model.
 
 The two returned rows need a third kind of proof. ``fuse_readback_q`` is read only in

@@ -2,10 +2,24 @@
 
 set lanes {0 1 2 3 4 5 6 7}
 
+# Registers that the register reaches within a cycle and the proof compares, with the
+# partner's row and word on the two-port lanes
+set compared {u_agen.agen_row_s1 row_s1 u_dgen.dgen_data_s1 data_s1}
+set two_port_lanes {4 5}
+set partner {u_agen.g_partner.agen_prow_s1 prow_s1 u_port.g_two.u_pdgen.dgen_data_s1 pdata_s1}
+
+# On a two-port lane the register also reaches the address generator's decision whether a
+# pair's secondary access happens, which decides whether the slot reads and so reaches most
+# of the lane. The proof compares that decision too, and the cone is checked with the
+# decision of the faulty copy taken from the clean one, so that the decision is the only
+# further way out of the cone.
+set decision {u_agen.pair_second second}
+
 # Signals of a lane that the register never reaches within a cycle
 set shared {
   lane_bc_amode_s0 lane_bc_dir_s0 lane_bc_has_below_s0 lane_bc_has_above_s0 lane_bc_bg_s0
-  u_agen.agen_row_count u_agen.agen_col_count u_agen.op_slot u_agen.issue_cw u_agen.op_inv
+  lane_bc_pair_s0 u_agen.agen_row_count u_agen.agen_col_count u_agen.op_slot u_agen.issue_cw
+  u_agen.op_inv u_agen.op_pol
 }
 
 proc lane_module {side lane} {
@@ -40,12 +54,24 @@ yosys cd fv_lane_miter
 foreach lane $lanes {
   set gate "lane$lane.gate"
   set gold "lane$lane.gold"
+  set two_port [expr {[lsearch -exact $two_port_lanes $lane] >= 0}]
+  set lane_compared $compared
+  if {$two_port} {
+    set lane_compared [concat $compared $partner]
+    yosys design -save uncut
+    yosys cd fv_lane_miter
+    yosys connect -nomap -set "\\$gate.[lindex $decision 0]" "\\$gold.[lindex $decision 0]"
+  }
 
   # What the register reaches within a cycle
-  yosys select -assert-count 3 "w:$gate.lane_bc_iter_s0" "w:$gate.u_agen.agen_row_s1" %u "w:$gate.u_dgen.dgen_data_s1" %u
+  set reached "w:$gate.lane_bc_iter_s0"
+  foreach {signal name} $lane_compared {
+    append reached " w:$gate.$signal %u"
+  }
+  yosys select -assert-count [expr {[llength $lane_compared] / 2 + 1}] {*}$reached
   yosys select -set cone "w:$gate.lane_bc_iter_s0" {%co*:-$adff}
   yosys select -assert-none @cone {t:$*dff*} {t:$*latch*} %u {t:$mem*} %u %i
-  yosys select -assert-none @cone %co1 {t:$adff} %i "w:$gate.lane_bc_iter_s0" "w:$gate.u_agen.agen_row_s1" %u "w:$gate.u_dgen.dgen_data_s1" %u %ci1 %d
+  yosys select -assert-none @cone %co1 {t:$adff} %i {*}$reached %ci1 %d
   foreach port $outputs {
     yosys select -assert-count 1 "w:$gate.$port"
     yosys select -assert-none @cone "w:$gate.$port" %i
@@ -54,14 +80,19 @@ foreach lane $lanes {
     yosys select -assert-count 1 "w:$gate.$signal"
     yosys select -assert-none @cone "w:$gate.$signal" %i
   }
+  if {$two_port} {
+    yosys design -load uncut
+    yosys cd fv_lane_miter
+    lappend lane_compared {*}$decision
+  }
 
   # Shared signals and the compared registers
   foreach signal $shared {
     yosys connect -nomap -set "\\$gate.$signal" "\\$gold.$signal"
   }
-  yosys connect -nomap -set "\\lane$lane.gold_row_s1" "\\$gold.u_agen.agen_row_s1"
-  yosys connect -nomap -set "\\lane$lane.gate_row_s1" "\\$gate.u_agen.agen_row_s1"
-  yosys connect -nomap -set "\\lane$lane.gold_data_s1" "\\$gold.u_dgen.dgen_data_s1"
-  yosys connect -nomap -set "\\lane$lane.gate_data_s1" "\\$gate.u_dgen.dgen_data_s1"
+  foreach {signal name} $lane_compared {
+    yosys connect -nomap -set "\\lane$lane.gold_$name" "\\$gold.$signal"
+    yosys connect -nomap -set "\\lane$lane.gate_$name" "\\$gate.$signal"
+  }
 }
 yosys cd

@@ -10,6 +10,7 @@ module fv_lane_pair (
   localparam integer DW = HB_MEM_WIDTH[16*LANE+:16];
   localparam integer RAW = HB_MEM_RAW[16*LANE+:16];
   localparam integer SPARES = HB_SPARE_ROWS + HB_SPARE_COLS;
+  localparam integer TWO_PORT = (HB_MEM_PORTS[16*LANE+:16] == 2) ? 1 : 0;
 
   input wire clk;
   input wire rst_n;
@@ -20,6 +21,7 @@ module fv_lane_pair (
   (* anyseq *) wire seq_bc_run;
   (* anyseq *) wire seq_bc_abort;
   (* anyseq *) wire [HB_EL_OPS_W-1:0] seq_bc_ops;
+  (* anyseq *) wire [HB_PAIR_W-1:0] seq_bc_pair;
   (* anyseq *) wire [HB_EL_NOPS_W-1:0] seq_bc_nops;
   (* anyseq *) wire seq_bc_dir;
   (* anyseq *) wire seq_bc_order;
@@ -45,6 +47,7 @@ module fv_lane_pair (
   (* anyseq *) wire fn_ce;
   (* anyseq *) wire fn_we;
   (* anyseq *) wire [AW-1:0] fn_addr;
+  (* anyseq *) wire [AW-1:0] fn_waddr;
   (* anyseq *) wire [DW-1:0] fn_wdata;
   (* anyseq *) wire [DW-1:0] fn_bmask;
   (* anyseq *) wire [DW-1:0] mem_rdata;
@@ -58,6 +61,14 @@ module fv_lane_pair (
   wire [DW-1:0] gold_data_s1;
   wire [DW-1:0] gate_data_s1;
 
+  // Partner row and word and the secondary-access decision of a two-port lane
+  wire [RAW-1:0] gold_prow_s1;
+  wire [RAW-1:0] gate_prow_s1;
+  wire [DW-1:0] gold_pdata_s1;
+  wire [DW-1:0] gate_pdata_s1;
+  wire gold_second;
+  wire gate_second;
+
   hb_lane_gold #(
       .LANE(LANE)
   ) gold (
@@ -68,6 +79,7 @@ module fv_lane_pair (
       .seq_bc_run(seq_bc_run),
       .seq_bc_abort(seq_bc_abort),
       .seq_bc_ops(seq_bc_ops),
+      .seq_bc_pair(seq_bc_pair),
       .seq_bc_nops(seq_bc_nops),
       .seq_bc_dir(seq_bc_dir),
       .seq_bc_order(seq_bc_order),
@@ -93,6 +105,7 @@ module fv_lane_pair (
       .fn_ce(fn_ce),
       .fn_we(fn_we),
       .fn_addr(fn_addr),
+      .fn_waddr(fn_waddr),
       .fn_wdata(fn_wdata),
       .fn_bmask(fn_bmask),
       .mem_rdata(mem_rdata),
@@ -111,6 +124,7 @@ module fv_lane_pair (
       .seq_bc_run(seq_bc_run),
       .seq_bc_abort(seq_bc_abort),
       .seq_bc_ops(seq_bc_ops),
+      .seq_bc_pair(seq_bc_pair),
       .seq_bc_nops(seq_bc_nops),
       .seq_bc_dir(seq_bc_dir),
       .seq_bc_order(seq_bc_order),
@@ -136,6 +150,7 @@ module fv_lane_pair (
       .fn_ce(fn_ce),
       .fn_we(fn_we),
       .fn_addr(fn_addr),
+      .fn_waddr(fn_waddr),
       .fn_wdata(fn_wdata),
       .fn_bmask(fn_bmask),
       .mem_rdata(mem_rdata),
@@ -153,6 +168,11 @@ module fv_lane_pair (
     if (!fv_first) begin
       assert (gold_row_s1 == gate_row_s1);
       assert (gold_data_s1 == gate_data_s1);
+      if (TWO_PORT != 0) begin
+        assert (gold_prow_s1 == gate_prow_s1);
+        assert (gold_pdata_s1 == gate_pdata_s1);
+        assert (gold_second == gate_second);
+      end
     end
   end
 

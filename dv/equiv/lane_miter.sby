@@ -3,10 +3,12 @@
 #
 # Valid for a fault in the reset value of lane_bc_iter_s0 alone, which fv_lane_cut.tcl
 # confirms first. Within a cycle the register reaches only the address generator's issue
-# register and the data generator's word register, and the script fails if it reaches any
-# other flop or a lane output. The faulty copy takes every other input of that logic from
-# the clean copy, and the proof shows the two registers equal in both copies at all times,
-# so nothing the register reaches later can differ either.
+# register and the data generator's word register, on the two-port lanes also the partner's
+# row and word and the decision whether a pair's secondary access happens, and the script
+# fails if it reaches any other flop or a lane output. The faulty copy takes every other
+# input of that logic from the clean copy, and the proof shows the listed registers and the
+# decision equal in both copies at all times, so nothing the register reaches later can
+# differ either.
 
 [options]
 mode prove
