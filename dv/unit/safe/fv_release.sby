@@ -85,6 +85,8 @@ localparam integer HB_FUSE_WORDS = 32;
 localparam integer HB_FUSE_AW = 5;
 localparam integer HB_AW_SUM = 6;
 localparam integer HB_DW_SUM = 8;
+localparam integer HB_WAW_SUM = 0;
+localparam [31:0] HB_TWO_PORT_MASK = 32'h00000000;
 localparam integer HB_MAX_ROWS = 16;
 localparam integer HB_MAX_WBG = 4;
 localparam [15:0] HB_MEM_DEPTH = {16'd64};
@@ -107,6 +109,8 @@ localparam [15:0] HB_MEM_BW = {16'd3};
 localparam [15:0] HB_MEM_WBG = {16'd4};
 localparam [15:0] HB_MEM_AOFF = {16'd0};
 localparam [15:0] HB_MEM_DOFF = {16'd0};
+localparam [15:0] HB_MEM_PORTS = {16'd1};
+localparam [15:0] HB_MEM_WAOFF = {16'd0};
 localparam [63:0] HB_MEM_APERM = {64'hFEDCBA9876543210};
 localparam [15:0] HB_MEM_AINV = {16'd0};
 localparam [31:0] HB_GROUP_MASK = {32'd1};
