@@ -1,9 +1,9 @@
 // Memory side of one lane: the in-field unit's operations merged with the address
 // generator's, the memory port, the lane comparator with the read tag, and the credits that
-// clean or dropped reads give back. On a two-port register file we also compute the partner's word in a second data
-// generator and steer the current and partner addresses and words to the read and write
-// ports. Those selects come from registers and each data path passes one AND-OR level ahead
-// of the port's stages.
+// clean or dropped reads give back. On a two-port register file we also compute the
+// partner's word in a second data generator and steer the current and partner addresses and
+// words to the read and write ports. Those selects come from registers and each data path
+// passes one AND-OR level ahead of the port's stages.
 module hb_lane_port (
     clk,
     rst_n,
@@ -209,6 +209,8 @@ module hb_lane_port (
 
       // The read of a pair, and the word that the write port takes in its cycle, where the
       // analysis places the pair's fails. For every other read the two addresses are equal.
+      // The kind is looked up in the held element fields, which the next element replaces
+      // only after this element's tag has come back, so never under an issued operation.
       wire [1:0] op_kind_s1 = lane_bc_ops_s0[HB_OP_W*agen_op_s1+1+:2];
       wire pair_read_s1 = agen_rd_s1 && (op_kind_s1 == HB_OPK_PAIR);
 
