@@ -192,6 +192,24 @@ the neighborhood record) and the sequencer stand-in that broadcasts an element a
 the barrier. ``tb_safe_lane`` uses the model with one row per word and no scramble, so its
 memory is indexed by the pin address.
 
+``tb_port`` runs both port types at every stage count and read latency with both polarity
+sets. Its two-port units read and write two different words in one cycle, and the test
+checks the read and write pins of every operation, the complement-write through the write
+port, the pass-through of both addresses, and drops on either port outside test mode. The
+memory model of ``tb_lane_env.svh`` is two-port for memories 4 and 5 of the small build,
+and fails a cycle in which both ports meet on one word. There ``tb_lane`` runs the two-port
+March on the checkerboard over every memory and counts the cycles with both ports active
+against the pairs whose partner exists. It then reads a stuck cell through form-1 and
+form-0 pairs and checks the log record (address read and operation index), the pair-read
+flag and the row that the analysis takes, which is the row that the write port wrote.
+
+``hb_lane_chk`` follows each pair in the issue stream (secondary access, form and partner
+address), and its rule vector adds CREDIT_AT_END (when a logged run ends, the credits that
+the lane counted equal the log's free entries that it reloads from) and PORTS_APART (a
+two-port lane never enables both ports on one address in test mode). ``tb_lane`` keeps its
+log stand-in consistent for that rule, taking an entry for every fail of a logged run and
+returning it with its credit.
+
 ``tb_agen`` runs one address generator per memory of both builds against a stream of slots
 built from the address sequence rules. For the analysis hold each memory's checker drives
 ``lane_bira_hold`` from a plan over that stream, with holds before the first read, in the
@@ -1419,8 +1437,14 @@ else. Next they check which flops and outputs the register reaches within a cycl
 fail if that set ever changes. For ``seq_win_param_data_s1`` it is the output
 ``seq_win_rdata`` alone. For ``lane_bc_iter_s0`` it is the address generator's
 ``agen_row_s1`` and the data generator's ``dgen_data_s1``, in each of the eight lanes of the
-small build. The faulty copy then takes every other signal that enters this logic from the
-clean copy, and ``abc pdr`` proves the listed flops and outputs equal from reset on.
+small build. On the two-port lanes 4 and 5 it also reaches the partner's row register and
+word, and the address generator's decision whether a pair's secondary access happens
+(``pair_second``), which decides whether the slot reads and so reaches most of the lane.
+There the structural check runs with that decision of the faulty copy taken from the clean
+copy, so that the decision is the only further way out of the listed logic, and the proof
+lists the decision beside the flops. The faulty copy then takes every other signal that
+enters this logic from the clean copy, and ``abc pdr`` proves the listed flops and outputs
+equal from reset on.
 
 The cut is sound because of the order in which a difference can spread. As long as the
 listed flops and outputs agree, every other flop of the two copies sees the same values and
@@ -1435,7 +1459,7 @@ Both jobs were seen to fail. Each rejects at its structural check the other row 
 (m105, m121) and a fault in its cut logic that the unit test catches, such as the window read
 register loaded from entry 0 only or the lane register loaded with bit 0 cleared. With the
 structural check taken out, ``abc pdr`` finds a counterexample for each of these two faults
-within five steps. The sequencer job takes about a minute and the lane job about four, most
+within five steps. The sequencer job takes about a minute and the lane job about two, most
 of it in building the model.
 
 The two returned rows need a third kind of proof. ``fuse_readback_q`` is read only in
