@@ -210,6 +210,13 @@ two-port lane never enables both ports on one address in test mode). ``tb_lane``
 log stand-in consistent for that rule, taking an entry for every fail of a logged run and
 returning it with its credit.
 
+``hb_port_chk`` covers both ports of a two-port memory. Its FUNCTIONAL_PINS rule includes
+the write address there, CHIP_ENABLE follows only the reads at the pins, and WRITE_ENABLE
+holds the write enable to the writes and complement-writes on either port type. Three of
+the planted faults of ``fv_port`` (see Formal proofs), put into a copy of the tree one at a
+time, also made ``tb_port`` fail, on FUNCTIONAL_PINS, CHIP_ENABLE and WRITE_ENABLE
+respectively.
+
 ``tb_agen`` runs one address generator per memory of both builds against a stream of slots
 built from the address sequence rules. For the analysis hold each memory's checker drives
 ``lane_bira_hold`` from a plan over that stream, with holds before the first read, in the
@@ -452,17 +459,22 @@ state the proof must cover stays small. The other tasks take a shipped build's
        idle count reaching WDOG
      - ``hb_sched_chk``: GRANT_FREE, SAFE_QUIET, REQ_OWNER, SESSION_HELD,
        SESSION_STABLE, WDOG_BOUND
-   * - ``fv_port.direct``, ``fv_port.staged``
+   * - ``fv_port.direct``, ``fv_port.staged``, ``fv_port.twoport``
      - 3 address and 4 data bits, no stages and read latency 1 with active-high pins
-       (direct), two stages each way and read latency 2 with the other polarities (staged)
-     - outside test mode, in reset too, every memory pin is the functional pin and the read
-       data goes straight back, no window in reset, the window flag only with the request,
-       it rises only after a grant sampled high over the request and holds until the
-       request falls, a BIST operation at the pins outside test mode raises the port error,
-       and a read comes back exactly when it was taken at the pins in test mode
+       (direct), two stages each way and read latency 2 with the other polarities (staged),
+       and a two-port memory with one stage each way, read latency 2 and the polarities of
+       staged (twoport)
+     - outside test mode, in reset too, every memory pin is the functional pin (the write
+       address of a two-port memory included) and the read data goes straight back, no
+       window in reset, the window flag only with the request, it rises only after a grant
+       sampled high over the request and holds until the request falls, a BIST operation
+       at the pins outside test mode raises the port error, a read comes back exactly when
+       it was taken at the pins in test mode, and in test mode the chip enable is active
+       exactly for an operation at the pins (for a read on a two-port memory) and the
+       write enable exactly for a write or complement-write
      - ``hb_port_chk``: FUNCTIONAL_PINS, READ_COPY, RESET_FUNCTIONAL,
        WINDOW_NEEDS_REQUEST, WINDOW_NEEDS_GRANT, WINDOW_HOLDS, PORT_ERROR,
-       RETURN_FROM_TEST
+       RETURN_FROM_TEST, CHIP_ENABLE, WRITE_ENABLE
    * - ``fv_safe.tiny``
      - 2 memories of 4 words, SAFE_GNT_TO below 16
      - at most one request, raised only over a low grant and only while the manager holds
@@ -674,6 +686,18 @@ copy. Every run below ended FAIL with a counterexample on the property named.
    * - ``fv_port.direct``
      - the port error ignores the power-on test mode
      - the port error
+   * - ``fv_port.twoport``
+     - the write address follows the BIST operation outside test mode too
+     - functional pins outside test mode
+   * - ``fv_port.twoport``
+     - the write address takes the functional read address outside test mode
+     - functional pins outside test mode
+   * - ``fv_port.twoport``
+     - the read enable is active for every operation at the pins
+     - the enables in test mode
+   * - ``fv_port.staged``
+     - the write enable is active for every operation at the pins
+     - the enables in test mode
    * - ``fv_fuse.small``
      - a pulse is given whatever ``fuse_busy``
      - a pulse only over a low ``fuse_busy``
