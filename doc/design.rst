@@ -69,9 +69,11 @@ error register each:
 The lane of memory 3 is therefore ``u_engine.g_lane[3].u_lane``, and the allocator is
 ``u_repair.u_alloc``. The memory pins and functional masters of every lane are cut out of
 the packed buses in ``hb_engine``, at the offsets of the memory table, so a new per-memory
-pin only needs wiring there and in the port lists above it. ``hb_top`` ORs the engine
-requests of the scheduler and the in-field manager and builds ``err_set`` and the ERR_INFO
-word from the error pulses of all units.
+pin only needs wiring there and in the port lists above it. A two-port lane also takes its
+slice of ``fn_waddr`` and ``mem_waddr`` at ``waoff``. A single-port lane has no write-address
+pins, so it gets a write address of zero and its write-address output goes nowhere.
+``hb_top`` ORs the engine requests of the scheduler and the in-field manager and builds
+``err_set`` and the ERR_INFO word from the error pulses of all units.
 
 The register file lives inside ``hb_acc`` and is clocked by ``clk``. It owns every
 configuration register and the sticky ``ERR`` bits, which the other units set with one-cycle
