@@ -51,6 +51,7 @@ module hb_gate_xreset_tb;
   reg trst_n = 1'b0;
   reg presetn = 1'b0;
   reg por_en = 1'b0;
+  reg [HB_WAW_SUM-1:0] fn_waddr = {HB_WAW_SUM{1'b0}};
 
   wire tdo;
   wire tdo_en;
@@ -83,7 +84,8 @@ module hb_gate_xreset_tb;
   always #25.0 tck = ~tck;
   always #6.25 pclk = ~pclk;
 
-  // Inputs idle, blank fuses, and memories and repair ports that read zero
+  // Inputs idle but for the write addresses, blank fuses, and memories and repair ports that
+  // read zero
   hb_top dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -114,7 +116,7 @@ module hb_gate_xreset_tb;
       .fn_ce({HB_NMEM{1'b0}}),
       .fn_we({HB_NMEM{1'b0}}),
       .fn_addr({HB_AW_SUM{1'b0}}),
-      .fn_waddr({HB_WAW_SUM{1'b0}}),
+      .fn_waddr(fn_waddr),
       .fn_wdata({HB_DW_SUM{1'b0}}),
       .fn_bmask({HB_DW_SUM{1'b0}}),
       .fn_rdata(fn_rdata),
@@ -168,6 +170,9 @@ module hb_gate_xreset_tb;
   integer fuse_reads;
   integer updates;
   integer accesses;
+  integer waddr_checks;
+  integer waddr_mismatches;
+  integer bit_index;
   reg [HB_NMEM-1:0] ce_past;
   reg failed;
 
@@ -177,6 +182,8 @@ module hb_gate_xreset_tb;
     fuse_reads = 0;
     updates = 0;
     accesses = 0;
+    waddr_checks = 0;
+    waddr_mismatches = 0;
     ready_cycle = -1;
     failed = 1'b0;
     last_cycle = RESET_CYCLES + RUN_CYCLES - 1;
@@ -205,11 +212,31 @@ module hb_gate_xreset_tb;
         end
       end
       ce_past = mem_ce;
+
+      // Write addresses pass straight through while no memory is in test mode, that is in
+      // reset and after ready. A new random value goes in every cycle.
+      if (cycle >= CHECK_FROM && (cycle <= RESET_CYCLES || ready_cycle >= 0)) begin
+        waddr_checks = waddr_checks + 1;
+        if (mem_waddr !== fn_waddr) begin
+          if (waddr_mismatches < 10) begin
+            $display("cycle %0d: mem_waddr %h against fn_waddr %h", cycle, mem_waddr, fn_waddr);
+          end
+          waddr_mismatches = waddr_mismatches + 1;
+        end
+      end
+      for (bit_index = 0; bit_index < HB_WAW_SUM; bit_index = bit_index + 1) begin
+        fn_waddr[bit_index] = $random;
+      end
       cycle = cycle + 1;
     end
 
     if (unknown_cycles != 0) begin
       $error("xreset: a control output was unknown on %0d cycles", unknown_cycles);
+      failed = 1'b1;
+    end
+    if (waddr_checks == 0 || waddr_mismatches != 0) begin
+      $error("xreset: mem_waddr differed from fn_waddr on %0d of %0d cycles", waddr_mismatches,
+             waddr_checks);
       failed = 1'b1;
     end
     if (por_en) begin
@@ -226,6 +253,8 @@ module hb_gate_xreset_tb;
     if (!failed) begin
       $display("xreset: %0d control outputs known on every cycle from %0d to %0d, por_en %0d",
                $bits(control), CHECK_FROM, last_cycle, por_en);
+      $display("xreset: mem_waddr equal to a random fn_waddr on all %0d cycles checked",
+               waddr_checks);
       if (por_en) begin
         $display("xreset: ready %0d cycles after the release (limit %0d), ready_pass %b, %0d fuse reads, %0d update, %0d memory enable changes",
                  ready_cycle, READY_LIMIT, ready_pass, fuse_reads, updates, accesses);
