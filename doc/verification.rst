@@ -929,11 +929,15 @@ which for large8 are 8 memories, 4 groups, 2 spare rows, 2 spare columns and 32 
 entries.
 
 ``dv/gate/hb_gate_xreset_tb.sv`` then takes the netlist out of reset from an unknown state,
-four-state and without timing. It holds every input idle, ties the memories, repair ports
-and fuse macro to zero, and checks that every control output (``tdo_en``, ``pready``,
-``pslverr``, ``ready``, ``ready_pass``, ``irq``, ``alarm``, ``rep_shift``, ``rep_update``,
-``rep_capture``, ``fuse_rd``, ``fuse_pgm``, ``mem_ce``, ``mem_we``, ``own_req`` and
-``own_intact``) is known on every cycle from the fourth cycle of reset on. It runs twice:
+four-state and without timing. It holds every input idle but the write addresses, ties the
+memories, repair ports and fuse macro to zero, and checks that every control output
+(``tdo_en``, ``pready``, ``pslverr``, ``ready``, ``ready_pass``, ``irq``, ``alarm``,
+``rep_shift``, ``rep_update``, ``rep_capture``, ``fuse_rd``, ``fuse_pgm``, ``mem_ce``,
+``mem_we``, ``own_req`` and ``own_intact``) is known on every cycle from the fourth cycle of
+reset on. ``fn_waddr`` takes
+a new random value every cycle, and ``mem_waddr`` must equal it on every cycle from the
+fourth of reset to the release and from ``ready`` on, when no memory is in test mode. It
+runs twice:
 
 * with ``por_en`` low, for 200 cycles after the release;
 * with ``+por_en``, which drives ``por_en`` high, until ``ready`` rises and for 200 cycles
@@ -951,21 +955,25 @@ and fuse macro to zero, and checks that every control output (``tdo_en``, ``prea
      - small
      - large8
    * - top-level test on the netlist
-     - ``regs_reset_small`` passes
-     - ``regs_reset`` (seed amber) passes
+     - ``regs_reset_small`` fails with 3 errors (see below)
+     - ``regs_reset`` (seed amber) fails with 3 errors (see below)
    * - reset from X, ``por_en`` low
-     - 46 control outputs known from cycle 4 to 215
-     - 46 control outputs known from cycle 4 to 215
+     - 46 control outputs known from cycle 4 to 215, ``mem_waddr`` equal to ``fn_waddr`` on
+       all 208 cycles checked
+     - 46 control outputs known from cycle 4 to 215, ``mem_waddr`` equal to ``fn_waddr`` on
+       all 208 cycles checked
    * - reset from X, ``por_en`` high
      - 46 known from cycle 4 to 82,323, ``ready`` 82,107 cycles after the release (limit
-       83,600)
+       83,600), ``mem_waddr`` equal on all 214 cycles checked
      - 46 known from cycle 4 to 154,193, ``ready`` 153,977 cycles after the release (limit
-       156,644)
+       156,644), ``mem_waddr`` equal on all 214 cycles checked
 
 These figures were taken on netlists of the present RTL from the synthesis step alone
 (``make gate-small`` and ``make gate-large8``), with no layout. The RTL of both builds
 reaches ``ready`` on the same cycles in the same testbench. The routed netlists are not
-simulated.
+simulated. The top-level test fails on the RTL too, because the testbench's register model
+does not know MEM_PORTS yet and expects address 0x048 to be unmapped (an error response and
+no data on an APB read and a TAP read).
 
 Coverage
 --------
