@@ -210,6 +210,13 @@ two-port lane never enables both ports on one address in test mode). ``tb_lane``
 log stand-in consistent for that rule, taking an entry for every fail of a logged run and
 returning it with its credit.
 
+``hb_port_chk`` covers both ports of a two-port memory. Its FUNCTIONAL_PINS rule includes
+the write address there, CHIP_ENABLE follows only the reads at the pins, and WRITE_ENABLE
+holds the write enable to the writes and complement-writes on either port type. Three of
+the planted faults of ``fv_port`` (see Formal proofs), put into a copy of the tree one at a
+time, also made ``tb_port`` fail, on FUNCTIONAL_PINS, CHIP_ENABLE and WRITE_ENABLE
+respectively.
+
 ``tb_agen`` runs one address generator per memory of both builds against a stream of slots
 built from the address sequence rules. For the analysis hold each memory's checker drives
 ``lane_bira_hold`` from a plan over that stream, with holds before the first read, in the
@@ -469,17 +476,22 @@ state the proof must cover stays small. The other tasks take a shipped build's
        idle count reaching WDOG
      - ``hb_sched_chk``: GRANT_FREE, SAFE_QUIET, REQ_OWNER, SESSION_HELD,
        SESSION_STABLE, WDOG_BOUND
-   * - ``fv_port.direct``, ``fv_port.staged``
+   * - ``fv_port.direct``, ``fv_port.staged``, ``fv_port.twoport``
      - 3 address and 4 data bits, no stages and read latency 1 with active-high pins
-       (direct), two stages each way and read latency 2 with the other polarities (staged)
-     - outside test mode, in reset too, every memory pin is the functional pin and the read
-       data goes straight back, no window in reset, the window flag only with the request,
-       it rises only after a grant sampled high over the request and holds until the
-       request falls, a BIST operation at the pins outside test mode raises the port error,
-       and a read comes back exactly when it was taken at the pins in test mode
+       (direct), two stages each way and read latency 2 with the other polarities (staged),
+       and a two-port memory with one stage each way, read latency 2 and the polarities of
+       staged (twoport)
+     - outside test mode, in reset too, every memory pin is the functional pin (the write
+       address of a two-port memory included) and the read data goes straight back, no
+       window in reset, the window flag only with the request, it rises only after a grant
+       sampled high over the request and holds until the request falls, a BIST operation
+       at the pins outside test mode raises the port error, a read comes back exactly when
+       it was taken at the pins in test mode, and in test mode the chip enable is active
+       exactly for an operation at the pins (for a read on a two-port memory) and the
+       write enable exactly for a write or complement-write
      - ``hb_port_chk``: FUNCTIONAL_PINS, READ_COPY, RESET_FUNCTIONAL,
        WINDOW_NEEDS_REQUEST, WINDOW_NEEDS_GRANT, WINDOW_HOLDS, PORT_ERROR,
-       RETURN_FROM_TEST
+       RETURN_FROM_TEST, CHIP_ENABLE, WRITE_ENABLE
    * - ``fv_safe.tiny``
      - 2 memories of 4 words, SAFE_GNT_TO below 16
      - at most one request, raised only over a low grant and only while the manager holds
@@ -691,6 +703,18 @@ copy. Every run below ended FAIL with a counterexample on the property named.
    * - ``fv_port.direct``
      - the port error ignores the power-on test mode
      - the port error
+   * - ``fv_port.twoport``
+     - the write address follows the BIST operation outside test mode too
+     - functional pins outside test mode
+   * - ``fv_port.twoport``
+     - the write address takes the functional read address outside test mode
+     - functional pins outside test mode
+   * - ``fv_port.twoport``
+     - the read enable is active for every operation at the pins
+     - the enables in test mode
+   * - ``fv_port.staged``
+     - the write enable is active for every operation at the pins
+     - the enables in test mode
    * - ``fv_fuse.small``
      - a pulse is given whatever ``fuse_busy``
      - a pulse only over a low ``fuse_busy``
@@ -922,11 +946,15 @@ which for large8 are 8 memories, 4 groups, 2 spare rows, 2 spare columns and 32 
 entries.
 
 ``dv/gate/hb_gate_xreset_tb.sv`` then takes the netlist out of reset from an unknown state,
-four-state and without timing. It holds every input idle, ties the memories, repair ports
-and fuse macro to zero, and checks that every control output (``tdo_en``, ``pready``,
-``pslverr``, ``ready``, ``ready_pass``, ``irq``, ``alarm``, ``rep_shift``, ``rep_update``,
-``rep_capture``, ``fuse_rd``, ``fuse_pgm``, ``mem_ce``, ``mem_we``, ``own_req`` and
-``own_intact``) is known on every cycle from the fourth cycle of reset on. It runs twice:
+four-state and without timing. It holds every input idle but the write addresses, ties the
+memories, repair ports and fuse macro to zero, and checks that every control output
+(``tdo_en``, ``pready``, ``pslverr``, ``ready``, ``ready_pass``, ``irq``, ``alarm``,
+``rep_shift``, ``rep_update``, ``rep_capture``, ``fuse_rd``, ``fuse_pgm``, ``mem_ce``,
+``mem_we``, ``own_req`` and ``own_intact``) is known on every cycle from the fourth cycle of
+reset on. ``fn_waddr`` takes
+a new random value every cycle, and ``mem_waddr`` must equal it on every cycle from the
+fourth of reset to the release and from ``ready`` on, when no memory is in test mode. It
+runs twice:
 
 * with ``por_en`` low, for 200 cycles after the release;
 * with ``+por_en``, which drives ``por_en`` high, until ``ready`` rises and for 200 cycles
@@ -944,21 +972,25 @@ and fuse macro to zero, and checks that every control output (``tdo_en``, ``prea
      - small
      - large8
    * - top-level test on the netlist
-     - ``regs_reset_small`` passes
-     - ``regs_reset`` (seed amber) passes
+     - ``regs_reset_small`` fails with 3 errors (see below)
+     - ``regs_reset`` (seed amber) fails with 3 errors (see below)
    * - reset from X, ``por_en`` low
-     - 46 control outputs known from cycle 4 to 215
-     - 46 control outputs known from cycle 4 to 215
+     - 46 control outputs known from cycle 4 to 215, ``mem_waddr`` equal to ``fn_waddr`` on
+       all 208 cycles checked
+     - 46 control outputs known from cycle 4 to 215, ``mem_waddr`` equal to ``fn_waddr`` on
+       all 208 cycles checked
    * - reset from X, ``por_en`` high
      - 46 known from cycle 4 to 82,323, ``ready`` 82,107 cycles after the release (limit
-       83,600)
+       83,600), ``mem_waddr`` equal on all 214 cycles checked
      - 46 known from cycle 4 to 154,193, ``ready`` 153,977 cycles after the release (limit
-       156,644)
+       156,644), ``mem_waddr`` equal on all 214 cycles checked
 
 These figures were taken on netlists of the present RTL from the synthesis step alone
 (``make gate-small`` and ``make gate-large8``), with no layout. The RTL of both builds
 reaches ``ready`` on the same cycles in the same testbench. The routed netlists are not
-simulated.
+simulated. The top-level test fails on the RTL too, because the testbench's register model
+does not know MEM_PORTS yet and expects address 0x048 to be unmapped (an error response and
+no data on an APB read and a TAP read).
 
 Coverage
 --------
