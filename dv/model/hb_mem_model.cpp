@@ -2,6 +2,7 @@
 #include "hb_mem_model.h"
 
 #include <algorithm>
+#include <cstdlib>
 #include <cstdio>
 #include <set>
 #include <stdexcept>
@@ -30,6 +31,20 @@ bool is_decoder(hb_fault_kind kind) {
 }
 
 bool same(const hb_cell& a, int row, int col) { return a.row == row && a.col == col; }
+
+bool is_port_interaction(hb_fault_kind kind) {
+  return kind == hb_fault_kind::wordline_short || kind == hb_fault_kind::bitline_short ||
+         kind == hb_fault_kind::read_disturb;
+}
+
+// Word slot (row, column position) of a main cell, from the layout rule
+void word_of(const hb_mem_cfg& cfg, const hb_cell& cell, int& row, int& position) {
+  row = cell.row;
+  int bit = cell.col / cfg.cmux;
+  for (position = 0; position < cfg.cmux; ++position)
+    if (hb_bitline(cfg, bit, position) == cell.col) return;
+  position = 0;
+}
 
 }  // namespace
 
@@ -151,6 +166,12 @@ const char* hb_fault_kind_name(hb_fault_kind kind) {
       return "decoder_many_to_one";
     case hb_fault_kind::decoder_one_to_many:
       return "decoder_one_to_many";
+    case hb_fault_kind::wordline_short:
+      return "wordline_short";
+    case hb_fault_kind::bitline_short:
+      return "bitline_short";
+    case hb_fault_kind::read_disturb:
+      return "read_disturb";
   }
   return "unknown";
 }
@@ -256,13 +277,15 @@ hb_cell hb_mem_model::cell_of(uint32_t pin, int bit) const {
 
 // Decoder
 
-void hb_mem_model::decode(int wordline, int position, std::vector<slot>& slots) const {
+void hb_mem_model::decode(int wordline, int position, hb_port port,
+                          std::vector<slot>& slots) const {
   slots.clear();
   slots.push_back({wordline, position});
   if (!row_has_decoder_[wordline]) return;
 
   for (const hb_fault& fault : faults_) {
     if (!is_decoder(fault.kind) || fault.victim.row != wordline) continue;
+    if (fault.port != hb_port::both && fault.port != port) continue;
     if (fault.victim.col >= 0 && fault.victim.col != position) continue;
     slot other = {fault.aggressor.row, fault.aggressor.col >= 0 ? fault.aggressor.col : position};
     switch (fault.kind) {
@@ -388,18 +411,10 @@ void hb_mem_model::activate(int wordline) {
 
 // Pin operations
 
-void hb_mem_model::write(uint32_t addr, const hb_word& data, const hb_word& mask) {
-  if (addr >= static_cast<uint32_t>(cfg_.depth)) {
-    ++address_errors_;
-    return;
-  }
-  int row;
-  int position;
-  physical(addr, row, position);
-  decode(selected_wordline(addr), position, slots_);
-
-  for (const slot& target : slots_) activate(target.row);
-  for (const slot& target : slots_) {
+void hb_mem_model::store_slots(const std::vector<slot>& slots, const hb_word& data,
+                               const hb_word& mask) {
+  for (const slot& target : slots) activate(target.row);
+  for (const slot& target : slots) {
     for (int b = 0; b < cfg_.width; ++b) {
       if (!mask.bit(b)) continue;
       int col = selected_bitline(b, target.position);
@@ -414,24 +429,11 @@ void hb_mem_model::write(uint32_t addr, const hb_word& data, const hb_word& mask
   settle();
 }
 
-void hb_mem_model::write(uint32_t addr, const hb_word& data) {
-  write(addr, data, hb_word::ones(cfg_.width));
-}
-
-hb_word hb_mem_model::read(uint32_t addr) {
+// Several selected cells drive one data-out bit as a wired OR, and no cell reads 0
+hb_word hb_mem_model::sense_slots(const std::vector<slot>& slots) {
   hb_word result;
-  if (addr >= static_cast<uint32_t>(cfg_.depth)) {
-    ++address_errors_;
-    return result;
-  }
-  int row;
-  int position;
-  physical(addr, row, position);
-  decode(selected_wordline(addr), position, slots_);
-
-  // Several selected cells drive one data-out bit as a wired OR, and no cell reads 0
-  for (const slot& target : slots_) activate(target.row);
-  for (const slot& target : slots_) {
+  for (const slot& target : slots) activate(target.row);
+  for (const slot& target : slots) {
     for (int b = 0; b < cfg_.width; ++b) {
       int col = selected_bitline(b, target.position);
       int i = index(target.row, col);
@@ -440,6 +442,134 @@ hb_word hb_mem_model::read(uint32_t addr) {
     }
   }
   return result;
+}
+
+// Stored value that the write drives onto cell (row, col), or onto column col of any row
+// when row is negative; -1 when the write does not drive it
+int hb_mem_model::driven(const std::vector<slot>& writes, const hb_word& data,
+                         const hb_word& mask, int row, int col) const {
+  int value = -1;
+  for (const slot& target : writes) {
+    if (row >= 0 && target.row != row) continue;
+    for (int b = 0; b < cfg_.width; ++b) {
+      if (!mask.bit(b) || selected_bitline(b, target.position) != col) continue;
+      int bit = data.bit(b) ^ cell_twist(target.row, col);
+      value = value < 0 ? bit : (value | bit);
+    }
+  }
+  return value;
+}
+
+// Read of a cycle in which the write port is active too, before the write takes effect
+hb_word hb_mem_model::sense_concurrent(const std::vector<slot>& reads,
+                                       const std::vector<slot>& writes, const hb_word& data,
+                                       const hb_word& mask) {
+  for (const slot& target : reads) activate(target.row);
+
+  // Disturb victims flip first, so the read below sees the flipped value
+  for (size_t f : port_faults_) {
+    const hb_fault& fault = faults_[f];
+    if (fault.kind != hb_fault_kind::read_disturb) continue;
+    bool sensed = false;
+    for (const slot& target : reads)
+      for (int b = 0; b < cfg_.width && !sensed; ++b)
+        sensed = target.row == fault.victim.row &&
+                 selected_bitline(b, target.position) == fault.victim.col;
+    if (!sensed) continue;
+    int victim = cells_[index(fault.victim.row, fault.victim.col)];
+    if (driven(writes, data, mask, fault.aggressor.row, fault.aggressor.col) == (victim ^ 1))
+      force(fault.victim.row, fault.victim.col, victim ^ 1);
+  }
+
+  hb_word result;
+  for (const slot& target : reads) {
+    for (int b = 0; b < cfg_.width; ++b) {
+      int col = selected_bitline(b, target.position);
+      int i = index(target.row, col);
+      int value = watched_[i] ? sense(target.row, col) : cells_[i];
+      for (size_t f : port_faults_) {
+        const hb_fault& fault = faults_[f];
+        if (fault.kind == hb_fault_kind::wordline_short && target.row != fault.victim.row &&
+            col < main_cols_) {
+          bool written = false;
+          for (const slot& other : writes) written = written || other.row == fault.aggressor.row;
+          if (written) value &= cells_[index(fault.victim.row, col)];
+        }
+        if (fault.kind == hb_fault_kind::bitline_short && col == fault.victim.col) {
+          int forced = driven(writes, data, mask, -1, fault.aggressor.col);
+          if (forced >= 0) value = forced;
+        }
+      }
+      if (value ^ cell_twist(target.row, col)) result.set_bit(b, true);
+    }
+  }
+  return result;
+}
+
+void hb_mem_model::write(uint32_t addr, const hb_word& data, const hb_word& mask) {
+  if (addr >= static_cast<uint32_t>(cfg_.depth)) {
+    ++address_errors_;
+    return;
+  }
+  int row;
+  int position;
+  physical(addr, row, position);
+  decode(selected_wordline(addr), position, hb_port::write, slots_);
+  store_slots(slots_, data, mask);
+}
+
+void hb_mem_model::write(uint32_t addr, const hb_word& data) {
+  write(addr, data, hb_word::ones(cfg_.width));
+}
+
+hb_word hb_mem_model::read(uint32_t addr) {
+  if (addr >= static_cast<uint32_t>(cfg_.depth)) {
+    ++address_errors_;
+    return hb_word();
+  }
+  int row;
+  int position;
+  physical(addr, row, position);
+  decode(selected_wordline(addr), position, hb_port::read, slots_);
+  return sense_slots(slots_);
+}
+
+void hb_mem_model::cycle(bool read_enable, uint32_t raddr, hb_word& rdata, bool write_enable,
+                         uint32_t waddr, const hb_word& data, const hb_word& mask) {
+  rdata = hb_word();
+  uint32_t depth = static_cast<uint32_t>(cfg_.depth);
+  if (read_enable && raddr >= depth) {
+    ++address_errors_;
+    read_enable = false;
+  }
+  if (write_enable && waddr >= depth) {
+    ++address_errors_;
+    write_enable = false;
+  }
+  if (read_enable && write_enable && raddr == waddr) ++same_word_cycles_;
+  if (!write_enable) {
+    if (read_enable) rdata = read(raddr);
+    return;
+  }
+  if (!read_enable) {
+    write(waddr, data, mask);
+    return;
+  }
+
+  int row;
+  int position;
+  physical(waddr, row, position);
+  decode(selected_wordline(waddr), position, hb_port::write, write_slots_);
+  physical(raddr, row, position);
+  decode(selected_wordline(raddr), position, hb_port::read, slots_);
+  rdata = port_faults_.empty() ? sense_slots(slots_)
+                               : sense_concurrent(slots_, write_slots_, data, mask);
+  store_slots(write_slots_, data, mask);
+}
+
+void hb_mem_model::cycle(bool read_enable, uint32_t raddr, hb_word& rdata, bool write_enable,
+                         uint32_t waddr, const hb_word& data) {
+  cycle(read_enable, raddr, rdata, write_enable, waddr, data, hb_word::ones(cfg_.width));
 }
 
 void hb_mem_model::tick(uint64_t cycles) { now_ += cycles; }
@@ -510,6 +640,35 @@ void hb_mem_model::inject(const hb_fault& fault) {
     return cell.row >= 0 && cell.row < grid_rows_ && cell.col >= -1 && cell.col < cfg_.cmux;
   };
 
+  auto main_cell = [this](const hb_cell& cell) { return in_main(cell.row, cell.col); };
+  if (is_port_interaction(fault.kind)) {
+    if (!two_port())
+      throw std::invalid_argument("hb_mem_model: port-interaction fault on a single-port memory");
+    bool ok = true;
+    if (fault.kind == hb_fault_kind::wordline_short) {
+      ok = fault.victim.row >= 0 && fault.victim.row < cfg_.rows && fault.aggressor.row >= 0 &&
+           fault.aggressor.row < cfg_.rows && std::abs(fault.victim.row - fault.aggressor.row) <= 1;
+    } else if (fault.kind == hb_fault_kind::bitline_short) {
+      ok = fault.victim.col >= 0 && fault.victim.col < main_cols_ && fault.aggressor.col >= 0 &&
+           fault.aggressor.col < main_cols_ && std::abs(fault.victim.col - fault.aggressor.col) <= 1;
+    } else {
+      int victim_row, victim_position, aggressor_row, aggressor_position;
+      ok = main_cell(fault.victim) && main_cell(fault.aggressor) &&
+           std::abs(fault.victim.row - fault.aggressor.row) +
+                   std::abs(fault.victim.col - fault.aggressor.col) == 1;
+      if (ok) {
+        word_of(cfg_, fault.victim, victim_row, victim_position);
+        word_of(cfg_, fault.aggressor, aggressor_row, aggressor_position);
+        ok = victim_row != aggressor_row || victim_position != aggressor_position;
+      }
+    }
+    if (!ok) throw std::invalid_argument("hb_mem_model: port-interaction fault outside its rule");
+    port_faults_.push_back(faults_.size());
+    faults_.push_back(fault);
+    activations_.push_back(0);
+    return;
+  }
+
   if (is_decoder(fault.kind)) {
     if (!slot_ok(fault.victim) ||
         (fault.kind != hb_fault_kind::decoder_no_access && !slot_ok(fault.aggressor)))
@@ -558,6 +717,7 @@ void hb_mem_model::inject(const hb_fault& fault) {
 
 void hb_mem_model::clear_faults() {
   faults_.clear();
+  port_faults_.clear();
   activations_.clear();
   std::fill(watched_.begin(), watched_.end(), 0);
   std::fill(row_has_decoder_.begin(), row_has_decoder_.end(), 0);
@@ -789,9 +949,93 @@ const char* hb_fault_class_name(hb_fault_class fault_class) {
       return "disturb";
     case hb_fault_class::retention:
       return "retention";
+    case hb_fault_class::wordline_short:
+      return "wordline_short";
+    case hb_fault_class::bitline_short:
+      return "bitline_short";
+    case hb_fault_class::read_disturb:
+      return "read_disturb";
+    case hb_fault_class::decoder_read:
+      return "decoder_read";
+    case hb_fault_class::decoder_write:
+      return "decoder_write";
   }
   return "unknown";
 }
+
+bool hb_port_class(hb_fault_class fault_class) {
+  return fault_class == hb_fault_class::wordline_short ||
+         fault_class == hb_fault_class::bitline_short ||
+         fault_class == hb_fault_class::read_disturb ||
+         fault_class == hb_fault_class::decoder_read ||
+         fault_class == hb_fault_class::decoder_write;
+}
+
+namespace {
+
+// Port-interaction faults of one memory: each line or cell takes its variants in turn,
+// the edge lines first
+std::vector<hb_fault> port_faults(const hb_mem_cfg& cfg, hb_fault_class fault_class,
+                                  uint64_t& state, int count) {
+  auto pick = [&state](int limit) {
+    return static_cast<int>(splitmix(state) % static_cast<uint64_t>(limit));
+  };
+  const int rows = cfg.rows;
+  const int main_cols = cfg.width * cfg.cmux;
+  char text[112];
+
+  // Edge rows, and the columns on both sides of the first and last bit-group boundary
+  std::vector<int> edge_rows = {0, rows - 1, 1, rows - 2, rows / 2};
+  std::vector<int> edge_cols = {0, main_cols - 1, cfg.cmux - 1, cfg.cmux,
+                                main_cols - cfg.cmux - 1, main_cols - cfg.cmux, main_cols / 2};
+  std::vector<hb_fault> list;
+  int guard = 0;
+  for (int n = 0; static_cast<int>(list.size()) < count && guard < 64 * count + 64; ++n, ++guard) {
+    hb_fault fault;
+    if (fault_class == hb_fault_class::wordline_short) {
+      int row = n / 3 < static_cast<int>(edge_rows.size()) ? edge_rows[n / 3] : pick(rows);
+      int read_row = row + n % 3 - 1;
+      if (row < 0 || row >= rows || read_row < 0 || read_row >= rows) continue;
+      fault.kind = hb_fault_kind::wordline_short;
+      fault.aggressor = {row, -1};
+      fault.victim = {read_row, -1};
+      std::snprintf(text, sizeof text, "wordline_short write r%d read r%d", row, read_row);
+    } else if (fault_class == hb_fault_class::bitline_short) {
+      int col = n / 3 < static_cast<int>(edge_cols.size()) ? edge_cols[n / 3] : pick(main_cols);
+      int read_col = col + n % 3 - 1;
+      if (col < 0 || col >= main_cols || read_col < 0 || read_col >= main_cols) continue;
+      fault.kind = hb_fault_kind::bitline_short;
+      fault.aggressor = {-1, col};
+      fault.victim = {-1, read_col};
+      std::snprintf(text, sizeof text, "bitline_short write c%d read c%d", col, read_col);
+    } else {
+      static const int offsets[4][2] = {{-1, 0}, {0, 1}, {1, 0}, {0, -1}};
+      int k = n / 4;
+      hb_cell victim = k < static_cast<int>(edge_cols.size())
+                           ? hb_cell{edge_rows[k % edge_rows.size()], edge_cols[k]}
+                           : hb_cell{pick(rows), pick(main_cols)};
+      hb_cell aggressor = {victim.row + offsets[n % 4][0], victim.col + offsets[n % 4][1]};
+      if (victim.row < 0 || victim.row >= rows || victim.col < 0 || victim.col >= main_cols ||
+          aggressor.row < 0 || aggressor.row >= rows || aggressor.col < 0 ||
+          aggressor.col >= main_cols)
+        continue;
+      int victim_row, victim_position, aggressor_row, aggressor_position;
+      word_of(cfg, victim, victim_row, victim_position);
+      word_of(cfg, aggressor, aggressor_row, aggressor_position);
+      if (victim_row == aggressor_row && victim_position == aggressor_position) continue;
+      fault.kind = hb_fault_kind::read_disturb;
+      fault.victim = victim;
+      fault.aggressor = aggressor;
+      std::snprintf(text, sizeof text, "read_disturb r%d c%d by r%d c%d", victim.row, victim.col,
+                    aggressor.row, aggressor.col);
+    }
+    fault.label = text;
+    list.push_back(fault);
+  }
+  return list;
+}
+
+}  // namespace
 
 std::vector<hb_fault> hb_class_faults(const hb_mem_cfg& cfg, hb_fault_class fault_class,
                                       const std::string& seed_name, int count,
@@ -805,6 +1049,13 @@ std::vector<hb_fault> hb_class_faults(const hb_mem_cfg& cfg, hb_fault_class faul
   const int rows = cfg.rows;
   const int main_cols = cfg.width * cfg.cmux;
   char text[112];
+  if (hb_port_class(fault_class) && cfg.ports != 2) return {};
+  if (fault_class == hb_fault_class::wordline_short ||
+      fault_class == hb_fault_class::bitline_short || fault_class == hb_fault_class::read_disturb)
+    return port_faults(cfg, fault_class, state, count);
+  hb_port port = fault_class == hb_fault_class::decoder_read    ? hb_port::read
+                 : fault_class == hb_fault_class::decoder_write ? hb_port::write
+                                                                : hb_port::both;
 
   // Victim cells, corners first
   const hb_cell corners[6] = {{0, 0},
@@ -885,9 +1136,12 @@ std::vector<hb_fault> hb_class_faults(const hb_mem_cfg& cfg, hb_fault_class faul
                       fault_class == hb_fault_class::stuck_at ? "sa" : "tf_to", variant,
                       victim.row, victim.col);
         break;
-      case hb_fault_class::decoder: {
+      case hb_fault_class::decoder:
+      case hb_fault_class::decoder_read:
+      case hb_fault_class::decoder_write: {
         // Word slot pairs from the victim's slot, and whole wordlines every third pair
         variants = 6;
+        fault.port = port;
         static const hb_fault_kind kinds[3] = {hb_fault_kind::decoder_no_access,
                                                hb_fault_kind::decoder_many_to_one,
                                                hb_fault_kind::decoder_one_to_many};
@@ -909,7 +1163,8 @@ std::vector<hb_fault> hb_class_faults(const hb_mem_cfg& cfg, hb_fault_class faul
             other.col = (position + 1) % cfg.cmux;
         }
         fault.aggressor = other;
-        std::snprintf(text, sizeof text, "%s r%d p%d to r%d p%d", hb_fault_kind_name(fault.kind),
+        std::snprintf(text, sizeof text, "%s%s r%d p%d to r%d p%d", hb_fault_kind_name(fault.kind),
+                      port == hb_port::read ? "_read" : port == hb_port::write ? "_write" : "",
                       fault.victim.row, fault.victim.col, other.row, other.col);
         break;
       }
@@ -971,6 +1226,11 @@ std::vector<hb_fault> hb_class_faults(const hb_mem_cfg& cfg, hb_fault_class faul
         std::snprintf(text, sizeof text, "retention t%llu v%d r%d c%d",
                       static_cast<unsigned long long>(fault.count), fault.value, victim.row,
                       victim.col);
+        break;
+      case hb_fault_class::wordline_short:
+      case hb_fault_class::bitline_short:
+      case hb_fault_class::read_disturb:
+        made = false;
         break;
     }
     if (made) {

@@ -53,7 +53,14 @@ enum class hb_fault_kind {
   decoder_no_access,
   decoder_many_to_one,
   decoder_one_to_many,
+  wordline_short,
+  bitline_short,
+  read_disturb,
 };
+
+// Port of a two-port memory that a decoder fault sits on. A single-port memory takes read
+// for its reads and write for its writes, so one-port faults act there too.
+enum class hb_port { both = 0, read = 1, write = 2 };
 
 // Fault descriptor
 //
@@ -62,6 +69,28 @@ enum class hb_fault_kind {
 // victim.col its column position or -1 for every position of the wordline, and aggressor
 // names the other slot in the same way. Stored values are the cell contents after the
 // twist rule, so a stuck-at-1 cell always holds 1 whatever its twist.
+//
+// The port-interaction faults of a two-port memory act only in a cycle with both ports
+// active (see cycle()), always with the aggressor on the write port and the victim on the
+// read port, and only on main lines and cells:
+//   wordline_short: aggressor.row is the write wordline r and victim.row the read wordline
+//     r' (|r - r'| <= 1, columns unused). While main row r is written, a read of any row
+//     other than r' returns in each main column the AND of its stored value and that of
+//     row r' before the write.
+//   bitline_short: aggressor.col is the write bitline c and victim.col the read bitline c'
+//     (|c - c'| <= 1, rows unused). While a write drives main column c (mask bit set), a
+//     read that senses c' returns the stored value driven on c.
+//   read_disturb: a read of the victim cell in the cycle in which the aggressor cell, a
+//     physical neighbor in another word, is written with the opposite of the victim's
+//     stored value flips the victim. The read returns the flipped value and the cell keeps
+//     it.
+// Spares cure them through line selection, as the repair tests expect. A spare row on r
+// moves the write off main wordline r and stops a wordline short. A spare column on the
+// failing bit moves the read onto its own bitline, which cures a wordline short, a bitline
+// short or a disturb victim in that bit. A spare row on the aggressor's row (or on the
+// victim's) keeps the write (or the read) off the disturb cells. A spare row on the written
+// row does not cure a bitline short, because the spare wordline's cells sit on the same
+// bitlines, and a spare row on r' does not cure a wordline short.
 struct hb_fault {
   hb_fault_kind kind = hb_fault_kind::stuck_at;
   hb_cell victim;
@@ -83,6 +112,9 @@ struct hb_fault {
   // row) since the victim's last write, 1 to 65,535. retention: cycles without a write
   // before the victim decays, at least 1.
   uint64_t count = 0;
+
+  // Decoder faults: the decoder that is faulty
+  hb_port port = hb_port::both;
 
   std::string label;
 };
@@ -108,13 +140,25 @@ class hb_mem_model {
   int stored(const hb_cell& cell) const;
   void poke(const hb_cell& cell, int value);
 
-  // Pin operations, mask bit set means the bit is written
+  // Pin operations, mask bit set means the bit is written. read() and write() use one
+  // port, the read port and the write port of a two-port memory.
   void write(uint32_t addr, const hb_word& data, const hb_word& mask);
   void write(uint32_t addr, const hb_word& data);
   hb_word read(uint32_t addr);
   void tick(uint64_t cycles = 1);
   uint64_t now() const { return now_; }
   int address_errors() const { return address_errors_; }
+
+  // One cycle of both ports. The read returns the word as it was before the cycle's write,
+  // and with both ports active the port-interaction faults act. A cycle with both ports on
+  // one pin address still reads and writes, and it counts in same_word_cycles(), which the
+  // testbench treats as an error. rdata is zero when read is false.
+  void cycle(bool read, uint32_t raddr, hb_word& rdata, bool write, uint32_t waddr,
+             const hb_word& data, const hb_word& mask);
+  void cycle(bool read, uint32_t raddr, hb_word& rdata, bool write, uint32_t waddr,
+             const hb_word& data);
+  bool two_port() const { return cfg_.ports == 2; }
+  uint64_t same_word_cycles() const { return same_word_cycles_; }
 
   // Address mapping
   uint32_t scramble(uint32_t physical) const;
@@ -156,7 +200,13 @@ class hb_mem_model {
     return cfg_.twist == 0 ? 0 : (col & 1) && (cfg_.twist == 1 || (row & 2));
   }
   void update_spares();
-  void decode(int wordline, int position, std::vector<slot>& slots) const;
+  void decode(int wordline, int position, hb_port port, std::vector<slot>& slots) const;
+  void store_slots(const std::vector<slot>& slots, const hb_word& data, const hb_word& mask);
+  hb_word sense_slots(const std::vector<slot>& slots);
+  hb_word sense_concurrent(const std::vector<slot>& reads, const std::vector<slot>& writes,
+                           const hb_word& data, const hb_word& mask);
+  int driven(const std::vector<slot>& writes, const hb_word& data, const hb_word& mask, int row,
+             int col) const;
   void activate(int wordline);
   void store(int row, int col, int value);
   void settle();
@@ -185,10 +235,13 @@ class hb_mem_model {
   std::vector<slot> slots_;
   std::vector<slot> touched_;
   std::vector<slot> transitions_;
+  std::vector<slot> write_slots_;
   std::vector<hb_fault> faults_;
+  std::vector<size_t> port_faults_;
   std::vector<uint64_t> activations_;
   uint64_t now_ = 0;
   int address_errors_ = 0;
+  uint64_t same_word_cycles_ = 0;
 };
 
 // Mapping rules of the memory table, shared with the reference model
@@ -221,9 +274,18 @@ enum class hb_fault_class {
   npsf_static,
   disturb,
   retention,
+  wordline_short,
+  bitline_short,
+  read_disturb,
+  decoder_read,
+  decoder_write,
 };
 
-constexpr int HB_FAULT_CLASSES = 10;
+constexpr int HB_FAULT_CLASSES = 15;
+
+// The port-interaction classes and the one-port decoder classes, which only a two-port
+// memory can show
+bool hb_port_class(hb_fault_class fault_class);
 
 const char* hb_fault_class_name(hb_fault_class fault_class);
 
@@ -237,6 +299,9 @@ struct hb_class_limits {
 // Deterministic list of count faults of one class in the main array of one memory, named
 // by the seed. Victims start on the corner cells and then are drawn at random, and each
 // victim takes every variant of its class in turn (values, triggers, aggressor places).
+// The port classes give an empty list on a single-port memory. Wordline shorts start on
+// the first and last rows, and bitline shorts and read disturb on the first and last
+// columns of bit groups, which are the wrap and layout edges.
 std::vector<hb_fault> hb_class_faults(const hb_mem_cfg& cfg, hb_fault_class fault_class,
                                       const std::string& seed_name, int count,
                                       const hb_class_limits& limits);

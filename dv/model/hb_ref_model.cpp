@@ -12,6 +12,8 @@ constexpr int W0 = 0;
 constexpr int W1 = 1;
 constexpr int R0 = 2;
 constexpr int R1 = 3;
+constexpr int P0 = 6;
+constexpr int P1 = 7;
 
 constexpr int UP = 0;
 constexpr int DOWN = 1;
@@ -95,6 +97,24 @@ std::vector<uint64_t> npsf_program() {
   return finish(program);
 }
 
+// Two-port March: March C- on the checkerboard with pairs that write each word's own value
+uint64_t pair_march(std::initializer_list<int> ops, int dir, int prow, int pcol, int pol,
+                    bool end = false) {
+  hb_element element = hb_element::decode(march(ops, dir, end));
+  element.bg = 1;
+  element.prow = prow;
+  element.pcol = pcol;
+  element.ppol = pol;
+  element.spol = pol;
+  return element.encode();
+}
+
+std::vector<uint64_t> twoport_program() {
+  return {pair_march({W0, P0, P1}, UP, 0, 1, 0),     pair_march({R0, P1, P0, W1}, UP, 1, 0, 0),
+          pair_march({R1, P1, P0, W0}, UP, 2, 0, 1), pair_march({R0, W1}, DOWN, 0, 0, 0),
+          pair_march({R1, W0}, DOWN, 0, 0, 0),       pair_march({R0}, UP, 0, 0, 0, true)};
+}
+
 std::vector<std::vector<uint64_t>> make_rom() {
   std::vector<std::vector<uint64_t>> rom(32);
   rom[HB_ALG_MATS] = finish({march({W0}, UP), march({R0, W1}, UP), march({R1}, UP)});
@@ -121,12 +141,37 @@ std::vector<std::vector<uint64_t>> make_rom() {
                               march({R1, W0, W1}, UP), march({R1}, UP)});
   rom[HB_ALG_PROC2] = npsf_program();
   rom[HB_ALG_DISTURB] = disturb_program();
+  rom[HB_ALG_TWOPORT] = twoport_program();
   return rom;
 }
 
 }  // namespace
 
 // Element format
+
+bool hb_op::reads() const {
+  return kind != hb_op_kind::write && (kind != hb_op_kind::pair || form == 0 || partner);
+}
+
+uint32_t hb_op::read_addr() const {
+  return kind == hb_op_kind::pair && form == 1 ? partner_addr : addr;
+}
+
+hb_word hb_op::expected() const {
+  return kind == hb_op_kind::pair && form == 1 ? partner_data : data;
+}
+
+bool hb_op::writes() const {
+  return kind == hb_op_kind::write || (kind == hb_op_kind::pair && (form == 1 || partner));
+}
+
+uint32_t hb_op::write_addr() const {
+  return kind == hb_op_kind::pair && form == 0 ? partner_addr : addr;
+}
+
+hb_word hb_op::write_data() const {
+  return kind == hb_op_kind::pair && form == 0 ? partner_data : data;
+}
 
 hb_element hb_element::decode(uint64_t value) {
   hb_element element;
@@ -147,7 +192,11 @@ hb_element hb_element::decode(uint64_t value) {
   element.lcount = static_cast<int>(field(value, 45, 4));
   element.pause = static_cast<int>(field(value, 49, 4));
   element.hammer = static_cast<int>(field(value, 53, 4));
-  element.reserved = static_cast<int>(field(value, 57, 6));
+  element.prow = static_cast<int>(field(value, 57, 2));
+  element.pcol = static_cast<int>(field(value, 59, 1));
+  element.ppol = static_cast<int>(field(value, 60, 1));
+  element.spol = static_cast<int>(field(value, 61, 1));
+  element.reserved = static_cast<int>(field(value, 62, 1));
   element.parity = static_cast<int>(field(value, 63, 1));
   return element;
 }
@@ -171,7 +220,11 @@ uint64_t hb_element::encode() const {
   value |= static_cast<uint64_t>(lcount & 15) << 45;
   value |= static_cast<uint64_t>(pause & 15) << 49;
   value |= static_cast<uint64_t>(hammer & 15) << 53;
-  value |= static_cast<uint64_t>(reserved & 63) << 57;
+  value |= static_cast<uint64_t>(prow & 3) << 57;
+  value |= static_cast<uint64_t>(pcol & 1) << 59;
+  value |= static_cast<uint64_t>(ppol & 1) << 60;
+  value |= static_cast<uint64_t>(spol & 1) << 61;
+  value |= static_cast<uint64_t>(reserved & 1) << 62;
   if (__builtin_popcountll(value) & 1) value |= 1ull << 63;
   return value;
 }
@@ -182,14 +235,16 @@ const char* hb_element_error_name(hb_element_error error) {
       return "none";
     case hb_element_error::parity:
       return "parity";
-    case hb_element_error::op_kind:
-      return "reserved operation kind";
     case hb_element_error::amode:
       return "reserved address mode";
     case hb_element_error::background:
       return "reserved background";
+    case hb_element_error::pair_row:
+      return "reserved pair row offset";
     case hb_element_error::reserved_bits:
       return "reserved bits set";
+    case hb_element_error::pair_background:
+      return "pair on a neighborhood pattern background";
     case hb_element_error::loop_start:
       return "loop start above the element";
     case hb_element_error::past_end:
@@ -297,11 +352,14 @@ bool hb_ref_model::parity_ok(uint64_t value) { return (__builtin_popcountll(valu
 hb_element_error hb_ref_model::check(uint64_t value, int index) {
   if (!parity_ok(value)) return hb_element_error::parity;
   hb_element element = hb_element::decode(value);
-  for (int k = 0; k < element.nops; ++k)
-    if (element.op_kind[k] == 3) return hb_element_error::op_kind;
   if (element.amode == 3) return hb_element_error::amode;
   if (element.bg > 6) return hb_element_error::background;
+  if (element.prow == 3) return hb_element_error::pair_row;
   if (element.reserved != 0) return hb_element_error::reserved_bits;
+  if (element.bg == 5 || element.bg == 6)
+    for (int k = 0; k < element.nops; ++k)
+      if (element.op_kind[k] == static_cast<int>(hb_op_kind::pair))
+        return hb_element_error::pair_background;
   if (element.loop && element.lstart > index) return hb_element_error::loop_start;
   return hb_element_error::none;
 }
@@ -473,6 +531,15 @@ void address_sequence(const hb_mem_cfg& cfg, const hb_element& element, uint32_t
 
 }  // namespace
 
+bool hb_ref_model::partner(int mem, const hb_element& element, int row, int position,
+                           int& partner_row, int& partner_position) const {
+  const hb_mem_cfg& cfg = mems_[mem];
+  partner_row = row + element.prow;
+  partner_position = (position + element.pcol) % cfg.cmux;
+  if (cfg.ports != 2 || partner_row >= cfg.rows) return false;
+  return partner_row != row || partner_position != position;
+}
+
 void hb_ref_model::expand(int mem, const hb_step& step, int step_index,
                           const std::function<void(const hb_op&)>& visit) const {
   if (excluded(mem, step)) return;
@@ -480,6 +547,9 @@ void hb_ref_model::expand(int mem, const hb_step& step, int step_index,
   hb_element element = hb_element::decode(step.value);
   std::vector<std::pair<int, int>> sequence;
   address_sequence(cfg, element, step.iteration, sequence);
+  bool pairs = false;
+  for (int k = 0; k < element.nops; ++k)
+    pairs = pairs || element.op_kind[k] == static_cast<int>(hb_op_kind::pair);
 
   hb_op op;
   op.step = step_index;
@@ -492,12 +562,33 @@ void hb_ref_model::expand(int mem, const hb_step& step, int step_index,
                                    static_cast<uint32_t>(op.position));
     hb_word data[2] = {data_word(mem, element.bg, op.row, op.position, step.iteration, false),
                        data_word(mem, element.bg, op.row, op.position, step.iteration, true)};
+    hb_word primary;
+    hb_word secondary;
+    op.partner = false;
+    if (pairs) {
+      primary = data[element.ppol];
+      op.partner = partner(mem, element, op.row, op.position, op.partner_row, op.partner_position);
+      if (op.partner) {
+        op.partner_addr = hb_scramble(cfg, (static_cast<uint32_t>(op.partner_row) << cfg.caw) |
+                                               static_cast<uint32_t>(op.partner_position));
+        secondary = data_word(mem, element.bg, op.partner_row, op.partner_position,
+                              step.iteration, element.spol != 0);
+      }
+    }
     for (uint32_t pass = 0; pass < step.hammer; ++pass) {
       op.pass = pass;
       for (int k = 0; k < element.nops; ++k) {
         op.kind = static_cast<hb_op_kind>(element.op_kind[k]);
         op.op_index = k;
-        op.data = data[element.op_inv[k]];
+        if (op.kind == hb_op_kind::pair) {
+          op.form = element.op_inv[k];
+          op.data = primary;
+          op.partner_data = secondary;
+        } else {
+          op.form = 0;
+          op.data = data[element.op_inv[k]];
+          op.partner_data = hb_word();
+        }
         visit(op);
       }
     }
@@ -523,6 +614,62 @@ std::vector<hb_op> hb_ref_model::op_stream(int mem, int alg, int ustart,
   std::vector<hb_op> ops;
   for_each_op(mem, alg, ustart, session, [&ops](const hb_op& op) { ops.push_back(op); });
   return ops;
+}
+
+// Execution
+
+bool hb_ref_model::execute(int mem, const hb_op& op, hb_mem_model& memory, hb_fail& fail) const {
+  const hb_mem_cfg& cfg = mems_[mem];
+  hb_word ones = hb_word::ones(cfg.width);
+  hb_word actual;
+  hb_word expected = op.data;
+  uint32_t read_addr = op.addr;
+  int row = static_cast<int>(op.addr >> cfg.caw);
+  switch (op.kind) {
+    case hb_op_kind::write:
+      memory.write(op.addr, op.data);
+      memory.tick(1);
+      return false;
+    case hb_op_kind::read:
+      actual = memory.read(op.addr);
+      memory.tick(1);
+      break;
+    case hb_op_kind::rwc:
+      actual = memory.read(op.addr);
+      memory.tick(static_cast<uint64_t>(cfg.rlat));
+      memory.write(op.addr, ~actual & ones);
+      memory.tick(1);
+      break;
+    case hb_op_kind::pair:
+      if (op.form == 0) {
+        memory.cycle(true, op.addr, actual, op.partner, op.partner_addr, op.partner_data);
+        if (op.partner) row = static_cast<int>(op.partner_addr >> cfg.caw);
+      } else {
+        memory.cycle(op.partner, op.partner_addr, actual, true, op.addr, op.data);
+        memory.tick(1);
+        if (!op.partner) return false;
+        expected = op.partner_data;
+        read_addr = op.partner_addr;
+        break;
+      }
+      memory.tick(1);
+      break;
+  }
+
+  hb_word bits = (actual ^ expected) & ones;
+  if (!bits.any()) return false;
+  fail = hb_fail();
+  fail.mem = mem;
+  fail.element = op.element;
+  fail.iteration = op.iteration;
+  fail.op_index = op.op_index;
+  fail.addr = read_addr;
+  fail.expected = expected;
+  fail.actual = actual;
+  fail.bits = bits;
+  fail.pair_read = op.kind == hb_op_kind::pair && cfg.ports == 2;
+  fail.row = row;
+  return true;
 }
 
 // Issue slots
@@ -633,42 +780,17 @@ hb_run_result hb_ref_model::run(const hb_run_cfg& run_cfg,
         hb_mem_result& stats = result.mems[m];
         uint64_t slots = 0;
         expand(m, step, static_cast<int>(k), [&](const hb_op& op) {
-          int cost = op_slots(m, op.kind);
           ++stats.ops;
-          slots += static_cast<uint64_t>(cost);
-          if (op.kind == hb_op_kind::write) {
-            memory.write(op.addr, op.data);
-            memory.tick(1);
-            return;
+          slots += static_cast<uint64_t>(op_slots(m, op.kind));
+          hb_fail fail;
+          if (!execute(m, op, memory, fail)) return;
+          stats.fail = true;
+          if (stats.count < HB_FAIL_COUNT_MAX) ++stats.count;
+          if (stats.fails.size() < run_cfg.max_fails) {
+            fail.sequence = sequence;
+            stats.fails.push_back(fail);
           }
-
-          hb_word actual = memory.read(op.addr);
-          hb_word bits = (actual ^ op.data) & hb_word::ones(mems_[m].width);
-          if (bits.any()) {
-            stats.fail = true;
-            if (stats.count < HB_FAIL_COUNT_MAX) ++stats.count;
-            if (stats.fails.size() < run_cfg.max_fails) {
-              hb_fail fail;
-              fail.sequence = sequence;
-              fail.mem = m;
-              fail.element = op.element;
-              fail.iteration = op.iteration;
-              fail.op_index = op.op_index;
-              fail.addr = op.addr;
-              fail.expected = op.data;
-              fail.actual = actual;
-              fail.bits = bits;
-              stats.fails.push_back(fail);
-            }
-            ++sequence;
-          }
-          if (op.kind == hb_op_kind::rwc) {
-            memory.tick(static_cast<uint64_t>(cost - 1));
-            memory.write(op.addr, ~actual & hb_word::ones(mems_[m].width));
-            memory.tick(1);
-          } else {
-            memory.tick(1);
-          }
+          ++sequence;
         });
         used[n] = slots;
         stats.slots += slots;

@@ -11,7 +11,7 @@
 #include "hb_mem_model.h"
 
 // Codes of the element format and registers
-enum class hb_op_kind { write = 0, read = 1, rwc = 2 };
+enum class hb_op_kind { write = 0, read = 1, rwc = 2, pair = 3 };
 
 enum hb_alg {
   HB_ALG_MATS = 0,
@@ -26,6 +26,7 @@ enum hb_alg {
   HB_ALG_PROC2 = 9,
   HB_ALG_DISTURB = 10,
   HB_ALG_TMARCHCM = 11,
+  HB_ALG_TWOPORT = 12,
   HB_ALG_USER = 31,
 };
 
@@ -46,10 +47,11 @@ enum hb_err_bit {
 enum class hb_element_error {
   none,
   parity,
-  op_kind,
   amode,
   background,
+  pair_row,
   reserved_bits,
+  pair_background,
   loop_start,
   past_end,
 };
@@ -77,6 +79,10 @@ struct hb_element {
   int lcount = 0;
   int pause = 0;
   int hammer = 0;
+  int prow = 0;
+  int pcol = 0;
+  int ppol = 0;
+  int spol = 0;
   int reserved = 0;
   int parity = 0;
 
@@ -99,6 +105,13 @@ struct hb_step {
 
 // One operation at the memory pins. data is the write data of a W and the expected data
 // of an R or RWC, after the twist rule. row and position are physical.
+//
+// A pair (kind pair) has its form, the inv bit of its code: form 0 reads the current word
+// (addr, expecting data) and writes the partner, form 1 writes data to the current word and
+// reads the partner. partner is set when the secondary access happens, which needs a
+// two-port memory and a partner row below rows that is not the current word, and
+// partner_data is then the secondary access's write data or expected data. Without it the
+// pair is its primary access alone.
 struct hb_op {
   hb_op_kind kind = hb_op_kind::write;
   uint32_t addr = 0;
@@ -110,6 +123,21 @@ struct hb_op {
   int op_index = 0;
   uint32_t iteration = 0;
   uint32_t pass = 0;
+  int form = 0;
+  bool partner = false;
+  uint32_t partner_addr = 0;
+  int partner_row = 0;
+  int partner_position = 0;
+  hb_word partner_data;
+
+  // Accesses of the operation at the two ports. An RWC's complement-write depends on the
+  // word read and is not listed.
+  bool reads() const;
+  uint32_t read_addr() const;
+  hb_word expected() const;
+  bool writes() const;
+  uint32_t write_addr() const;
+  hb_word write_data() const;
 };
 
 struct hb_bounds {
@@ -134,6 +162,10 @@ struct hb_run_cfg {
   uint64_t element_gap = 0;
 };
 
+// addr is the pin address read. pair_read marks the read of a pair on a two-port memory,
+// which the spare test ignores, and row is the row part of the pin address that the
+// analysis takes: the row that the write port wrote in the same cycle for a pair read, the
+// row part of addr for every other read.
 struct hb_fail {
   uint64_t sequence = 0;
   int mem = 0;
@@ -144,6 +176,8 @@ struct hb_fail {
   hb_word expected;
   hb_word actual;
   hb_word bits;
+  bool pair_read = false;
+  int row = 0;
 };
 
 struct hb_mem_result {
@@ -214,7 +248,16 @@ class hb_ref_model {
   std::vector<hb_op> op_stream(int mem, int alg, int ustart = 0) const;
   std::vector<hb_op> op_stream(int mem, int alg, int ustart, const hb_bounds& session) const;
 
-  // Issue slots, W and R one slot, RWC L+1
+  // Partner of physical (row, position) under an element's PROW and PCOL, false when the
+  // secondary access does not happen (on a single-port memory too)
+  bool partner(int mem, const hb_element& element, int row, int position, int& partner_row,
+               int& partner_position) const;
+
+  // One operation on a memory model, ticking its clock by the operation's slots. Returns
+  // true and fills fail (all but sequence) when the operation's read fails.
+  bool execute(int mem, const hb_op& op, hb_mem_model& memory, hb_fail& fail) const;
+
+  // Issue slots, W, R and P one slot, RWC L+1
   int op_slots(int mem, hb_op_kind kind) const;
   uint64_t step_slots(int mem, const hb_step& step) const;
   std::vector<uint64_t> element_slots(int mem, int alg, int ustart,

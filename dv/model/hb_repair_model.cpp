@@ -520,13 +520,14 @@ bool hb_each_cover(hb_spare_set& entries, std::vector<bool>& is_new, int spare_r
 
 // Allocator
 
-hb_repair_alloc::hb_repair_alloc(const hb_ref_model& model, int mem)
+hb_repair_alloc::hb_repair_alloc(const hb_ref_model& model, int mem, int alg)
     : model_(model),
       mem_(mem),
+      alg_(alg),
       cfg_(model.mem(mem)),
       spare_rows_(model.build().spare_rows),
       spare_cols_(model.build().spare_cols),
-      stream_(model.op_stream(mem, HB_ALG_MARCHCM)) {}
+      stream_(model.op_stream(mem, alg)) {}
 
 namespace {
 
@@ -536,6 +537,7 @@ struct pass_runner {
   int spare_rows;
   std::vector<uint8_t> fault_rows;
   std::vector<std::vector<uint8_t>> spare_col_rows;
+  bool every_row = false;
 
   // Rows that a fault can reach. A fault on a spare column's bitline only counts while
   // that spare is in use, so a broken spare does not turn every pass into a full one.
@@ -547,6 +549,8 @@ struct pass_runner {
         fault_rows(1u << config.raw, 0),
         spare_col_rows(cols_of_spares, std::vector<uint8_t>(1u << config.raw, 0)) {
     int main_cols = cfg.width * cfg.cmux;
+    if (cfg.ports == 2)
+      for (const hb_op& op : stream) every_row = every_row || op.kind == hb_op_kind::pair;
     for (const hb_fault& fault : memory.faults()) {
       std::vector<uint8_t>* rows = &fault_rows;
       if (fault.victim.col >= main_cols && fault.kind != hb_fault_kind::decoder_no_access &&
@@ -581,19 +585,20 @@ struct pass_runner {
 
   std::vector<hb_fail_cell> run(hb_mem_model& work, const hb_spare_set& entries) const {
     std::set<hb_fail_cell> cells;
-    sweep(work, entries, true, [&](const hb_op& op, const hb_word& bits) {
-      int row = static_cast<int>(op.addr >> cfg.caw);
+    sweep(work, entries, true, [&](const hb_op&, int row, bool, const hb_word& bits) {
       for (int b = 0; b < cfg.width; ++b)
         if (bits.bit(b)) cells.insert({row, b});
     });
     return std::vector<hb_fail_cell>(cells.begin(), cells.end());
   }
 
-  // Every failing read in operation order
+  // Every failing read in operation order, with the row that the analysis takes and
+  // whether it was a pair read
   void sweep(hb_mem_model& work, const hb_spare_set& entries, bool clear,
-             const std::function<void(const hb_op&, const hb_word&)>& failing) const {
+             const std::function<void(const hb_op&, int, bool, const hb_word&)>& failing) const {
     hb_apply_spares(entries, spare_rows, work);
     std::vector<uint8_t> rows = fault_rows;
+    if (every_row) std::fill(rows.begin(), rows.end(), 1);
     for (int s = 0; s < static_cast<int>(entries.size()); ++s) {
       if (!entries[s].valid) continue;
       if (s < spare_rows) {
@@ -620,15 +625,30 @@ struct pass_runner {
         for (int col = 0; col < work.grid_cols(); ++col) work.poke({wordline, col}, 0);
 
     hb_word ones = hb_word::ones(cfg.width);
+    bool two_port = cfg.ports == 2;
     for (const hb_op& op : stream) {
       if (!rows[op.addr >> cfg.caw]) continue;
       if (op.kind == hb_op_kind::write) {
         work.write(op.addr, op.data);
         continue;
       }
+      if (op.kind == hb_op_kind::pair) {
+        hb_word actual;
+        if (op.form == 0) {
+          work.cycle(true, op.addr, actual, op.partner, op.partner_addr, op.partner_data);
+        } else {
+          work.cycle(op.partner, op.partner_addr, actual, true, op.addr, op.data);
+          if (!op.partner) continue;
+        }
+        hb_word bits = (actual ^ op.expected()) & ones;
+        int row = static_cast<int>(op.write_addr() >> cfg.caw);
+        if (op.form == 0 && !op.partner) row = static_cast<int>(op.addr >> cfg.caw);
+        if (bits.any()) failing(op, row, two_port, bits);
+        continue;
+      }
       hb_word actual = work.read(op.addr);
       hb_word bits = (actual ^ op.data) & ones;
-      if (bits.any()) failing(op, bits);
+      if (bits.any()) failing(op, static_cast<int>(op.addr >> cfg.caw), false, bits);
       if (op.kind == hb_op_kind::rwc) work.write(op.addr, ~actual & ones);
     }
   }
@@ -657,7 +677,9 @@ hb_spare_records hb_repair_alloc::spare_test(const hb_mem_model& memory, const h
   for (int image = 1; image <= 2; ++image) {
     if (!test.has_image(image)) continue;
     runner.sweep(work, test.image(image), !keep_contents,
-                 [&](const hb_op& op, const hb_word& bits) { test.fail(image, op.addr, bits); });
+                 [&](const hb_op& op, int, bool pair_read, const hb_word& bits) {
+                   if (!pair_read) test.fail(image, op.addr, bits);
+                 });
   }
   return test.records();
 }
@@ -732,7 +754,7 @@ hb_repair_check hb_repair_alloc::check(const hb_mem_model& memory, const hb_spar
   hb_mem_model copy(memory);
   hb_apply_spares(entries, spare_rows_, copy);
   hb_run_cfg run_cfg = model_.default_run_cfg();
-  run_cfg.alg = HB_ALG_MARCHCM;
+  run_cfg.alg = alg_;
   run_cfg.mem_en = 1u << mem_;
   run_cfg.max_fails = 1u << 20;
   std::vector<hb_mem_model*> memories(model_.memories(), nullptr);
@@ -744,7 +766,7 @@ hb_repair_check hb_repair_alloc::check(const hb_mem_model& memory, const hb_spar
   std::set<hb_fail_cell> cells;
   for (const hb_fail& fail : run.mems[mem_].fails)
     for (int b = 0; b < cfg_.width; ++b)
-      if (fail.bits.bit(b)) cells.insert({static_cast<int>(fail.addr >> cfg_.caw), b});
+      if (fail.bits.bit(b)) cells.insert({fail.row, b});
   result.cells.assign(cells.begin(), cells.end());
   return result;
 }

@@ -240,20 +240,24 @@ struct hb_repair_check {
   std::vector<hb_fail_cell> cells;
 };
 
-// Exhaustive allocator and checker for one memory under March C-
+// Exhaustive allocator and checker for one memory under one built-in algorithm, March C-
+// unless named. A failing pair read gives its fail cells at the row that the write port
+// wrote in that cycle, and the spare test records no pair read.
 class hb_repair_alloc {
  public:
-  hb_repair_alloc(const hb_ref_model& model, int mem);
+  hb_repair_alloc(const hb_ref_model& model, int mem, int alg = HB_ALG_MARCHCM);
 
   int mem() const { return mem_; }
+  int alg() const { return alg_; }
   int spare_rows() const { return spare_rows_; }
   int spare_cols() const { return spare_cols_; }
 
-  // Fail cells of one March C- pass with the entries in use. Only the rows that a fault
-  // or a spare touches are run, which gives the same cells as the whole memory.
+  // Fail cells of one pass with the entries in use. Only the rows that a fault or a spare
+  // touches are run, which gives the same cells as the whole memory. A two-port memory
+  // under a program with pairs runs every row, because a pair reaches rows above its own.
   std::vector<hb_fail_cell> fail_cells(const hb_mem_model& memory, const hb_spare_set& entries) const;
 
-  // Spare test of the memory with the table entries old, with March C- in both images.
+  // Spare test of the memory with the table entries old, with the algorithm in both images.
   // By default every wordline that the passes reach starts at 0, as in fail_cells. With
   // keep_contents the memory's own contents are the start state, which gives the order of
   // first fails that a block run on the same memory sees.
@@ -267,12 +271,13 @@ class hb_repair_alloc {
   hb_alloc_result solve(const hb_mem_model& memory, const hb_spare_set& old,
                         const hb_spare_records& records) const;
 
-  // Whole-memory March C- of a copy of memory with the entries applied
+  // Whole-memory run of the algorithm on a copy of memory with the entries applied
   hb_repair_check check(const hb_mem_model& memory, const hb_spare_set& entries) const;
 
  private:
   const hb_ref_model& model_;
   int mem_;
+  int alg_;
   hb_mem_cfg cfg_;
   int spare_rows_;
   int spare_cols_;

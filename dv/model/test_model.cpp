@@ -147,11 +147,11 @@ static void test_builtins() {
   const std::map<int, int> ops_per_address = {
       {HB_ALG_MATS, 4},   {HB_ALG_MATSP, 5},  {HB_ALG_MATSPP, 6}, {HB_ALG_MARCHX, 6},
       {HB_ALG_MARCHCM, 10}, {HB_ALG_MARCHC, 11}, {HB_ALG_MARCHA, 15}, {HB_ALG_MARCHB, 17},
-      {HB_ALG_PROC1, 19}, {HB_ALG_PROC2, 161}};
+      {HB_ALG_PROC1, 19}, {HB_ALG_PROC2, 161}, {HB_ALG_TWOPORT, 16}};
   const std::map<int, int> element_count = {
       {HB_ALG_MATS, 3},   {HB_ALG_MATSP, 3},  {HB_ALG_MATSPP, 3}, {HB_ALG_MARCHX, 4},
       {HB_ALG_MARCHCM, 6}, {HB_ALG_MARCHC, 7}, {HB_ALG_MARCHA, 5}, {HB_ALG_MARCHB, 5},
-      {HB_ALG_PROC1, 11}, {HB_ALG_PROC2, 5}, {HB_ALG_DISTURB, 7}};
+      {HB_ALG_PROC1, 11}, {HB_ALG_PROC2, 5}, {HB_ALG_DISTURB, 7}, {HB_ALG_TWOPORT, 6}};
 
   for (int alg = 0; alg < 32; ++alg) {
     const std::vector<uint64_t>& program = hb_ref_model::builtin(alg);
@@ -174,8 +174,10 @@ static void test_builtins() {
       ends += decoded.end;
       check(decoded.encode() == program[e], "element round trip");
       bool npsf_bg = alg == HB_ALG_PROC2 && (decoded.bg == 5 || decoded.bg == 6);
-      check((decoded.bg == 0 || npsf_bg) && decoded.order == 0,
-            "built-in " + std::to_string(alg) + " solid (or neighborhood for ALG 9) and row-fast");
+      bool checkerboard = alg == HB_ALG_TWOPORT && decoded.bg == 1;
+      check((decoded.bg == 0 || npsf_bg || checkerboard) && decoded.order == 0,
+            "built-in " + std::to_string(alg) +
+                " solid (neighborhood for ALG 9, checkerboard for ALG 12) and row-fast");
     }
     check(parity && legal, "built-in " + std::to_string(alg) + " parity and legality");
     check(flips, "built-in " + std::to_string(alg) + " single bit flips break parity");
@@ -364,10 +366,21 @@ static void test_program_errors() {
   uint64_t base = element({3, 0}, 1);
   std::vector<bad_case> cases = {
       {"parity", base ^ (1ull << 63), hb_element_error::parity},
-      {"reserved op", with(base, [](hb_element& e) { e.op_kind[1] = 3; }), hb_element_error::op_kind},
+      {"prow 3", with(base, [](hb_element& e) { e.prow = 3; }), hb_element_error::pair_row},
+      {"pair on bg 5", with(base, [](hb_element& e) {
+         e.op_kind[1] = 3;
+         e.bg = 5;
+       }),
+       hb_element_error::pair_background},
+      {"pair on bg 6", with(base, [](hb_element& e) {
+         e.op_kind[0] = 3;
+         e.op_inv[0] = 1;
+         e.bg = 6;
+       }),
+       hb_element_error::pair_background},
       {"amode 3", with(base, [](hb_element& e) { e.amode = 3; }), hb_element_error::amode},
       {"bg 7", with(base, [](hb_element& e) { e.bg = 7; }), hb_element_error::background},
-      {"reserved bits", with(base, [](hb_element& e) { e.reserved = 4; }),
+      {"reserved bits", with(base, [](hb_element& e) { e.reserved = 1; }),
        hb_element_error::reserved_bits},
       {"lstart above", with(base, [](hb_element& e) {
          e.loop = 1;
@@ -383,9 +396,12 @@ static void test_program_errors() {
           std::string("program error ") + item.name);
   }
 
-  // An unused reserved operation past NOPS is legal
-  hb_run_result spare_op = run_with(with(base, [](hb_element& e) { e.op_kind[5] = 3; }));
-  check(spare_op.pass, "reserved kind past NOPS is ignored");
+  // A pair past NOPS on a pattern background is legal
+  hb_run_result spare_op = run_with(with(base, [](hb_element& e) {
+    e.op_kind[5] = 3;
+    e.bg = 5;
+  }));
+  check(spare_op.done && spare_op.err == 0, "pair past NOPS on BG 5 is ignored");
 }
 
 // Loops, bounds, hammer and address modes
