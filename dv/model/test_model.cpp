@@ -2799,6 +2799,140 @@ static void test_safe_restore() {
         "safe: the worst release points restore every or all but one address of 8,192");
 }
 
+// Two-port March detection
+
+namespace {
+
+struct class_tally {
+  int injections = 0;
+  int missed = 0;
+  std::vector<std::string> misses;
+};
+
+// Every wordline short, every bitline short, and disturb on every column of the edge rows
+// and on random cells of the others
+std::vector<hb_fault> port_sample(const hb_mem_cfg& cfg, hb_fault_class fault_class) {
+  std::vector<hb_fault> list;
+  const int main_cols = cfg.width * cfg.cmux;
+  char text[96];
+  if (fault_class == hb_fault_class::wordline_short) {
+    for (int r = 0; r < cfg.rows; ++r)
+      for (int other = r - 1; other <= r + 1; ++other) {
+        if (other < 0 || other >= cfg.rows) continue;
+        hb_fault fault;
+        fault.kind = hb_fault_kind::wordline_short;
+        fault.aggressor = {r, -1};
+        fault.victim = {other, -1};
+        std::snprintf(text, sizeof text, "wordline_short write r%d read r%d", r, other);
+        fault.label = text;
+        list.push_back(fault);
+      }
+  } else if (fault_class == hb_fault_class::bitline_short) {
+    for (int c = 0; c < main_cols; ++c)
+      for (int other = c - 1; other <= c + 1; ++other) {
+        if (other < 0 || other >= main_cols) continue;
+        hb_fault fault;
+        fault.kind = hb_fault_kind::bitline_short;
+        fault.aggressor = {-1, c};
+        fault.victim = {-1, other};
+        std::snprintf(text, sizeof text, "bitline_short write c%d read c%d", c, other);
+        fault.label = text;
+        list.push_back(fault);
+      }
+  } else {
+    std::vector<hb_cell> victims;
+    for (int r : {0, 1, cfg.rows - 2, cfg.rows - 1})
+      for (int c = 0; c < main_cols; ++c) victims.push_back({r, c});
+    uint64_t state = static_cast<uint64_t>(cfg.aoff) * 7919 + 17;
+    for (int k = 0; k < 64; ++k) {
+      state = state * 6364136223846793005ull + 1442695040888963407ull;
+      victims.push_back({static_cast<int>((state >> 33) % cfg.rows),
+                         static_cast<int>((state >> 13) % main_cols)});
+    }
+    static const int offsets[4][2] = {{-1, 0}, {0, 1}, {1, 0}, {0, -1}};
+    for (const hb_cell& victim : victims)
+      for (const auto& offset : offsets) {
+        hb_cell aggressor = {victim.row + offset[0], victim.col + offset[1]};
+        if (aggressor.row < 0 || aggressor.row >= cfg.rows || aggressor.col < 0 ||
+            aggressor.col >= main_cols)
+          continue;
+        int bit = victim.col / cfg.cmux;
+        int other = aggressor.col / cfg.cmux;
+        int position = -1;
+        int other_position = -1;
+        for (int p = 0; p < cfg.cmux; ++p) {
+          if (hb_bitline(cfg, bit, p) == victim.col) position = p;
+          if (hb_bitline(cfg, other, p) == aggressor.col) other_position = p;
+        }
+        if (aggressor.row == victim.row && position == other_position) continue;
+        hb_fault fault;
+        fault.kind = hb_fault_kind::read_disturb;
+        fault.victim = victim;
+        fault.aggressor = aggressor;
+        std::snprintf(text, sizeof text, "read_disturb r%d c%d by r%d c%d", victim.row,
+                      victim.col, aggressor.row, aggressor.col);
+        fault.label = text;
+        list.push_back(fault);
+      }
+  }
+  return list;
+}
+
+}  // namespace
+
+static void test_twoport_detection() {
+  const hb_fault_class classes[] = {
+      hb_fault_class::wordline_short,      hb_fault_class::bitline_short,
+      hb_fault_class::read_disturb,        hb_fault_class::decoder_read,
+      hb_fault_class::decoder_write,       hb_fault_class::stuck_at,
+      hb_fault_class::transition,          hb_fault_class::decoder,
+      hb_fault_class::coupling_inversion,  hb_fault_class::coupling_idempotent,
+  };
+  std::map<std::string, class_tally> tallies;
+  int memories_checked = 0;
+  for (const build_entry& entry : builds()) {
+    hb_ref_model model(entry.build, entry.mems);
+    for (int m = 0; m < model.memories(); ++m) {
+      const hb_mem_cfg& cfg = entry.mems[m];
+      if (cfg.ports != 2) continue;
+      ++memories_checked;
+      hb_mem_model memory(cfg, entry.build.spare_rows, entry.build.spare_cols);
+      uint64_t seed = 500;
+      for (hb_fault_class fault_class : classes) {
+        bool sampled = fault_class == hb_fault_class::wordline_short ||
+                       fault_class == hb_fault_class::bitline_short ||
+                       fault_class == hb_fault_class::read_disturb;
+        hb_class_limits limits;
+        std::vector<hb_fault> faults =
+            sampled ? port_sample(cfg, fault_class)
+                    : hb_class_faults(cfg, fault_class, "twoport", 96, limits);
+        class_tally& tally = tallies[hb_fault_class_name(fault_class)];
+        for (const hb_fault& fault : faults) {
+          ++tally.injections;
+          if (detects(model, m, HB_ALG_TWOPORT, memory, fault, ++seed)) continue;
+          ++tally.missed;
+          tally.misses.push_back(where(entry, m) + " (" + std::to_string(cfg.depth) + "x" +
+                                 std::to_string(cfg.width) + " cmux " + std::to_string(cfg.cmux) +
+                                 " layout " + std::to_string(cfg.layout) + " twist " +
+                                 std::to_string(cfg.twist) + "): " + fault.label +
+                                 ", initial contents randomize(" + std::to_string(seed) + ")");
+        }
+      }
+    }
+  }
+  check(memories_checked == 9, "ALG 12 check covers the nine two-port memories of the three builds");
+  for (hb_fault_class fault_class : classes) {
+    const class_tally& tally = tallies[hb_fault_class_name(fault_class)];
+    std::printf("INFO  ALG 12 class %-20s %5d injections, %d missed\n",
+                hb_fault_class_name(fault_class), tally.injections, tally.missed);
+    for (size_t k = 0; k < tally.misses.size() && k < 20; ++k)
+      std::printf("INFO    missed on %s\n", tally.misses[k].c_str());
+    check(tally.injections > 0 && tally.missed == 0,
+          std::string("ALG 12 detects every ") + hb_fault_class_name(fault_class) +
+              " injection on the two-port memories");
+  }
+}
+
 int main() {
   test_mapping();
   test_builtins();
@@ -2807,6 +2941,7 @@ int main() {
   test_program_errors();
   test_loops();
   test_detection();
+  test_twoport_detection();
   test_algorithm_table();
   test_other_faults();
   test_npsf_roles();
