@@ -1638,6 +1638,14 @@ The pin operations are ``write(addr, data, mask)`` with the mask as a bit enable
 spares included, and ``fill`` and ``poke`` set them directly. Pin polarities, read latency
 and the holding of read data belong to the testbench's pin wrapper.
 
+A two-port register file (``ports`` 2) has one more operation,
+``cycle(read, raddr, rdata, write, waddr, data, mask)``, which is one clock of both ports.
+The read returns the word as it was before the cycle's write, and only such a cycle with
+both ports active lets the port-interaction faults act. ``read`` and ``write`` are the read
+port and the write port used alone. A cycle that puts both ports on one pin address still
+reads the old word and writes the new one, and it counts in ``same_word_cycles()``, which
+the testbench treats as an error because the block must never do it.
+
 The repair register is ``repair_bits()`` and ``set_repair_bits()``, in the order of the
 serial repair port: spare rows first, each field its target and then its valid bit. The
 testbench's serial port model shifts through it.
@@ -1676,6 +1684,12 @@ wordline (a read-then-write-complement activates it twice).
      - the faulty slot selects the other slot's cells instead of its own, so two addresses share them
    * - ``decoder_one_to_many``
      - the faulty slot selects its own cells and the other slot's cells
+   * - ``wordline_short``
+     - two-port only. While a write selects main wordline ``aggressor.row`` (r), a read of any row other than ``victim.row`` (r') returns in each main column the AND of its stored value and that of row r' before the write. ``|r - r'|`` is at most 1
+   * - ``bitline_short``
+     - two-port only. While a write drives main column ``aggressor.col`` (its mask bit set), a read that senses column ``victim.col`` returns the stored value driven, for columns at most one apart
+   * - ``read_disturb``
+     - two-port only. A read of the victim cell in a cycle whose write drives the aggressor cell, a physical neighbor in another word, with the opposite of the victim's stored value flips the victim, and the read returns the flipped value
 
 A coupling aggressor may sit in the victim's own word, elsewhere on its wordline, on the next
 wordline or far away. When both are in one word, one write moves both. Every written cell
@@ -1691,8 +1705,22 @@ ignores the pattern bit of a neighbor that does not exist, so the spare row belo
 main row is never its south neighbor. The neighbors of a spare cell are the grid cells
 around it.
 
+The port-interaction faults always have their aggressor on the write port and their victim
+on the read port. They sit on main lines and cells, and a spare acts on them only by taking
+the access elsewhere. A spare row on r moves the write off wordline r and stops a wordline
+short. A spare column on the failing bit makes the read sense its own bitline, which cures a
+wordline short, a bitline short or a disturb victim in that bit. A spare row on the
+aggressor's (or the victim's) row keeps the write (or the read) off the disturb cells. A
+spare row on the written row leaves a bitline short, because the spare wordline's cells sit
+on the same bitlines, and a spare row on r' leaves a wordline short. The injection refuses
+these kinds on a single-port memory, rows or columns more than one apart, and disturb
+cells that are not neighbors or lie in one word.
+
 The decoder faults follow the three types of "Fault Detection of Semiconductor Random Access
-Memories Using Built-In Testing Techniques", section II. They act on word slots, a wordline
+Memories Using Built-In Testing Techniques", section II. Their ``port`` field places them on
+both decoders (``hb_port::both``, the default), on the read decoder or on the write decoder
+alone. On a single-port memory a read uses the read decoder and a write the write decoder,
+so a one-port fault acts there on that kind of access only. They act on word slots, a wordline
 and a column position, or on every position of a wordline when the column is -1. Since
 they act after spare selection, a faulty main wordline is cured by a spare row, and a
 faulty spare wordline shows up through the repair. A write to several slots writes them
@@ -1732,6 +1760,17 @@ variant of its class in turn.
      - the wordline below and above as aggressor, and a count of 1, ``limits.disturb_limit`` or one drawn between them
    * - ``retention``
      - value 0 and 1, after ``limits.retention_time`` cycles
+   * - ``decoder_read``, ``decoder_write``
+     - the variants of ``decoder`` on the read decoder or the write decoder alone
+   * - ``wordline_short``
+     - write wordline r with read wordline r-1, r and r+1, on rows 0, rows-1, 1, rows-2 and the middle first, then random rows
+   * - ``bitline_short``
+     - write column c with read column c-1, c and c+1, on the first and last columns and both sides of the first and last bit-group boundaries first, then random columns
+   * - ``read_disturb``
+     - the four neighbors of the victim that lie in another word, on the same edge columns first
+
+The last five classes are the port classes (``hb_port_class``). They give an empty list on a
+single-port memory, and a bitline short list stops when every short of the memory is in it.
 
 Programs and operation streams
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1746,9 +1785,19 @@ element with its iteration value, loop counters, pause and hammer count. ``expan
 one such step into the operations of one memory, and ``op_stream`` does the whole program.
 Each operation carries its kind, pin address, physical row and position, element, operation
 index, iteration and hammer pass, with the write data of a W or the expected data of an R
-or RWC, twist included. ``element_slots`` gives the issue slots of every step (W and R one,
+or RWC, twist included. ``element_slots`` gives the issue slots of every step (W, R and P one,
 RWC L+1), so a testbench can check cycle budgets such as the 10N+64 of March C- without
 trusting the design.
+
+``hb_element`` has the pair fields ``prow``, ``pcol``, ``ppol`` and ``spol``, and ``reserved`` is
+bit 62 alone. A pair is an operation of kind ``pair`` with its form in ``form``. Its ``data`` is
+the current word's background at its own coordinates XOR PPOL. ``partner`` tells whether the
+secondary access happens (a two-port memory, ``row + PROW`` below ``rows`` and not the
+current word), and then ``partner_addr``, ``partner_row``, ``partner_position`` and
+``partner_data`` (the partner's background XOR SPOL) give it. ``partner()`` applies the
+rule to one address. ``reads()``, ``read_addr()``, ``expected()``, ``writes()``,
+``write_addr()`` and ``write_data()`` list the port accesses of any operation, so a
+testbench can compare the pins with the stream without knowing the forms.
 
 For example, March C- on large memory 3 (perm ``{1,0,7,6,5,4,3,2}``, pin bit 2 inverted)
 starts at pin addresses 0x04, 0x06, 0x05, 0x07 and 0x84, and its first down element starts
@@ -1760,6 +1809,11 @@ Manufacturing runs
 ``run(cfg, memories)`` takes the RUN_CFG, GROUP_EN, MEM_EN and BUDGET values and one memory
 model per tested memory. It packs the sessions, applies each memory's stream (an RWC writes
 back the complement of the word it actually read) and returns the prediction below.
+``execute`` applies one operation, and a pair on a two-port memory is one ``cycle`` of both
+ports. A failing read gives an ``hb_fail`` whose ``addr`` is the address read (the partner's
+for form 1). ``pair_read`` marks a pair read on a two-port memory, and ``row`` is the row
+part that the analysis takes, the row written in the same cycle for a pair read and the
+row of ``addr`` otherwise.
 Memories of one session advance their clocks to the slowest lane at each element, and a
 pause ticks every memory of the session, so retention faults see the cycles of issue
 slots and pauses. Fixed pipeline and barrier overheads are not counted.
@@ -1778,7 +1832,7 @@ slots and pauses. Fixed pipeline and barrier overheads are not counted.
    * - ``mems[i].count``
      - MEM_STAT.COUNT, saturating at 65,535
    * - ``mems[i].fails``
-     - the failing reads in order, with element, iteration, operation, pin address and failing bits
+     - the failing reads in order, with element, iteration, operation, pin address, failing bits, pair read and analysis row
    * - ``sessions``
      - the memories of each session in order
    * - ``unmodeled``
@@ -1796,21 +1850,25 @@ after all of them or after any number of them, and which entries are fused at th
 It also gives each memory's repair register and the chain's bit stream for a broadcast, in
 the order the bits are shifted in.
 
-``hb_repair_alloc`` is the allocator of one memory. We first run March C- with the old
-entries in use and collect the fail cells (row part, bit). Then we try every cover of those
+``hb_repair_alloc`` is the allocator of one memory under one built-in algorithm, March C-
+unless the constructor names another (ALG 12 for the two-port memories). We first run the
+algorithm with the old entries in use and collect the fail cells (row part, bit). A pair
+read gives its cells at the row written in the same cycle, as the analysis does. Then we try every cover of those
 cells by the free spares under the cover rule of the specification, retest each cover, and
 cover the retest's cells with the spares still free, until a retest is clean or no spare is
 left. The search branches on the first uncovered cell over every free spare that covers
 it, so every row or bit that matters is tried and no other. A memory is repairable when
 some sequence of covers ends clean, and ``solve`` returns the entries of the first one
 found. To keep this fast, a retest runs only the rows that a fault or a spare row touches,
-and the self-test shows that this gives the same cells as the whole memory.
+and the self-test shows that this gives the same cells as the whole memory. A two-port
+memory under a program with pairs runs every row, because a pair reaches rows that its own
+address does not.
 
 Before pass 1 the model runs the spare test of the specification. ``hb_spare_test`` builds
 the two images from a memory's table entries (the free spares of one kind on the lowest
 targets that no valid entry of that kind uses) and turns the failing reads of each image's
 pass into the records that ``SPARE[i][s]`` shows (``hb_spare_record``). ``spare_test`` runs
-March C- on both images, and ``solve`` then searches only covers that the spare rules allow.
+the algorithm on both images without the pair reads, and ``solve`` then searches only covers that the spare rules allow.
 When a cover gives a spare a new entry, each recorded position of that spare must be hidden
 by another spare on exactly that position, and a spare with ``MORE`` set is never given.
 The recorded bit of a spare row is hidden by any spare column on that bit. The recorded row
@@ -1836,7 +1894,7 @@ its cell starts with.
 
 ``check`` is the independent judge of a result: it applies a set of entries to a copy of
 the memory with ``set_spare_row`` and ``set_spare_col``, runs the reference model's whole
-March C- stream and reports the fails.
+stream of the algorithm and reports the fails.
 
 ``hb_repair_map`` draws a fault map for one memory from a seed name (for example
 ``quarry.r3.m17``), made of one to five parts: single cells (stuck-at or transition), whole
@@ -1855,6 +1913,10 @@ and run with::
 
    g++ -std=c++17 -O2 -Wall -Idv/tb -Idv/model dv/model/*.cpp -o build/model/test_model
    build/model/test_model
+
+Names of tests given on the command line run only those tests (for example
+``build/model/test_model partner_rule twoport_detection``), and a name that matches no
+test fails.
 
 .. list-table::
    :header-rows: 1
@@ -1911,6 +1973,24 @@ and run with::
      - 168 maps on the memories up to 1,024 words of both builds
    * - fault maps are deterministic, lie inside the array, use every kind of part, and a third are unrepairable
      - eight maps per memory of both builds
+   * - a two-port cycle reads the old word and counts a cycle with both ports on one word. Each port fault acts when sensitized and not when one condition is missing (read of r', another written row, one port alone, mask bit off, another position, the same value, another word), and each spare cures it or not as listed above
+     - large memory 13 (layout 1, 75 rows)
+   * - one-port decoder faults act on their own port only, and the injection refuses port faults outside their rule and on single-port memories
+     - large memories 12, 13 and 27
+   * - pair fields at bits 57 to 62, PROW 3 and bit 62 illegal, pairs illegal on BG 5 and 6 and legal on 0 to 4 and past NOPS
+     - hand-computed cases
+   * - the partner rule in both directions and orders, on the last rows, with the wrap, on the current word, at column mux 1, on rows that are not a power of two, under AMODE 1 and 2 with hammer 3, with the data of each word's own coordinates, and a pair in one slot
+     - large memories 3, 6, 12, 13, 17 and 27
+   * - fail records of pair reads (address read, operation index, analysis row, with and without the partner) and pairs on a single-port memory as plain reads and writes
+     - large memories 12 and 13
+   * - ALG 12 follows its element table, is 16N operations and slots, passes fault-free memories without a cycle on one word, changes no cell of a good memory, and stores the physical checkerboard through twist
+     - every memory of up to 2,048 words of the three builds
+   * - ALG 12 detects every injection of wordline shorts (every pair of rows), bitline shorts (every pair of columns), read disturb (edge rows and boundary columns), one-port decoder faults and the March C- classes with the aggressor in another word
+     - every two-port memory of the three builds
+   * - ALG 12 analysis: a wordline short, a bitline short and a read disturb give their fail cells at the written row in the failing bit and are repaired, and the spare test records no pair read
+     - large memory 6
+   * - port class lists are empty on single-port memories and otherwise full, legal, repeatable and start on the edge rows
+     - every memory of the three builds
 
 Fault campaigns
 ---------------

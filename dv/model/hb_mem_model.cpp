@@ -196,6 +196,7 @@ hb_mem_model::hb_mem_model(const hb_mem_cfg& cfg, int spare_rows, int spare_cols
   bit_spare_.assign(cfg.width, -1);
   for (int c = 0; c < cfg.cmux; ++c)
     for (int b = 0; b < cfg.width; ++b) bitlines_.push_back(hb_bitline(cfg, b, c));
+  update_spares();
 }
 
 void hb_mem_model::randomize(uint64_t seed) {
@@ -263,6 +264,15 @@ void hb_mem_model::update_spares() {
     for (int k = spare_cols_ - 1; k >= 0 && bit_spare_[b] < 0; --k)
       if (spare_col_[k].valid && spare_col_[k].target == b) bit_spare_[b] = k;
   }
+
+  // Selected bitline of every bit at every column position
+  columns_.resize(bitlines_.size());
+  for (int c = 0; c < cfg_.cmux; ++c)
+    for (int b = 0; b < cfg_.width; ++b) {
+      int spare = bit_spare_[b];
+      columns_[c * cfg_.width + b] =
+          spare >= 0 ? main_cols_ + spare * cfg_.cmux + c : bitlines_[c * cfg_.width + b];
+    }
 }
 
 hb_cell hb_mem_model::cell_of(uint32_t pin, int bit) const {
@@ -415,15 +425,17 @@ void hb_mem_model::store_slots(const std::vector<slot>& slots, const hb_word& da
                                const hb_word& mask) {
   for (const slot& target : slots) activate(target.row);
   for (const slot& target : slots) {
+    const int* cols = &columns_[target.position * cfg_.width];
+    int twisted = cfg_.twist == 1 || (cfg_.twist == 2 && (target.row & 2)) ? 1 : 0;
+    size_t base = static_cast<size_t>(target.row) * grid_cols_;
     for (int b = 0; b < cfg_.width; ++b) {
       if (!mask.bit(b)) continue;
-      int col = selected_bitline(b, target.position);
-      int value = data.bit(b) ^ cell_twist(target.row, col);
-      int i = index(target.row, col);
-      if (watched_[i])
+      int col = cols[b];
+      int value = data.bit(b) ^ (twisted & col);
+      if (watched_[base + col])
         store(target.row, col, value);
       else
-        cells_[i] = static_cast<uint8_t>(value);
+        cells_[base + col] = static_cast<uint8_t>(value);
     }
   }
   settle();
@@ -434,12 +446,17 @@ hb_word hb_mem_model::sense_slots(const std::vector<slot>& slots) {
   hb_word result;
   for (const slot& target : slots) activate(target.row);
   for (const slot& target : slots) {
+    const int* cols = &columns_[target.position * cfg_.width];
+    int twisted = cfg_.twist == 1 || (cfg_.twist == 2 && (target.row & 2)) ? 1 : 0;
+    size_t base = static_cast<size_t>(target.row) * grid_cols_;
+    uint64_t half[2] = {0, 0};
     for (int b = 0; b < cfg_.width; ++b) {
-      int col = selected_bitline(b, target.position);
-      int i = index(target.row, col);
-      int value = watched_[i] ? sense(target.row, col) : cells_[i];
-      if (value ^ cell_twist(target.row, col)) result.set_bit(b, true);
+      int col = cols[b];
+      int value = watched_[base + col] ? sense(target.row, col) : cells_[base + col];
+      half[b >> 6] |= static_cast<uint64_t>((value ^ (twisted & col)) & 1) << (b & 63);
     }
+    result.lo |= half[0];
+    result.hi |= half[1];
   }
   return result;
 }
@@ -989,6 +1006,7 @@ std::vector<hb_fault> port_faults(const hb_mem_cfg& cfg, hb_fault_class fault_cl
   std::vector<int> edge_cols = {0, main_cols - 1, cfg.cmux - 1, cfg.cmux,
                                 main_cols - cfg.cmux - 1, main_cols - cfg.cmux, main_cols / 2};
   std::vector<hb_fault> list;
+  std::set<std::string> labels;
   int guard = 0;
   for (int n = 0; static_cast<int>(list.size()) < count && guard < 64 * count + 64; ++n, ++guard) {
     hb_fault fault;
@@ -1029,6 +1047,7 @@ std::vector<hb_fault> port_faults(const hb_mem_cfg& cfg, hb_fault_class fault_cl
       std::snprintf(text, sizeof text, "read_disturb r%d c%d by r%d c%d", victim.row, victim.col,
                     aggressor.row, aggressor.col);
     }
+    if (!labels.insert(text).second) continue;
     fault.label = text;
     list.push_back(fault);
   }

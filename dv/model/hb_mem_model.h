@@ -192,9 +192,7 @@ class hb_mem_model {
   int index(int row, int col) const { return row * grid_cols_ + col; }
   int selected_wordline(uint32_t pin) const;
   int selected_bitline(int bit, int position) const {
-    int spare = bit_spare_[bit];
-    return spare >= 0 ? main_cols_ + spare * cfg_.cmux + position
-                      : bitlines_[position * cfg_.width + bit];
+    return columns_[position * cfg_.width + bit];
   }
   int cell_twist(int row, int col) const {
     return cfg_.twist == 0 ? 0 : (col & 1) && (cfg_.twist == 1 || (row & 2));
@@ -232,6 +230,7 @@ class hb_mem_model {
   std::vector<hb_spare> spare_col_;
   std::vector<int> bit_spare_;
   std::vector<int> bitlines_;
+  std::vector<int> columns_;
   std::vector<slot> slots_;
   std::vector<slot> touched_;
   std::vector<slot> transitions_;

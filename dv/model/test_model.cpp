@@ -2799,6 +2799,656 @@ static void test_safe_restore() {
         "safe: the worst release points restore every or all but one address of 8,192");
 }
 
+// Two-port memory cycle and port faults
+
+namespace {
+
+bool throws(hb_mem_model& memory, const hb_fault& fault) {
+  try {
+    memory.inject(fault);
+  } catch (const std::invalid_argument&) {
+    return true;
+  }
+  return false;
+}
+
+hb_word word_of(uint64_t lo) {
+  hb_word word;
+  word.lo = lo;
+  return word;
+}
+
+}  // namespace
+
+static void test_twoport_cycle() {
+  // Large memory 13: 300x20, column mux 4, layout 1, no twist, 75 rows
+  const hb_mem_cfg& cfg = hb_cfg_large::mems[13];
+  const hb_word ones = hb_word::ones(cfg.width);
+  hb_mem_model memory(cfg, 2, 2);
+  auto at = [&](int row, int position) { return memory.pin_address(row, position); };
+  hb_word rdata;
+
+  memory.fill(0);
+  memory.write(at(5, 1), word_of(0x12345));
+  memory.cycle(true, at(5, 1), rdata, true, at(5, 1), word_of(0xABCDE));
+  check(rdata == word_of(0x12345) && memory.read(at(5, 1)) == word_of(0xABCDE) &&
+            memory.same_word_cycles() == 1,
+        "both ports on one word: old data read, new data written, cycle counted");
+  memory.cycle(true, at(5, 1), rdata, true, at(6, 1), word_of(0x0F0F0));
+  check(rdata == word_of(0xABCDE) && memory.read(at(6, 1)) == word_of(0x0F0F0) &&
+            memory.same_word_cycles() == 1,
+        "read and write of two words in one cycle");
+  memory.cycle(true, at(6, 1), rdata, false, 0, hb_word());
+  bool read_only = rdata == word_of(0x0F0F0);
+  memory.cycle(false, 0, rdata, true, at(7, 2), word_of(0x55555), word_of(0x000FF));
+  check(read_only && rdata == hb_word() && memory.read(at(7, 2)) == word_of(0x00055),
+        "one-port cycles are plain reads and masked writes");
+  int errors = memory.address_errors();
+  memory.cycle(true, 300, rdata, true, 301, ones);
+  check(memory.address_errors() == errors + 2 && rdata == hb_word(),
+        "addresses at or above depth count on both ports");
+
+  // Wordline short: write wordline 10, read wordline 11
+  hb_fault short_rows;
+  short_rows.kind = hb_fault_kind::wordline_short;
+  short_rows.aggressor = {10, -1};
+  short_rows.victim = {11, -1};
+  auto rows_case = [&](bool spare_row, bool spare_col) {
+    memory.clear_faults();
+    memory.set_repair_bits(0);
+    if (spare_row) memory.set_spare_row(0, true, at(10, 2) >> cfg.caw);
+    if (spare_col) memory.set_spare_col(1, true, 2);
+    memory.fill(0);
+    memory.inject(short_rows);
+    memory.write(at(9, 0), word_of(0xF0F0F));
+    memory.write(at(11, 0), word_of(0x3C3C3));
+    memory.write(at(11, 3), word_of(0xFFFFF));
+    memory.write(at(10, 2), word_of(0x11111));
+  };
+  rows_case(false, false);
+  memory.cycle(true, at(9, 0), rdata, true, at(10, 2), word_of(0x22222));
+  check(rdata == word_of(0xF0F0F & 0x3C3C3) && memory.read(at(10, 2)) == word_of(0x22222),
+        "wordline short: read of another row returns the AND with row r' per column");
+  memory.cycle(true, at(11, 0), rdata, true, at(10, 2), word_of(0x33333));
+  bool own = rdata == word_of(0x3C3C3);
+  memory.cycle(true, at(9, 0), rdata, true, at(12, 2), word_of(0x33333));
+  bool other_row = rdata == word_of(0xF0F0F);
+  memory.write(at(10, 1), ones);
+  bool single = memory.read(at(9, 0)) == word_of(0xF0F0F);
+  check(own && other_row && single,
+        "wordline short not sensitized: read of r', write of another row, one port at a time");
+  rows_case(true, false);
+  memory.cycle(true, at(9, 0), rdata, true, at(10, 2), word_of(0x22222));
+  check(rdata == word_of(0xF0F0F), "wordline short cured by a spare row on the written row");
+  rows_case(false, true);
+  memory.cycle(true, at(9, 0), rdata, true, at(10, 2), word_of(0x22222));
+  check(rdata == word_of((0xF0F0F & 0x3C3C3) | 0x4),
+        "wordline short cured in the bit of a spare column only");
+
+  // Bitline short: bit 3 (odd, layout 1) has position 1 on column 14 and position 0 on 15
+  check(memory.bitline(3, 1) == 14 && memory.bitline(3, 0) == 15, "layout 1 columns of bit 3");
+  hb_fault short_cols;
+  short_cols.kind = hb_fault_kind::bitline_short;
+  short_cols.aggressor = {-1, 14};
+  short_cols.victim = {-1, 15};
+  auto cols_case = [&](bool spare_row, bool spare_col) {
+    memory.clear_faults();
+    memory.set_repair_bits(0);
+    if (spare_row) memory.set_spare_row(1, true, at(20, 1) >> cfg.caw);
+    if (spare_col) memory.set_spare_col(0, true, 3);
+    memory.fill(0);
+    memory.inject(short_cols);
+    memory.write(at(30, 0), word_of(0x00000));
+  };
+  cols_case(false, false);
+  memory.cycle(true, at(30, 0), rdata, true, at(20, 1), word_of(0x00008));
+  check(rdata == word_of(0x00008) && memory.read(at(30, 0)) == hb_word(),
+        "bitline short: the read of column c' returns the value driven on c");
+  memory.cycle(true, at(30, 0), rdata, true, at(20, 1), word_of(0x00008), word_of(0xFFFF7));
+  bool masked = rdata == hb_word();
+  memory.cycle(true, at(30, 2), rdata, true, at(20, 1), word_of(0x00008));
+  bool elsewhere = rdata == hb_word();
+  memory.cycle(true, at(30, 0), rdata, true, at(20, 0), word_of(0x00008));
+  bool same_column = rdata == hb_word();
+  check(masked && elsewhere && same_column,
+        "bitline short not sensitized: mask bit off, other position read, c' driven itself");
+  cols_case(false, true);
+  memory.cycle(true, at(30, 0), rdata, true, at(20, 1), word_of(0x00008));
+  check(rdata == hb_word(), "bitline short cured by a spare column on the failing bit");
+  cols_case(true, false);
+  memory.cycle(true, at(30, 0), rdata, true, at(20, 1), word_of(0x00008));
+  check(rdata == word_of(0x00008), "a spare row on the written row leaves a bitline short");
+
+  // Concurrent-read disturb: victim (40, 15) bit 3 position 0, aggressor (41, 15) below it
+  hb_fault disturb;
+  disturb.kind = hb_fault_kind::read_disturb;
+  disturb.victim = {40, 15};
+  disturb.aggressor = {41, 15};
+  auto disturb_case = [&](bool spare_row, bool spare_col) {
+    memory.clear_faults();
+    memory.set_repair_bits(0);
+    if (spare_row) memory.set_spare_row(0, true, at(41, 0) >> cfg.caw);
+    if (spare_col) memory.set_spare_col(1, true, 3);
+    memory.fill(0);
+    memory.inject(disturb);
+    memory.write(at(40, 0), word_of(0x00008));
+    memory.write(at(41, 0), word_of(0x00008));
+  };
+  disturb_case(false, false);
+  memory.cycle(true, at(40, 0), rdata, true, at(41, 0), hb_word());
+  check(rdata == hb_word() && memory.read(at(40, 0)) == hb_word(),
+        "read disturb: the victim flips, reads flipped and keeps it");
+  disturb_case(false, false);
+  memory.cycle(true, at(40, 0), rdata, true, at(41, 0), word_of(0x00008));
+  bool same_value = rdata == word_of(0x00008);
+  memory.write(at(41, 0), hb_word());
+  bool alone = memory.read(at(40, 0)) == word_of(0x00008);
+  memory.cycle(true, at(40, 1), rdata, true, at(41, 0), word_of(0x00008));
+  memory.cycle(true, at(40, 1), rdata, true, at(41, 0), hb_word());
+  bool other_word = memory.read(at(40, 0)) == word_of(0x00008);
+  memory.cycle(true, at(40, 0), rdata, true, at(41, 0), hb_word(), word_of(0xFFFF7));
+  bool masked_off = rdata == word_of(0x00008);
+  check(same_value && alone && other_word && masked_off,
+        "read disturb not sensitized: same value, one port, other word read, mask bit off");
+  disturb_case(true, false);
+  memory.cycle(true, at(40, 0), rdata, true, at(41, 0), hb_word());
+  check(rdata == word_of(0x00008), "read disturb cured by a spare row on the aggressor's row");
+  disturb_case(false, true);
+  memory.cycle(true, at(40, 0), rdata, true, at(41, 0), hb_word());
+  check(rdata == word_of(0x00008), "read disturb cured by a spare column on the victim's bit");
+  memory.set_repair_bits(0);
+
+  // Decoder faults on one port
+  hb_fault decoder;
+  decoder.kind = hb_fault_kind::decoder_many_to_one;
+  decoder.victim = {50, 2};
+  decoder.aggressor = {51, 2};
+  decoder.port = hb_port::read;
+  memory.clear_faults();
+  memory.fill(0);
+  memory.inject(decoder);
+  memory.write(at(50, 2), word_of(0x00AAA));
+  memory.write(at(51, 2), word_of(0x00555));
+  check(memory.read(at(50, 2)) == word_of(0x00555) && memory.read(at(51, 2)) == word_of(0x00555),
+        "read-decoder fault: the write reaches its word, the read the other slot");
+  decoder.kind = hb_fault_kind::decoder_no_access;
+  decoder.port = hb_port::write;
+  memory.clear_faults();
+  memory.fill(0);
+  memory.inject(decoder);
+  memory.write(at(50, 2), word_of(0x00AAA));
+  bool lost = memory.read(at(50, 2)) == hb_word();
+  memory.poke({50, memory.bitline(0, 2)}, 1);
+  check(lost && memory.read(at(50, 2)) == word_of(1),
+        "write-decoder fault: the write is lost, the read works");
+  decoder.port = hb_port::both;
+  memory.clear_faults();
+  memory.inject(decoder);
+  check(memory.read(at(50, 2)) == hb_word(), "decoder fault on both ports as before");
+
+  // Injection rules
+  memory.clear_faults();
+  hb_fault bad = short_rows;
+  bad.victim = {12, -1};
+  bool far_rows = throws(memory, bad);
+  bad = short_cols;
+  bad.victim = {-1, 16};
+  bool far_cols = throws(memory, bad);
+  bad = disturb;
+  bad.aggressor = {42, 15};
+  bool far_cells = throws(memory, bad);
+  bad.aggressor = {40, 16};
+  bool one_word = throws(memory, bad);
+  hb_mem_model single_port(hb_cfg_large::mems[12], 2, 2);
+  bool single_ok = throws(single_port, short_rows);
+  hb_mem_model narrow(hb_cfg_large::mems[27], 2, 2);
+  bad.victim = {5, 7};
+  bad.aggressor = {5, 8};
+  bool mux1_word = throws(narrow, bad);
+  bad.aggressor = {6, 7};
+  check(far_rows && far_cols && far_cells && one_word && single_ok && mux1_word &&
+            !throws(narrow, bad) && !throws(memory, short_rows),
+        "port faults outside their rule and on single-port memories are refused");
+}
+
+// Pairs in the reference model
+
+namespace {
+
+uint64_t pair_element(std::initializer_list<int> ops, int prow, int pcol, int ppol, int spol,
+                      int bg = 0, int dir = 0, int order = 0, bool end = false) {
+  hb_element value = hb_element::decode(element(ops, dir));
+  value.prow = prow;
+  value.pcol = pcol;
+  value.ppol = ppol;
+  value.spol = spol;
+  value.bg = bg;
+  value.order = order;
+  value.end = end;
+  return value.encode();
+}
+
+// The partner rule, written out again for the checks
+bool expected_partner(const hb_mem_cfg& cfg, int prow, int pcol, int row, int position,
+                      int& partner_row, int& partner_position) {
+  partner_row = row + prow;
+  partner_position = (position + pcol) % cfg.cmux;
+  bool same_word = prow == 0 && (pcol == 0 || cfg.cmux == 1);
+  return cfg.ports == 2 && partner_row < cfg.rows && !same_word;
+}
+
+bool partners_follow(const hb_mem_cfg& cfg, const std::vector<hb_op>& ops, int prow, int pcol) {
+  bool ok = !ops.empty();
+  for (const hb_op& op : ops) {
+    int row;
+    int position;
+    bool exists = expected_partner(cfg, prow, pcol, op.row, op.position, row, position);
+    ok = ok && op.kind == hb_op_kind::pair && op.partner == exists;
+    if (exists)
+      ok = ok && op.partner_row == row && op.partner_position == position &&
+           op.partner_addr == hb_scramble(cfg, (static_cast<uint32_t>(row) << cfg.caw) |
+                                                   static_cast<uint32_t>(position));
+  }
+  return ok;
+}
+
+const hb_op* op_at(const std::vector<hb_op>& ops, int row, int position) {
+  for (const hb_op& op : ops)
+    if (op.row == row && op.position == position) return &op;
+  return nullptr;
+}
+
+}  // namespace
+
+static void test_pair_fields() {
+  bool fields = hb_element::decode(1ull << 57).prow == 1 && hb_element::decode(1ull << 58).prow == 2 &&
+                hb_element::decode(1ull << 59).pcol == 1 && hb_element::decode(1ull << 60).ppol == 1 &&
+                hb_element::decode(1ull << 61).spol == 1 &&
+                hb_element::decode(1ull << 62).reserved == 1 &&
+                hb_element::decode(1ull << 62).spol == 0 && hb_element::decode(1ull << 57).hammer == 0;
+  hb_element packed;
+  packed.prow = 3;
+  packed.pcol = 1;
+  packed.ppol = 1;
+  packed.spol = 1;
+  uint64_t value = packed.encode();
+  check(fields && ((value >> 57) & 0x3F) == 0x1F && hb_ref_model::parity_ok(value),
+        "PROW, PCOL, PPOL, SPOL and bit 62 at bits 57 to 62");
+
+  uint64_t plain = element({2, 1});
+  check(hb_ref_model::check(with(plain, [](hb_element& e) { e.prow = 3; }), 0) ==
+            hb_element_error::pair_row,
+        "PROW 3 is illegal without a pair");
+  check(hb_ref_model::check(with(plain, [](hb_element& e) { e.reserved = 1; }), 0) ==
+            hb_element_error::reserved_bits,
+        "bit 62 set is illegal");
+  bool legal = true;
+  for (int bg = 0; bg <= 4; ++bg)
+    for (int prow = 0; prow <= 2; ++prow)
+      legal = legal && hb_ref_model::check(pair_element({6, 7, 2}, prow, 1, 1, 0, bg), 0) ==
+                           hb_element_error::none;
+  check(legal, "pairs on backgrounds 0 to 4 with every legal PROW are legal");
+  check(hb_ref_model::check(pair_element({0, 7}, 0, 0, 0, 0, 6), 0) ==
+                hb_element_error::pair_background &&
+            hb_ref_model::check(pair_element({6}, 1, 0, 0, 0, 5), 0) ==
+                hb_element_error::pair_background,
+        "a pair on background 5 or 6 is illegal");
+  check(hb_ref_model::check(pair_element({0, 2}, 2, 1, 1, 1, 5), 0) == hb_element_error::none,
+        "pair fields without a pair are legal on background 5");
+}
+
+static void test_partner_rule() {
+  hb_ref_model model(hb_cfg_large::build, table(hb_cfg_large::mems));
+  auto stream = [&](int mem, uint64_t first) {
+    model.reset();
+    model.prog_write(0, with(first, [](hb_element& e) { e.end = 1; }));
+    return model.op_stream(mem, HB_ALG_USER);
+  };
+
+  // Every form of the rule on memories of both kinds
+  bool all = true;
+  for (int mem : {3, 13, 17, 27, 12, 6}) {
+    const hb_mem_cfg& cfg = hb_cfg_large::mems[mem];
+    for (int prow = 0; prow <= 2; ++prow)
+      for (int pcol = 0; pcol <= 1; ++pcol)
+        for (int dir = 0; dir <= 1; ++dir)
+          for (int order = 0; order <= 1; ++order) {
+            std::vector<hb_op> ops = stream(mem, pair_element({6, 7}, prow, pcol, 0, 0, 0, dir, order));
+            bool ok = ops.size() == 2u * cfg.depth && partners_follow(cfg, ops, prow, pcol);
+            if (!ok)
+              std::printf("  partner rule wrong on large mem %d PROW %d PCOL %d dir %d order %d\n",
+                          mem, prow, pcol, dir, order);
+            all = all && ok;
+          }
+  }
+  check(all, "partner rule in both directions and orders on memories of both kinds");
+
+  // Hand-checked edges: 100 rows at column mux 1 (mem 17), 75 rows at column mux 4 (mem 13)
+  std::vector<hb_op> up1 = stream(17, pair_element({6}, 1, 0, 0, 0));
+  std::vector<hb_op> up2 = stream(17, pair_element({6}, 2, 0, 0, 0));
+  std::vector<hb_op> across = stream(17, pair_element({6}, 0, 1, 0, 0));
+  bool none = true;
+  for (const hb_op& op : across) none = none && !op.partner;
+  check(op_at(up1, 98, 0)->partner && op_at(up1, 98, 0)->partner_row == 99 &&
+            !op_at(up1, 99, 0)->partner && op_at(up2, 97, 0)->partner_row == 99 &&
+            !op_at(up2, 98, 0)->partner && !op_at(up2, 99, 0)->partner && none,
+        "last rows and column mux 1 on 100 rows");
+  std::vector<hb_op> wrap = stream(13, pair_element({6}, 0, 1, 0, 0));
+  std::vector<hb_op> corner = stream(13, pair_element({6}, 1, 1, 0, 0));
+  int partnered = 0;
+  for (const hb_op& op : wrap) partnered += op.partner;
+  const hb_op* last = op_at(wrap, 74, 3);
+  check(last->partner && last->partner_row == 74 && last->partner_position == 0 &&
+            last->partner_addr == hb_scramble(hb_cfg_large::mems[13], 74u << 2) &&
+            partnered == 300 && op_at(corner, 73, 3)->partner_row == 74 &&
+            op_at(corner, 73, 3)->partner_position == 0 && !op_at(corner, 74, 0)->partner,
+        "wrap within the row and the last row at column mux 4 on 75 rows");
+  std::vector<hb_op> same = stream(13, pair_element({6, 7}, 0, 0, 0, 0));
+  none = true;
+  for (const hb_op& op : same) none = none && !op.partner;
+  check(none, "PROW 0 with PCOL 0 has no secondary access");
+  std::vector<hb_op> single = stream(12, pair_element({6, 7}, 1, 1, 0, 0));
+  none = true;
+  for (const hb_op& op : single) none = none && !op.partner;
+  check(none, "a single-port memory never has a secondary access");
+
+  // One-wordline and neighbor-wordline modes with hammer, looped over the rows
+  for (int amode = 1; amode <= 2; ++amode) {
+    model.reset();
+    model.param_write(2, 3);
+    hb_element looped = hb_element::decode(pair_element({6}, 1, 0, 0, 0));
+    looped.amode = amode;
+    looped.hammer = 2;
+    looped.loop = 1;
+    looped.lcount = 14;
+    looped.end = 1;
+    model.prog_write(0, looped.encode());
+    std::vector<hb_op> ops = model.op_stream(17, HB_ALG_USER);
+    size_t expected = amode == 1 ? 3u * 100 : 3u * 198;
+    bool ok = ops.size() == expected && partners_follow(hb_cfg_large::mems[17], ops, 1, 0);
+    for (size_t k = 0; k < ops.size() && ok; ++k) {
+      int t = static_cast<int>(ops[k].iteration);
+      ok = amode == 1 ? ops[k].row == t : (ops[k].row == t - 1 || ops[k].row == t + 1);
+      ok = ok && ops[k].pass == k % 3 && (k % 3 == 0 || ops[k].partner == ops[k - 1].partner);
+    }
+    check(ok, "partner follows AMODE " + std::to_string(amode) + " with hammer 3 on 100 rows");
+  }
+
+  // Data per coordinates: row stripes without twist on mem 13
+  std::vector<hb_op> stripes = stream(13, pair_element({6, 7}, 1, 0, 0, 1, 2));
+  hb_word ones = hb_word::ones(20);
+  const hb_op* even = op_at(stripes, 4, 2);
+  const hb_op* odd = op_at(stripes, 5, 2);
+  check(even->data == hb_word() && even->partner_data == hb_word() && odd->data == ones &&
+            odd->partner_data == ones && even->form == 0 && even[1].form == 1,
+        "pair data from each word's own coordinates with PPOL and SPOL");
+
+  // Slots: a pair takes one
+  model.reset();
+  model.prog_write(0, pair_element({0, 6, 7, 4}, 1, 0, 0, 0, 0, 0, 0, true));
+  check(model.element_slots(13, HB_ALG_USER, 0, model.bounds(13)) ==
+            std::vector<uint64_t>{6u * 300},
+        "W, P0, P1 and RWC take 1, 1, 1 and L+1 slots at L = 2");
+}
+
+static void test_pair_execution() {
+  hb_ref_model model(hb_cfg_large::build, table(hb_cfg_large::mems));
+  model.prog_write(0, element({0}));
+  model.prog_write(1, pair_element({6}, 1, 0, 0, 0));
+  model.prog_write(2, pair_element({2, 7}, 1, 1, 0, 0, 0, 0, 0, true));
+  auto run_with = [&](int mem, const hb_cell& cell) {
+    hb_mem_model memory(hb_cfg_large::mems[mem], 2, 2);
+    memory.fill(0);
+    hb_fault stuck;
+    stuck.kind = hb_fault_kind::stuck_at;
+    stuck.victim = cell;
+    stuck.value = 1;
+    memory.inject(stuck);
+    std::vector<hb_mem_model*> memories(model.memories(), nullptr);
+    memories[mem] = &memory;
+    hb_run_result result = model.run(single(model, mem, HB_ALG_USER), memories);
+    check(memory.same_word_cycles() == 0, "no cycle with both ports on one word");
+    return result.mems[mem];
+  };
+  const hb_mem_cfg& cfg = hb_cfg_large::mems[13];
+  auto pin = [&](int row, int position) {
+    return hb_scramble(cfg, (static_cast<uint32_t>(row) << cfg.caw) | static_cast<uint32_t>(position));
+  };
+
+  // Word (7, 2) bit 2 stuck at 1
+  hb_mem_result middle = run_with(13, {7, hb_bitline(cfg, 2, 2)});
+  bool ok = middle.count == 3 && middle.fails.size() == 3 && middle.ops == 4u * 300 &&
+            middle.slots == 4u * 300;
+  if (ok) {
+    const hb_fail& primary = middle.fails[0];
+    const hb_fail& secondary = middle.fails[1];
+    const hb_fail& plain = middle.fails[2];
+    ok = primary.element == 1 && primary.op_index == 0 && primary.addr == pin(7, 2) &&
+         primary.pair_read && primary.row == static_cast<int>(pin(8, 2) >> cfg.caw) &&
+         primary.bits == word_of(4) && secondary.element == 2 && secondary.op_index == 1 &&
+         secondary.addr == pin(7, 2) && secondary.pair_read &&
+         secondary.row == static_cast<int>(pin(6, 1) >> cfg.caw) && plain.element == 2 &&
+         plain.op_index == 0 && !plain.pair_read &&
+         plain.row == static_cast<int>(pin(7, 2) >> cfg.caw) && plain.sequence == 2;
+  }
+  check(ok, "pair fails: the address read, the operation index and the row written");
+
+  // Last row: no partner for the form-0 pair, whose read then takes its own row
+  hb_mem_result top = run_with(13, {74, hb_bitline(cfg, 0, 1)});
+  check(top.count == 3 && top.fails[0].pair_read && top.fails[0].addr == pin(74, 1) &&
+            top.fails[0].row == static_cast<int>(pin(74, 1) >> cfg.caw) &&
+            top.fails[1].addr == pin(74, 1) &&
+            top.fails[1].row == static_cast<int>(pin(73, 0) >> cfg.caw),
+        "a pair read without its partner write takes the current row");
+
+  // Row 0 is never a partner, so a form-1 pair never reads it
+  hb_mem_result bottom = run_with(13, {0, hb_bitline(cfg, 0, 1)});
+  check(bottom.count == 2 && !bottom.fails[1].pair_read, "no pair reads row 0 as a partner");
+
+  // Single-port memory 12: P0 is a read and P1 a write of the current word
+  const hb_mem_cfg& plain_cfg = hb_cfg_large::mems[12];
+  hb_mem_result one_port = run_with(12, {7, hb_bitline(plain_cfg, 2, 1)});
+  check(one_port.count == 2 && !one_port.fails[0].pair_read && one_port.fails[0].op_index == 0 &&
+            one_port.fails[0].element == 1 && one_port.fails[1].element == 2 &&
+            one_port.fails[0].row == static_cast<int>(one_port.fails[0].addr >> plain_cfg.caw),
+        "pairs on a single-port memory are plain reads and writes");
+}
+
+static void test_twoport_march() {
+  const std::vector<uint64_t>& program = hb_ref_model::builtin(HB_ALG_TWOPORT);
+  const int ops[6][4] = {{0, 6, 7, -1}, {2, 7, 6, 1}, {3, 7, 6, 0},
+                         {2, 1, -1, -1}, {3, 0, -1, -1}, {2, -1, -1, -1}};
+  const int fields[6][5] = {{0, 0, 1, 0, 0}, {0, 1, 0, 0, 0}, {0, 2, 0, 1, 1},
+                            {1, 0, 0, 0, 0}, {1, 0, 0, 0, 0}, {0, 0, 0, 0, 0}};
+  bool table_ok = program.size() == 6;
+  for (size_t e = 0; e < program.size() && table_ok; ++e) {
+    hb_element decoded = hb_element::decode(program[e]);
+    int nops = 0;
+    while (nops < 4 && ops[e][nops] >= 0) ++nops;
+    table_ok = decoded.nops == nops && decoded.dir == fields[e][0] && decoded.prow == fields[e][1] &&
+               decoded.pcol == fields[e][2] && decoded.ppol == fields[e][3] &&
+               decoded.spol == fields[e][4] && decoded.bg == 1 && decoded.amode == 0 &&
+               decoded.pause == 0 && decoded.hammer == 0 && decoded.end == (e == 5);
+    for (int k = 0; k < nops; ++k)
+      table_ok = table_ok && decoded.op_kind[k] == ops[e][k] >> 1 &&
+                 decoded.op_inv[k] == (ops[e][k] & 1);
+  }
+  check(table_ok, "ALG 12 element table");
+
+  // Fault-free runs, cycle bound, and pairs that change no cell
+  for (const build_entry& entry : builds()) {
+    hb_ref_model model(entry.build, entry.mems);
+    hb_ref_model plain(entry.build, entry.mems);
+    for (size_t e = 0; e < program.size(); ++e) {
+      hb_element decoded = hb_element::decode(program[e]);
+      hb_element stripped = decoded;
+      stripped.nops = 0;
+      for (int k = 0; k < decoded.nops; ++k) {
+        if (decoded.op_kind[k] == 3) continue;
+        stripped.op_kind[stripped.nops] = decoded.op_kind[k];
+        stripped.op_inv[stripped.nops] = decoded.op_inv[k];
+        ++stripped.nops;
+      }
+      plain.prog_write(static_cast<int>(e), stripped.encode());
+    }
+    bool passes = true;
+    bool bound = true;
+    bool unchanged = true;
+    for (int m = 0; m < model.memories(); ++m) {
+      const hb_mem_cfg& cfg = entry.mems[m];
+      if (cfg.depth > 2048) continue;
+      uint64_t n = static_cast<uint64_t>(cfg.depth);
+      std::vector<uint64_t> slots = model.element_slots(m, HB_ALG_TWOPORT, 0, model.bounds(m));
+      uint64_t total = 0;
+      for (uint64_t value : slots) total += value;
+      bound = bound && model.op_stream(m, HB_ALG_TWOPORT).size() == 16 * n && total == 16 * n;
+
+      hb_mem_model memory(cfg, entry.build.spare_rows, entry.build.spare_cols);
+      memory.randomize(40 + m);
+      hb_mem_model copy = memory;
+      std::vector<hb_mem_model*> memories(model.memories(), nullptr);
+      memories[m] = &memory;
+      hb_run_result result = model.run(single(model, m, HB_ALG_TWOPORT), memories);
+      passes = passes && result.pass && memory.same_word_cycles() == 0 &&
+               result.mems[m].ops == 16 * n;
+      memories[m] = &copy;
+      plain.run(single(plain, m, HB_ALG_USER), memories);
+      for (int r = 0; r < cfg.rows && unchanged; ++r)
+        for (int c = 0; c < cfg.width * cfg.cmux && unchanged; ++c)
+          unchanged = memory.stored({r, c}) == copy.stored({r, c});
+    }
+    check(passes, std::string(entry.name) + ": ALG 12 passes on fault-free memories");
+    check(bound, std::string(entry.name) + ": ALG 12 is 16N operations and 16N slots");
+    check(unchanged, std::string(entry.name) + ": ALG 12 pairs change no cell of a good memory");
+  }
+
+  // The checkerboard is physical: stored values alternate whatever the twist (mem 3, twist 2)
+  hb_ref_model model(hb_cfg_large::build, table(hb_cfg_large::mems));
+  model.prog_write(0, pair_element({6}, 1, 0, 0, 0, 1, 0, 0, true));
+  const hb_mem_cfg& cfg = hb_cfg_large::mems[3];
+  hb_mem_model memory(cfg, 2, 2);
+  memory.fill(0);
+  std::vector<hb_mem_model*> memories(model.memories(), nullptr);
+  memories[3] = &memory;
+  model.run(single(model, 3, HB_ALG_USER), memories);
+  int phase = memory.stored({1, 0}) ^ 1;
+  bool board = true;
+  for (int r = 1; r < cfg.rows; ++r)
+    for (int c = 0; c < cfg.width * cfg.cmux; ++c)
+      board = board && memory.stored({r, c}) == ((r + c + phase) & 1);
+  check(board, "partner writes store the physical checkerboard on a twisted memory");
+}
+
+static void test_twoport_repair() {
+  hb_ref_model model(hb_cfg_large::build, table(hb_cfg_large::mems));
+  const int mem = 6;
+  const hb_mem_cfg& cfg = hb_cfg_large::mems[mem];
+  hb_repair_alloc alloc(model, mem, HB_ALG_TWOPORT);
+  hb_spare_set none(4);
+  auto solved = [&](const hb_fault& fault, std::vector<hb_fail_cell>& cells, hb_alloc_result& result) {
+    hb_mem_model memory(cfg, 2, 2);
+    memory.fill(0);
+    memory.inject(fault);
+    cells = alloc.fail_cells(memory, none);
+    result = alloc.solve(memory, none);
+    return result.repairable && alloc.check(memory, result.entries).pass &&
+           !alloc.check(memory, none).pass;
+  };
+  std::vector<hb_fail_cell> cells;
+  hb_alloc_result result;
+
+  hb_fault rows;
+  rows.kind = hb_fault_kind::wordline_short;
+  rows.aggressor = {20, -1};
+  rows.victim = {21, -1};
+  bool repaired = solved(rows, cells, result);
+  bool at_row = !cells.empty();
+  for (const hb_fail_cell& cell : cells) at_row = at_row && cell.row == 20;
+  check(repaired && at_row && result.entries[0].valid && result.entries[0].target == 20,
+        "wordline short: fail cells on the written row, a spare row there repairs it");
+
+  hb_fault cols;
+  cols.kind = hb_fault_kind::bitline_short;
+  cols.aggressor = {-1, hb_bitline(cfg, 5, 1)};
+  cols.victim = {-1, hb_bitline(cfg, 5, 2)};
+  repaired = solved(cols, cells, result);
+  bool on_bit = cells.size() > 2;
+  for (const hb_fail_cell& cell : cells) on_bit = on_bit && cell.bit == 5;
+  check(repaired && on_bit && result.entries[2].valid && result.entries[2].target == 5,
+        "bitline short: fail cells in the failing bit, a spare column repairs it");
+
+  hb_fault disturb;
+  disturb.kind = hb_fault_kind::read_disturb;
+  disturb.victim = {30, hb_bitline(cfg, 7, 0)};
+  disturb.aggressor = {31, hb_bitline(cfg, 7, 0)};
+  repaired = solved(disturb, cells, result);
+  bool cell_ok = !cells.empty();
+  for (const hb_fail_cell& cell : cells) cell_ok = cell_ok && (cell.row == 31 || cell.row == 30) && cell.bit == 7;
+  check(repaired && cell_ok, "read disturb: fail cells at the aggressor's row in the victim's bit, repaired");
+
+  // A bitline short on bit 0 fails the pair reads of the spare rows under test
+  hb_fault under;
+  under.kind = hb_fault_kind::bitline_short;
+  under.aggressor = {-1, 0};
+  under.victim = {-1, 0};
+  hb_mem_model memory(cfg, 2, 2);
+  memory.fill(0);
+  memory.inject(under);
+  hb_spare_test test(cfg, 2, 2, none);
+  hb_mem_model copy = memory;
+  hb_apply_spares(test.image(1), 2, copy);
+  std::vector<hb_mem_model*> memories(model.memories(), nullptr);
+  memories[mem] = &copy;
+  hb_run_cfg run_cfg = single(model, mem, HB_ALG_TWOPORT);
+  run_cfg.max_fails = 1u << 16;
+  hb_run_result run = model.run(run_cfg, memories);
+  int on_spares = 0;
+  for (const hb_fail& fail : run.mems[mem].fails)
+    on_spares += fail.pair_read && (fail.addr >> cfg.caw) < 2 && fail.bits.bit(0);
+  hb_spare_records records = alloc.spare_test(memory, none);
+  bool clean = true;
+  for (const hb_spare_record& record : records) clean = clean && record.tested && record.clean();
+  check(on_spares > 0 && clean, "the spare test records no pair read");
+}
+
+static void test_port_classes() {
+  bool empty = true;
+  bool ok = true;
+  for (const build_entry& entry : builds()) {
+    for (const hb_mem_cfg& cfg : entry.mems) {
+      for (int c = 0; c < HB_FAULT_CLASSES; ++c) {
+        hb_fault_class fault_class = static_cast<hb_fault_class>(c);
+        if (!hb_port_class(fault_class)) continue;
+        std::vector<hb_fault> list = hb_class_faults(cfg, fault_class, "sorrel", 40, hb_class_limits());
+        if (cfg.ports != 2) {
+          empty = empty && list.empty();
+          continue;
+        }
+        std::set<std::string> labels;
+        hb_mem_model memory(cfg, entry.build.spare_rows, entry.build.spare_cols);
+        for (const hb_fault& fault : list) {
+          labels.insert(fault.label);
+          ok = ok && !throws(memory, fault);
+          if (fault_class == hb_fault_class::decoder_read) ok = ok && fault.port == hb_port::read;
+          if (fault_class == hb_fault_class::decoder_write) ok = ok && fault.port == hb_port::write;
+        }
+        // A bitline short list holds every short when the memory has fewer than 40
+        int columns = cfg.width * cfg.cmux;
+        bool whole = fault_class == hb_fault_class::bitline_short && 3 * columns - 2 < 40;
+        bool decoder = fault_class == hb_fault_class::decoder_read ||
+                       fault_class == hb_fault_class::decoder_write;
+        ok = ok && list.size() == (whole ? static_cast<size_t>(3 * columns - 2) : 40u) &&
+             (decoder || labels.size() == list.size()) &&
+             hb_class_faults(cfg, fault_class, "sorrel", 40, hb_class_limits())[7].label == list[7].label;
+        if (fault_class == hb_fault_class::wordline_short)
+          ok = ok && list[0].aggressor.row == 0 && list[2].aggressor.row == cfg.rows - 1;
+      }
+    }
+  }
+  check(empty, "port classes are empty on single-port memories");
+  check(ok, "port classes: 40 legal faults (distinct for the port-interaction ones), repeatable, edge rows first");
+}
+
 // Two-port March detection
 
 namespace {
@@ -2933,35 +3583,50 @@ static void test_twoport_detection() {
   }
 }
 
-int main() {
-  test_mapping();
-  test_builtins();
-  test_march_stream();
-  test_sessions();
-  test_program_errors();
-  test_loops();
-  test_detection();
-  test_twoport_detection();
-  test_algorithm_table();
-  test_other_faults();
-  test_npsf_roles();
-  test_npsf_program();
-  test_npsf_steps();
-  test_npsf_coverage();
-  test_npsf_detection();
-  test_fault_definitions();
-  test_class_claims();
-  test_repair();
-  test_repair_table();
-  test_allocation();
-  test_spare_test();
-  test_fault_maps();
-  test_campaign();
-  test_safe_signature();
-  test_safe_turn();
-  test_safe_fault_free();
-  test_safe_faults();
-  test_safe_restore();
+int main(int argc, char** argv) {
+  // Names on the command line run those tests only
+  std::set<std::string> only(argv + 1, argv + argc);
+  std::set<std::string> known;
+  auto run = [&](const char* name, void (*test)()) {
+    known.insert(name);
+    if (only.empty() || only.count(name)) test();
+  };
+  run("mapping", test_mapping);
+  run("builtins", test_builtins);
+  run("march_stream", test_march_stream);
+  run("sessions", test_sessions);
+  run("program_errors", test_program_errors);
+  run("loops", test_loops);
+  run("detection", test_detection);
+  run("twoport_cycle", test_twoport_cycle);
+  run("pair_fields", test_pair_fields);
+  run("partner_rule", test_partner_rule);
+  run("pair_execution", test_pair_execution);
+  run("twoport_march", test_twoport_march);
+  run("twoport_repair", test_twoport_repair);
+  run("port_classes", test_port_classes);
+  run("twoport_detection", test_twoport_detection);
+  run("algorithm_table", test_algorithm_table);
+  run("other_faults", test_other_faults);
+  run("npsf_roles", test_npsf_roles);
+  run("npsf_program", test_npsf_program);
+  run("npsf_steps", test_npsf_steps);
+  run("npsf_coverage", test_npsf_coverage);
+  run("npsf_detection", test_npsf_detection);
+  run("fault_definitions", test_fault_definitions);
+  run("class_claims", test_class_claims);
+  run("repair", test_repair);
+  run("repair_table", test_repair_table);
+  run("allocation", test_allocation);
+  run("spare_test", test_spare_test);
+  run("fault_maps", test_fault_maps);
+  run("campaign", test_campaign);
+  run("safe_signature", test_safe_signature);
+  run("safe_turn", test_safe_turn);
+  run("safe_fault_free", test_safe_fault_free);
+  run("safe_faults", test_safe_faults);
+  run("safe_restore", test_safe_restore);
+  for (const std::string& name : only) check(known.count(name) != 0, "no test named " + name);
   std::printf("test_model: %d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
