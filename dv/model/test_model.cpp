@@ -2956,6 +2956,16 @@ static void test_twoport_cycle() {
   disturb_case(false, true);
   memory.cycle(true, at(40, 0), rdata, true, at(41, 0), hb_word());
   check(rdata == word_of(0x00008), "read disturb cured by a spare column on the victim's bit");
+  memory.clear_faults();
+  memory.set_repair_bits(0);
+  memory.set_spare_row(1, true, at(40, 0) >> cfg.caw);
+  memory.fill(0);
+  memory.inject(disturb);
+  memory.write(at(40, 0), word_of(0x00008));
+  memory.write(at(41, 0), word_of(0x00008));
+  memory.cycle(true, at(40, 0), rdata, true, at(41, 0), hb_word());
+  check(rdata == word_of(0x00008) && memory.stored(disturb.victim) == 0,
+        "read disturb cured by a spare row on the victim's row");
   memory.set_repair_bits(0);
 
   // Decoder faults on one port
@@ -3351,8 +3361,9 @@ static void test_twoport_repair() {
     memory.inject(fault);
     cells = alloc.fail_cells(memory, none);
     result = alloc.solve(memory, none);
-    return result.repairable && alloc.check(memory, result.entries).pass &&
-           !alloc.check(memory, none).pass;
+    hb_repair_check whole = alloc.check(memory, none);
+    return result.repairable && alloc.check(memory, result.entries).pass && !whole.pass &&
+           whole.cells == cells;
   };
   std::vector<hb_fail_cell> cells;
   hb_alloc_result result;
@@ -3409,6 +3420,19 @@ static void test_twoport_repair() {
   bool clean = true;
   for (const hb_spare_record& record : records) clean = clean && record.tested && record.clean();
   check(on_spares > 0 && clean, "the spare test records no pair read");
+
+  // Single-port memory 12 under ALG 12: the restricted retest equals the whole run
+  hb_repair_alloc plain(model, 12, HB_ALG_TWOPORT);
+  hb_mem_model single_port(hb_cfg_large::mems[12], 2, 2);
+  single_port.fill(0);
+  hb_fault stuck;
+  stuck.kind = hb_fault_kind::stuck_at;
+  stuck.victim = {9, 5};
+  stuck.value = 1;
+  single_port.inject(stuck);
+  std::vector<hb_fail_cell> restricted = plain.fail_cells(single_port, none);
+  check(!restricted.empty() && restricted == plain.check(single_port, none).cells,
+        "ALG 12 retest cells on a single-port memory equal the whole run");
 }
 
 static void test_port_classes() {
