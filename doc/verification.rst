@@ -1720,12 +1720,11 @@ The decoder faults follow the three types of "Fault Detection of Semiconductor R
 Memories Using Built-In Testing Techniques", section II. Their ``port`` field places them on
 both decoders (``hb_port::both``, the default), on the read decoder or on the write decoder
 alone. On a single-port memory a read uses the read decoder and a write the write decoder,
-so a one-port fault acts there on that kind of access only. They act on word slots, a wordline
-and a column position, or on every position of a wordline when the column is -1. Since
-they act after spare selection, a faulty main wordline is cured by a spare row, and a
-faulty spare wordline shows up through the repair. A write to several slots writes them
-all. A read of several cells gives the OR of their pin values, and a read of no cell gives
-0.
+so a one-port fault acts there on that kind of access only. They act on word slots, a
+wordline and a column position, or on every position of a wordline when the column is -1.
+Since they act after spare selection, a faulty main wordline is cured by a spare row, and a
+faulty spare wordline shows up through the repair. A write to several slots writes them all.
+A read of several cells gives the OR of their pin values, and a read of no cell gives 0.
 
 The campaign helper ``hb_fault_campaign(cfg, spare_rows, spare_cols, seed_name)`` returns a
 fixed list for one memory and one seed name. It places every class on the first and last
@@ -1789,15 +1788,15 @@ or RWC, twist included. ``element_slots`` gives the issue slots of every step (W
 RWC L+1), so a testbench can check cycle budgets such as the 10N+64 of March C- without
 trusting the design.
 
-``hb_element`` has the pair fields ``prow``, ``pcol``, ``ppol`` and ``spol``, and ``reserved`` is
-bit 62 alone. A pair is an operation of kind ``pair`` with its form in ``form``. Its ``data`` is
-the current word's background at its own coordinates XOR PPOL. ``partner`` tells whether the
-secondary access happens (a two-port memory, ``row + PROW`` below ``rows`` and not the
-current word), and then ``partner_addr``, ``partner_row``, ``partner_position`` and
-``partner_data`` (the partner's background XOR SPOL) give it. ``partner()`` applies the
-rule to one address. ``reads()``, ``read_addr()``, ``expected()``, ``writes()``,
-``write_addr()`` and ``write_data()`` list the port accesses of any operation, so a
-testbench can compare the pins with the stream without knowing the forms.
+``hb_element`` has the pair fields ``prow``, ``pcol``, ``ppol`` and ``spol``, and
+``reserved`` is bit 62 alone. A pair is an operation of kind ``pair`` with its form in
+``form``. Its ``data`` is the current word's background at its own coordinates XOR PPOL.
+``partner`` tells whether the secondary access happens (a two-port memory, ``row + PROW``
+below ``rows`` and not the current word), and then ``partner_addr``, ``partner_row``,
+``partner_position`` and ``partner_data`` (the partner's background XOR SPOL) give it.
+``partner()`` applies the rule to one address. ``reads()``, ``read_addr()``, ``expected()``,
+``writes()``, ``write_addr()`` and ``write_data()`` list the port accesses of any operation,
+so a testbench can compare the pins with the stream without knowing the forms.
 
 For example, March C- on large memory 3 (perm ``{1,0,7,6,5,4,3,2}``, pin bit 2 inverted)
 starts at pin addresses 0x04, 0x06, 0x05, 0x07 and 0x84, and its first down element starts
@@ -1812,11 +1811,10 @@ back the complement of the word it actually read) and returns the prediction bel
 ``execute`` applies one operation, and a pair on a two-port memory is one ``cycle`` of both
 ports. A failing read gives an ``hb_fail`` whose ``addr`` is the address read (the partner's
 for form 1). ``pair_read`` marks a pair read on a two-port memory, and ``row`` is the row
-part that the analysis takes, the row written in the same cycle for a pair read and the
-row of ``addr`` otherwise.
-Memories of one session advance their clocks to the slowest lane at each element, and a
-pause ticks every memory of the session, so retention faults see the cycles of issue
-slots and pauses. Fixed pipeline and barrier overheads are not counted.
+part that the analysis takes, the row written in the same cycle for a pair read and the row
+of ``addr`` otherwise. Memories of one session advance their clocks to the slowest lane at
+each element, and a pause ticks every memory of the session, so retention faults see the
+cycles of issue slots and pauses. Fixed pipeline and barrier overheads are not counted.
 
 .. list-table::
    :header-rows: 1
@@ -1853,36 +1851,37 @@ the order the bits are shifted in.
 ``hb_repair_alloc`` is the allocator of one memory under one built-in algorithm, March C-
 unless the constructor names another (ALG 12 for the two-port memories). We first run the
 algorithm with the old entries in use and collect the fail cells (row part, bit). A pair
-read gives its cells at the row written in the same cycle, as the analysis does. Then we try every cover of those
-cells by the free spares under the cover rule of the specification, retest each cover, and
-cover the retest's cells with the spares still free, until a retest is clean or no spare is
-left. The search branches on the first uncovered cell over every free spare that covers
-it, so every row or bit that matters is tried and no other. A memory is repairable when
-some sequence of covers ends clean, and ``solve`` returns the entries of the first one
-found. To keep this fast, a retest runs only the rows that a fault or a spare row touches,
-and the self-test shows that this gives the same cells as the whole memory. A two-port
-memory under a program with pairs runs every row, because a pair reaches rows that its own
-address does not.
+read gives its cells at the row written in the same cycle, as the analysis does. Then we try
+every cover of those cells by the free spares under the cover rule of the specification,
+retest each cover, and cover the retest's cells with the spares still free, until a retest
+is clean or no spare is left. The search branches on the first uncovered cell over every
+free spare that covers it, so every row or bit that matters is tried and no other. A memory
+is repairable when some sequence of covers ends clean, and ``solve`` returns the entries of
+the first one found. To keep this fast, a retest runs only the rows that a fault or a spare
+row touches, and the self-test shows that this gives the same cells as the whole memory. A
+two-port memory under a program with pairs runs every row, because a pair reaches rows that
+its own address does not.
 
 Before pass 1 the model runs the spare test of the specification. ``hb_spare_test`` builds
 the two images from a memory's table entries (the free spares of one kind on the lowest
 targets that no valid entry of that kind uses) and turns the failing reads of each image's
 pass into the records that ``SPARE[i][s]`` shows (``hb_spare_record``). ``spare_test`` runs
-the algorithm on both images without the pair reads, and ``solve`` then searches only covers that the spare rules allow.
-When a cover gives a spare a new entry, each recorded position of that spare must be hidden
-by another spare on exactly that position, and a spare with ``MORE`` set is never given.
-The recorded bit of a spare row is hidden by any spare column on that bit. The recorded row
-of a spare column is hidden when the winning spare row on that row was free at the spare
-test, which its record shows by ``TESTED``. Such a spare row moves the access of the row to
-another wordline than at test time, whether it was given in this pass or in an earlier pass
-of the session. In ``heron.r23.m0``, for example, pass 1 gives spare row 1 row 47, and the
-retest may then give spare column 1, whose record holds row 47. A spare row that was valid at
-the spare test and sits above the free one on the same row still wins, and the column's
-recorded cell is then still reached, so the column is refused. ``hb_position_hidden`` is this
-rule, and the testbenches call it rather than keeping copies. The search therefore branches
-on the first open fail cell as before and, once every cell is covered, on the first recorded
-position that is not hidden yet. ``hb_each_cover`` is that one-pass search on its own, and ``hb_must_repair_pick`` gives
-the spare that online must-repair takes next.
+the algorithm on both images without the pair reads, and ``solve`` then searches only covers
+that the spare rules allow. When a cover gives a spare a new entry, each recorded position
+of that spare must be hidden by another spare on exactly that position, and a spare with
+``MORE`` set is never given. The recorded bit of a spare row is hidden by any spare column
+on that bit. The recorded row of a spare column is hidden when the winning spare row on that
+row was free at the spare test, which its record shows by ``TESTED``. Such a spare row moves
+the access of the row to another wordline than at test time, whether it was given in this
+pass or in an earlier pass of the session. In ``heron.r23.m0``, for example, pass 1 gives
+spare row 1 row 47, and the retest may then give spare column 1, whose record holds row 47.
+A spare row that was valid at the spare test and sits above the free one on the same row
+still wins, and the column's recorded cell is then still reached, so the column is refused.
+``hb_position_hidden`` is this rule, and the testbenches call it rather than keeping copies.
+The search therefore branches on the first open fail cell as before and, once every cell is
+covered, on the first recorded position that is not hidden yet. ``hb_each_cover`` is that
+one-pass search on its own, and ``hb_must_repair_pick`` gives the spare that online
+must-repair takes next.
 
 Positions are recorded in the order of the reads in which they first fail, and the failing
 bits of one word in ascending bit index. The order matters only for the ``POS0`` and
