@@ -1,11 +1,11 @@
-// Random functional traffic checked against the master's own writes
+// Random functional traffic checked against the master's own writes, on one port or two
 #include "hb_tb_master.h"
 
 #include "hb_tb_bits.h"
 #include "hb_tb_sram.h"
 
 hb_tb_master::hb_tb_master(hb_tb_env& env_ref, int memory)
-    : env(env_ref), index(memory), cfg(env_ref.mems[memory]) {
+    : env(env_ref), index(memory), cfg(env_ref.mems[memory]), two_port_(cfg.ports == 2) {
   width_mask_ = hb_word::ones(cfg.width);
   shadow_.resize(cfg.depth);
   for (int k = 0; k < 8; k++) hot_.push_back(static_cast<uint32_t>(env.rng() % cfg.depth));
@@ -136,8 +136,10 @@ void hb_tb_master::drive() {
 void hb_tb_master::drive_idle() {
   Vhb_top& top = *env.top;
   set_bit(top.fn_ce, index, !cfg.ce_pol);
-  set_bit(top.fn_we, index, env.rng() & 1);
+  // The write enable of a register file is a port of its own, so it must stay off too
+  set_bit(top.fn_we, index, two_port_ ? !cfg.we_pol : env.rng() & 1);
   set_bits(top.fn_addr, cfg.aoff, cfg.aw, env.rng());
+  if (two_port_) set_bits(top.fn_waddr, cfg.waoff, cfg.aw, env.rng());
   hb_word junk;
   junk.lo = env.rng();
   junk.hi = env.rng();
@@ -147,42 +149,95 @@ void hb_tb_master::drive_idle() {
   set_word(top.fn_bmask, cfg.doff, cfg.width, junk & width_mask_);
 }
 
-void hb_tb_master::issue() {
+uint32_t hb_tb_master::pick_address() {
+  return (env.rng() & 1) ? hot_[env.rng() % hot_.size()]
+                         : static_cast<uint32_t>(env.rng() % cfg.depth);
+}
+
+void hb_tb_master::drive_write(uint32_t addr) {
   Vhb_top& top = *env.top;
-  uint32_t addr = (env.rng() & 1) ? hot_[env.rng() % hot_.size()]
-                                  : static_cast<uint32_t>(env.rng() % cfg.depth);
+  shadow_word& word = shadow(addr);
+  hb_word data;
+  data.lo = env.rng();
+  data.hi = env.rng();
+  data = data & width_mask_;
+  hb_word mask = width_mask_;
+  if (env.rng() % 4 == 0) {
+    mask.lo = env.rng();
+    mask.hi = env.rng();
+    mask = mask & width_mask_;
+  }
+  set_bit(top.fn_we, index, cfg.we_pol);
+  set_word(top.fn_wdata, cfg.doff, cfg.width, data);
+  set_word(top.fn_bmask, cfg.doff, cfg.width, cfg.mask_pol ? mask : (~mask & width_mask_));
+  word.value = (word.value & ~mask) | (data & mask);
+  word.known = word.known | mask;
+}
+
+void hb_tb_master::expect_read(uint32_t addr) {
+  const shadow_word& word = shadow(addr);
+  pending_read read;
+  read.addr = addr;
+  read.due = static_cast<int64_t>(env.clk_cycles) + cfg.rlat;
+  read.expect = word.value;
+  read.known = word.known;
+  reads_.push_back(read);
+}
+
+void hb_tb_master::drive_junk_write_data() {
+  Vhb_top& top = *env.top;
+  hb_word junk;
+  junk.lo = env.rng();
+  junk.hi = env.rng();
+  set_word(top.fn_wdata, cfg.doff, cfg.width, junk & width_mask_);
+  set_word(top.fn_bmask, cfg.doff, cfg.width, (~junk) & width_mask_);
+}
+
+void hb_tb_master::issue() {
+  if (two_port_) {
+    issue_two_port();
+    return;
+  }
+  Vhb_top& top = *env.top;
+  uint32_t addr = pick_address();
   bool write = env.rng() & 1;
   set_bit(top.fn_ce, index, cfg.ce_pol);
   set_bits(top.fn_addr, cfg.aoff, cfg.aw, addr);
-  shadow_word& word = shadow(addr);
   if (write) {
-    hb_word data;
-    data.lo = env.rng();
-    data.hi = env.rng();
-    data = data & width_mask_;
-    hb_word mask = width_mask_;
-    if (env.rng() % 4 == 0) {
-      mask.lo = env.rng();
-      mask.hi = env.rng();
-      mask = mask & width_mask_;
-    }
-    set_bit(top.fn_we, index, cfg.we_pol);
-    set_word(top.fn_wdata, cfg.doff, cfg.width, data);
-    set_word(top.fn_bmask, cfg.doff, cfg.width, cfg.mask_pol ? mask : (~mask & width_mask_));
-    word.value = (word.value & ~mask) | (data & mask);
-    word.known = word.known | mask;
+    drive_write(addr);
+    writes_issued++;
   } else {
     set_bit(top.fn_we, index, !cfg.we_pol);
-    hb_word junk;
-    junk.lo = env.rng();
-    junk.hi = env.rng();
-    set_word(top.fn_wdata, cfg.doff, cfg.width, junk & width_mask_);
-    set_word(top.fn_bmask, cfg.doff, cfg.width, (~junk) & width_mask_);
-    pending_read read;
-    read.addr = addr;
-    read.due = static_cast<int64_t>(env.clk_cycles) + cfg.rlat;
-    read.expect = word.value;
-    read.known = word.known;
-    reads_.push_back(read);
+    drive_junk_write_data();
+    expect_read(addr);
+    reads_issued++;
   }
+}
+
+// A read, a write or both, never both on one word
+void hb_tb_master::issue_two_port() {
+  Vhb_top& top = *env.top;
+  int choice = static_cast<int>(env.rng() % 3);
+  bool read = choice != 1;
+  bool write = choice != 0;
+  uint32_t raddr = pick_address();
+  uint32_t waddr = pick_address();
+  if (read && write && waddr == raddr)
+    waddr = (raddr + 1 + env.rng() % (cfg.depth - 1)) % cfg.depth;
+
+  set_bit(top.fn_ce, index, read ? cfg.ce_pol : !cfg.ce_pol);
+  set_bits(top.fn_addr, cfg.aoff, cfg.aw, read ? raddr : env.rng());
+  if (read) {
+    expect_read(raddr);
+    reads_issued++;
+  }
+  set_bits(top.fn_waddr, cfg.waoff, cfg.aw, write ? waddr : env.rng());
+  if (write) {
+    drive_write(waddr);
+    writes_issued++;
+  } else {
+    set_bit(top.fn_we, index, !cfg.we_pol);
+    drive_junk_write_data();
+  }
+  if (read && write) dual_issued++;
 }

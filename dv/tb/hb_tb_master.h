@@ -1,4 +1,4 @@
-// Functional master of one memory, following the ownership protocol
+// Functional master of one memory or register file, following the ownership protocol
 #ifndef HB_TB_MASTER_H
 #define HB_TB_MASTER_H
 
@@ -49,6 +49,11 @@ class hb_tb_master {
   bool last_intact = false;
   uint64_t stale_grants = 0;
 
+  // Accesses driven, and the cycles that drove both ports of a register file
+  uint64_t reads_issued = 0;
+  uint64_t writes_issued = 0;
+  uint64_t dual_issued = 0;
+
  private:
   struct pending_read {
     uint32_t addr;
@@ -64,6 +69,11 @@ class hb_tb_master {
 
   void drive_idle();
   void issue();
+  void issue_two_port();
+  uint32_t pick_address();
+  void drive_write(uint32_t addr);
+  void drive_junk_write_data();
+  void expect_read(uint32_t addr);
   shadow_word& shadow(uint32_t addr);
   void clear_shadow() { shadow_epoch_++; }
 
@@ -73,6 +83,7 @@ class hb_tb_master {
   int grant_wait_ = 0;
   uint64_t granted_cycles_ = 0;
   uint64_t linger_left_ = 0;
+  bool two_port_;
   std::deque<pending_read> reads_;
   // One word per address. A clear moves to a new epoch instead of touching every word,
   // because it runs on every cycle of a power-on reset.

@@ -1,4 +1,4 @@
-// SRAM pins, read latency, repair port and the functional-mode check
+// SRAM and register file pins, read latency, repair port and the functional-mode check
 #include "hb_tb_sram.h"
 
 #include "hb_tb_bits.h"
@@ -7,6 +7,7 @@ hb_tb_sram::hb_tb_sram(hb_tb_env& env_ref, int memory)
     : env(env_ref),
       index(memory),
       cfg(env_ref.mems[memory]),
+      two_port(env_ref.mems[memory].ports == 2),
       mem(env_ref.mems[memory], env_ref.build.spare_rows, env_ref.build.spare_cols) {
   shift.assign(mem.repair_length(), 0);
   power_on_reset();
@@ -44,6 +45,9 @@ bool hb_tb_sram::copy_of_functional() const {
     return false;
   if (get_word(top.mem_bmask, cfg.doff, cfg.width) != get_word(top.fn_bmask, cfg.doff, cfg.width))
     return false;
+  if (two_port &&
+      get_bits(top.mem_waddr, cfg.waoff, cfg.aw) != get_bits(top.fn_waddr, cfg.waoff, cfg.aw))
+    return false;
   return true;
 }
 
@@ -52,6 +56,8 @@ void hb_tb_sram::sample() {
   bool req = get_bit(top.own_req, index);
   bool gnt = get_bit(top.own_gnt, index);
   bool ce = get_bit(top.mem_ce, index) == (cfg.ce_pol != 0);
+  bool we = get_bit(top.mem_we, index) == (cfg.we_pol != 0);
+  bool active = two_port ? ce || we : ce;
 
   // Which side may drive the pins at this edge
   if (!req) window = false;
@@ -65,7 +71,7 @@ void hb_tb_sram::sample() {
   }
   bool must_copy = !test_mode;
   bool copy = copy_of_functional();
-  if (!must_copy && window && env.ready_seen && env.clk_cycles == window_edge && ce && !copy) {
+  if (!must_copy && window && env.ready_seen && env.clk_cycles == window_edge && active && !copy) {
     mode_violations++;
     env.error("mem %d accessed in the first cycle of its window, before access is allowed",
               index);
@@ -117,53 +123,81 @@ void hb_tb_sram::perform(bool test_access) {
   bool ce = get_bit(top.mem_ce, index) == (cfg.ce_pol != 0);
   bool we = get_bit(top.mem_we, index) == (cfg.we_pol != 0);
   uint32_t addr = static_cast<uint32_t>(get_bits(top.mem_addr, cfg.aoff, cfg.aw));
-  bool read_now = false;
-  hb_word value;
+  uint32_t waddr = two_port ? static_cast<uint32_t>(get_bits(top.mem_waddr, cfg.waoff, cfg.aw))
+                            : addr;
+  bool read = two_port ? ce : ce && !we;
+  bool write = two_port ? we : ce && we;
+  uint32_t depth = static_cast<uint32_t>(cfg.depth);
 
-  mem.tick();
-  if (ce) {
-    if (addr >= static_cast<uint32_t>(cfg.depth)) {
-      range_errors++;
-      env.error("mem %d %s at address %u, depth is %d", index, we ? "write" : "read", addr,
-                cfg.depth);
-    } else if (we) {
-      hb_word data = get_word(top.mem_wdata, cfg.doff, cfg.width);
-      hb_word mask = get_word(top.mem_bmask, cfg.doff, cfg.width);
-      if (!cfg.mask_pol) mask = ~mask;
-      mask = mask & hb_word::ones(cfg.width);
-      mem.write(addr, data, mask);
-      if (test_access)
-        test_writes++;
-      else
-        fn_writes++;
-      if (test_access && trace_ops) ops.push_back({env.clk_cycles + 1, true, addr, data, mask});
-    } else {
-      value = mem.read(addr) & hb_word::ones(cfg.width);
-      read_now = true;
-      if (test_access) {
-        test_reads++;
-        if (corrupt_read && test_reads >= corrupt_read && test_reads - corrupt_read < corrupt_count)
-          value = value ^ corrupt_bits;
-        if (trace_ops) ops.push_back({env.clk_cycles + 1, false, addr, value, hb_word()});
-      } else {
-        fn_reads++;
-      }
-    }
+  // Port checks
+  if (read && addr >= depth) {
+    range_errors++;
+    env.error("mem %d read at address %u, depth is %d", index, addr, cfg.depth);
+    read = false;
+  }
+  if (write && waddr >= depth) {
+    range_errors++;
+    env.error("mem %d write at address %u, depth is %d", index, waddr, cfg.depth);
+    write = false;
+  }
+  if (read && write && addr == waddr) {
+    port_conflicts++;
+    env.error("mem %d read and write ports both on address %u in one cycle (%s)", index, addr,
+              test_access ? "test access" : "functional access");
+  }
+
+  hb_word data;
+  hb_word mask;
+  if (write) {
+    data = get_word(top.mem_wdata, cfg.doff, cfg.width);
+    mask = get_word(top.mem_bmask, cfg.doff, cfg.width);
+    if (!cfg.mask_pol) mask = ~mask;
+    mask = mask & hb_word::ones(cfg.width);
+  }
+  hb_word value = cycle(read, addr, write, waddr, data, mask) & hb_word::ones(cfg.width);
+
+  // Counts and trace
+  if (read) {
     if (test_access) {
-      if (!first_test_op_cycle) first_test_op_cycle = env.clk_cycles + 1;
-      last_test_op_cycle = env.clk_cycles + 1;
+      test_reads++;
+      if (corrupt_read && test_reads >= corrupt_read && test_reads - corrupt_read < corrupt_count)
+        value = value ^ corrupt_bits;
+      if (trace_ops) ops.push_back({env.clk_cycles + 1, false, addr, value, hb_word()});
+    } else {
+      fn_reads++;
     }
+  }
+  if (write) {
+    if (test_access) {
+      test_writes++;
+      if (trace_ops) ops.push_back({env.clk_cycles + 1, true, waddr, data, mask});
+    } else {
+      fn_writes++;
+    }
+  }
+  if (read && write) (test_access ? test_dual : fn_dual)++;
+  if (test_access && (read || write)) {
+    if (!first_test_op_cycle) first_test_op_cycle = env.clk_cycles + 1;
+    last_test_op_cycle = env.clk_cycles + 1;
   }
 
   // Read data appears after this edge for L = 1 and after the next one for L = 2, and
   // holds until the next read's data replaces it
   if (cfg.rlat == 1) {
-    if (read_now) rdata_ = value;
+    if (read) rdata_ = value;
   } else {
     if (pipe_valid_) rdata_ = pipe_;
-    pipe_valid_ = read_now;
+    pipe_valid_ = read;
     pipe_ = value;
   }
+}
+
+hb_word hb_tb_sram::cycle(bool read, uint32_t addr, bool write, uint32_t waddr,
+                          const hb_word& data, const hb_word& mask) {
+  hb_word value;
+  mem.tick();
+  mem.cycle(read, addr, value, write, waddr, data, mask);
+  return value;
 }
 
 void hb_tb_sram::drive() {

@@ -1,4 +1,4 @@
-// SRAM pin model, repair port and functional-mode checker of one memory
+// SRAM pin model, repair port and functional-mode checker of one memory or register file
 #ifndef HB_TB_SRAM_H
 #define HB_TB_SRAM_H
 
@@ -28,6 +28,7 @@ class hb_tb_sram {
   hb_tb_env& env;
   int index;
   const hb_mem_cfg& cfg;
+  bool two_port;
   hb_mem_model mem;
 
   // Window flag as the protocol defines it, rebuilt from own_req and own_gnt
@@ -35,17 +36,22 @@ class hb_tb_sram {
   uint64_t window_edge = 0;
   uint64_t windows = 0;
 
-  // Operation counts
+  // Operation counts. On a two-port memory every read is on the read port and every write
+  // on the write port, and the dual counts are the cycles with both ports active.
   uint64_t test_reads = 0;
   uint64_t test_writes = 0;
+  uint64_t test_dual = 0;
   uint64_t fn_reads = 0;
   uint64_t fn_writes = 0;
+  uint64_t fn_dual = 0;
   uint64_t first_test_op_cycle = 0;
   uint64_t last_test_op_cycle = 0;
   uint64_t mode_violations = 0;
   uint64_t range_errors = 0;
+  uint64_t port_conflicts = 0;
 
-  // Every test access while trace_ops is set, with the read data as the block receives it
+  // Every test access while trace_ops is set, with the read data as the block receives it.
+  // A dual cycle gives its read and then its write, both with the same edge.
   struct traced_op {
     uint64_t edge;
     bool write;
@@ -77,6 +83,8 @@ class hb_tb_sram {
  private:
   bool copy_of_functional() const;
   void perform(bool test_mode);
+  hb_word cycle(bool read, uint32_t addr, bool write, uint32_t waddr, const hb_word& data,
+                const hb_word& mask);
 
   bool snapshot_armed_ = false;
   std::unique_ptr<hb_mem_model> snapshot_;

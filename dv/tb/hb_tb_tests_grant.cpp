@@ -37,7 +37,9 @@ bool pins_follow_functional(hb_tb_env& env, int mem) {
          get_word(top.mem_wdata, cfg.doff, cfg.width) ==
              get_word(top.fn_wdata, cfg.doff, cfg.width) &&
          get_word(top.mem_bmask, cfg.doff, cfg.width) ==
-             get_word(top.fn_bmask, cfg.doff, cfg.width);
+             get_word(top.fn_bmask, cfg.doff, cfg.width) &&
+         (cfg.ports != 2 ||
+          get_bits(top.mem_waddr, cfg.waoff, cfg.aw) == get_bits(top.fn_waddr, cfg.waoff, cfg.aw));
 }
 
 void watch_edge(hb_tb_env& env, grant_monitor& monitor) {
@@ -67,8 +69,12 @@ void watch_edge(hb_tb_env& env, grant_monitor& monitor) {
   if (!gnt && monitor.gnt_prev) monitor.gnt_fall_edge = edge;
 
   // A test access needs the window, which opens one cycle after a fresh grant is sampled
-  bool ce = get_bit(top.mem_ce, mem) == (env.mems[mem].ce_pol != 0);
-  if (env.ready_seen && env.rst_n() && ce && !pins_follow_functional(env, mem)) {
+  // A register file's write port accesses on its own
+  const hb_mem_cfg& cfg = env.mems[mem];
+  bool ce = get_bit(top.mem_ce, mem) == (cfg.ce_pol != 0);
+  bool we = get_bit(top.mem_we, mem) == (cfg.we_pol != 0);
+  bool active = cfg.ports == 2 ? ce || we : ce;
+  if (env.ready_seen && env.rst_n() && active && !pins_follow_functional(env, mem)) {
     if (!monitor.first_access_edge && req) monitor.first_access_edge = edge;
     bool allowed = req && monitor.grant_edge && edge >= monitor.grant_edge + 2;
     if (!allowed) {
