@@ -185,6 +185,109 @@ int march_and_compare(hb_tb_env& env, const hb_run_cfg& run_cfg, bool start_via_
   return env.errors - before;
 }
 
+std::vector<hb_port_counts> port_counts(hb_tb_env& env) {
+  std::vector<hb_port_counts> counts;
+  for (auto& sram : env.srams)
+    counts.push_back({sram->test_reads, sram->test_writes, sram->test_dual});
+  return counts;
+}
+
+std::vector<hb_port_counts> expected_port_counts(hb_tb_env& env, const hb_run_cfg& run_cfg) {
+  hb_ref_model model(env.build, env.mems, env.nmem);
+  std::vector<hb_port_counts> counts(env.nmem);
+  uint32_t skip = 0;
+  for (const auto& session : model.sessions(run_cfg, skip)) {
+    hb_bounds bounds = model.bounds(session);
+    for (int mem : session) {
+      hb_port_counts& count = counts[mem];
+      model.for_each_op(mem, run_cfg.alg, run_cfg.ustart, bounds, [&](const hb_op& op) {
+        switch (op.kind) {
+          case hb_op_kind::write:
+            count.writes++;
+            break;
+          case hb_op_kind::read:
+            count.reads++;
+            break;
+          case hb_op_kind::rwc:
+            count.reads++;
+            count.writes++;
+            break;
+          case hb_op_kind::pair:
+            if (op.partner) {
+              count.reads++;
+              count.writes++;
+              count.dual++;
+            } else if (op.form == 0) {
+              count.reads++;
+            } else {
+              count.writes++;
+            }
+            break;
+        }
+      });
+    }
+  }
+  return counts;
+}
+
+int check_port_counts(hb_tb_env& env, const hb_run_cfg& run_cfg,
+                      const std::vector<hb_port_counts>& before, const char* label) {
+  int errors = env.errors;
+  std::vector<hb_port_counts> expected = expected_port_counts(env, run_cfg);
+  std::vector<hb_port_counts> now = port_counts(env);
+  for (int i = 0; i < env.nmem; i++) {
+    uint64_t reads = now[i].reads - before[i].reads;
+    uint64_t writes = now[i].writes - before[i].writes;
+    uint64_t dual = now[i].dual - before[i].dual;
+    env.check(reads == expected[i].reads && writes == expected[i].writes &&
+                  dual == expected[i].dual,
+              "%s: mem %d saw %llu test reads, %llu test writes and %llu cycles with both, the "
+              "model says %llu, %llu and %llu",
+              label, i, static_cast<unsigned long long>(reads),
+              static_cast<unsigned long long>(writes), static_cast<unsigned long long>(dual),
+              static_cast<unsigned long long>(expected[i].reads),
+              static_cast<unsigned long long>(expected[i].writes),
+              static_cast<unsigned long long>(expected[i].dual));
+  }
+  return env.errors - errors;
+}
+
+uint32_t two_port_mask(hb_tb_env& env) {
+  uint32_t mask = 0;
+  for (int i = 0; i < env.nmem; i++)
+    if (env.mems[i].ports == 2) mask |= 1u << i;
+  return mask;
+}
+
+// The hooks hold the edges by a shared pointer, so they stay valid after the timer goes
+hb_run_timer::hb_run_timer(hb_tb_env& env) : env_(env), state_(new edges) {
+  std::shared_ptr<edges> state = state_;
+  hb_tb_env* environment = &env;
+  env.before_clk.push_back([state, environment] {
+    const Vhb_top& top = *environment->top;
+    if (state->armed && !state->start_edge && top.psel && top.penable && top.pwrite &&
+        top.paddr == hb_reg::cmd && (top.pwdata & hb_reg::cmd_start))
+      state->start_edge = environment->clk_cycles + 1;
+  });
+  env.after_clk.push_back([state, environment] {
+    if (state->armed && state->start_edge && !state->irq_edge &&
+        environment->irq_rise_cycle == environment->clk_cycles)
+      state->irq_edge = environment->clk_cycles;
+  });
+}
+
+void hb_run_timer::arm() {
+  state_->armed = true;
+  state_->start_edge = 0;
+  state_->irq_edge = 0;
+}
+
+bool hb_run_timer::wait(uint64_t max_cycles) {
+  env_.wait_for([&] { return state_->irq_edge != 0; }, max_cycles);
+  state_->armed = false;
+  return state_->start_edge && state_->irq_edge;
+}
+
 std::vector<hb_fault> campaign_faults(hb_tb_env& env, int mem) {
   std::vector<hb_fault> all = hb_fault_campaign(env.mems[mem], env.build.spare_rows,
                                                 env.build.spare_cols, env.seed_name, false);
