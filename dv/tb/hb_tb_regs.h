@@ -26,6 +26,7 @@ constexpr uint32_t mem_repaired = 0x038;
 constexpr uint32_t irq_en = 0x03C;
 constexpr uint32_t err_info = 0x040;
 constexpr uint32_t scratch = 0x044;
+constexpr uint32_t mem_ports = 0x048;
 constexpr uint32_t log_status = 0x050;
 constexpr uint32_t log_free = 0x054;
 constexpr uint32_t fuse_status = 0x060;
@@ -197,6 +198,8 @@ inline info lookup(uint32_t addr, const hb_build_cfg& b) {
     case irq_en: set(access::rw, 0, irq_done | irq_log | irq_safe, "IRQ_EN"); break;
     case err_info: set(access::ro, 0, 0, "ERR_INFO"); break;
     case scratch: set(access::rw, 0, 0xFFFFFFFFu, "SCRATCH"); break;
+    // The value comes from the memory table, which the build record does not hold
+    case mem_ports: set(access::ro, 0, 0, "MEM_PORTS"); break;
     case log_status: set(access::ro, 0, 0, "LOG_STATUS"); break;
     case log_free: set(access::wo, 0, 0, "LOG_FREE"); break;
     case fuse_status: set(access::ro, 0, 0, "FUSE_STATUS"); break;

@@ -1,5 +1,6 @@
 // Register, TAP, PSLVERR and crossing tests
 #include <cstdio>
+#include <string>
 #include <vector>
 
 #include "hb_tb_apb.h"
@@ -14,10 +15,16 @@
 
 namespace {
 
-bool reset_value_matches(const hb_reg::info& info, uint32_t addr, uint32_t value) {
+// MEM_PORTS comes from the memory table
+uint32_t reset_value(hb_tb_env& env, const hb_reg::info& info, uint32_t addr) {
+  return addr == hb_reg::mem_ports ? two_port_mask(env) : info.reset;
+}
+
+bool reset_value_matches(hb_tb_env& env, const hb_reg::info& info, uint32_t addr,
+                         uint32_t value) {
   // Read after power-on with por_en low, so STATUS shows ready and no fuse has been read
   if (addr == hb_reg::status) return value == (hb_reg::st_ready | hb_reg::st_ready_pass);
-  return value == info.reset;
+  return value == reset_value(env, info, addr);
 }
 
 void sweep_reset_values(hb_tb_env& env, bool via_tap) {
@@ -37,9 +44,9 @@ void sweep_reset_values(hb_tb_env& env, bool via_tap) {
     } else {
       mapped++;
       env.check(!error, "%s read of %s at 0x%03x gave an error", port, info.name, addr);
-      env.check(reset_value_matches(info, addr, value),
+      env.check(reset_value_matches(env, info, addr, value),
                 "%s read of %s at 0x%03x returned 0x%08x, reset value 0x%08x", port, info.name,
-                addr, value, info.reset);
+                addr, value, reset_value(env, info, addr));
     }
   };
 
@@ -974,4 +981,64 @@ HB_TB_TEST(dr11_idle) {
       env.check(first_poll_done == 2 * rounds, "with %d idle cycles every access must be done at the first poll",
                 idle);
   }
+}
+
+// MEM_PORTS against the memory table and the specification's list of register files
+
+HB_TB_TEST(mem_ports) {
+  env.watchdog_cycles = 4000000;
+  if (!env.power_up(false)) return;
+
+  struct listing {
+    const char* build;
+    std::vector<int> mems;
+  };
+  const listing listings[] = {
+      {"large", {3, 6, 13, 17, 27}},
+      {"small", {4, 5}},
+      {"large8", {3, 6}},
+  };
+  uint32_t listed = 0;
+  bool found = false;
+  for (const listing& entry : listings) {
+    if (std::string(entry.build) != HB_TB_BUILD_NAME) continue;
+    found = true;
+    for (int mem : entry.mems) listed |= 1u << mem;
+  }
+  if (!env.check(found, "no list of two-port memories for build %s", HB_TB_BUILD_NAME)) return;
+  uint32_t table = two_port_mask(env);
+  env.check(table == listed,
+            "the memory table gives two ports to 0x%08x, the specification to 0x%08x", table,
+            listed);
+
+  // Both ports read it, and neither can write it
+  for (bool tap : {false, true}) {
+    const char* port = tap ? "TAP" : "APB";
+    bool error = false;
+    uint32_t value = reg_read(env, tap, hb_reg::mem_ports, &error);
+    env.check(!error, "%s read of MEM_PORTS gave an error", port);
+    env.check(value == listed, "%s read of MEM_PORTS returned 0x%08x, 0x%08x expected", port,
+              value, listed);
+    expect_refused(env, tap, hb_reg::mem_ports, ~listed, "MEM_PORTS is read-only");
+    expect_refused(env, tap, hb_reg::mem_ports, 0, "MEM_PORTS is read-only");
+  }
+
+  // The value holds while a run is busy
+  int mem = 0;
+  for (int i = 0; i < env.nmem; i++)
+    if (env.mems[i].ports == 1 &&
+        (env.mems[mem].ports == 2 || env.mems[i].depth < env.mems[mem].depth))
+      mem = i;
+  hb_run_cfg run_cfg = march_cfg(env, 1u << env.mems[mem].group, 1u << mem);
+  if (!env.check(start_run(env, run_cfg, false), "CMD.START refused")) return;
+  env.run_cycles(env.mems[mem].depth);
+  uint32_t status = env.apb->read(hb_reg::status);
+  uint32_t busy_value = env.apb->read(hb_reg::mem_ports);
+  env.check(status & hb_reg::st_busy, "STATUS 0x%08x, the run was over before MEM_PORTS was read",
+            status);
+  env.check(busy_value == listed, "MEM_PORTS read 0x%08x during a run, 0x%08x expected",
+            busy_value, listed);
+  if (wait_run_done(env, run_cycle_bound(env, run_cfg)))
+    compare_results(env, predict_run(env, run_cfg), false, "run around the MEM_PORTS read");
+  env.info("MEM_PORTS 0x%08x on build %s", listed, HB_TB_BUILD_NAME);
 }

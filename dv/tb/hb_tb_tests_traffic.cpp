@@ -5,6 +5,7 @@
 #include <vector>
 
 #include "hb_tb_apb.h"
+#include "hb_tb_flow.h"
 #include "hb_tb_regs.h"
 #include "hb_tb_tap.h"
 #include "hb_tb_tests.h"
@@ -19,15 +20,16 @@ struct build_facts {
   int spare_rows;
   int spare_cols;
   int log_entries;
+  uint32_t two_port;
 };
 
 const uint32_t prog_elements = 64;
 const uint32_t param_entries = 16;
 
 const build_facts known_builds[] = {
-    {"large", 1, 32, 4, 2, 2, 32},
-    {"small", 2, 8, 1, 1, 0, 8},
-    {"large8", 3, 8, 4, 2, 2, 32},
+    {"large", 1, 32, 4, 2, 2, 32, 0x08022048},
+    {"small", 2, 8, 1, 1, 0, 8, 0x00000030},
+    {"large8", 3, 8, 4, 2, 2, 32, 0x00000048},
 };
 
 enum class access_type { hole, read_only, read_write, write_only, clear_on_one, command };
@@ -129,6 +131,7 @@ class register_model {
       case 0x03C: set(access_type::read_write, 0x7, 0, "IRQ_EN"); break;
       case 0x040: set(access_type::read_only, 0, 0, "ERR_INFO"); break;
       case 0x044: set(access_type::read_write, 0xFFFFFFFFu, 0, "SCRATCH"); break;
+      case 0x048: set(access_type::read_only, 0, facts_.two_port, "MEM_PORTS"); break;
       case 0x050: set(access_type::read_only, 0, 0, "LOG_STATUS"); break;
       case 0x054: set(access_type::write_only, 0, 0, "LOG_FREE"); break;
       case 0x060: set(access_type::read_only, 0, 0, "FUSE_STATUS"); break;
@@ -191,7 +194,8 @@ const build_facts* facts_of_build(hb_tb_env& env) {
     bool agrees = env.nmem == facts.memories && env.build.ngrp == facts.groups &&
                   env.build.spare_rows == facts.spare_rows &&
                   env.build.spare_cols == facts.spare_cols &&
-                  env.build.log_depth == facts.log_entries;
+                  env.build.log_depth == facts.log_entries &&
+                  two_port_mask(env) == facts.two_port;
     env.check(agrees, "memory table of build %s disagrees with the build table", facts.name);
     return &facts;
   }
