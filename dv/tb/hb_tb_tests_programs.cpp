@@ -26,7 +26,7 @@ constexpr int bound_wbg = 15;
 constexpr int kind_write = 0;
 constexpr int kind_read = 1;
 constexpr int kind_rwc = 2;
-constexpr int kind_reserved = 3;
+constexpr int kind_pair = 3;
 
 // Unmodeled cycles allowed per executed element when judging a retention fault
 constexpr uint64_t element_overhead = 64;
@@ -356,13 +356,23 @@ struct loop_plan {
   int lcount = 0;
 };
 
+// Set by +pairs, so that random elements also hold pairs with random partner fields
+bool random_pairs = false;
+
 hb_element random_element(hb_tb_env& env) {
   hb_element element;
   element.nops = 1 + static_cast<int>(env.rng() % 8);
-  const int kinds[] = {kind_write, kind_read, kind_rwc};
+  const int kinds[] = {kind_write, kind_read, kind_rwc, kind_pair};
+  int choices = random_pairs ? 4 : 3;
   for (int k = 0; k < element.nops; k++) {
-    element.op_kind[k] = kinds[env.rng() % 3];
+    element.op_kind[k] = kinds[env.rng() % choices];
     element.op_inv[k] = static_cast<int>(env.rng() & 1);
+  }
+  if (random_pairs) {
+    element.prow = static_cast<int>(env.rng() % 3);
+    element.pcol = static_cast<int>(env.rng() & 1);
+    element.ppol = static_cast<int>(env.rng() & 1);
+    element.spol = static_cast<int>(env.rng() & 1);
   }
   element.dir = static_cast<int>(env.rng() & 1);
   element.order = static_cast<int>(env.rng() & 1);
@@ -491,6 +501,7 @@ HB_TB_TEST(user_programs) {
   env.watchdog_cycles = 50000000;
   int programs = static_cast<int>(env.plusarg_int("programs", 12));
   uint64_t cost_limit = env.plusarg_int("cost", 40000);
+  random_pairs = env.plusarg_int("pairs", 0) != 0;
   if (!env.power_up(false)) return;
   hb_ref_model model(env.build, env.mems, env.nmem);
   write_param_table(env, model);
@@ -556,10 +567,11 @@ HB_TB_TEST(user_programs) {
   // Illegal programs: legal elements, then the bad one, then one that must never run
   const illegal_case cases[] = {
       {"parity", hb_element_error::parity},
-      {"reserved kind", hb_element_error::op_kind},
       {"reserved AMODE", hb_element_error::amode},
       {"reserved BG", hb_element_error::background},
-      {"reserved bits", hb_element_error::reserved_bits},
+      {"reserved PROW", hb_element_error::pair_row},
+      {"reserved bit 62", hb_element_error::reserved_bits},
+      {"pair on BG 5 or 6", hb_element_error::pair_background},
       {"LSTART above own index", hb_element_error::loop_start},
       {"element 63 without END", hb_element_error::past_end},
   };
@@ -580,17 +592,21 @@ HB_TB_TEST(user_programs) {
       bad.end = past_end ? 0 : static_cast<int>(env.rng() & 1);
       int index = ustart + ahead;
       switch (item.error) {
-        case hb_element_error::op_kind:
-          bad.op_kind[env.rng() % bad.nops] = kind_reserved;
-          break;
         case hb_element_error::amode:
           bad.amode = 3;
           break;
         case hb_element_error::background:
           bad.bg = 7 + static_cast<int>(env.rng() % 9);
           break;
+        case hb_element_error::pair_row:
+          bad.prow = 3;
+          break;
         case hb_element_error::reserved_bits:
-          bad.reserved = 1 << (env.rng() % 6);
+          bad.reserved = 1;
+          break;
+        case hb_element_error::pair_background:
+          bad.bg = 5 + static_cast<int>(env.rng() & 1);
+          bad.op_kind[env.rng() % bad.nops] = kind_pair;
           break;
         case hb_element_error::loop_start:
           bad.loop = 1;

@@ -450,11 +450,70 @@ HB_TB_TEST(domain_reset_run) {
   }
 }
 
+namespace {
+
+// Functional accesses that the masters drove and that reached the memories
+struct functional_counts {
+  std::vector<uint64_t> driven[3];
+  std::vector<uint64_t> seen[3];
+  std::vector<uint64_t> checked;
+};
+
+functional_counts functional_now(hb_tb_env& env) {
+  functional_counts counts;
+  for (int i = 0; i < env.nmem; i++) {
+    const hb_tb_master& master = *env.masters[i];
+    const hb_tb_sram& sram = *env.srams[i];
+    counts.driven[0].push_back(master.reads_issued);
+    counts.driven[1].push_back(master.writes_issued);
+    counts.driven[2].push_back(master.dual_issued);
+    counts.seen[0].push_back(sram.fn_reads);
+    counts.seen[1].push_back(sram.fn_writes);
+    counts.seen[2].push_back(sram.fn_dual);
+    counts.checked.push_back(master.checked_reads);
+  }
+  return counts;
+}
+
+// Every access a master drove since before reached its memory unchanged in kind, on both
+// ports of a register file, and its reads came back. Both samples are taken right after a
+// clk edge, so each holds one access driven but not yet sampled.
+void check_pass_through(hb_tb_env& env, const functional_counts& before, const char* label) {
+  functional_counts now = functional_now(env);
+  const char* kinds[3] = {"reads", "writes", "cycles with both ports"};
+  for (int i = 0; i < env.nmem; i++) {
+    for (int k = 0; k < 3; k++) {
+      uint64_t driven = now.driven[k][i] - before.driven[k][i];
+      uint64_t seen = now.seen[k][i] - before.seen[k][i];
+      env.check(driven == seen, "%s: mem %d master drove %llu functional %s, the memory saw %llu",
+                label, i, kinds[k], static_cast<unsigned long long>(driven),
+                static_cast<unsigned long long>(seen));
+    }
+    uint64_t reads = now.driven[0][i] - before.driven[0][i];
+    uint64_t writes = now.driven[1][i] - before.driven[1][i];
+    uint64_t dual = now.driven[2][i] - before.driven[2][i];
+    uint64_t checked = now.checked[i] - before.checked[i];
+    env.check(reads > 0 && writes > 0 && checked > 0,
+              "%s: mem %d had %llu functional reads, %llu writes and %llu reads checked", label, i,
+              static_cast<unsigned long long>(reads), static_cast<unsigned long long>(writes),
+              static_cast<unsigned long long>(checked));
+    if (env.mems[i].ports == 2)
+      env.check(dual > 0, "%s: register file %d had no cycle with both ports", label, i);
+  }
+}
+
+}  // namespace
+
 HB_TB_TEST(functional_traffic) {
   env.watchdog_cycles = 20000000;
   if (!env.power_up(false)) return;
   for (auto& master : env.masters) master->access_percent = 70;
+
+  // Block idle
+  functional_counts idle = functional_now(env);
   env.run_cycles(3000);
+  check_pass_through(env, idle, "block idle");
+  functional_counts start = functional_now(env);
 
   for (int group = 0; group < env.build.ngrp; group++) {
     uint32_t members = group_members(env, group);
@@ -473,10 +532,13 @@ HB_TB_TEST(functional_traffic) {
     for (auto& master : env.masters) windows_before.push_back(master->windows);
     auto reads = snapshot_reads(env);
     auto writes = snapshot_writes(env);
+    auto ports = port_counts(env);
     char label[64];
     std::snprintf(label, sizeof label, "traffic around group %d", group);
-    march_and_compare(env, march_cfg(env, 1u << group, tested), false, false, label);
+    hb_run_cfg run_cfg = march_cfg(env, 1u << group, tested);
+    march_and_compare(env, run_cfg, false, false, label);
     check_op_counts(env, tested, reads, writes, label);
+    check_port_counts(env, run_cfg, ports, label);
     for (int i = 0; i < env.nmem; i++) {
       uint64_t windows = env.masters[i]->windows - windows_before[i];
       if (tested >> i & 1)
@@ -489,20 +551,29 @@ HB_TB_TEST(functional_traffic) {
                   static_cast<unsigned long long>(windows));
     }
 
-    // Traffic resumes on the tested memories after the run
-    std::vector<uint64_t> after;
-    for (auto& sram : env.srams) after.push_back(sram->fn_reads + sram->fn_writes);
+    // Traffic resumes on the tested memories after the run, on both ports of a register file
+    functional_counts after = functional_now(env);
     env.run_cycles(2000);
-    for (int i = 0; i < env.nmem; i++)
-      env.check(env.srams[i]->fn_reads + env.srams[i]->fn_writes > after[i],
-                "%s: mem %d has no functional traffic after the run", label, i);
+    char between[64];
+    std::snprintf(between, sizeof between, "after the run of group %d", group);
+    check_pass_through(env, after, between);
   }
+  check_pass_through(env, start, "whole test");
+
   uint64_t checked = 0;
+  uint64_t dual = 0;
   uint64_t violations = 0;
+  uint64_t conflicts = 0;
   for (auto& master : env.masters) checked += master->checked_reads;
-  for (auto& sram : env.srams) violations += sram->mode_violations;
-  env.info("functional traffic: %llu reads checked, %llu functional-mode violations",
-           static_cast<unsigned long long>(checked), static_cast<unsigned long long>(violations));
+  for (auto& sram : env.srams) {
+    violations += sram->mode_violations;
+    conflicts += sram->port_conflicts;
+    dual += sram->fn_dual;
+  }
+  env.info("functional traffic: %llu reads checked, %llu cycles with both ports of a register "
+           "file, %llu functional-mode violations, %llu cycles with both ports on one word",
+           static_cast<unsigned long long>(checked), static_cast<unsigned long long>(dual),
+           static_cast<unsigned long long>(violations), static_cast<unsigned long long>(conflicts));
 }
 
 namespace {
@@ -652,4 +723,132 @@ HB_TB_TEST(cycle_target) {
     master.traffic = true;
     master.grant_delay_max = 6;
   }
+}
+
+// Two-port March and March C- on each register file alone: cycles from the START write to
+// irq against 16N+64 and 10N+64, results and port accesses against the model
+
+HB_TB_TEST(twoport_targets) {
+  env.watchdog_cycles = 20000000;
+  if (!env.power_up(false)) return;
+  uint32_t two_port = two_port_mask(env);
+  if (!env.check(two_port != 0, "the memory table has no two-port memory")) return;
+  hb_run_timer timer(env);
+
+  struct target {
+    int alg;
+    const char* name;
+    uint64_t per_word;
+  };
+  const target targets[] = {{HB_ALG_TWOPORT, "two-port March", 16},
+                            {HB_ALG_MARCHCM, "March C-", 10}};
+  int measured = 0;
+  for (int mem = 0; mem < env.nmem; mem++) {
+    if (!(two_port >> mem & 1)) continue;
+    const hb_mem_cfg& cfg = env.mems[mem];
+    hb_tb_master& master = *env.masters[mem];
+    master.traffic = false;
+    master.grant_delay_max = 0;
+    env.run_cycles(20);
+
+    for (const target& item : targets) {
+      char label[96];
+      std::snprintf(label, sizeof label, "%s on mem %d", item.name, mem);
+      hb_run_cfg run_cfg = march_cfg(env, 1u << cfg.group, 1u << mem);
+      run_cfg.alg = item.alg;
+      auto before = port_counts(env);
+      uint64_t depth = cfg.depth;
+      uint64_t bound = item.per_word * depth + 64;
+      timer.arm();
+      if (!start_run(env, run_cfg, false)) {
+        env.error("%s: CMD.START refused", label);
+        continue;
+      }
+      if (!timer.wait(2 * bound + 2000)) {
+        env.error("%s: irq did not rise after the start", label);
+        continue;
+      }
+      uint64_t cycles = timer.cycles();
+      std::printf("TARGET %s: mem %d, N = %llu, L = %d, %d stages: %llu cycles, bound "
+                  "%lluN+64 = %llu\n",
+                  item.name, mem, static_cast<unsigned long long>(depth), cfg.rlat, cfg.stages,
+                  static_cast<unsigned long long>(cycles),
+                  static_cast<unsigned long long>(item.per_word),
+                  static_cast<unsigned long long>(bound));
+      env.check(cycles <= bound, "%s: %llu cycles, bound %llu", label,
+                static_cast<unsigned long long>(cycles), static_cast<unsigned long long>(bound));
+      measured++;
+
+      hb_run_result expected = predict_run(env, run_cfg);
+      env.check(expected.pass, "%s: the model fails a memory without faults", label);
+      compare_results(env, expected, false, label);
+      check_port_counts(env, run_cfg, before, label);
+
+      // Every pair and plain operation takes one slot, so operations are reads plus writes
+      // less the cycles that had both
+      hb_tb_sram& sram = *env.srams[mem];
+      uint64_t operations = (sram.test_reads - before[mem].reads) +
+                            (sram.test_writes - before[mem].writes) -
+                            (sram.test_dual - before[mem].dual);
+      env.check(operations == item.per_word * depth, "%s: %llu operations, %lluN = %llu expected",
+                label, static_cast<unsigned long long>(operations),
+                static_cast<unsigned long long>(item.per_word),
+                static_cast<unsigned long long>(item.per_word * depth));
+    }
+    master.traffic = true;
+    master.grant_delay_max = 6;
+  }
+  env.check(measured == 2 * __builtin_popcount(two_port), "%d of %d runs measured", measured,
+            2 * __builtin_popcount(two_port));
+}
+
+// Two-port March over sessions that mix single-port and two-port memories, first clean and
+// then with faults, against the model
+
+HB_TB_TEST(twoport_mixed) {
+  env.watchdog_cycles = 40000000;
+  if (!env.power_up(false)) return;
+  int max_depth = static_cast<int>(env.plusarg_int("max_depth", 1 << 30));
+  uint32_t two_port = two_port_mask(env);
+  uint32_t chosen = 0;
+  uint32_t groups = 0;
+  for (int i = 0; i < env.nmem; i++)
+    if (two_port >> i & 1) groups |= 1u << env.mems[i].group;
+  for (int i = 0; i < env.nmem; i++) {
+    bool small_enough = (two_port >> i & 1) || env.mems[i].depth <= max_depth;
+    if ((groups >> env.mems[i].group & 1) && small_enough) chosen |= 1u << i;
+  }
+  if (!env.check((chosen & ~two_port) != 0 && (chosen & two_port) != 0,
+                 "no session mixes single-port and two-port memories (0x%08x)", chosen))
+    return;
+  env.info("sessions of groups 0x%x on memories 0x%08x, two-port 0x%08x", groups, chosen,
+           chosen & two_port);
+
+  for (int round = 0; round < 2; round++) {
+    clear_faults(env);
+    uint32_t injected = round ? inject_some(env, chosen) : 0;
+    hb_run_cfg run_cfg = march_cfg(env, groups, chosen);
+    run_cfg.alg = HB_ALG_TWOPORT;
+    auto before = port_counts(env);
+    char label[96];
+    std::snprintf(label, sizeof label, "two-port March, faults in 0x%08x", injected);
+    if (!start_run(env, run_cfg, round & 1)) {
+      env.error("%s: CMD.START refused", label);
+      continue;
+    }
+    if (!wait_run_done(env, run_cycle_bound(env, run_cfg))) continue;
+    hb_run_result expected = predict_run(env, run_cfg);
+    if (!round) env.check(expected.pass, "%s: the model fails memories without faults", label);
+    compare_results(env, expected, false, label);
+    compare_results(env, expected, true, label);
+    check_port_counts(env, run_cfg, before, label);
+
+    // A pair on a single-port memory is a plain read or write, so it never has both
+    for (int i = 0; i < env.nmem; i++)
+      if ((chosen >> i & 1) && !(two_port >> i & 1))
+        env.check(env.srams[i]->test_dual == before[i].dual,
+                  "%s: single-port mem %d saw cycles with both ports", label, i);
+    env.info("%s: model fails 0x%08x", label, expected.mem_fail);
+  }
+  clear_faults(env);
 }
