@@ -40,6 +40,16 @@ APB master inserts random wait and idle cycles, and the TAP driver performs IR a
 and register accesses that poll DONE with a chosen Run-Test/Idle count. A remote_bitbang server on the loopback address lets OpenOCD drive the
 TAP pins.
 
+A two-port register file has a pin model with a read port (``mem_ce``, ``mem_addr`` and
+``mem_rdata``) and a write port (``mem_we``, ``mem_waddr``, ``mem_wdata`` and ``mem_bmask``),
+each enable in its own polarity. Every cycle of every memory goes through the memory model's
+two-port cycle, so the read of a cycle with both ports active returns the word as it was
+before the write, and the port-interaction faults act there. The pin model counts test
+reads, test writes and the cycles that use both ports, and it flags a cycle with both ports
+on one word as an error, as it does a write address that is not a copy of ``fn_waddr`` in
+functional mode. The master of a register file drives a read, a write or both in one cycle,
+always on two different words.
+
 Expected values come from the reference model. A run's prediction starts from a copy of
 each memory taken in the cycle its window opens (at the release of ``rst_n`` for the
 power-on test), because a faulty cell's content before the first write decides some fail
@@ -65,7 +75,7 @@ counts.
    * - ``builtins``
      - every built-in algorithm on mixed groups with stuck-at, transition, decoder, coupling and disturb faults, every memory's result against the model
    * - ``user_programs``
-     - random user programs with every legal field (orders, directions, address modes, backgrounds 0 to 4, W, R and RWC, hammer, pauses, loops at both levels with parameter and per-memory counts), and illegal programs with their ERR.PROG, STATUS.ELEM and untouched memories
+     - random user programs with every legal field (orders, directions, address modes, backgrounds 0 to 4, W, R and RWC, hammer, pauses, loops at both levels with parameter and per-memory counts), and illegal programs with their ERR.PROG, STATUS.ELEM and untouched memories (a reserved AMODE, BG or PROW, bit 62 set, a pair on BG 5 or 6, a loop start above the element, element 63 without END and a parity error). With ``+pairs`` the random elements also hold pairs with random PROW, PCOL, PPOL and SPOL
    * - ``fault_campaign``
      - every stuck-at, transition and decoder fault of the model's campaign on every memory, counts against the model, in rounds whose faults touch no common word. ``+shards`` and ``+shard`` split the rounds across lines, and ``+groups`` takes the memories of some groups only, which keeps each memory's faults and rounds
    * - ``alg_campaign``
@@ -83,7 +93,7 @@ counts.
    * - ``domain_reset_phase``
      - ``rst_n`` released from the random start state and then asserted and released 1 ps, 50 ps and just under half a cycle before and after a rising ``clk`` edge: the outputs in reset at once with no clock edge, ``ready`` within 16 cycles and on the same edge after every release, every register at its reset value (APB, and the TAP after the first release), no fuse read or test access with ``por_en`` low, and ``por_en`` falling just before and just after its sampling edge
    * - ``functional_traffic``
-     - functional traffic on memories outside the session and after the run, with no test access in functional mode
+     - functional traffic on memories outside the session and after the run, with no test access in functional mode. While the block is idle, after each run and over the whole test, the reads, writes and two-port cycles that each master drove must equal those that reached its memory, and every register file must see cycles with both ports
    * - ``por_off``, ``por_on``, ``por_fault``
      - the power-on sequence with the strap clear and set, and with a fault
    * - ``por_repair``
@@ -116,6 +126,12 @@ counts.
      - the repaired entry appended with ``CMD.FUSE_APPEND`` (USED, FUSED, no ERR.FUSE), then loaded by the next power-on, whose self-test passes with the entry fused
    * - ``cycle_target``
      - March C- cycles at L = 2 with two stages on the smallest, a non-power-of-two and the largest such depth of up to ``+max_depth`` words, against 10N+64
+   * - ``mem_ports``
+     - MEM_PORTS through APB and the TAP against the memory table and the specification's list of register files, refused writes, and the value during a run
+   * - ``twoport_targets``
+     - the two-port March (ALG 12) and March C- on each register file alone, with no fault and no traffic on it: cycles from the first access cycle of the START write to ``irq`` against 16N+64 and 10N+64, printed as TARGET lines, the results, the reads, writes and two-port cycles against the model's stream, and 16N and 10N operations
+   * - ``twoport_mixed``
+     - ALG 12 in sessions of every group that holds a register file, with the group's single-port memories of up to ``+max_depth`` words, first clean and then with stuck-at, transition and decoder faults in about half of them: results through APB and the TAP and the accesses of every memory against the model, and no two-port cycle on a single-port memory
    * - ``openocd``
      - OpenOCD over remote_bitbang reads IDCODE, writes and reads registers polling DONE, runs March C- and reads the results
    * - ``log_fill``
