@@ -125,6 +125,8 @@ void hb_tb_master::sample() {
 void hb_tb_master::drive() {
   Vhb_top& top = *env.top;
   set_bit(top.own_gnt, index, gnt_);
+  driving_read = false;
+  driving_write = false;
   bool may_access = (mode == state::own || mode == state::lingering) && traffic && top.ready &&
                     top.rst_n;
   if (may_access && static_cast<int>(env.rng() % 100) < access_percent)
@@ -206,11 +208,13 @@ void hb_tb_master::issue() {
   if (write) {
     drive_write(addr);
     writes_issued++;
+    driving_write = true;
   } else {
     set_bit(top.fn_we, index, !cfg.we_pol);
     drive_junk_write_data();
     expect_read(addr);
     reads_issued++;
+    driving_read = true;
   }
 }
 
@@ -230,11 +234,13 @@ void hb_tb_master::issue_two_port() {
   if (read) {
     expect_read(raddr);
     reads_issued++;
+    driving_read = true;
   }
   set_bits(top.fn_waddr, cfg.waoff, cfg.aw, write ? waddr : env.rng());
   if (write) {
     drive_write(waddr);
     writes_issued++;
+    driving_write = true;
   } else {
     set_bit(top.fn_we, index, !cfg.we_pol);
     drive_junk_write_data();

@@ -49,10 +49,13 @@ class hb_tb_master {
   bool last_intact = false;
   uint64_t stale_grants = 0;
 
-  // Accesses driven, and the cycles that drove both ports of a register file
+  // Accesses driven, and the cycles that drove both ports of a register file. The driving
+  // flags give the access on the pins now, which the memory samples at the next clk edge.
   uint64_t reads_issued = 0;
   uint64_t writes_issued = 0;
   uint64_t dual_issued = 0;
+  bool driving_read = false;
+  bool driving_write = false;
 
  private:
   struct pending_read {

@@ -452,7 +452,8 @@ HB_TB_TEST(domain_reset_run) {
 
 namespace {
 
-// Functional accesses that the masters drove and that reached the memories
+// Functional accesses that the masters drove, less the one still on the pins, and those that
+// reached the memories
 struct functional_counts {
   std::vector<uint64_t> driven[3];
   std::vector<uint64_t> seen[3];
@@ -464,9 +465,9 @@ functional_counts functional_now(hb_tb_env& env) {
   for (int i = 0; i < env.nmem; i++) {
     const hb_tb_master& master = *env.masters[i];
     const hb_tb_sram& sram = *env.srams[i];
-    counts.driven[0].push_back(master.reads_issued);
-    counts.driven[1].push_back(master.writes_issued);
-    counts.driven[2].push_back(master.dual_issued);
+    counts.driven[0].push_back(master.reads_issued - master.driving_read);
+    counts.driven[1].push_back(master.writes_issued - master.driving_write);
+    counts.driven[2].push_back(master.dual_issued - (master.driving_read && master.driving_write));
     counts.seen[0].push_back(sram.fn_reads);
     counts.seen[1].push_back(sram.fn_writes);
     counts.seen[2].push_back(sram.fn_dual);
@@ -476,8 +477,7 @@ functional_counts functional_now(hb_tb_env& env) {
 }
 
 // Every access a master drove since before reached its memory unchanged in kind, on both
-// ports of a register file, and its reads came back. Both samples are taken right after a
-// clk edge, so each holds one access driven but not yet sampled.
+// ports of a register file, and its reads came back
 void check_pass_through(hb_tb_env& env, const functional_counts& before, const char* label) {
   functional_counts now = functional_now(env);
   const char* kinds[3] = {"reads", "writes", "cycles with both ports"};
@@ -486,7 +486,7 @@ void check_pass_through(hb_tb_env& env, const functional_counts& before, const c
       uint64_t driven = now.driven[k][i] - before.driven[k][i];
       uint64_t seen = now.seen[k][i] - before.seen[k][i];
       env.check(driven == seen, "%s: mem %d master drove %llu functional %s, the memory saw %llu",
-                label, i, kinds[k], static_cast<unsigned long long>(driven),
+                label, i, static_cast<unsigned long long>(driven), kinds[k],
                 static_cast<unsigned long long>(seen));
     }
     uint64_t reads = now.driven[0][i] - before.driven[0][i];
