@@ -803,7 +803,7 @@ HB_TB_TEST(twoport_targets) {
 }
 
 // Two-port March over sessions that mix single-port and two-port memories, first clean and
-// then with faults, against the model
+// then with faults in at least one memory of each kind, against the model
 
 HB_TB_TEST(twoport_mixed) {
   env.watchdog_cycles = 40000000;
@@ -827,6 +827,14 @@ HB_TB_TEST(twoport_mixed) {
   for (int round = 0; round < 2; round++) {
     clear_faults(env);
     uint32_t injected = round ? inject_some(env, chosen) : 0;
+    for (uint32_t kind : {two_port, ~two_port}) {
+      if (!round || (injected & kind & chosen)) continue;
+      int first = __builtin_ctz(chosen & kind);
+      std::vector<hb_fault> faults = campaign_faults(env, first);
+      if (faults.empty()) continue;
+      env.srams[first]->mem.inject(faults[env.rng() % faults.size()]);
+      injected |= 1u << first;
+    }
     hb_run_cfg run_cfg = march_cfg(env, groups, chosen);
     run_cfg.alg = HB_ALG_TWOPORT;
     auto before = port_counts(env);
