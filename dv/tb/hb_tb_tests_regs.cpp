@@ -400,7 +400,7 @@ HB_TB_TEST(pslverr) {
   for (int port = 0; port < 2; port++) {
     bool tap = port;
     // Unmapped words
-    std::vector<uint32_t> holes = {0x048, 0x04C, 0x058, 0x05C, 0x064, 0x08C, 0x0FC,
+    std::vector<uint32_t> holes = {0x04C, 0x058, 0x05C, 0x064, 0x08C, 0x0FC,
                                    0x100 + 4u * env.nmem, 0x640, 0x7FC,
                                    0x800 + 32u * env.build.log_depth, 0xFFC};
     if (env.nmem < 32) holes.push_back(0x200 + 16u * env.nmem);
@@ -421,11 +421,11 @@ HB_TB_TEST(pslverr) {
                                        hb_reg::mem_unrep,   hb_reg::mem_repaired, hb_reg::err_info,
                                        hb_reg::log_status,  hb_reg::fuse_status,  hb_reg::safe_status,
                                        hb_reg::mem_stat,    hb_reg::repair,       hb_reg::log,
-                                       hb_reg::param};
+                                       hb_reg::param,       hb_reg::mem_ports};
     for (uint32_t addr : read_only) expect_refused(env, tap, addr, 0xA5A5A5A5, "read-only");
 
     // Undefined algorithms and the in-field one
-    const int algs[4] = {HB_ALG_TMARCHCM, 12, 20, 30};
+    const int algs[4] = {HB_ALG_TMARCHCM, 13, 20, 30};
     for (int alg : algs) {
       env.check(!reg_write(env, tap, hb_reg::run_cfg, alg), "RUN_CFG write refused while idle");
       env.check(reg_write(env, tap, hb_reg::cmd, hb_reg::cmd_start),
