@@ -131,7 +131,7 @@ counts.
    * - ``twoport_targets``
      - the two-port March (ALG 12) and March C- on each register file alone, with no fault and no traffic on it: cycles from the first access cycle of the START write to ``irq`` against 16N+64 and 10N+64, printed as TARGET lines, the results, the reads, writes and two-port cycles against the model's stream, and 16N and 10N operations
    * - ``twoport_mixed``
-     - ALG 12 in sessions of every group that holds a register file, with the group's single-port memories of up to ``+max_depth`` words, first clean and then with stuck-at, transition and decoder faults in about half of them: results through APB and the TAP and the accesses of every memory against the model, and no two-port cycle on a single-port memory
+     - ALG 12 in sessions of every group that holds a register file, with the group's single-port memories of up to ``+max_depth`` words, first clean and then with stuck-at, transition and decoder faults in about half of them and in at least one memory of each kind: results through APB and the TAP and the accesses of every memory against the model, and no two-port cycle on a single-port memory
    * - ``openocd``
      - OpenOCD over remote_bitbang reads IDCODE, writes and reads registers polling DONE, runs March C- and reads the results
    * - ``log_fill``
