@@ -503,6 +503,13 @@ HB_TB_TEST(user_programs) {
   uint64_t cost_limit = env.plusarg_int("cost", 40000);
   random_pairs = env.plusarg_int("pairs", 0) != 0;
   if (!env.power_up(false)) return;
+
+  // With pairs every random program also runs on a register file
+  std::vector<int> register_files;
+  for (int i = 0; i < env.nmem; i++)
+    if (env.mems[i].ports == 2) register_files.push_back(i);
+  bool usable = !random_pairs || !register_files.empty();
+  if (!env.check(usable, "+pairs on a build without register files")) return;
   hb_ref_model model(env.build, env.mems, env.nmem);
   write_param_table(env, model);
   tally totals;
@@ -516,8 +523,9 @@ HB_TB_TEST(user_programs) {
     for (int attempt = 0; attempt < 200; attempt++) {
       ustart = static_cast<int>(env.rng() % 48);
       program = random_program(env, ustart, 2 + static_cast<int>(env.rng() % 6));
-      run_cfg = make_run_cfg(env, HB_ALG_USER, ustart,
-                             random_memories(env, 2 + static_cast<int>(env.rng() % 4)));
+      uint32_t mems = random_memories(env, 2 + static_cast<int>(env.rng() % 4));
+      if (random_pairs) mems |= 1u << register_files[env.rng() % register_files.size()];
+      run_cfg = make_run_cfg(env, HB_ALG_USER, ustart, mems);
       hb_ref_model trial = model;
       for (size_t k = 0; k < program.size(); k++) trial.prog_write(ustart + k, program[k]);
       cost = run_estimate(trial, run_cfg, 24);
