@@ -194,6 +194,63 @@ The large campaign of ``fault_campaign`` runs memories 8 to 31 on the large buil
 (``+groups=0xe``) and memories 0 to 7 on large8 with the same seed, which gives them the
 same faults and rounds.
 
+The register file tests run on the small build and on the large one. ``twoport_targets``
+runs on the large build rather than large8, because memories 13, 17 and 27 are register
+files of that build only, and its memories 3 and 6 have the table rows of large8's.
+``functional_traffic`` has a large line for the same reason. ``twoport_mixed`` keeps its
+sessions short by taking single-port memories of up to 256 words on the large build, 1,024
+on large8 and 2,048 on the small build, and ``user_programs`` with ``+pairs`` adds a
+register file to every random run.
+
+The TARGET lines of ``twoport_targets`` gave these cycle counts, from the first access cycle
+of the START write to ``irq``, on the register files alone with no fault. They were measured
+on the two-port lanes, sequencer, register file and engine before these were integrated.
+Four more seeds of the large line moved memory 13 by at most 3 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build, memory
+     - N
+     - L, stages
+     - two-port March (16N+64)
+     - March C- (10N+64)
+   * - large, 3
+     - 256
+     - 1, 2
+     - 4,149 (16N+53)
+     - 2,614 (10N+54)
+   * - large, 6
+     - 512
+     - 2, 0
+     - 8,243 (16N+51)
+     - 5,171 (10N+51)
+   * - large, 13
+     - 300
+     - 2, 2
+     - 4,857 (16N+57)
+     - 3,056 (10N+56)
+   * - large, 17
+     - 100
+     - 2, 0
+     - 1,650 (16N+50)
+     - 1,050 (10N+50)
+   * - large, 27
+     - 128
+     - 1, 2
+     - 2,103 (16N+55)
+     - 1,333 (10N+53)
+   * - small, 4
+     - 512
+     - 2, 0
+     - 8,244 (16N+52)
+     - 5,171 (10N+51)
+   * - small, 5
+     - 100
+     - 1, 1
+     - 1,654 (16N+54)
+     - 1,052 (10N+52)
+
 Unit testbenches in SystemVerilog cover the access unit (``tb_tap``, ``tb_apb``), the
 scheduler (``tb_sched``), the sequencer (``tb_seq``), the lane (``tb_agen``, ``tb_port``,
 ``tb_lane``), the fuse controller (``tb_fuse``), the repair chain (``tb_rchain``) and the
