@@ -344,6 +344,19 @@ HB_TB_TEST(builtins) {
     std::snprintf(label, sizeof label, "ALG %d", alg);
     run_and_compare(env, model, make_run_cfg(env, alg, 0, masks[run]), label, totals);
   }
+
+  // The two-port March on every register file and the three smallest single-port memories
+  uint32_t twoport_mask = two_port_mask(env);
+  int single = 0;
+  for (auto it = by_depth.rbegin(); it != by_depth.rend() && single < 3; ++it) {
+    if (twoport_mask >> *it & 1) continue;
+    twoport_mask |= 1u << *it;
+    single++;
+  }
+  clear_faults(env);
+  inject_faults(env, twoport_mask, true, false, 0);
+  run_and_compare(env, model, make_run_cfg(env, HB_ALG_TWOPORT, 0, twoport_mask), "ALG 12",
+                  totals);
   clear_faults(env);
   print_tally(env, "builtins", totals);
 }
