@@ -31,6 +31,15 @@ const uint32_t tf = bit(hb_fault_class::transition);
 const uint32_t adf = bit(hb_fault_class::decoder);
 const uint32_t cfin = bit(hb_fault_class::coupling_inversion);
 const uint32_t cfid = bit(hb_fault_class::coupling_idempotent);
+const uint32_t read_decoder = bit(hb_fault_class::decoder_read);
+const uint32_t write_decoder = bit(hb_fault_class::decoder_write);
+
+// Classes that only a two-port memory can hold
+const uint32_t port_classes = bit(hb_fault_class::wordline_short) |
+                              bit(hb_fault_class::bitline_short) |
+                              bit(hb_fault_class::read_disturb) | read_decoder | write_decoder;
+
+bool port_class(int fault_class) { return hb_port_class(static_cast<hb_fault_class>(fault_class)); }
 
 // One row of the campaign: a built-in algorithm or a user program, and the classes that
 // the reference documents assign it
@@ -48,16 +57,19 @@ const campaign_row rows[] = {
     {"mats_plus", HB_ALG_MATSP, saf | adf, no_program},
     {"mats_plus_plus", HB_ALG_MATSPP, saf | tf | adf, no_program},
     {"march_x", HB_ALG_MARCHX, saf | tf | adf | cfin, no_program},
-    {"march_c_minus", HB_ALG_MARCHCM, saf | tf | adf | cfin | cfid, no_program},
+    {"march_c_minus", HB_ALG_MARCHCM, saf | tf | adf | cfin | cfid | read_decoder | write_decoder,
+     no_program},
     {"march_c", HB_ALG_MARCHC, saf | tf | adf, no_program},
     {"march_a", HB_ALG_MARCHA, saf | adf | cfin | cfid, no_program},
     {"march_b", HB_ALG_MARCHB, saf | tf | adf | cfin | cfid, no_program},
     {"procedure_1", HB_ALG_PROC1, saf | tf | adf | cfin | cfid, no_program},
     {"procedure_2", HB_ALG_PROC2, bit(hb_fault_class::npsf_static), no_program},
     {"disturb", HB_ALG_DISTURB, bit(hb_fault_class::disturb), no_program},
-    {"march_c_minus_column", HB_ALG_USER, saf | tf | adf | cfin | cfid, column_march},
+    {"march_c_minus_column", HB_ALG_USER,
+     saf | tf | adf | cfin | cfid | read_decoder | write_decoder, column_march},
     {"pause", HB_ALG_USER, saf | bit(hb_fault_class::retention), pause_row},
     {"pause_column", HB_ALG_USER, saf | bit(hb_fault_class::retention), pause_column},
+    {"two_port", HB_ALG_TWOPORT, saf | tf | adf | cfin | cfid | port_classes, no_program},
 };
 
 uint64_t element(std::initializer_list<int> ops, int dir, int order, int pause, bool end) {
@@ -316,34 +328,52 @@ HB_TB_TEST(alg_campaign) {
            row->name, row->alg, chosen.size(), mask, cover, deepest, rounds, hammer,
            static_cast<unsigned long long>(retention));
 
-  // Plan of runs. A claimed class takes rounds runs with a fault in every cover memory.
-  // The unclaimed classes, each on spread memories per round, fill the other memories of
-  // those runs and then runs of their own.
+  // Plan of runs. A claimed class takes rounds runs with a fault in every cover memory, and
+  // a class of the two-port memories port_rounds runs with a fault in each of them. The
+  // unclaimed classes, each on spread memories per round, fill the other memories of those
+  // runs and then runs of their own. A memory takes the first open slot that it can hold.
   int n = static_cast<int>(chosen.size());
   int spread = std::min(n, static_cast<int>(env.plusarg_int("spread", n)));
+  int port_rounds = static_cast<int>(env.plusarg_int("port_rounds", rounds));
+  uint32_t two_port = 0;
+  for (int i : chosen)
+    if (env.mems[i].ports == 2) two_port |= 1u << i;
   std::vector<int> slots;
   for (int c = 0; c < HB_FAULT_CLASSES; c++)
-    if (!(row->claimed >> c & 1))
+    if (!(row->claimed >> c & 1) && (!port_class(c) || two_port))
       for (int k = 0; k < spread * rounds; k++) slots.push_back(c);
-  size_t next_slot = 0;
+  std::vector<bool> placed(slots.size(), false);
+  size_t open_slots = slots.size();
+  auto take_slot = [&](int mem) {
+    for (size_t k = 0; k < slots.size(); k++) {
+      if (placed[k] || (port_class(slots[k]) && env.mems[mem].ports != 2)) continue;
+      placed[k] = true;
+      open_slots--;
+      return slots[k];
+    }
+    return -1;
+  };
   std::vector<std::vector<int>> plan;
   for (int c = 0; c < HB_FAULT_CLASSES; c++) {
     if (!(row->claimed >> c & 1)) continue;
-    for (int round = 0; round < rounds; round++) {
+    uint32_t holders = port_class(c) ? two_port : cover;
+    if (!env.check(holders != 0, "%s claims %s, which no campaign memory can hold", row->name,
+                   hb_fault_class_name(static_cast<hb_fault_class>(c))))
+      continue;
+    for (int round = 0; round < (port_class(c) ? port_rounds : rounds); round++) {
       std::vector<int> classes(n, c);
       for (int k = 0; k < n; k++)
-        if (!(cover >> chosen[k] & 1))
-          classes[k] = next_slot < slots.size() ? slots[next_slot++] : -1;
+        if (!(holders >> chosen[k] & 1)) classes[k] = take_slot(chosen[k]);
       plan.push_back(classes);
     }
   }
-  while (next_slot < slots.size()) {
+  while (open_slots > 0) {
     std::vector<int> classes(n, -1);
-    for (int k = 0; k < n && next_slot < slots.size(); k++) classes[k] = slots[next_slot++];
+    for (int k = 0; k < n; k++) classes[k] = take_slot(chosen[k]);
     plan.push_back(classes);
   }
-  env.info("%s: %zu runs, unclaimed classes on %d memories per round", row->name, plan.size(),
-           spread);
+  env.info("%s: %zu runs, unclaimed classes on %d memories per round, two-port memories 0x%08x",
+           row->name, plan.size(), spread, two_port);
 
   // Memory k of n takes entries k, n+k, 2n+k ... of its own list of a class, so the
   // memories of one run start on different corners and variants
@@ -352,8 +382,10 @@ HB_TB_TEST(alg_campaign) {
   std::vector<std::vector<int>> used(HB_FAULT_CLASSES, std::vector<int>(env.nmem, 0));
   for (int c = 0; c < HB_FAULT_CLASSES; c++)
     for (int i : chosen)
-      lists[c][i] = hb_class_faults(env.mems[i], static_cast<hb_fault_class>(c), env.seed_name,
-                                    rounds * n, limits);
+      if (!port_class(c) || env.mems[i].ports == 2)
+        lists[c][i] = hb_class_faults(env.mems[i], static_cast<hb_fault_class>(c), env.seed_name,
+                                      (port_class(c) ? std::max(rounds, port_rounds) : rounds) * n,
+                                      limits);
 
   std::vector<tally> totals(HB_FAULT_CLASSES);
   for (size_t r = 0; r < plan.size(); r++) {
