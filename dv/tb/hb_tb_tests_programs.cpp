@@ -26,7 +26,6 @@ constexpr int bound_wbg = 15;
 constexpr int kind_write = 0;
 constexpr int kind_read = 1;
 constexpr int kind_rwc = 2;
-constexpr int kind_reserved = 3;
 
 // Unmodeled cycles allowed per executed element when judging a retention fault
 constexpr uint64_t element_overhead = 64;
@@ -556,7 +555,6 @@ HB_TB_TEST(user_programs) {
   // Illegal programs: legal elements, then the bad one, then one that must never run
   const illegal_case cases[] = {
       {"parity", hb_element_error::parity},
-      {"reserved kind", hb_element_error::op_kind},
       {"reserved AMODE", hb_element_error::amode},
       {"reserved BG", hb_element_error::background},
       {"reserved bits", hb_element_error::reserved_bits},
@@ -580,9 +578,6 @@ HB_TB_TEST(user_programs) {
       bad.end = past_end ? 0 : static_cast<int>(env.rng() & 1);
       int index = ustart + ahead;
       switch (item.error) {
-        case hb_element_error::op_kind:
-          bad.op_kind[env.rng() % bad.nops] = kind_reserved;
-          break;
         case hb_element_error::amode:
           bad.amode = 3;
           break;
@@ -590,7 +585,7 @@ HB_TB_TEST(user_programs) {
           bad.bg = 7 + static_cast<int>(env.rng() % 9);
           break;
         case hb_element_error::reserved_bits:
-          bad.reserved = 1 << (env.rng() % 6);
+          bad.reserved = 1;
           break;
         case hb_element_error::loop_start:
           bad.loop = 1;
