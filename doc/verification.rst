@@ -70,6 +70,12 @@ counts.
      - every stuck-at, transition and decoder fault of the model's campaign on every memory, counts against the model, in rounds whose faults touch no common word. ``+shards`` and ``+shard`` split the rounds across lines, and ``+groups`` takes the memories of some groups only, which keeps each memory's faults and rounds
    * - ``alg_campaign``
      - one algorithm or user program against every fault class, each claimed class on every campaign memory, with the FAIL bit and count of every injection against the model (see Fault campaigns)
+   * - ``tp_wordline_short``
+     - TP-1: wordline shorts at the first and last rows of the column-mux-1 two-port memory whose rows are not a power of two, each under the two-port March, detected and logged as the model predicts (see Pairs and port-interaction faults)
+   * - ``tp_bitline_short``
+     - TP-2: bitline shorts and concurrent-read disturb at the bit-group boundaries of a column-mux-4 two-port memory, each under the two-port March, detected and logged as the model predicts
+   * - ``pair_programs``
+     - user programs with pairs of both forms in every direction, order, partner offset, polarity, background 0 to 4, hammer count and address mode on the two-port memories and a single-port one, with faults, every log entry against the model, and pair programs that end in ERR.PROG
    * - ``dr4_disturb``
      - DR-4: the disturb test in one session on the memories with the fewest and the most rows, with disturb faults on their last rows, counts and accesses against the model
    * - ``last_read_fail``
@@ -1709,7 +1715,11 @@ wordlines. Each entry has a label that names it in test output.
 ``hb_class_faults(cfg, class, seed_name, count, limits)`` gives the per-algorithm campaigns
 a fixed list of ``count`` faults of one class in the main array. Victims start on the four
 corners, the middle and cell (1, 1), then are drawn at random, and each victim takes every
-variant of its class in turn.
+variant of its class in turn. The last five classes of the table exist only on a two-port
+memory, and on a single-port memory their lists are empty. The shorts and disturb faults
+start on the edges that the two-port March is built for: rows 0, ``rows-1``, 1, ``rows-2`` and the middle row,
+and columns 0, the last, both columns of the first and of the last bit-group boundary and the
+middle column.
 
 .. list-table::
    :header-rows: 1
@@ -1732,6 +1742,14 @@ variant of its class in turn.
      - the wordline below and above as aggressor, and a count of 1, ``limits.disturb_limit`` or one drawn between them
    * - ``retention``
      - value 0 and 1, after ``limits.retention_time`` cycles
+   * - ``wordline_short``
+     - each edge row as the write wordline, shorted to the read wordline below it, its own and the one above it
+   * - ``bitline_short``
+     - each edge column as the written bitline, shorted to the sensed bitline left of it, itself and right of it
+   * - ``read_disturb``
+     - a victim on each edge column (rows taken in turn), with each of its four neighbors that lies in another word as the aggressor
+   * - ``decoder_read``, ``decoder_write``
+     - the variants of ``decoder`` on the read decoder or on the write decoder alone
 
 Programs and operation streams
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1919,7 +1937,11 @@ The test ``alg_campaign`` runs one algorithm (``+row``) against every fault clas
 ``hb_class_faults``. Every memory of a run holds exactly one fault, and the run tests
 exactly those memories. A claimed class gets a run of its own in which every cover memory
 (``+cover``) holds a fault of that class. The unclaimed classes, each on ``+spread``
-memories, fill the other campaign memories of those runs and then runs of their own. After
+memories, fill the other campaign memories of those runs and then runs of their own. The
+port-interaction classes and the one-port decoder classes go to the two-port memories of
+the campaign only. A claimed class of that kind gets ``+port_rounds`` runs (``+rounds`` by
+default) in which every two-port campaign memory holds one, and each other memory takes the
+first open slot of an unclaimed class that it can hold. After
 each run we read MEM_FAIL and each memory's MEM_STAT. A fault counts as detected when its
 memory's MEM_FAIL bit is set. On every injection the FAIL bit and the count must equal the
 model's prediction (the model's ``run`` on the window snapshots, with the test's own program
@@ -1955,8 +1977,8 @@ The claimed classes are those that the reference documents assign each algorithm
      - same, Table 1
    * - ``march_c_minus``
      - 4
-     - stuck-at, transition, decoder, inversion and idempotent coupling
-     - same, Table 1
+     - stuck-at, transition, decoder, inversion and idempotent coupling, read-decoder and write-decoder faults
+     - same, Table 1, and "Fault Detection of Semiconductor Random Access Memories Using Built-In Testing Techniques", section II, for one decoder at a time
    * - ``march_c``
      - 5
      - stuck-at, transition, decoder
@@ -1989,9 +2011,18 @@ The claimed classes are those that the reference documents assign each algorithm
      - 31
      - stuck-at, retention
      - ⇑(w0); pause; ⇑(r0,w1); pause; ⇑(r1), row-fast and column-fast (the column-fast one on the small build only, to save time)
+   * - ``two_port``
+     - 12
+     - as March C-, wordline short, bitline short, concurrent-read disturb
+     - the two-port March of the specification, whose pairs sensitize the port-interaction faults (``interface.rst``, Built-in algorithms)
 
 The next-generation memories paper gives March C "some CF", so its coupling classes run
-unclaimed.
+unclaimed. A decoder fault on one port's decoder is still one of the three decoder types of
+section II, seen by every read or every write of its slot, so the marches that claim the
+decoder class find it as well. Only March C- and its column-fast form claim the two one-port
+classes here, and the other rows run them unclaimed. A single-port memory cannot show a
+port-interaction fault, because it never reads and writes in one cycle, so no row but
+``two_port`` claims those three classes.
 March A and March B are given "linked CF", which we read as covering the unlinked inversion
 and idempotent faults. None of the tables assigns retention faults, so only the two pause
 programs claim them, with a pause at least as long as the retention time. The documents
@@ -2011,6 +2042,16 @@ build's memory 31 meets it. A claimed class gets 5 injections per line on the la
 one per cover memory, and 8 on the small build, which runs two rounds (``+rounds=2``). An
 unclaimed class gets 3 injections per line on the large build and 6 on the small
 (``+spread=3``).
+
+The two-port memories among these are 17 and 27 on the large build and 4 and 5 on the small
+build, so every row places its port classes there. March C- and its column-fast form run
+their one-port decoder classes in three rounds on the large build (``+port_rounds=3``, 6
+injections) and in four on the small (8 injections). The ``two_port`` row has lines of its
+own whose cover is the two-port memories: 13, 17 and 27 on the large build
+(``+mems=0x08022000``), 3 and 6 on large8 in two rounds, and 4 and 5 on the small build in
+four rounds, where the other memories of up to 1,000 words take the unclaimed classes. Each
+of these lines waives the kinds that its two-port memories lack (``+waive``). Together they
+meet every kind of the list except column mux 2, 8 and 16, which no two-port memory has.
 
 The disturb test runs with a hammer count of 8 (``+hammer``, written to ``PARAM[2]``), and
 the disturb faults have counts from 1 to 8. The retention time and the pause (``PARAM[3]``)
@@ -2426,6 +2467,55 @@ CPU-seconds. The lines run with::
 
    make test TEST_ARGS="-k 'campaign_*'"
    make test TEST_ARGS="-k dr4_disturb"
+
+Pairs and port-interaction faults
+---------------------------------
+
+A two-port memory's pin model hands each cycle's read and write to the memory model
+together (``hb_mem_model::cycle``), so a port-interaction fault acts exactly in the cycles in
+which the block works both ports. The tests of this section log every run
+(``RUN_CFG.LOG_EN``), read and free each entry as it appears, and compare the entries one by
+one with the model's fails: SEQ, memory, element, operation index, the pin address read (the
+partner's for a pair of form 1) and the failing bits. They also compare STATUS, ERR,
+MEM_DONE, MEM_FAIL and every MEM_STAT with the model's run, and the test reads and writes at
+each memory's pins with the model's operation stream, where a pair with its secondary access
+counts one of each.
+
+TP-1 (``tp_wordline_short``) runs the two-port March on the column-mux-1 memory of 100 rows
+(large memory 17, small memory 5) once per wordline short: write wordline 0 with read
+wordline 1, the last row with the one below it, rows 0 and 99 each with itself, and the two
+edge pairs the other way round (1 with 0, 98 with 99). Every run must fail in the block and
+in the model, with equal counts and entries.
+
+TP-2 (``tp_bitline_short``) does the same on a column-mux-4 memory at three bit-group
+boundaries (bits 0 and 1, the middle pair and the last pair), with 5 faults per boundary:
+the bitline short from each side to the other, a disturb victim on each side, and a disturb
+victim whose aggressor is one row away. A victim's aggressor is the cell across the boundary
+when that cell is in another word (layout 0), and otherwise the victim's neighbor in its own
+bit group, because in layout 1 both sides of a boundary belong to one word. The victims of
+the three boundaries sit in row 0, the middle row and the last row. The memories are large
+memory 13 (layout 1), memory 3 on large8 (layout 0) and small memory 4 (layout 1).
+
+``pair_programs`` loads user programs at USTART 5 and runs them with ALG 31 on the two-port
+memories of a line and on one single-port memory, where every pair is a plain access of the
+current word. Before each program every memory gets a stuck cell in its last row, one in row
+0 or 1 and an inversion coupling from the next row, and a two-port memory also gets one
+fault of a port class, the classes in turn from the model's class lists. The parts
+(``+part``) are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - programs
+   * - ``forms``
+     - on BG 1 and on BG 3, a fill and then a pair element for every partner offset (PROW 0 to 2, PCOL 0 and 1), direction and order, with both forms and a read between them in half of them. Every pair writes the value its word holds, so a good memory passes. The offsets include the same word (PROW 0 with PCOL 0, and PCOL 1 on column mux 1), the column-position wrap, partners past the last row, and the down direction on rows that are not a power of two (large memories 13 and 17, small memory 5)
+   * - ``polarity``
+     - on each of BG 0 to 4, a block per PPOL and SPOL pair: a fill with D^SPOL, form 1 up with PROW 1 and PCOL 1, a read of D^PPOL, form 0 down with PROW 1, and a read of D^SPOL, which fails row 0 when the polarities differ. BG 4 runs the blocks in a loop over the memory's word-oriented backgrounds. The single-port memory is left out, because there every word of a block with different polarities fails
+   * - ``loops``
+     - hammer counts of 3 up and down (column-fast), AMODE 1 over every row, AMODE 2 down over every row, an inner loop inside an outer one with ISEL 1 and 0, and an RWC followed by a pair on one address
+   * - ``errors``
+     - a fill and a pair element, then one of: a pair on BG 5, a pair at operation NOPS on BG 6, a pair code past NOPS on BG 5 (legal), PROW 3 with and without a pair, and bit 62 with and without a pair, then a last element. Every illegal element must end the run with ERR.PROG, STATUS.ELEM on it and none of its operations at the pins. Every other case is run with LOG_EN, so its memories run in sessions of their own
 
 Repair target
 -------------

@@ -698,6 +698,10 @@ HB_TB_TEST(pair_programs) {
   if (part == "forms") {
     for (int bg : {1, 3}) programs.push_back(forms_program(bg));
   } else if (part == "polarity") {
+    // A single-port memory reads D^SPOL where every pair wrote D^PPOL, which fails every
+    // word of the blocks whose polarities differ, so only the two-port memories run them
+    for (int i = 0; i < env.nmem; i++)
+      if (env.mems[i].ports != 2) mask &= ~(1u << i);
     for (int bg = 0; bg <= 4; bg++) programs.push_back(polarity_program(bg, ustart));
   } else if (part == "loops") {
     programs.push_back(loops_program(ustart));
