@@ -277,29 +277,24 @@ class pair_bench {
   }
 
   // Test reads and writes that the model's operation stream puts on the pins of one memory
-  void model_accesses(int mem, const hb_run_cfg& run_cfg, const hb_run_result& result,
-                      uint64_t& reads, uint64_t& writes) const {
-    reads = 0;
-    writes = 0;
-    if (!result.mems[mem].tested || result.mems[mem].session < 0) return;
+  hb_port_counts model_accesses(int mem, const hb_run_cfg& run_cfg,
+                                const hb_run_result& result) const {
+    hb_port_counts counts;
+    if (!result.mems[mem].tested || result.mems[mem].session < 0) return counts;
     hb_bounds session = model.bounds(result.sessions[result.mems[mem].session]);
     model.for_each_op(mem, run_cfg.alg, run_cfg.ustart, session, [&](const hb_op& op) {
-      pin_accesses(mem, op, reads, writes);
+      if (op.reads()) counts.reads++;
+      if (op.writes() || op.kind == hb_op_kind::rwc) counts.writes++;
+      if (op.kind == hb_op_kind::pair && op.partner) counts.dual++;
     });
+    return counts;
   }
-
-  void pin_accesses(int mem, const hb_op& op, uint64_t& reads, uint64_t& writes) const;
 
   // A logged run of the memories of mem_en, every fail compared entry by entry, with the
   // results, the counts and the number of test accesses at every memory's pins
   int logged_run(const hb_run_cfg& run_cfg, const char* label, tally& totals) {
     int before = env.errors;
-    std::vector<uint64_t> reads;
-    std::vector<uint64_t> writes;
-    for (auto& sram : env.srams) {
-      reads.push_back(sram->test_reads);
-      writes.push_back(sram->test_writes);
-    }
+    std::vector<hb_port_counts> start = port_counts(env);
     uint32_t cfg_value = (run_cfg.alg & 0x1F) | (run_cfg.ustart & 0x3F) << 8 |
                          (run_cfg.log_en ? run_log_en : 0);
     arm_snapshots(env);
@@ -324,18 +319,19 @@ class pair_bench {
               [](const hb_fail& a, const hb_fail& b) { return a.sequence < b.sequence; });
     if (run_cfg.log_en) drain.compare(list, label);
     compare_results(env, expected, false, label);
+    std::vector<hb_port_counts> now = port_counts(env);
     for (int i = 0; i < env.nmem; i++) {
-      uint64_t want_reads = 0;
-      uint64_t want_writes = 0;
-      model_accesses(i, run_cfg, expected, want_reads, want_writes);
-      uint64_t seen_reads = env.srams[i]->test_reads - reads[i];
-      uint64_t seen_writes = env.srams[i]->test_writes - writes[i];
-      env.check(seen_reads == want_reads && seen_writes == want_writes,
-                "%s: mem %d took %llu test reads and %llu writes, the model issues %llu and %llu",
-                label, i, static_cast<unsigned long long>(seen_reads),
-                static_cast<unsigned long long>(seen_writes),
-                static_cast<unsigned long long>(want_reads),
-                static_cast<unsigned long long>(want_writes));
+      hb_port_counts want = model_accesses(i, run_cfg, expected);
+      uint64_t reads = now[i].reads - start[i].reads;
+      uint64_t writes = now[i].writes - start[i].writes;
+      uint64_t dual = now[i].dual - start[i].dual;
+      env.check(reads == want.reads && writes == want.writes && dual == want.dual,
+                "%s: mem %d took %llu test reads, %llu writes and %llu cycles with both, the "
+                "model issues %llu, %llu and %llu", label, i,
+                static_cast<unsigned long long>(reads), static_cast<unsigned long long>(writes),
+                static_cast<unsigned long long>(dual), static_cast<unsigned long long>(want.reads),
+                static_cast<unsigned long long>(want.writes),
+                static_cast<unsigned long long>(want.dual));
     }
     totals.runs++;
     totals.entries += drain.size();
@@ -365,12 +361,6 @@ uint32_t mask_of(const std::vector<int>& list) {
   uint32_t mask = 0;
   for (int i : list) mask |= 1u << i;
   return mask;
-}
-
-void pair_bench::pin_accesses(int mem, const hb_op& op, uint64_t& reads, uint64_t& writes) const {
-  (void)mem;
-  if (op.reads()) reads++;
-  if (op.writes() || op.kind == hb_op_kind::rwc) writes++;
 }
 
 // Port-interaction faults in the model's terms, the write port's line as the aggressor
