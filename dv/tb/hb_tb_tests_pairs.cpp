@@ -239,12 +239,12 @@ class pair_bench {
   }
 
   hb_run_result predict(const hb_run_cfg& run_cfg) {
+    // A memory whose session never ran after a program error has no snapshot, and the
+    // model leaves it untested
     std::vector<hb_mem_model> copies;
     copies.reserve(env.nmem);
     for (int i = 0; i < env.nmem; i++) {
       const hb_mem_model* snapshot = env.srams[i]->snapshot();
-      if ((run_cfg.mem_en >> i & 1) && !snapshot)
-        env.error("mem %d is in the run but its window never opened", i);
       copies.push_back(snapshot ? *snapshot : env.srams[i]->mem);
     }
     std::vector<hb_mem_model*> pointers;
@@ -252,6 +252,9 @@ class pair_bench {
     hb_run_result result = model.run(run_cfg, pointers);
     if (result.unmodeled)
       env.error("the reference model cannot predict this run: %s", result.note.c_str());
+    for (int i = 0; i < env.nmem; i++)
+      if (result.mems[i].tested && !env.srams[i]->snapshot())
+        env.error("mem %d is tested by the run but its window never opened", i);
     return result;
   }
 
@@ -654,6 +657,7 @@ void pair_errors(hb_tb_env& env, pair_bench& bench, uint32_t mask, tally& totals
     std::snprintf(label, sizeof label, "%s at USTART %d%s", item.name, ustart,
                   logged ? ", logged" : "");
     bench.logged_run(run_cfg, label, totals);
+    for (int i = 0; i < env.nmem; i++) totals.detected += (bench.last.mem_fail >> i) & 1;
     uint32_t status = env.apb->read(hb_reg::status);
     int elem = static_cast<int>(status >> hb_reg::st_elem_lsb) & ((1 << hb_reg::st_elem_width) - 1);
     if (!item.legal)
