@@ -2073,10 +2073,11 @@ Results
 ~~~~~~~
 
 Each cell gives the faults detected (MEM_FAIL set) of those injected, claimed classes in
-bold, and "t" counts the timing-dependent retention faults among them. Every injection of
-both builds agreed with the model in FAIL bit and count, and no claimed fault was missed.
-The ``procedure_2`` rows (ALG 9) were measured in the same lines once Procedure II had
-landed, again with no claimed fault missed and no disagreement.
+bold, and "t" counts the timing-dependent retention faults among them. WLS, BLS and CRD are
+the wordline shorts, bitline shorts and concurrent-read disturb faults, and ADF read and ADF
+write the decoder faults of one port. Every injection of every build agreed with the model
+in FAIL bit and count, and no claimed fault was missed. The ``two_port`` row of the large
+build comes from memories 13, 17 and 27, and the row marked large8 from memories 3 and 6.
 
 .. list-table:: Large build
    :header-rows: 1
@@ -2092,20 +2093,30 @@ landed, again with no claimed fault missed and no disagreement.
      - NPSF
      - disturb
      - retention
+     - WLS
+     - BLS
+     - CRD
+     - ADF read
+     - ADF write
    * - ``mats``
      - **5/5**
-     - 0/3
+     - 1/3
      - 3/3
      - 3/3
      - 1/3
      - 3/3
-     - 2/3
-     - 2/3
+     - 1/3
+     - 3/3
      - 2/3
      - 0/3
+     - 0/3
+     - 0/3
+     - 0/3
+     - 1/3
+     - 3/3
    * - ``mats_plus``
      - **5/5**
-     - 0/3
+     - 1/3
      - **5/5**
      - 3/3
      - 2/3
@@ -2114,17 +2125,27 @@ landed, again with no claimed fault missed and no disagreement.
      - 2/3
      - 1/3
      - 0/3
+     - 0/3
+     - 0/3
+     - 0/3
+     - 2/3
+     - 3/3
    * - ``mats_plus_plus``
      - **5/5**
      - **5/5**
      - **5/5**
      - 3/3
-     - 2/3
+     - 3/3
      - 3/3
      - 2/3
      - 2/3
      - 1/3
      - 0/3
+     - 0/3
+     - 0/3
+     - 0/3
+     - 2/3
+     - 3/3
    * - ``march_x``
      - **5/5**
      - **5/5**
@@ -2133,9 +2154,14 @@ landed, again with no claimed fault missed and no disagreement.
      - 2/3
      - 3/3
      - 1/3
-     - 2/3
+     - 3/3
      - 1/3
      - 0/3
+     - 0/3
+     - 0/3
+     - 0/3
+     - 1/3
+     - 3/3
    * - ``march_c_minus``
      - **5/5**
      - **5/5**
@@ -2144,9 +2170,14 @@ landed, again with no claimed fault missed and no disagreement.
      - **5/5**
      - 3/3
      - 1/3
-     - 2/3
+     - 3/3
      - 1/3
      - 0/3
+     - 0/3
+     - 0/3
+     - 0/3
+     - **6/6**
+     - **6/6**
    * - ``march_c``
      - **5/5**
      - **5/5**
@@ -2158,6 +2189,11 @@ landed, again with no claimed fault missed and no disagreement.
      - 2/3
      - 1/3
      - 1/3
+     - 0/3
+     - 0/3
+     - 0/3
+     - 3/3
+     - 3/3
    * - ``march_a``
      - **5/5**
      - 3/3
@@ -2166,9 +2202,14 @@ landed, again with no claimed fault missed and no disagreement.
      - **5/5**
      - 3/3
      - 1/3
-     - 2/3
+     - 3/3
      - 2/3
      - 2/3 (2 t)
+     - 0/3
+     - 0/3
+     - 0/3
+     - 1/3
+     - 3/3
    * - ``march_b``
      - **5/5**
      - **5/5**
@@ -2177,9 +2218,14 @@ landed, again with no claimed fault missed and no disagreement.
      - **5/5**
      - 3/3
      - 1/3
+     - 3/3
      - 2/3
-     - 2/3
-     - 3/3 (1 t)
+     - 3/3
+     - 0/3
+     - 0/3
+     - 0/3
+     - 1/3
+     - 3/3
    * - ``procedure_1``
      - **5/5**
      - **5/5**
@@ -2188,9 +2234,14 @@ landed, again with no claimed fault missed and no disagreement.
      - **5/5**
      - 3/3
      - 1/3
-     - 2/3
+     - 3/3
      - 2/3
      - 0/3
+     - 0/3
+     - 0/3
+     - 0/3
+     - 1/3
+     - 3/3
    * - ``procedure_2``
      - 3/3
      - 3/3
@@ -2202,6 +2253,11 @@ landed, again with no claimed fault missed and no disagreement.
      - **5/5**
      - 3/3
      - 0/3
+     - 0/3
+     - 0/3
+     - 0/3
+     - 3/3
+     - 3/3
    * - ``disturb``
      - 3/3
      - 3/3
@@ -2213,6 +2269,11 @@ landed, again with no claimed fault missed and no disagreement.
      - 2/3
      - **5/5**
      - 1/3 (1 t)
+     - 0/3
+     - 0/3
+     - 0/3
+     - 3/3
+     - 2/3
    * - ``march_c_minus_column``
      - **5/5**
      - **5/5**
@@ -2221,12 +2282,17 @@ landed, again with no claimed fault missed and no disagreement.
      - **5/5**
      - 3/3
      - 1/3
-     - 2/3
+     - 3/3
      - 1/3
      - 0/3
+     - 0/3
+     - 0/3
+     - 0/3
+     - **6/6**
+     - **6/6**
    * - ``pause``
      - **5/5**
-     - 0/3
+     - 1/3
      - 3/3
      - 2/3
      - 1/3
@@ -2235,6 +2301,43 @@ landed, again with no claimed fault missed and no disagreement.
      - 1/3
      - 2/3
      - **5/5**
+     - 0/3
+     - 0/3
+     - 0/3
+     - 2/3
+     - 3/3
+   * - ``two_port``
+     - **3/3**
+     - **3/3**
+     - **3/3**
+     - **3/3**
+     - **3/3**
+     - 3/3
+     - 3/3
+     - 1/3
+     - 3/3
+     - 1/3 (1 t)
+     - **3/3**
+     - **3/3**
+     - **3/3**
+     - **3/3**
+     - **3/3**
+   * - ``two_port`` (large8)
+     - **4/4**
+     - **4/4**
+     - **4/4**
+     - **4/4**
+     - **4/4**
+     - 4/4
+     - 2/4
+     - 2/4
+     - 4/4
+     - 1/4 (1 t)
+     - **4/4**
+     - **4/4**
+     - **4/4**
+     - **4/4**
+     - **4/4**
 
 .. list-table:: Small build
    :header-rows: 1
@@ -2250,28 +2353,43 @@ landed, again with no claimed fault missed and no disagreement.
      - NPSF
      - disturb
      - retention
+     - WLS
+     - BLS
+     - CRD
+     - ADF read
+     - ADF write
    * - ``mats``
      - **8/8**
      - 5/6
      - 6/6
      - 5/6
-     - 3/6
+     - 2/6
      - 6/6
      - 2/6
      - 3/6
      - 4/6
      - 0/6
+     - 0/6
+     - 0/6
+     - 0/6
+     - 4/6
+     - 6/6
    * - ``mats_plus``
      - **8/8**
      - 3/6
      - **8/8**
      - 5/6
      - 4/6
-     - 4/6
+     - 3/6
      - 2/6
      - 1/6
      - 5/6
      - 0/6
+     - 0/6
+     - 0/6
+     - 0/6
+     - 6/6
+     - 6/6
    * - ``mats_plus_plus``
      - **8/8**
      - **8/8**
@@ -2283,6 +2401,11 @@ landed, again with no claimed fault missed and no disagreement.
      - 2/6
      - 5/6
      - 0/6
+     - 0/6
+     - 0/6
+     - 0/6
+     - 6/6
+     - 6/6
    * - ``march_x``
      - **8/8**
      - **8/8**
@@ -2294,6 +2417,11 @@ landed, again with no claimed fault missed and no disagreement.
      - 1/6
      - 5/6
      - 0/6
+     - 0/6
+     - 0/6
+     - 0/6
+     - 6/6
+     - 6/6
    * - ``march_c_minus``
      - **8/8**
      - **8/8**
@@ -2305,6 +2433,11 @@ landed, again with no claimed fault missed and no disagreement.
      - 2/6
      - 5/6
      - 1/6 (1 t)
+     - 0/6
+     - 0/6
+     - 0/6
+     - **8/8**
+     - **8/8**
    * - ``march_c``
      - **8/8**
      - **8/8**
@@ -2316,6 +2449,11 @@ landed, again with no claimed fault missed and no disagreement.
      - 3/6
      - 5/6
      - 1/6
+     - 0/6
+     - 0/6
+     - 0/6
+     - 6/6
+     - 6/6
    * - ``march_a``
      - **8/8**
      - 6/6
@@ -2327,6 +2465,11 @@ landed, again with no claimed fault missed and no disagreement.
      - 4/6
      - 5/6
      - 2/6 (3 t)
+     - 0/6
+     - 0/6
+     - 0/6
+     - 6/6
+     - 6/6
    * - ``march_b``
      - **8/8**
      - **8/8**
@@ -2338,6 +2481,11 @@ landed, again with no claimed fault missed and no disagreement.
      - 2/6
      - 5/6
      - 3/6 (1 t)
+     - 0/6
+     - 0/6
+     - 0/6
+     - 6/6
+     - 6/6
    * - ``procedure_1``
      - **8/8**
      - **8/8**
@@ -2349,17 +2497,27 @@ landed, again with no claimed fault missed and no disagreement.
      - 2/6
      - 5/6
      - 0/6
+     - 0/6
+     - 0/6
+     - 0/6
+     - 4/6
+     - 6/6
    * - ``procedure_2``
      - 6/6
      - 6/6
-     - 6/6
-     - 6/6
-     - 3/6
-     - 6/6
      - 5/6
+     - 6/6
+     - 2/6
+     - 6/6
+     - 4/6
      - **8/8**
      - 4/6
      - 0/6
+     - 0/6
+     - 0/6
+     - 0/6
+     - 6/6
+     - 6/6
    * - ``disturb``
      - 6/6
      - 6/6
@@ -2371,6 +2529,11 @@ landed, again with no claimed fault missed and no disagreement.
      - 2/6
      - **8/8**
      - 3/6
+     - 0/6
+     - 0/6
+     - 0/6
+     - 6/6
+     - 6/6
    * - ``march_c_minus_column``
      - **8/8**
      - **8/8**
@@ -2382,32 +2545,63 @@ landed, again with no claimed fault missed and no disagreement.
      - 2/6
      - 5/6
      - 1/6 (1 t)
+     - 0/6
+     - 0/6
+     - 0/6
+     - **8/8**
+     - **8/8**
    * - ``pause``
      - **8/8**
      - 5/6
      - 6/6
      - 5/6
      - 3/6
-     - 5/6
+     - 6/6
      - 3/6
      - 3/6
      - 4/6
      - **8/8**
+     - 0/6
+     - 0/6
+     - 0/6
+     - 4/6
+     - 6/6
    * - ``pause_column``
      - **8/8**
      - 5/6
      - 6/6
      - 5/6
      - 3/6
-     - 5/6
+     - 6/6
      - 3/6
      - 3/6
      - 4/6
      - **8/8**
+     - 0/6
+     - 0/6
+     - 0/6
+     - 4/6
+     - 6/6
+   * - ``two_port``
+     - **8/8**
+     - **8/8**
+     - **8/8**
+     - **8/8**
+     - **8/8**
+     - 12/12
+     - 7/12
+     - 7/12
+     - 9/12
+     - 9/12 (8 t)
+     - **8/8**
+     - **8/8**
+     - **8/8**
+     - **8/8**
+     - **8/8**
 
-The large build ran 440 injections with 340 detected and 4 timing dependent, and the small
-build 864 with 665 detected and 6 timing dependent, before the ``procedure_2`` rows, which add
-32 injections with 28 detected (large) and 62 with 50 detected (small). Inside a word, the marches that read
+The large build ran 724 injections with 495 detected and 4 timing dependent, large8 60
+with 53 detected and 1 timing dependent, and the small build 1,494 with 1,004 detected and
+14 timing dependent. Inside a word, the marches that read
 every cell after each of its writes (March X and the longer ones) find every inversion
 coupling but only some idempotent ones, because a forced value that equals the value just
 written to the victim leaves no trace (for example ``<rising; 1>`` on an untwisted victim
@@ -2415,6 +2609,19 @@ when the whole word goes from 0 to 1). The disturb test finds 4 of the 9 decoder
 was given. Without a pause, a retention fault is found only where the gap between a write
 and a read of its cell exceeds the retention time, mostly in March A, March B and the
 disturb test.
+
+No algorithm but the two-port March finds a wordline short, a bitline short or a
+concurrent-read disturb fault, because none of the others ever reads and writes in one
+cycle. The two-port March finds every one of them. A write-decoder fault leaves a wrong
+value in the cells, so almost every algorithm finds it (the disturb test misses one of 3 on
+the large build). A read-decoder fault leaves the cells right, and a read shows it only
+where the other slot holds a different value at that moment. March C- reads every word
+after both an up and a down element and finds all 14 of them, while MATS, March X, March A,
+March B and Procedure I find only 1 of 3 on the large build. A one-to-many read fault on
+slot 0 of memory 27 that takes the OR with row 119, for example, escapes March B in the
+model, because whenever row 0 is expected to read 0, row 119 holds 0 as well. Under the two-port March the retention faults whose gap is close
+to their time are mostly timing dependent (8 of 12 on the small build), because its elements
+are long.
 
 The test ``dr4_disturb`` runs the disturb test in one session on the group's memory with the
 fewest rows and the one with the most (up to ``+max_depth`` words). On the large build that
@@ -2459,11 +2666,12 @@ the rows bound neither skips rows of the large memory nor adds any to the small 
      - 288
      - 5
 
-The campaign lines simulate about 533,000 cycles on the large build and 1.7 million on the
-small. Measured on this machine under load, the large build ran about 710 cycles and the
-small about 6,100 per CPU-second, so the lines take about 13 and 5 CPU-minutes, and the two
-DR-4 lines about one more. The longest line, ``campaign_procedure_1_large``, takes about 105
-CPU-seconds. The lines run with::
+The campaign lines, the ``two_port`` lines included, simulate about 1.78 million cycles on
+the large build, 377,000 on large8 and 6.4 million on the small build, and took 509, 17 and
+144 CPU-seconds on this machine. The port classes add runs that hold only memories 17 and 27
+(or 4 and 5), because no other campaign memory can take them. The longest line is
+``campaign_procedure_2_large`` at 222 CPU-seconds, and ``campaign_two_port_large`` takes 41.
+The lines run with::
 
    make test TEST_ARGS="-k 'campaign_*'"
    make test TEST_ARGS="-k dr4_disturb"
@@ -2515,7 +2723,120 @@ fault of a port class, the classes in turn from the model's class lists. The par
    * - ``loops``
      - hammer counts of 3 up and down (column-fast), AMODE 1 over every row, AMODE 2 down over every row, an inner loop inside an outer one with ISEL 1 and 0, and an RWC followed by a pair on one address
    * - ``errors``
-     - a fill and a pair element, then one of: a pair on BG 5, a pair at operation NOPS on BG 6, a pair code past NOPS on BG 5 (legal), PROW 3 with and without a pair, and bit 62 with and without a pair, then a last element. Every illegal element must end the run with ERR.PROG, STATUS.ELEM on it and none of its operations at the pins. Every other case is run with LOG_EN, so its memories run in sessions of their own
+     - a fill and a pair element, then one of: a pair on BG 5, a pair at operation NOPS on BG 6, a pair code past NOPS on BG 5 (legal), PROW 3 with and without a pair, and bit 62 with and without a pair, then a last element. Every illegal element must end the run with ERR.PROG, STATUS.ELEM on it and none of its operations at the pins. Every second case runs with LOG_EN, so its memories run in sessions of their own and the error also keeps the later sessions from running
+
+Results
+~~~~~~~
+
+Every line passed on both builds and on large8, with every entry, count and access count
+equal to the model's. In TP-1 each of the six wordline shorts gives exactly one fail, on
+both builds. The short of write wordline 0 to read wordline 1, for example, is seen only by
+the form-1 pair of element 2 at row 0, which writes row 0 and reads row 2 and gets the AND of
+rows 2 and 1. In TP-2 every fault was found:
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory
+     - layout
+     - bitline shorts, each
+     - disturb victims, each
+     - log entries
+   * - large 13
+     - 1
+     - 146
+     - 1
+     - 885
+   * - large8 3
+     - 0
+     - 64
+     - 1 (2 for the victim right of the boundary)
+     - 396
+   * - small 4
+     - 1
+     - 252
+     - 1
+     - 1,521
+
+On layout 0 the victim right of a boundary (position 0) fails twice. It flips when the
+form-1 pair of element 0 at position 3 writes the aggressor and reads the wrapped partner, and
+it keeps the flipped value until element 1 reads it. The victim left of the boundary flips
+under the form-0 pair, and the form-1 pair of the same address writes it again at once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - line
+     - memories
+     - runs
+     - log entries compared
+     - CPU seconds
+   * - ``pair_forms_small``
+     - 1, 4, 5
+     - 2
+     - 5,430
+     - 13.6
+   * - ``pair_polarity_small``
+     - 4, 5
+     - 5
+     - 1,281
+     - 6.8
+   * - ``pair_loops_small``
+     - 1, 4, 5
+     - 1
+     - 102
+     - 0.7
+   * - ``pair_errors_small``
+     - 1, 4, 5
+     - 7
+     - 18
+     - 0.5
+   * - ``pair_forms_large``
+     - 13, 17, 23, 27
+     - 2
+     - 4,712
+     - 131.6
+   * - ``pair_polarity_large``
+     - 13, 17, 27
+     - 5
+     - 1,774
+     - 63.5
+   * - ``pair_loops_large``
+     - 13, 17, 23, 27
+     - 1
+     - 86
+     - 5.1
+   * - ``pair_errors_large``
+     - 13, 17, 23, 27
+     - 7
+     - 24
+     - 6.0
+   * - ``pair_forms_large8``
+     - 0, 3, 6
+     - 2
+     - 2,566
+     - 13.2
+   * - ``pair_polarity_large8``
+     - 3, 6
+     - 5
+     - 1,454
+     - 10.0
+   * - ``pair_loops_large8``
+     - 0, 3, 6
+     - 1
+     - 51
+     - 1.0
+   * - ``pair_errors_large8``
+     - 0, 3, 6
+     - 7
+     - 18
+     - 1.1
+
+The TP lines took 0.4 (TP-1, small), 4.9 (TP-1, large), 5.9 (TP-2, small), 4.3 (TP-2,
+large8) and 42.2 CPU-seconds (TP-2, large). The lines run with::
+
+   make test TEST_ARGS="-k 'tp*'"
+   make test TEST_ARGS="-k 'pair_*'"
 
 Repair target
 -------------
