@@ -31,8 +31,8 @@ constexpr int lcount_wbg = 15;
 
 constexpr uint32_t run_log_en = 1u << 16;
 
-// One element, packed here from the element format so that the model's decoder is checked
-// against an encoding of our own
+// Elements are packed here from the element format, apart from the model's encoder, so
+// that a field the model misplaces shows up
 struct element_fields {
   std::vector<int> ops;
   int nops = -1;
@@ -99,8 +99,7 @@ element_fields pair(std::vector<int> ops, int prow, int pcol, int dir = 0, int o
   return element;
 }
 
-// Software side of a logged run: reads every valid slot, frees it by SEQ and keeps the
-// entries by their full sequence number
+// Software side of the log
 class log_drain {
  public:
   explicit log_drain(hb_tb_env& env) : env_(env) {}
@@ -126,7 +125,7 @@ class log_drain {
     return found;
   }
 
-  // Runs to STATUS.DONE, freeing entries whenever the log stops the run
+  // Run to DONE, freeing entries
   bool run(uint64_t max_cycles) {
     uint64_t end = env_.clk_cycles + max_cycles;
     while (true) {
@@ -205,7 +204,7 @@ struct tally {
   int faults = 0;
 };
 
-// Block and model with the same program store and parameters
+// Block and model side by side
 class pair_bench {
  public:
   explicit pair_bench(hb_tb_env& environment)
@@ -258,8 +257,7 @@ class pair_bench {
     return result;
   }
 
-  // Slots of the slowest memory of each session, with room for the element ends and for
-  // every fail of the run stopping at a full log
+  // Cycle bound of a run
   uint64_t bound(const hb_run_cfg& run_cfg) {
     std::vector<hb_mem_model> copies;
     for (auto& sram : env.srams) copies.push_back(sram->mem);
@@ -279,7 +277,7 @@ class pair_bench {
     return cycles;
   }
 
-  // Test reads and writes that the model's operation stream puts on the pins of one memory
+  // Model's test accesses per port
   hb_port_counts model_accesses(int mem, const hb_run_cfg& run_cfg,
                                 const hb_run_result& result) const {
     hb_port_counts counts;
@@ -293,8 +291,7 @@ class pair_bench {
     return counts;
   }
 
-  // A logged run of the memories of mem_en, every fail compared entry by entry, with the
-  // results, the counts and the number of test accesses at every memory's pins
+  // Run checked entry by entry
   int logged_run(const hb_run_cfg& run_cfg, const char* label, tally& totals) {
     int before = env.errors;
     std::vector<hb_port_counts> start = port_counts(env);
@@ -351,7 +348,7 @@ class pair_bench {
   hb_run_result last;
 };
 
-// Two-port memories of the build up to max_depth words, or those of the mask
+// Two-port memories of a line
 std::vector<int> two_port_memories(hb_tb_env& env, uint32_t mask, int max_depth) {
   std::vector<int> list;
   for (int i = 0; i < env.nmem; i++)
@@ -366,7 +363,7 @@ uint32_t mask_of(const std::vector<int>& list) {
   return mask;
 }
 
-// Port-interaction faults in the model's terms, the write port's line as the aggressor
+// Port-interaction faults, write port as aggressor
 hb_fault wordline_short(int write_row, int read_row) {
   hb_fault fault;
   fault.kind = hb_fault_kind::wordline_short;
@@ -401,7 +398,7 @@ hb_fault read_disturb(const hb_cell& victim, const hb_cell& aggressor) {
   return fault;
 }
 
-// One fault of the port classes in turn, drawn from the model's class list
+// Port class faults in turn
 hb_fault port_fault(hb_tb_env& env, const hb_mem_cfg& cfg, int run) {
   const hb_fault_class classes[5] = {hb_fault_class::wordline_short, hb_fault_class::bitline_short,
                                      hb_fault_class::read_disturb, hb_fault_class::decoder_read,
@@ -417,7 +414,7 @@ hb_fault port_fault(hb_tb_env& env, const hb_mem_cfg& cfg, int run) {
 
 namespace {
 
-// Physical column pairs across the boundary of bit groups b and b+1
+// Columns across bit-group boundaries
 struct boundary {
   int bit;
   int left;
@@ -433,7 +430,7 @@ std::vector<boundary> boundaries(const hb_mem_cfg& cfg) {
   return list;
 }
 
-// Column position of a main physical column
+// Column position of a main column
 int position_of(const hb_mem_cfg& cfg, int col) {
   int bit = col / cfg.cmux;
   for (int position = 0; position < cfg.cmux; position++)
@@ -441,14 +438,14 @@ int position_of(const hb_mem_cfg& cfg, int col) {
   return 0;
 }
 
-// Program store layout of the user programs
+// Named user program
 struct program_case {
   std::string name;
   std::vector<element_fields> elements;
 };
 
-// Every form, direction, order and partner offset on one background, each pair writing the
-// value its word holds, so a good memory passes
+// Every partner offset, direction and order. Each pair writes the value its word holds, so
+// a good memory passes.
 program_case forms_program(int bg) {
   program_case program;
   program.name = "forms BG " + std::to_string(bg);
@@ -497,8 +494,7 @@ program_case polarity_program(int bg, int ustart) {
   return program;
 }
 
-// Hammer counts, column-fast order, one wordline and its neighbors per iteration, and an
-// inner loop over the rows
+// Hammer, address modes and nested loops
 program_case loops_program(int ustart) {
   program_case program;
   program.name = "hammer and address modes";
@@ -548,9 +544,7 @@ program_case loops_program(int ustart) {
 
 namespace {
 
-// Faults for the program runs of one memory: cells on the first and last rows, which the
-// partners of the last rows and the same-word pairs reach, and one port-interaction fault
-// that the seed draws for each run
+// Edge-row cells, a coupling and one port fault
 std::vector<hb_fault> program_faults(hb_tb_env& env, int mem, int run) {
   const hb_mem_cfg& cfg = env.mems[mem];
   int cols = cfg.width * cfg.cmux;
@@ -728,8 +722,7 @@ HB_TB_TEST(pair_programs) {
 
 namespace {
 
-// One fault per run under the two-port March, each detected by the block and the model with
-// equal counts and log entries
+// One fault per two-port March run
 void port_fault_runs(hb_tb_env& env, int mem, const std::vector<hb_fault>& faults,
                      const char* name) {
   pair_bench bench(env);
