@@ -465,8 +465,8 @@ program_case forms_program(int bg) {
 }
 
 // PPOL and SPOL in all four combinations on one background. Each block fills the memory
-// with D^SPOL, writes D^PPOL through form 1 going up and writes the partners with D^SPOL
-// through form 0 going down, so only row 0 keeps D^PPOL at the last read.
+// with D XOR SPOL, writes D XOR PPOL through form 1 going up and writes the partners with
+// D XOR SPOL through form 0 going down, so only row 0 keeps D XOR PPOL at the last read.
 program_case polarity_program(int bg, int ustart) {
   program_case program;
   program.name = "polarity BG " + std::to_string(bg);
@@ -686,8 +686,8 @@ HB_TB_TEST(pair_programs) {
   if (part == "forms") {
     for (int bg : {1, 3}) programs.push_back(forms_program(bg));
   } else if (part == "polarity") {
-    // A single-port memory reads D^SPOL where every pair wrote D^PPOL, which fails every
-    // word of the blocks whose polarities differ, so only the two-port memories run them
+    // A single-port memory reads D XOR SPOL where every pair wrote D XOR PPOL, which fails
+    // every word of the blocks whose polarities differ, so only the two-port memories run them
     for (int i = 0; i < env.nmem; i++)
       if (env.mems[i].ports != 2) mask &= ~(1u << i);
     for (int bg = 0; bg <= 4; bg++) programs.push_back(polarity_program(bg, ustart));
