@@ -314,7 +314,8 @@ class pair_bench {
 
     hb_run_result expected = predict(run_cfg);
     std::vector<hb_fail> list;
-    for (const auto& mem : expected.mems) list.insert(list.end(), mem.fails.begin(), mem.fails.end());
+    for (const auto& mem : expected.mems)
+      list.insert(list.end(), mem.fails.begin(), mem.fails.end());
     std::sort(list.begin(), list.end(),
               [](const hb_fail& a, const hb_fail& b) { return a.sequence < b.sequence; });
     if (run_cfg.log_en) drain.compare(list, label);
@@ -482,7 +483,8 @@ program_case polarity_program(int bg, int ustart) {
     down.ppol = ppol;
     down.spol = spol;
     element_fields last = plain({spol ? R1 : R0}, 1, bg);
-    for (element_fields* element : {&fill, &up, &check, &down, &last}) program.elements.push_back(*element);
+    for (element_fields* element : {&fill, &up, &check, &down, &last})
+      program.elements.push_back(*element);
   }
   if (bg == 4) {
     for (auto& element : program.elements) element.isel = 0;
@@ -749,7 +751,8 @@ void port_fault_runs(hb_tb_env& env, int mem, const std::vector<hb_fault>& fault
   env.check(totals.faults > 0, "no fault ran");
 }
 
-int chosen_memory(hb_tb_env& env, const char* what, const std::function<bool(const hb_mem_cfg&)>& fits) {
+int chosen_memory(hb_tb_env& env, const char* what,
+                  const std::function<bool(const hb_mem_cfg&)>& fits) {
   int mem = static_cast<int>(env.plusarg_int("mem", 0xFFFF));
   if (mem < env.nmem) return mem;
   for (int i = 0; i < env.nmem; i++)
