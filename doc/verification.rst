@@ -1717,9 +1717,9 @@ a fixed list of ``count`` faults of one class in the main array. Victims start o
 corners, the middle and cell (1, 1), then are drawn at random, and each victim takes every
 variant of its class in turn. The last five classes of the table exist only on a two-port
 memory, and on a single-port memory their lists are empty. The shorts and disturb faults
-start on the edges that the two-port March is built for: rows 0, ``rows-1``, 1, ``rows-2`` and the middle row,
-and columns 0, the last, both columns of the first and of the last bit-group boundary and the
-middle column.
+start on the edges that the two-port March is built for: rows 0, ``rows-1``, 1, ``rows-2``
+and the middle row, and columns 0, the last, both columns of the first and of the last
+bit-group boundary and the middle column.
 
 .. list-table::
    :header-rows: 1
@@ -1941,8 +1941,8 @@ memories, fill the other campaign memories of those runs and then runs of their 
 port-interaction classes and the one-port decoder classes go to the two-port memories of
 the campaign only. A claimed class of that kind gets ``+port_rounds`` runs (``+rounds`` by
 default) in which every two-port campaign memory holds one, and each other memory takes the
-first open slot of an unclaimed class that it can hold. After
-each run we read MEM_FAIL and each memory's MEM_STAT. A fault counts as detected when its
+first open slot of an unclaimed class that it can hold. After each run we read MEM_FAIL and
+each memory's MEM_STAT. A fault counts as detected when its
 memory's MEM_FAIL bit is set. On every injection the FAIL bit and the count must equal the
 model's prediction (the model's ``run`` on the window snapshots, with the test's own program
 store and parameters), whether the class is claimed or not. A claimed fault that the block
@@ -2017,10 +2017,10 @@ The claimed classes are those that the reference documents assign each algorithm
      - the two-port March of the specification, whose pairs sensitize the port-interaction faults (``interface.rst``, Built-in algorithms)
 
 The next-generation memories paper gives March C "some CF", so its coupling classes run
-unclaimed. A decoder fault on one port's decoder is still one of the three decoder types of
-section II, seen by every read or every write of its slot, so the marches that claim the
-decoder class find it as well. Only March C- and its column-fast form claim the two one-port
-classes here, and the other rows run them unclaimed. A single-port memory cannot show a
+unclaimed. A decoder fault on one port's decoder is one of the three decoder types of
+section II on that port alone. Only March C- and its column-fast form claim these two
+classes, because they read every word after both an up and a down element, and the other
+rows run them unclaimed (see Results). A single-port memory cannot show a
 port-interaction fault, because it never reads and writes in one cycle, so no row but
 ``two_port`` claims those three classes.
 March A and March B are given "linked CF", which we read as covering the unlinked inversion
@@ -2601,14 +2601,13 @@ build comes from memories 13, 17 and 27, and the row marked large8 from memories
 
 The large build ran 724 injections with 495 detected and 4 timing dependent, large8 60
 with 53 detected and 1 timing dependent, and the small build 1,494 with 1,004 detected and
-14 timing dependent. Inside a word, the marches that read
-every cell after each of its writes (March X and the longer ones) find every inversion
-coupling but only some idempotent ones, because a forced value that equals the value just
-written to the victim leaves no trace (for example ``<rising; 1>`` on an untwisted victim
-when the whole word goes from 0 to 1). The disturb test finds 4 of the 9 decoder faults it
-was given. Without a pause, a retention fault is found only where the gap between a write
-and a read of its cell exceeds the retention time, mostly in March A, March B and the
-disturb test.
+14 timing dependent. Inside a word, the marches that read every cell after each of its
+writes (March X and the longer ones) find every inversion coupling but only some idempotent
+ones, because a forced value that equals the value just written to the victim leaves no
+trace (for example ``<rising; 1>`` on an untwisted victim when the whole word goes from 0 to
+1). The disturb test finds 4 of the 9 decoder faults it was given. Without a pause, a
+retention fault is found only where the gap between a write and a read of its cell exceeds
+the retention time, mostly in March A, March B, the disturb test and the two-port March.
 
 No algorithm but the two-port March finds a wordline short, a bitline short or a
 concurrent-read disturb fault, because none of the others ever reads and writes in one
@@ -2619,9 +2618,9 @@ where the other slot holds a different value at that moment. March C- reads ever
 after both an up and a down element and finds all 14 of them, while MATS, March X, March A,
 March B and Procedure I find only 1 of 3 on the large build. A one-to-many read fault on
 slot 0 of memory 27 that takes the OR with row 119, for example, escapes March B in the
-model, because whenever row 0 is expected to read 0, row 119 holds 0 as well. Under the two-port March the retention faults whose gap is close
-to their time are mostly timing dependent (8 of 12 on the small build), because its elements
-are long.
+model, because whenever row 0 is expected to read 0, row 119 holds 0 as well. Under the
+two-port March most of the retention faults are timing dependent (8 of 12 on the small
+build), because its long elements leave gaps close to the retention time.
 
 The test ``dr4_disturb`` runs the disturb test in one session on the group's memory with the
 fewest rows and the one with the most (up to ``+max_depth`` words). On the large build that
