@@ -1,6 +1,7 @@
 // Pairs and port-interaction faults of the two-port register files against the model
 #include <algorithm>
 #include <cstdio>
+#include <cstdlib>
 #include <functional>
 #include <map>
 #include <string>
@@ -667,7 +668,8 @@ void pair_errors(hb_tb_env& env, pair_bench& bench, uint32_t mask, tally& totals
 }  // namespace
 
 // Pair programs from the program store (+part=forms, polarity, loops or errors) on the
-// two-port memories with faults, every fail compared with the model
+// two-port memories with faults, every fail compared with the model. The forms run on the
+// backgrounds of +backgrounds.
 HB_TB_TEST(pair_programs) {
   env.watchdog_cycles = 400000000;
   std::string part = env.plusarg("part", "forms");
@@ -686,7 +688,14 @@ HB_TB_TEST(pair_programs) {
 
   std::vector<program_case> programs;
   if (part == "forms") {
-    for (int bg : {1, 3}) programs.push_back(forms_program(bg));
+    std::string list = env.plusarg("backgrounds", "1,3");
+    size_t at = 0;
+    while (at <= list.size()) {
+      size_t comma = std::min(list.find(',', at), list.size());
+      if (comma > at)
+        programs.push_back(forms_program(std::atoi(list.substr(at, comma - at).c_str())));
+      at = comma + 1;
+    }
   } else if (part == "polarity") {
     // A single-port memory reads D XOR SPOL where every pair wrote D XOR PPOL, which fails
     // every word of the blocks whose polarities differ, so only the two-port memories run them
