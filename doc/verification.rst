@@ -2749,10 +2749,10 @@ the rows bound neither skips rows of the large memory nor adds any to the small 
      - 5
 
 The campaign lines, the ``two_port`` lines included, simulate about 1.78 million cycles on
-the large build, 377,000 on large8 and 6.4 million on the small build, and took 509, 17 and
-144 CPU-seconds on this machine. The port classes add runs that hold only memories 17 and 27
+the large build, 377,000 on large8 and 6.4 million on the small build, and took 543, 23 and
+159 CPU-seconds on this machine. The port classes add runs that hold only memories 17 and 27
 (or 4 and 5), because no other campaign memory can take them. The longest line is
-``campaign_procedure_2_large`` at 222 CPU-seconds, and ``campaign_two_port_large`` takes 41.
+``campaign_procedure_2_large`` at 236 CPU-seconds, and ``campaign_two_port_large`` takes 50.
 The lines run with::
 
    make test TEST_ARGS="-k 'campaign_*'"
@@ -2857,52 +2857,52 @@ under the form-0 pair, and the form-1 pair of the same address writes it again a
      - 1, 4, 5
      - 2
      - 5,430
-     - 13.6
+     - 13.1
    * - ``pair_polarity_small``
      - 4, 5
      - 5
      - 1,281
-     - 6.8
+     - 8.4
    * - ``pair_loops_small``
      - 1, 4, 5
      - 1
      - 102
-     - 0.7
+     - 0.9
    * - ``pair_errors_small``
      - 1, 4, 5
      - 7
      - 18
-     - 0.5
+     - 0.8
    * - ``pair_forms_large``
      - 13, 17, 23, 27
-     - 2
-     - 4,712
-     - 131.6
+     - 1
+     - 145
+     - 11.4
    * - ``pair_polarity_large``
      - 13, 17, 27
      - 5
-     - 1,774
-     - 63.5
+     - 1,822
+     - 66.1
    * - ``pair_loops_large``
      - 13, 17, 23, 27
      - 1
      - 86
-     - 5.1
+     - 5.3
    * - ``pair_errors_large``
      - 13, 17, 23, 27
      - 7
      - 24
-     - 6.0
+     - 5.0
    * - ``pair_forms_large8``
      - 0, 3, 6
      - 2
      - 2,566
-     - 13.2
+     - 10.4
    * - ``pair_polarity_large8``
      - 3, 6
      - 5
      - 1,454
-     - 10.0
+     - 9.4
    * - ``pair_loops_large8``
      - 0, 3, 6
      - 1
@@ -2912,10 +2912,12 @@ under the form-0 pair, and the form-1 pair of the same address writes it again a
      - 0, 3, 6
      - 7
      - 18
-     - 1.1
+     - 0.6
 
-The TP lines took 0.4 (TP-1, small), 4.9 (TP-1, large), 5.9 (TP-2, small), 4.3 (TP-2,
-large8) and 42.2 CPU-seconds (TP-2, large). The lines run with::
+The large build's forms part runs on BG 1 alone (``+backgrounds=1``), because a bitline
+short under BG 3 gave its line about 8,600 entries and three minutes of CPU time, and the
+small build and large8 run BG 3 as well. The TP lines took 0.6 (TP-1, small), 7.6 (TP-1,
+large), 8.7 (TP-2, small), 3.7 (TP-2, large8) and 44.0 CPU-seconds (TP-2, large). The lines run with::
 
    make test TEST_ARGS="-k 'tp*'"
    make test TEST_ARGS="-k 'pair_*'"
