@@ -2799,7 +2799,7 @@ fault of a port class, the classes in turn from the model's class lists. The par
    * - part
      - programs
    * - ``forms``
-     - on BG 1 and on BG 3, a fill and then a pair element for every partner offset (PROW 0 to 2, PCOL 0 and 1), direction and order, with both forms and a read between them in half of them. Every pair writes the value its word holds, so a good memory passes. The offsets include the same word (PROW 0 with PCOL 0, and PCOL 1 on column mux 1), the column-position wrap, partners past the last row, and the down direction on rows that are not a power of two (large memories 13 and 17, small memory 5)
+     - on BG 1 and BG 3 (``+backgrounds``), a fill and then a pair element for every partner offset (PROW 0 to 2, PCOL 0 and 1), direction and order, with both forms and a read between them in half of them. Every pair writes the value its word holds, so a good memory passes. The offsets include the same word (PROW 0 with PCOL 0, and PCOL 1 on column mux 1), the column-position wrap, partners past the last row, and the down direction on rows that are not a power of two (large memories 13 and 17, small memory 5)
    * - ``polarity``
      - on each of BG 0 to 4, a block per PPOL and SPOL pair: a fill with D XOR SPOL, form 1 up with PROW 1 and PCOL 1, a read of D XOR PPOL, form 0 down with PROW 1, and a read of D XOR SPOL, which fails row 0 when the polarities differ. BG 4 runs the blocks in a loop over the memory's word-oriented backgrounds. The single-port memory is left out, because there every word of a block with different polarities fails
    * - ``loops``
