@@ -80,6 +80,12 @@ counts.
      - every stuck-at, transition and decoder fault of the model's campaign on every memory, counts against the model, in rounds whose faults touch no common word. ``+shards`` and ``+shard`` split the rounds across lines, and ``+groups`` takes the memories of some groups only, which keeps each memory's faults and rounds
    * - ``alg_campaign``
      - one algorithm or user program against every fault class, each claimed class on every campaign memory, with the FAIL bit and count of every injection against the model (see Fault campaigns)
+   * - ``tp_wordline_short``
+     - TP-1: wordline shorts at the first and last rows of the column-mux-1 two-port memory whose rows are not a power of two, each under the two-port March, detected and logged as the model predicts (see Pairs and port-interaction faults)
+   * - ``tp_bitline_short``
+     - TP-2: bitline shorts and concurrent-read disturb at the bit-group boundaries of a column-mux-4 two-port memory, each under the two-port March, detected and logged as the model predicts
+   * - ``pair_programs``
+     - user programs with pairs of both forms in every direction, order, partner offset, polarity, background 0 to 4, hammer count and address mode on the two-port memories and a single-port one, with faults, every log entry against the model, and pair programs that end in ERR.PROG
    * - ``dr4_disturb``
      - DR-4: the disturb test in one session on the memories with the fewest and the most rows, with disturb faults on their last rows, counts and accesses against the model
    * - ``last_read_fail``
@@ -2144,8 +2150,12 @@ The test ``alg_campaign`` runs one algorithm (``+row``) against every fault clas
 ``hb_class_faults``. Every memory of a run holds exactly one fault, and the run tests
 exactly those memories. A claimed class gets a run of its own in which every cover memory
 (``+cover``) holds a fault of that class. The unclaimed classes, each on ``+spread``
-memories, fill the other campaign memories of those runs and then runs of their own. After
-each run we read MEM_FAIL and each memory's MEM_STAT. A fault counts as detected when its
+memories, fill the other campaign memories of those runs and then runs of their own. The
+port-interaction classes and the one-port decoder classes go to the two-port memories of
+the campaign only. A claimed class of that kind gets ``+port_rounds`` runs (``+rounds`` by
+default) in which every two-port campaign memory holds one, and each other memory takes the
+first open slot of an unclaimed class that it can hold. After each run we read MEM_FAIL and
+each memory's MEM_STAT. A fault counts as detected when its
 memory's MEM_FAIL bit is set. On every injection the FAIL bit and the count must equal the
 model's prediction (the model's ``run`` on the window snapshots, with the test's own program
 store and parameters), whether the class is claimed or not. A claimed fault that the block
@@ -2180,8 +2190,8 @@ The claimed classes are those that the reference documents assign each algorithm
      - same, Table 1
    * - ``march_c_minus``
      - 4
-     - stuck-at, transition, decoder, inversion and idempotent coupling
-     - same, Table 1
+     - stuck-at, transition, decoder, inversion and idempotent coupling, read-decoder and write-decoder faults
+     - same, Table 1, and "Fault Detection of Semiconductor Random Access Memories Using Built-In Testing Techniques", section II, for one decoder at a time
    * - ``march_c``
      - 5
      - stuck-at, transition, decoder
@@ -2214,9 +2224,18 @@ The claimed classes are those that the reference documents assign each algorithm
      - 31
      - stuck-at, retention
      - ⇑(w0); pause; ⇑(r0,w1); pause; ⇑(r1), row-fast and column-fast (the column-fast one on the small build only, to save time)
+   * - ``two_port``
+     - 12
+     - as March C-, wordline short, bitline short, concurrent-read disturb
+     - the two-port March of the specification, whose pairs sensitize the port-interaction faults (``interface.rst``, Built-in algorithms)
 
 The next-generation memories paper gives March C "some CF", so its coupling classes run
-unclaimed.
+unclaimed. A decoder fault on one port's decoder is one of the three decoder types of
+section II on that port alone. Only March C- and its column-fast form claim these two
+classes, because they read every word after both an up and a down element, and the other
+rows run them unclaimed (see Results). A single-port memory cannot show a
+port-interaction fault, because it never reads and writes in one cycle, so no row but
+``two_port`` claims those three classes.
 March A and March B are given "linked CF", which we read as covering the unlinked inversion
 and idempotent faults. None of the tables assigns retention faults, so only the two pause
 programs claim them, with a pause at least as long as the retention time. The documents
@@ -2236,6 +2255,16 @@ build's memory 31 meets it. A claimed class gets 5 injections per line on the la
 one per cover memory, and 8 on the small build, which runs two rounds (``+rounds=2``). An
 unclaimed class gets 3 injections per line on the large build and 6 on the small
 (``+spread=3``).
+
+The two-port memories among these are 17 and 27 on the large build and 4 and 5 on the small
+build, so every row places its port classes there. March C- and its column-fast form run
+their one-port decoder classes in three rounds on the large build (``+port_rounds=3``, 6
+injections) and in four on the small (8 injections). The ``two_port`` row has lines of its
+own whose cover is the two-port memories: 13, 17 and 27 on the large build
+(``+mems=0x08022000``), 3 and 6 on large8 in two rounds, and 4 and 5 on the small build in
+four rounds, where the other memories of up to 1,000 words take the unclaimed classes. Each
+of these lines waives the kinds that its two-port memories lack (``+waive``). Together they
+meet every kind of the list except column mux 2, 8 and 16, which no two-port memory has.
 
 The disturb test runs with a hammer count of 8 (``+hammer``, written to ``PARAM[2]``), and
 the disturb faults have counts from 1 to 8. The retention time and the pause (``PARAM[3]``)
@@ -2257,10 +2286,11 @@ Results
 ~~~~~~~
 
 Each cell gives the faults detected (MEM_FAIL set) of those injected, claimed classes in
-bold, and "t" counts the timing-dependent retention faults among them. Every injection of
-both builds agreed with the model in FAIL bit and count, and no claimed fault was missed.
-The ``procedure_2`` rows (ALG 9) were measured in the same lines once Procedure II had
-landed, again with no claimed fault missed and no disagreement.
+bold, and "t" counts the timing-dependent retention faults among them. WLS, BLS and CRD are
+the wordline shorts, bitline shorts and concurrent-read disturb faults, and ADF read and ADF
+write the decoder faults of one port. Every injection of every build agreed with the model
+in FAIL bit and count, and no claimed fault was missed. The ``two_port`` row of the large
+build comes from memories 13, 17 and 27, and the row marked large8 from memories 3 and 6.
 
 .. list-table:: Large build
    :header-rows: 1
@@ -2276,20 +2306,30 @@ landed, again with no claimed fault missed and no disagreement.
      - NPSF
      - disturb
      - retention
+     - WLS
+     - BLS
+     - CRD
+     - ADF read
+     - ADF write
    * - ``mats``
      - **5/5**
-     - 0/3
+     - 1/3
      - 3/3
      - 3/3
      - 1/3
      - 3/3
-     - 2/3
-     - 2/3
+     - 1/3
+     - 3/3
      - 2/3
      - 0/3
+     - 0/3
+     - 0/3
+     - 0/3
+     - 1/3
+     - 3/3
    * - ``mats_plus``
      - **5/5**
-     - 0/3
+     - 1/3
      - **5/5**
      - 3/3
      - 2/3
@@ -2298,17 +2338,27 @@ landed, again with no claimed fault missed and no disagreement.
      - 2/3
      - 1/3
      - 0/3
+     - 0/3
+     - 0/3
+     - 0/3
+     - 2/3
+     - 3/3
    * - ``mats_plus_plus``
      - **5/5**
      - **5/5**
      - **5/5**
      - 3/3
-     - 2/3
+     - 3/3
      - 3/3
      - 2/3
      - 2/3
      - 1/3
      - 0/3
+     - 0/3
+     - 0/3
+     - 0/3
+     - 2/3
+     - 3/3
    * - ``march_x``
      - **5/5**
      - **5/5**
@@ -2317,9 +2367,14 @@ landed, again with no claimed fault missed and no disagreement.
      - 2/3
      - 3/3
      - 1/3
-     - 2/3
+     - 3/3
      - 1/3
      - 0/3
+     - 0/3
+     - 0/3
+     - 0/3
+     - 1/3
+     - 3/3
    * - ``march_c_minus``
      - **5/5**
      - **5/5**
@@ -2328,9 +2383,14 @@ landed, again with no claimed fault missed and no disagreement.
      - **5/5**
      - 3/3
      - 1/3
-     - 2/3
+     - 3/3
      - 1/3
      - 0/3
+     - 0/3
+     - 0/3
+     - 0/3
+     - **6/6**
+     - **6/6**
    * - ``march_c``
      - **5/5**
      - **5/5**
@@ -2342,6 +2402,11 @@ landed, again with no claimed fault missed and no disagreement.
      - 2/3
      - 1/3
      - 1/3
+     - 0/3
+     - 0/3
+     - 0/3
+     - 3/3
+     - 3/3
    * - ``march_a``
      - **5/5**
      - 3/3
@@ -2350,9 +2415,14 @@ landed, again with no claimed fault missed and no disagreement.
      - **5/5**
      - 3/3
      - 1/3
-     - 2/3
+     - 3/3
      - 2/3
      - 2/3 (2 t)
+     - 0/3
+     - 0/3
+     - 0/3
+     - 1/3
+     - 3/3
    * - ``march_b``
      - **5/5**
      - **5/5**
@@ -2361,9 +2431,14 @@ landed, again with no claimed fault missed and no disagreement.
      - **5/5**
      - 3/3
      - 1/3
+     - 3/3
      - 2/3
-     - 2/3
-     - 3/3 (1 t)
+     - 3/3
+     - 0/3
+     - 0/3
+     - 0/3
+     - 1/3
+     - 3/3
    * - ``procedure_1``
      - **5/5**
      - **5/5**
@@ -2372,9 +2447,14 @@ landed, again with no claimed fault missed and no disagreement.
      - **5/5**
      - 3/3
      - 1/3
-     - 2/3
+     - 3/3
      - 2/3
      - 0/3
+     - 0/3
+     - 0/3
+     - 0/3
+     - 1/3
+     - 3/3
    * - ``procedure_2``
      - 3/3
      - 3/3
@@ -2386,6 +2466,11 @@ landed, again with no claimed fault missed and no disagreement.
      - **5/5**
      - 3/3
      - 0/3
+     - 0/3
+     - 0/3
+     - 0/3
+     - 3/3
+     - 3/3
    * - ``disturb``
      - 3/3
      - 3/3
@@ -2397,6 +2482,11 @@ landed, again with no claimed fault missed and no disagreement.
      - 2/3
      - **5/5**
      - 1/3 (1 t)
+     - 0/3
+     - 0/3
+     - 0/3
+     - 3/3
+     - 2/3
    * - ``march_c_minus_column``
      - **5/5**
      - **5/5**
@@ -2405,12 +2495,17 @@ landed, again with no claimed fault missed and no disagreement.
      - **5/5**
      - 3/3
      - 1/3
-     - 2/3
+     - 3/3
      - 1/3
      - 0/3
+     - 0/3
+     - 0/3
+     - 0/3
+     - **6/6**
+     - **6/6**
    * - ``pause``
      - **5/5**
-     - 0/3
+     - 1/3
      - 3/3
      - 2/3
      - 1/3
@@ -2419,6 +2514,43 @@ landed, again with no claimed fault missed and no disagreement.
      - 1/3
      - 2/3
      - **5/5**
+     - 0/3
+     - 0/3
+     - 0/3
+     - 2/3
+     - 3/3
+   * - ``two_port``
+     - **3/3**
+     - **3/3**
+     - **3/3**
+     - **3/3**
+     - **3/3**
+     - 3/3
+     - 3/3
+     - 1/3
+     - 3/3
+     - 1/3 (1 t)
+     - **3/3**
+     - **3/3**
+     - **3/3**
+     - **3/3**
+     - **3/3**
+   * - ``two_port`` (large8)
+     - **4/4**
+     - **4/4**
+     - **4/4**
+     - **4/4**
+     - **4/4**
+     - 4/4
+     - 2/4
+     - 2/4
+     - 4/4
+     - 1/4 (1 t)
+     - **4/4**
+     - **4/4**
+     - **4/4**
+     - **4/4**
+     - **4/4**
 
 .. list-table:: Small build
    :header-rows: 1
@@ -2434,28 +2566,43 @@ landed, again with no claimed fault missed and no disagreement.
      - NPSF
      - disturb
      - retention
+     - WLS
+     - BLS
+     - CRD
+     - ADF read
+     - ADF write
    * - ``mats``
      - **8/8**
      - 5/6
      - 6/6
      - 5/6
-     - 3/6
+     - 2/6
      - 6/6
      - 2/6
      - 3/6
      - 4/6
      - 0/6
+     - 0/6
+     - 0/6
+     - 0/6
+     - 4/6
+     - 6/6
    * - ``mats_plus``
      - **8/8**
      - 3/6
      - **8/8**
      - 5/6
      - 4/6
-     - 4/6
+     - 3/6
      - 2/6
      - 1/6
      - 5/6
      - 0/6
+     - 0/6
+     - 0/6
+     - 0/6
+     - 6/6
+     - 6/6
    * - ``mats_plus_plus``
      - **8/8**
      - **8/8**
@@ -2467,6 +2614,11 @@ landed, again with no claimed fault missed and no disagreement.
      - 2/6
      - 5/6
      - 0/6
+     - 0/6
+     - 0/6
+     - 0/6
+     - 6/6
+     - 6/6
    * - ``march_x``
      - **8/8**
      - **8/8**
@@ -2478,6 +2630,11 @@ landed, again with no claimed fault missed and no disagreement.
      - 1/6
      - 5/6
      - 0/6
+     - 0/6
+     - 0/6
+     - 0/6
+     - 6/6
+     - 6/6
    * - ``march_c_minus``
      - **8/8**
      - **8/8**
@@ -2489,6 +2646,11 @@ landed, again with no claimed fault missed and no disagreement.
      - 2/6
      - 5/6
      - 1/6 (1 t)
+     - 0/6
+     - 0/6
+     - 0/6
+     - **8/8**
+     - **8/8**
    * - ``march_c``
      - **8/8**
      - **8/8**
@@ -2500,6 +2662,11 @@ landed, again with no claimed fault missed and no disagreement.
      - 3/6
      - 5/6
      - 1/6
+     - 0/6
+     - 0/6
+     - 0/6
+     - 6/6
+     - 6/6
    * - ``march_a``
      - **8/8**
      - 6/6
@@ -2511,6 +2678,11 @@ landed, again with no claimed fault missed and no disagreement.
      - 4/6
      - 5/6
      - 2/6 (3 t)
+     - 0/6
+     - 0/6
+     - 0/6
+     - 6/6
+     - 6/6
    * - ``march_b``
      - **8/8**
      - **8/8**
@@ -2522,6 +2694,11 @@ landed, again with no claimed fault missed and no disagreement.
      - 2/6
      - 5/6
      - 3/6 (1 t)
+     - 0/6
+     - 0/6
+     - 0/6
+     - 6/6
+     - 6/6
    * - ``procedure_1``
      - **8/8**
      - **8/8**
@@ -2533,17 +2710,27 @@ landed, again with no claimed fault missed and no disagreement.
      - 2/6
      - 5/6
      - 0/6
+     - 0/6
+     - 0/6
+     - 0/6
+     - 4/6
+     - 6/6
    * - ``procedure_2``
      - 6/6
      - 6/6
-     - 6/6
-     - 6/6
-     - 3/6
-     - 6/6
      - 5/6
+     - 6/6
+     - 2/6
+     - 6/6
+     - 4/6
      - **8/8**
      - 4/6
      - 0/6
+     - 0/6
+     - 0/6
+     - 0/6
+     - 6/6
+     - 6/6
    * - ``disturb``
      - 6/6
      - 6/6
@@ -2555,6 +2742,11 @@ landed, again with no claimed fault missed and no disagreement.
      - 2/6
      - **8/8**
      - 3/6
+     - 0/6
+     - 0/6
+     - 0/6
+     - 6/6
+     - 6/6
    * - ``march_c_minus_column``
      - **8/8**
      - **8/8**
@@ -2566,39 +2758,82 @@ landed, again with no claimed fault missed and no disagreement.
      - 2/6
      - 5/6
      - 1/6 (1 t)
+     - 0/6
+     - 0/6
+     - 0/6
+     - **8/8**
+     - **8/8**
    * - ``pause``
      - **8/8**
      - 5/6
      - 6/6
      - 5/6
      - 3/6
-     - 5/6
+     - 6/6
      - 3/6
      - 3/6
      - 4/6
      - **8/8**
+     - 0/6
+     - 0/6
+     - 0/6
+     - 4/6
+     - 6/6
    * - ``pause_column``
      - **8/8**
      - 5/6
      - 6/6
      - 5/6
      - 3/6
-     - 5/6
+     - 6/6
      - 3/6
      - 3/6
      - 4/6
      - **8/8**
+     - 0/6
+     - 0/6
+     - 0/6
+     - 4/6
+     - 6/6
+   * - ``two_port``
+     - **8/8**
+     - **8/8**
+     - **8/8**
+     - **8/8**
+     - **8/8**
+     - 12/12
+     - 7/12
+     - 7/12
+     - 9/12
+     - 9/12 (8 t)
+     - **8/8**
+     - **8/8**
+     - **8/8**
+     - **8/8**
+     - **8/8**
 
-The large build ran 440 injections with 340 detected and 4 timing dependent, and the small
-build 864 with 665 detected and 6 timing dependent, before the ``procedure_2`` rows, which add
-32 injections with 28 detected (large) and 62 with 50 detected (small). Inside a word, the marches that read
-every cell after each of its writes (March X and the longer ones) find every inversion
-coupling but only some idempotent ones, because a forced value that equals the value just
-written to the victim leaves no trace (for example ``<rising; 1>`` on an untwisted victim
-when the whole word goes from 0 to 1). The disturb test finds 4 of the 9 decoder faults it
-was given. Without a pause, a retention fault is found only where the gap between a write
-and a read of its cell exceeds the retention time, mostly in March A, March B and the
-disturb test.
+The large build ran 724 injections with 495 detected and 4 timing dependent, large8 60
+with 53 detected and 1 timing dependent, and the small build 1,494 with 1,004 detected and
+14 timing dependent. Inside a word, the marches that read every cell after each of its
+writes (March X and the longer ones) find every inversion coupling but only some idempotent
+ones, because a forced value that equals the value just written to the victim leaves no
+trace (for example ``<rising; 1>`` on an untwisted victim when the whole word goes from 0 to
+1). The disturb test finds 4 of the 9 decoder faults it was given. Without a pause, a
+retention fault is found only where the gap between a write and a read of its cell exceeds
+the retention time, mostly in March A, March B, the disturb test and the two-port March.
+
+No algorithm but the two-port March finds a wordline short, a bitline short or a
+concurrent-read disturb fault, because none of the others ever reads and writes in one
+cycle. The two-port March finds every one of them. A write-decoder fault leaves a wrong
+value in the cells, so almost every algorithm finds it (the disturb test misses one of 3 on
+the large build). A read-decoder fault leaves the cells right, and a read shows it only
+where the other slot holds a different value at that moment. March C- reads every word
+after both an up and a down element and finds all 14 of them, while MATS, March X, March A,
+March B and Procedure I find only 1 of 3 on the large build. A one-to-many read fault on
+slot 0 of memory 27 that takes the OR with row 119, for example, escapes March B in the
+model, because whenever row 0 is expected to read 0, row 119 holds 0 as well. Under the
+two-port March most of the retention faults are timing dependent (8 of 12 on the small
+build), because its long elements leave gaps close to the retention time.
 
 The test ``dr4_disturb`` runs the disturb test in one session on the group's memory with the
 fewest rows and the one with the most (up to ``+max_depth`` words). On the large build that
@@ -2643,14 +2878,179 @@ the rows bound neither skips rows of the large memory nor adds any to the small 
      - 288
      - 5
 
-The campaign lines simulate about 533,000 cycles on the large build and 1.7 million on the
-small. Measured on this machine under load, the large build ran about 710 cycles and the
-small about 6,100 per CPU-second, so the lines take about 13 and 5 CPU-minutes, and the two
-DR-4 lines about one more. The longest line, ``campaign_procedure_1_large``, takes about 105
-CPU-seconds. The lines run with::
+The campaign lines, the ``two_port`` lines included, simulate about 1.78 million cycles on
+the large build, 377,000 on large8 and 6.4 million on the small build, and took 543, 23 and
+159 CPU-seconds on this machine. The port classes add runs that hold only memories 17 and 27
+(or 4 and 5), because no other campaign memory can take them. The longest line is
+``campaign_procedure_2_large`` at 236 CPU-seconds, and ``campaign_two_port_large`` takes 50.
+The lines run with::
 
    make test TEST_ARGS="-k 'campaign_*'"
    make test TEST_ARGS="-k dr4_disturb"
+
+Pairs and port-interaction faults
+---------------------------------
+
+A two-port memory's pin model hands each cycle's read and write to the memory model
+together (``hb_mem_model::cycle``), so a port-interaction fault acts exactly in the cycles in
+which the block works both ports. The tests of this section log every run
+(``RUN_CFG.LOG_EN``), read and free each entry as it appears, and compare the entries one by
+one with the model's fails: SEQ, memory, element, operation index, the pin address read (the
+partner's for a pair of form 1) and the failing bits. They also compare STATUS, ERR,
+MEM_DONE, MEM_FAIL and every MEM_STAT with the model's run, and the test reads and writes at
+each memory's pins with the model's operation stream, where a pair with its secondary access
+counts one of each.
+
+TP-1 (``tp_wordline_short``) runs the two-port March on the column-mux-1 memory of 100 rows
+(large memory 17, small memory 5) once per wordline short: write wordline 0 with read
+wordline 1, the last row with the one below it, rows 0 and 99 each with itself, and the two
+edge pairs the other way round (1 with 0, 98 with 99). Every run must fail in the block and
+in the model, with equal counts and entries.
+
+TP-2 (``tp_bitline_short``) does the same on a column-mux-4 memory at three bit-group
+boundaries (bits 0 and 1, the middle pair and the last pair), with 5 faults per boundary:
+the bitline short from each side to the other, a disturb victim on each side, and a disturb
+victim whose aggressor is one row away. A victim's aggressor is the cell across the boundary
+when that cell is in another word (layout 0), and otherwise the victim's neighbor in its own
+bit group, because in layout 1 both sides of a boundary belong to one word. The victims of
+the three boundaries sit in row 0, the middle row and the last row. The memories are large
+memory 13 (layout 1), memory 3 on large8 (layout 0) and small memory 4 (layout 1).
+
+``pair_programs`` loads user programs at USTART 5 and runs them with ALG 31 on the two-port
+memories of a line and on one single-port memory, where every pair is a plain access of the
+current word. Before each program every memory gets a stuck cell in its last row, one in row
+0 or 1 and an inversion coupling from the next row, and a two-port memory also gets one
+fault of a port class, the classes in turn from the model's class lists. The parts
+(``+part``) are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - programs
+   * - ``forms``
+     - on BG 1 and BG 3 (``+backgrounds``), a fill and then a pair element for every partner offset (PROW 0 to 2, PCOL 0 and 1), direction and order, with both forms and a read between them in half of them. Every pair writes the value its word holds, so a good memory passes. The offsets include the same word (PROW 0 with PCOL 0, and PCOL 1 on column mux 1), the column-position wrap, partners past the last row, and the down direction on rows that are not a power of two (large memories 13 and 17, small memory 5)
+   * - ``polarity``
+     - on each of BG 0 to 4, a block per PPOL and SPOL pair: a fill with D XOR SPOL, form 1 up with PROW 1 and PCOL 1, a read of D XOR PPOL, form 0 down with PROW 1, and a read of D XOR SPOL, which fails row 0 when the polarities differ. BG 4 runs the blocks in a loop over the memory's word-oriented backgrounds. The single-port memory is left out, because there every word of a block with different polarities fails
+   * - ``loops``
+     - hammer counts of 3 up and down (column-fast), AMODE 1 over every row, AMODE 2 down over every row, an inner loop inside an outer one with ISEL 1 and 0, and an RWC followed by a pair on one address
+   * - ``errors``
+     - a fill and a pair element, then one of: a pair on BG 5, a pair at operation NOPS on BG 6, a pair code past NOPS on BG 5 (legal), PROW 3 with and without a pair, and bit 62 with and without a pair, then a last element. Every illegal element must end the run with ERR.PROG, STATUS.ELEM on it and none of its operations at the pins. Every second case runs with LOG_EN, so its memories run in sessions of their own and the error also keeps the later sessions from running
+
+Results
+~~~~~~~
+
+Every line passed on both builds and on large8, with every entry, count and access count
+equal to the model's. In TP-1 each of the six wordline shorts gives exactly one fail, on
+both builds. The short of write wordline 0 to read wordline 1, for example, is seen only by
+the form-1 pair of element 2 at row 0, which writes row 0 and reads row 2 and gets the AND of
+rows 2 and 1. In TP-2 every fault was found:
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory
+     - layout
+     - bitline shorts, each
+     - disturb victims, each
+     - log entries
+   * - large 13
+     - 1
+     - 146
+     - 1
+     - 885
+   * - large8 3
+     - 0
+     - 64
+     - 1 (2 for the victim right of the boundary)
+     - 396
+   * - small 4
+     - 1
+     - 252
+     - 1
+     - 1,521
+
+On layout 0 the victim right of a boundary (position 0) fails twice. It flips when the
+form-1 pair of element 0 at position 3 writes the aggressor and reads the wrapped partner, and
+it keeps the flipped value until element 1 reads it. The victim left of the boundary flips
+under the form-0 pair, and the form-1 pair of the same address writes it again at once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - line
+     - memories
+     - runs
+     - log entries compared
+     - CPU seconds
+   * - ``pair_forms_small``
+     - 1, 4, 5
+     - 2
+     - 5,430
+     - 13.1
+   * - ``pair_polarity_small``
+     - 4, 5
+     - 5
+     - 1,281
+     - 8.4
+   * - ``pair_loops_small``
+     - 1, 4, 5
+     - 1
+     - 102
+     - 0.9
+   * - ``pair_errors_small``
+     - 1, 4, 5
+     - 7
+     - 18
+     - 0.8
+   * - ``pair_forms_large``
+     - 13, 17, 23, 27
+     - 1
+     - 145
+     - 11.4
+   * - ``pair_polarity_large``
+     - 13, 17, 27
+     - 5
+     - 1,822
+     - 66.1
+   * - ``pair_loops_large``
+     - 13, 17, 23, 27
+     - 1
+     - 86
+     - 5.3
+   * - ``pair_errors_large``
+     - 13, 17, 23, 27
+     - 7
+     - 24
+     - 5.0
+   * - ``pair_forms_large8``
+     - 0, 3, 6
+     - 2
+     - 2,566
+     - 10.4
+   * - ``pair_polarity_large8``
+     - 3, 6
+     - 5
+     - 1,454
+     - 9.4
+   * - ``pair_loops_large8``
+     - 0, 3, 6
+     - 1
+     - 51
+     - 1.0
+   * - ``pair_errors_large8``
+     - 0, 3, 6
+     - 7
+     - 18
+     - 0.6
+
+The large build's forms part runs on BG 1 alone (``+backgrounds=1``), because a bitline
+short under BG 3 gave its line about 8,600 entries and three minutes of CPU time, and the
+small build and large8 run BG 3 as well. The TP lines took 0.6 (TP-1, small), 7.6 (TP-1,
+large), 8.7 (TP-2, small), 3.7 (TP-2, large8) and 44.0 CPU-seconds (TP-2, large). The lines run with::
+
+   make test TEST_ARGS="-k 'tp*'"
+   make test TEST_ARGS="-k 'pair_*'"
 
 Repair target
 -------------
