@@ -268,11 +268,38 @@ class log_reader {
 
 // Test accesses of one memory at its pins, in order. During a window the master drives no
 // access, so an active chip enable that the functional pins do not ask for is the block's.
+// A two-port memory is traced while its request and grant are both high, and a cycle with
+// both ports active gives its read and then its write.
 struct pin_op {
   bool write;
   uint32_t addr;
   hb_word data;
+  bool known = true;
 };
+
+// Accesses of the model's operation stream at the pins of one memory
+std::vector<pin_op> expected_accesses(const std::vector<hb_op>& stream) {
+  std::vector<pin_op> list;
+  for (const hb_op& op : stream) {
+    switch (op.kind) {
+      case hb_op_kind::write:
+        list.push_back({true, op.addr, op.data});
+        break;
+      case hb_op_kind::read:
+        list.push_back({false, op.addr, hb_word()});
+        break;
+      case hb_op_kind::rwc:
+        list.push_back({false, op.addr, hb_word()});
+        list.push_back({true, op.addr, hb_word(), false});
+        break;
+      default:
+        if (op.reads()) list.push_back({false, op.read_addr(), hb_word()});
+        if (op.writes()) list.push_back({true, op.write_addr(), op.write_data()});
+        break;
+    }
+  }
+  return list;
+}
 
 class pin_trace {
  public:
@@ -282,6 +309,10 @@ class pin_trace {
     const Vhb_top& top = *env_.top;
     const hb_mem_cfg& cfg = env_.mems[mem_];
     if (!env_.rst_n() || !env_.ready_seen) return;
+    if (cfg.ports == 2) {
+      sample_two_port();
+      return;
+    }
     bool ce = get_bit(top.mem_ce, mem_) == (cfg.ce_pol != 0);
     bool fn_ce = get_bit(top.fn_ce, mem_) == (cfg.ce_pol != 0);
     if (!ce || fn_ce) return;
@@ -293,23 +324,36 @@ class pin_trace {
     if (!op.write) reads++;
   }
 
+  void sample_two_port() {
+    const Vhb_top& top = *env_.top;
+    const hb_mem_cfg& cfg = env_.mems[mem_];
+    if (!get_bit(top.own_req, mem_) || !get_bit(top.own_gnt, mem_)) return;
+    if (get_bit(top.mem_ce, mem_) == (cfg.ce_pol != 0)) {
+      ops.push_back({false, static_cast<uint32_t>(get_bits(top.mem_addr, cfg.aoff, cfg.aw)),
+                     hb_word()});
+      reads++;
+    }
+    if (get_bit(top.mem_we, mem_) == (cfg.we_pol != 0))
+      ops.push_back({true, static_cast<uint32_t>(get_bits(top.mem_waddr, cfg.waoff, cfg.aw)),
+                     get_word(top.mem_wdata, cfg.doff, cfg.width)});
+  }
+
   // Compares the accesses with the model's operation stream of the memory
   int compare(const std::vector<hb_op>& stream, const char* label) {
     int before = env_.errors;
-    env_.check(ops.size() == stream.size(), "%s: mem %d got %zu test accesses, the program has %zu",
-               label, mem_, ops.size(), stream.size());
-    size_t count = std::min(ops.size(), stream.size());
+    std::vector<pin_op> wanted = expected_accesses(stream);
+    env_.check(ops.size() == wanted.size(), "%s: mem %d got %zu test accesses, the program has %zu",
+               label, mem_, ops.size(), wanted.size());
+    size_t count = std::min(ops.size(), wanted.size());
     for (size_t k = 0; k < count; k++) {
-      const hb_op& want = stream[k];
+      const pin_op& want = wanted[k];
       const pin_op& got = ops[k];
-      bool want_write = want.kind == hb_op_kind::write;
-      bool same = got.write == want_write && got.addr == want.addr &&
-                  (!want_write || got.data == want.data);
+      bool same = got.write == want.write && got.addr == want.addr &&
+                  (!want.write || !want.known || got.data == want.data);
       if (!same) {
-        env_.error("%s: mem %d access %zu is a %s of 0x%x, the model has a %s of 0x%x (element %d "
-                   "op %d)",
-                   label, mem_, k, got.write ? "write" : "read", got.addr,
-                   want_write ? "write" : "read", want.addr, want.element, want.op_index);
+        env_.error("%s: mem %d access %zu is a %s of 0x%x, the model has a %s of 0x%x", label, mem_,
+                   k, got.write ? "write" : "read", got.addr, want.write ? "write" : "read",
+                   want.addr);
         break;
       }
     }
@@ -1497,4 +1541,244 @@ HB_TB_TEST(log_repair) {
   }
   if (retest) env.check(targets == 3, "the spare columns do not cover bits 0 and 1");
   report(env, "log repair", reader, monitor, stats);
+}
+
+// A logged user program of pairs on a column-mux-4 two-port memory, whose partners wrap at
+// every row end and leave the array on the last rows
+
+namespace {
+
+constexpr int pair_ustart = 40;
+
+// Operation codes {kind, inv}: W0, R0, P0 and P1 with the inv bit as the pair's form
+constexpr int code_w0 = 0;
+constexpr int code_w1 = 1;
+constexpr int code_r0 = 2;
+constexpr int code_r1 = 3;
+constexpr int code_p0 = 6;
+constexpr int code_p1 = 7;
+
+struct pair_element {
+  std::vector<int> ops;
+  bool down = false;
+  int prow = 0;
+  int pcol = 0;
+  int ppol = 0;
+  int spol = 0;
+  bool end = false;
+};
+
+// Packed by the element format, checkerboard background, parity in bit 63
+uint64_t pack(const pair_element& element) {
+  uint64_t value = 0;
+  for (size_t k = 0; k < element.ops.size(); k++)
+    value |= static_cast<uint64_t>(element.ops[k] & 7) << (3 * k);
+  value |= static_cast<uint64_t>(element.ops.size() - 1) << 24;
+  value |= static_cast<uint64_t>(element.down) << 27;
+  value |= static_cast<uint64_t>(element.end) << 31;
+  value |= 1ull << 32;
+  value |= static_cast<uint64_t>(element.prow & 3) << 57;
+  value |= static_cast<uint64_t>(element.pcol & 1) << 59;
+  value |= static_cast<uint64_t>(element.ppol & 1) << 60;
+  value |= static_cast<uint64_t>(element.spol & 1) << 61;
+  if (__builtin_popcountll(value) & 1) value |= 1ull << 63;
+  return value;
+}
+
+// Every pair writes the value that its word holds at that point and reads what its partner
+// holds, so a good memory passes. Element 1 wraps the partner at the last position of every
+// row, elements 2 to 4 have no partner on the last one or two rows.
+std::vector<uint64_t> pair_program() {
+  std::vector<pair_element> list = {
+      {{code_w0}},
+      {{code_r0, code_p1, code_p0}, false, 0, 1, 0, 0},
+      {{code_p0, code_r0, code_w1}, false, 1, 0, 0, 0},
+      {{code_p1, code_r1, code_p0}, true, 2, 1, 1, 1},
+      {{code_r1, code_p0, code_p1, code_w0}, false, 1, 1, 1, 1},
+      {{code_r0}, false, 0, 0, 0, 0, true},
+  };
+  std::vector<uint64_t> words;
+  for (const auto& element : list) words.push_back(pack(element));
+  return words;
+}
+
+hb_run_result predict_with(hb_tb_env& env, const hb_ref_model& model, const hb_run_cfg& run_cfg) {
+  std::vector<hb_mem_model> copies;
+  for (int i = 0; i < env.nmem; i++) {
+    const hb_mem_model* snapshot = env.srams[i]->snapshot();
+    copies.push_back(snapshot ? *snapshot : env.srams[i]->mem);
+  }
+  std::vector<hb_mem_model*> pointers;
+  for (auto& copy : copies) pointers.push_back(&copy);
+  hb_run_result result = model.run(run_cfg, pointers);
+  if (result.unmodeled) env.error("the reference model cannot predict this run: %s", result.note.c_str());
+  return result;
+}
+
+// Port faults that give pair-read fails and stuck cells whose words are read only as a
+// wrapped or upper partner
+std::vector<hb_fault> pair_faults(hb_tb_env& env, int mem) {
+  const hb_mem_cfg& cfg = env.mems[mem];
+  hb_mem_model& model = env.srams[mem]->mem;
+  std::vector<hb_fault> list;
+  hb_fault bitline;
+  bitline.kind = hb_fault_kind::bitline_short;
+  bitline.aggressor.col = model.bitline(5, 1);
+  bitline.victim.col = model.bitline(5, 2);
+  bitline.label = "bitline short";
+  list.push_back(bitline);
+  hb_fault wordline;
+  wordline.kind = hb_fault_kind::wordline_short;
+  wordline.aggressor.row = cfg.rows / 2;
+  wordline.victim.row = cfg.rows / 2 + 1;
+  wordline.label = "wordline short";
+  list.push_back(wordline);
+  hb_fault disturb;
+  disturb.kind = hb_fault_kind::read_disturb;
+  disturb.victim = {cfg.rows - 2, model.bitline(1, 0)};
+  disturb.aggressor = {cfg.rows - 1, model.bitline(1, 0)};
+  disturb.label = "read disturb on the last two rows";
+  list.push_back(disturb);
+  uint32_t wrap = model.pin_address(3, 0);
+  uint32_t top = model.pin_address(cfg.rows - 1, cfg.cmux - 1);
+  for (uint32_t addr : {wrap, top}) {
+    hb_fault cell;
+    cell.kind = hb_fault_kind::stuck_at;
+    cell.victim = model.cell_of(addr, 0);
+    cell.value = model.stored(cell.victim) ^ 1;
+    cell.label = "stuck cell";
+    list.push_back(cell);
+  }
+  return list;
+}
+
+// One run without faults, with the owner quiet and granting at once so that the cycles from
+// the request to irq depend on the block alone
+uint64_t clean_cycles(hb_tb_env& env, const hb_ref_model& model, int mem, bool logged,
+                      uint64_t bound, const char* label) {
+  uint64_t req_edge = 0;
+  uint64_t irq_edge = 0;
+  size_t hooks = env.after_clk.size();
+  env.after_clk.push_back([&] {
+    if (!req_edge && get_bit(env.top->own_req, mem)) req_edge = env.clk_cycles;
+    if (req_edge && !irq_edge && env.irq_rise_cycle == env.clk_cycles) irq_edge = env.clk_cycles;
+  });
+  hb_run_cfg run_cfg = logged_cfg(env, HB_ALG_USER, 1u << mem);
+  run_cfg.ustart = pair_ustart;
+  run_cfg.log_en = logged;
+  if (!start_logged(env, run_cfg, hb_reg::irq_done | hb_reg::irq_log)) env.error("%s: CMD.START refused", label);
+  env.wait_for([&] { return irq_edge != 0; }, bound);
+  env.after_clk.resize(hooks);
+  env.check(irq_edge != 0 && req_edge != 0, "%s: irq did not rise", label);
+  uint32_t status = env.apb->read(hb_reg::status);
+  env.check((status & (hb_reg::st_done | hb_reg::st_pass)) == (hb_reg::st_done | hb_reg::st_pass),
+            "%s: STATUS 0x%08x, DONE and PASS expected without faults", label, status);
+  uint32_t log_status = env.apb->read(hb_reg::log_status);
+  env.check(log_status == 0, "%s: LOG_STATUS 0x%08x after a run without fails", label, log_status);
+  compare_results(env, predict_with(env, model, run_cfg), false, label);
+  return irq_edge && req_edge ? irq_edge - req_edge : 0;
+}
+
+}  // namespace
+
+HB_TB_TEST(log_pairs) {
+  env.watchdog_cycles = 40000000;
+  if (!env.power_up(false)) return;
+  int mem = -1;
+  for (int i = 0; i < env.nmem && mem < 0; i++)
+    if (env.mems[i].ports == 2 && env.mems[i].cmux == 4) mem = i;
+  if (!env.check(mem >= 0, "no two-port memory with column mux 4 in this build")) return;
+  const hb_mem_cfg& cfg = env.mems[mem];
+
+  hb_ref_model model(env.build, env.mems, env.nmem);
+  std::vector<uint64_t> program = pair_program();
+  for (size_t k = 0; k < program.size(); k++) {
+    int index = pair_ustart + static_cast<int>(k);
+    bool refused = env.apb->write(hb_reg::prog + 8 * index, static_cast<uint32_t>(program[k]));
+    refused |= env.apb->write(hb_reg::prog + 8 * index + 4, static_cast<uint32_t>(program[k] >> 32));
+    env.check(!refused, "PROG element %d write refused", index);
+    model.prog_write(index, program[k]);
+  }
+
+  // The stream has pairs that wrap and pairs that lose their partner on the last rows
+  std::vector<hb_op> stream = model.op_stream(mem, HB_ALG_USER, pair_ustart);
+  int wrapped = 0;
+  int lone = 0;
+  int dual = 0;
+  for (const hb_op& op : stream) {
+    if (op.kind != hb_op_kind::pair) continue;
+    if (!op.partner) lone++;
+    if (op.partner && op.partner_position < op.position) wrapped++;
+    if (op.partner) dual++;
+  }
+  env.info("log pairs: mem %d (%d words, column mux %d, L %d, %d stages), %zu operations, %d "
+           "pairs with both ports, %d wrapped, %d without partner", mem, cfg.depth, cfg.cmux,
+           cfg.rlat, cfg.stages, stream.size(), dual, wrapped, lone);
+  env.check(wrapped > 0 && lone > 0, "the program has %d wrapped pairs and %d without partner",
+            wrapped, lone);
+
+  // The runs without fails, logged and not, from the request to irq
+  uint64_t bound = 40ull * cfg.depth + 4000;
+  hb_tb_master& master = *env.masters[mem];
+  master.traffic = false;
+  master.grant_delay_max = 0;
+  env.run_cycles(20);
+  uint64_t plain = clean_cycles(env, model, mem, false, bound, "pair program without LOG_EN");
+  env.run_cycles(20);
+  uint64_t logged = clean_cycles(env, model, mem, true, bound, "pair program with LOG_EN");
+  master.traffic = true;
+  master.grant_delay_max = 6;
+  env.info("log pairs: %llu cycles from own_req to irq with LOG_EN and %llu without, no fail",
+           static_cast<unsigned long long>(logged), static_cast<unsigned long long>(plain));
+  env.check(plain && logged == plain, "the logged run without fails took %llu cycles, %llu without "
+            "LOG_EN", static_cast<unsigned long long>(logged), static_cast<unsigned long long>(plain));
+
+  // The faulty run against the full log
+  for (const hb_fault& fault : pair_faults(env, mem)) env.srams[mem]->mem.inject(fault);
+  hb_run_cfg run_cfg = logged_cfg(env, HB_ALG_USER, 1u << mem);
+  run_cfg.ustart = pair_ustart;
+  log_reader reader(env);
+  run_traces traces(env, 1u << mem);
+  wait_monitor monitor(env, reader, traces);
+  env.before_clk.push_back([&] { traces.sample(); });
+  env.after_clk.push_back([&] { monitor.after_edge(); });
+  env.apb->write(hb_reg::wdog, 256);
+  if (!start_logged(env, run_cfg, hb_reg::irq_log)) {
+    env.error("CMD.START of the logged pair program refused");
+    return;
+  }
+  uint64_t depth = static_cast<uint64_t>(env.build.log_depth);
+  drain_plan plan;
+  plan.late_span = 800;
+  plan.phases = {{style::late, false, depth + 3}, {style::one_at_a_time, false, depth},
+                 {style::late, true, depth / 2}, {style::burst, false, 2 * depth}};
+  plan.repeat = {{style::late, false, depth}, {style::early, false, depth},
+                 {style::one_at_a_time, false, depth / 2}, {style::burst, true, depth}};
+  drain_stats stats = drain(env, reader, monitor, plan, cfg.stages,
+                            logged_bound(env, run_cfg, 4000) + 40ull * cfg.depth, "log pairs");
+
+  hb_run_result expected = predict_with(env, model, run_cfg);
+  std::vector<hb_fail> list = expected_log(expected);
+  int pair_reads = 0;
+  int partner_reads = 0;
+  for (const hb_fail& fail : list) {
+    pair_reads += fail.pair_read;
+    if (fail.pair_read && fail.row != static_cast<int>(fail.addr >> cfg.caw)) partner_reads++;
+  }
+  env.info("log pairs: the model has %zu fails, %d of them pair reads, %d read at another row "
+           "than the written one", list.size(), pair_reads, partner_reads);
+  env.check(list.size() > 2 * depth && pair_reads > 0,
+            "the faults give %zu fails and %d pair-read fails, more than two full logs with pair "
+            "reads expected", list.size(), pair_reads);
+  reader.compare(list, "log pairs");
+  env.before_clk.pop_back();
+  env.after_clk.pop_back();
+  for (auto& trace : traces.traces()) trace->compare(model.op_stream(trace->mem(), HB_ALG_USER, pair_ustart), "log pairs");
+  compare_results(env, expected, false, "log pairs");
+  uint32_t err = env.apb->read(hb_reg::err);
+  env.check(!(err & hb_reg::err_wdog), "ERR.WDOG set by the stops of the logged run");
+  report(env, "log pairs", reader, monitor, stats);
+  env.check(stats.stops > 0, "the log never made the run wait");
+  env.check(stats.tap_stops > 0, "no stop was handled through the TAP");
+  env.check(env.srams[mem]->port_conflicts == 0, "both ports of mem %d met on one word", mem);
 }

@@ -265,12 +265,22 @@ int check_append_trace(hb_tb_env& env, size_t pulse_from, size_t read_from,
 
 // Analysis
 
+// A pair's read counts at the row that the write port wrote in its cycle, which the model
+// gives as the fail's row
 cell_set fail_cells(hb_tb_env& env, int mem, const hb_mem_result& result) {
   cell_set cells;
   for (const hb_fail& fail : result.fails)
     for (int b = 0; b < env.mems[mem].width; b++)
-      if (fail.bits.bit(b)) cells.insert({static_cast<int>(fail.addr >> env.mems[mem].caw), b});
+      if (fail.bits.bit(b)) cells.insert({fail.row, b});
   return cells;
+}
+
+// Test reads of one pass of the program, pair reads that happen included
+uint64_t pass_reads(hb_tb_env& env, int mem, int alg) {
+  uint64_t reads = 0;
+  for (const hb_op& op : hb_ref_model(env.build, env.mems, env.nmem).op_stream(mem, alg))
+    if (op.reads()) reads++;
+  return reads;
 }
 
 // One pass of the program on one memory model
@@ -363,7 +373,8 @@ mem_outcome replay(hb_tb_env& env, int mem, hb_mem_model copy, const entries& st
       position++;
       copy.set_repair_bits(image_bits);
       hb_mem_result result = march_one(env, mem, copy, alg);
-      for (const hb_fail& fail : result.fails) test.fail(image, fail.addr, fail.bits);
+      for (const hb_fail& fail : result.fails)
+        if (!fail.pair_read) test.fail(image, fail.addr, fail.bits);
       out.test_passes++;
     }
     if (out.test_passes) {
@@ -606,6 +617,7 @@ struct prediction {
   uint32_t repaired = 0;
   table final_table;
   bool pass = true;
+  int alg = HB_ALG_MARCHCM;
 };
 
 // Late faults go into the copies only after the spare test, which is before they appeared
@@ -622,6 +634,7 @@ prediction predict(hb_tb_env& env, const hb_run_cfg& run_cfg, const table& start
                    const late_faults* late, bool analysis, const char* label) {
   prediction p;
   p.final_table = start;
+  p.alg = run_cfg.alg;
   p.mems.resize(env.nmem);
   std::vector<hb_mem_model> copies = snapshot_copies(env);
   hb_ref_model model(env.build, env.mems, env.nmem);
@@ -677,10 +690,10 @@ int check_outcome(hb_tb_env& env, const prediction& p, const marks& m, const cha
               out.unrep, out.repaired, out.fail);
     uint64_t reads = env.srams[i]->test_reads - m.reads[i];
     int runs = out.passes + out.test_passes;
-    uint64_t expected = 5ull * env.mems[i].depth * runs;
+    uint64_t expected = pass_reads(env, i, p.alg) * runs;
     env.check(reads == expected, "%s: mem %d saw %llu test reads, %d spare-test and %d analysis "
-              "passes of March C- give %llu", label, i, static_cast<unsigned long long>(reads),
-              out.test_passes, out.passes, static_cast<unsigned long long>(expected));
+              "passes of ALG %d give %llu", label, i, static_cast<unsigned long long>(reads),
+              out.test_passes, out.passes, p.alg, static_cast<unsigned long long>(expected));
   }
   check_table(env, p.final_table, label);
   return env.errors - before;
@@ -1817,4 +1830,268 @@ HB_TB_TEST(repair_abort) {
     uint32_t want = release ? 1u << HB_ERR_RELEASE : 0;
     env.check(err == want, "%s: ERR 0x%03x, 0x%03x expected", label, err, want);
   }
+}
+
+// Port-interaction faults of the two-port register files through the spare test, analysis,
+// repair, fuses and retest under the two-port March
+
+namespace {
+
+struct port_case {
+  std::string name;
+  int mem = -1;
+  std::vector<hb_fault> faults;
+  // Physical row that the only new entry must take as a spare row, -1 when the cover is free
+  int one_row = -1;
+};
+
+hb_fault wordline_short(int write_row, int read_row) {
+  hb_fault fault;
+  fault.kind = hb_fault_kind::wordline_short;
+  fault.aggressor.row = write_row;
+  fault.victim.row = read_row;
+  fault.label = "wordline short w" + std::to_string(write_row) + " r" + std::to_string(read_row);
+  return fault;
+}
+
+hb_fault bitline_short(int write_col, int read_col) {
+  hb_fault fault;
+  fault.kind = hb_fault_kind::bitline_short;
+  fault.aggressor.col = write_col;
+  fault.victim.col = read_col;
+  fault.label = "bitline short w" + std::to_string(write_col) + " r" + std::to_string(read_col);
+  return fault;
+}
+
+hb_fault read_disturb(const hb_cell& victim, const hb_cell& aggressor) {
+  hb_fault fault;
+  fault.kind = hb_fault_kind::read_disturb;
+  fault.victim = victim;
+  fault.aggressor = aggressor;
+  fault.label = "read disturb v(" + std::to_string(victim.row) + "," + std::to_string(victim.col) +
+                ") a(" + std::to_string(aggressor.row) + "," + std::to_string(aggressor.col) + ")";
+  return fault;
+}
+
+// Two-port memories of the build, column mux 1 first
+std::vector<int> two_port_memories(hb_tb_env& env) {
+  std::vector<int> list;
+  for (int i = 0; i < env.nmem; i++)
+    if (env.mems[i].ports == 2) list.push_back(i);
+  std::stable_sort(list.begin(), list.end(),
+                   [&](int a, int b) { return env.mems[a].cmux < env.mems[b].cmux; });
+  return list;
+}
+
+// Each class on the build's two-port memories. Rows 1 and 2 lie next to the spare test's
+// targets (rows 0 and 1), so the pair reads of a short there reach the free spare rows.
+std::vector<port_case> port_cases(hb_tb_env& env) {
+  std::vector<int> list = two_port_memories(env);
+  std::vector<port_case> cases;
+  if (list.empty()) return cases;
+  int narrow = list.front();
+  int wide = list.back();
+  const hb_mem_cfg& cw = env.mems[wide];
+  hb_mem_model model(cw, env.build.spare_rows, env.build.spare_cols);
+  int near = env.build.spare_rows;
+
+  port_case itself;
+  itself.name = "wordline short of row 5 with itself";
+  itself.mem = narrow;
+  itself.faults = {wordline_short(5, 5)};
+  itself.one_row = 5;
+  cases.push_back(itself);
+
+  port_case spare_test;
+  spare_test.name = "wordline short of row " + std::to_string(near) + " next to the test targets";
+  spare_test.mem = narrow == wide ? narrow : wide;
+  spare_test.faults = {wordline_short(near, near)};
+  spare_test.one_row = near;
+  cases.push_back(spare_test);
+
+  port_case neighbor;
+  neighbor.name = "wordline short of row 20 with row 21";
+  neighbor.mem = wide;
+  neighbor.faults = {wordline_short(20, 21)};
+  cases.push_back(neighbor);
+
+  // Positions 1 and 2 of bit 3 are neighbor bitlines under either layout
+  port_case bitline;
+  bitline.name = "bitline short inside bit 3";
+  bitline.mem = wide;
+  int first = model.bitline(3, 1);
+  int second = model.bitline(3, 2);
+  bitline.faults = {bitline_short(first, second)};
+  cases.push_back(bitline);
+
+  port_case disturb;
+  disturb.name = "read disturb between rows 40 and 41";
+  disturb.mem = wide;
+  int col = model.bitline(2, 1);
+  disturb.faults = {read_disturb({41, col}, {40, col})};
+  cases.push_back(disturb);
+
+  if (narrow != wide) {
+    port_case narrow_disturb;
+    narrow_disturb.name = "read disturb between rows 12 and 13";
+    narrow_disturb.mem = narrow;
+    hb_mem_model narrow_model(env.mems[narrow], env.build.spare_rows, env.build.spare_cols);
+    int narrow_col = narrow_model.bitline(1, 0);
+    narrow_disturb.faults = {read_disturb({12, narrow_col}, {13, narrow_col})};
+    cases.push_back(narrow_disturb);
+  }
+  return cases;
+}
+
+hb_run_cfg two_port_cfg(hb_tb_env& env, int mem, bool analysis) {
+  hb_run_cfg run_cfg = march_cfg(env, 1u << env.mems[mem].group, 1u << mem);
+  run_cfg.alg = HB_ALG_TWOPORT;
+  run_cfg.bira_en = analysis;
+  run_cfg.repair_en = analysis;
+  return run_cfg;
+}
+
+int spares_used(const entries& list) {
+  int used = 0;
+  for (const entry& e : list) used += e.valid;
+  return used;
+}
+
+// Pair reads and other reads that fail on the test target of each free spare row in image 1
+void image_fails(hb_tb_env& env, int mem, const entries& start, std::vector<int>& pair_fails,
+                 std::vector<int>& other_fails) {
+  pair_fails.assign(env.build.spare_rows, 0);
+  other_fails.assign(env.build.spare_rows, 0);
+  const hb_mem_model* snapshot = env.srams[mem]->snapshot();
+  hb_spare_test test(env.mems[mem], env.build.spare_rows, env.build.spare_cols, start);
+  if (!snapshot || !test.has_image(1)) return;
+  hb_mem_model copy(*snapshot);
+  copy.set_repair_bits(bits_of(env, mem, test.image(1)));
+  hb_mem_result result = march_one(env, mem, copy, HB_ALG_TWOPORT);
+  for (const hb_fail& fail : result.fails)
+    for (int k = 0; k < env.build.spare_rows; k++) {
+      if (start[k].valid || static_cast<int>(fail.addr >> env.mems[mem].caw) != test.test_target(k))
+        continue;
+      (fail.pair_read ? pair_fails : other_fails)[k]++;
+    }
+}
+
+}  // namespace
+
+HB_TB_TEST(repair_port_faults) {
+  env.watchdog_cycles = 60000000;
+  std::vector<port_case> cases = port_cases(env);
+  if (!env.check(!cases.empty(), "the build has no two-port memory")) return;
+  std::string only = env.plusarg("case", "");
+  hb_ref_model model(env.build, env.mems, env.nmem);
+  int judged = 0;
+  int repaired_cases = 0;
+  int unrepairable_cases = 0;
+  int spare_test_checks = 0;
+  for (size_t c = 0; c < cases.size(); c++) {
+    const port_case& pc = cases[c];
+    if (!only.empty() && std::to_string(c) != only) continue;
+    int mem = pc.mem;
+    const hb_mem_cfg& cfg = env.mems[mem];
+    char label[160];
+    std::snprintf(label, sizeof label, "case %zu, mem %d (column mux %d), %s", c, mem, cfg.cmux,
+                  pc.name.c_str());
+
+    // A new die: blank fuses, an empty table and only this case's faults
+    clear_faults(env);
+    env.fuse->blank();
+    if (!bring_up_loaded(env, label)) return;
+    for (const hb_fault& fault : pc.faults) env.srams[mem]->mem.inject(fault);
+    entries start = read_table(env)[mem];
+    hb_run_cfg run_cfg = two_port_cfg(env, mem, true);
+    uint64_t conflicts = env.srams[mem]->port_conflicts;
+    prediction p = bira_run(env, run_cfg, nullptr, label);
+    if (!p.tested) continue;
+    const mem_outcome& out = p.mems[mem];
+
+    // Spare records, and the pair reads that reached a free spare row of image 1
+    std::vector<int> pair_fails;
+    std::vector<int> other_fails;
+    image_fails(env, mem, start, pair_fails, other_fails);
+    for (int s = 0; s < spare_count(env); s++) {
+      hb_spare_record seen = hb_spare_record::from_reg(env.apb->read(hb_reg::spare + 16 * mem + 4 * s));
+      env.check(seen == out.records[s], "%s: SPARE[%d][%d] 0x%08x, the replay gives 0x%08x", label,
+                mem, s, seen.reg(), out.records[s].reg());
+      if (s < env.build.spare_rows && pair_fails[s] && !other_fails[s]) {
+        spare_test_checks++;
+        env.check(seen.tested && seen.clean(),
+                  "%s: spare row %d failed %d pair reads on its test target and nothing else, "
+                  "but SPARE reads 0x%08x", label, s, pair_fails[s], seen.reg());
+        env.info("%s: spare row %d saw %d failing pair reads on its test target and stays clean",
+                 label, s, pair_fails[s]);
+      }
+    }
+
+    // The verdict of the exhaustive allocator on the same faults and records
+    hb_mem_model faulty(cfg, env.build.spare_rows, env.build.spare_cols);
+    for (const hb_fault& fault : pc.faults) faulty.inject(fault);
+    hb_repair_alloc alloc(model, mem, HB_ALG_TWOPORT);
+    hb_alloc_result verdict = alloc.solve(faulty, start, out.records);
+    entries held = p.final_table[mem];
+    bool repaired = p.repaired >> mem & 1;
+    env.check(out.fail, "%s: the two-port March found no fail", label);
+    env.check(verdict.failing, "%s: the exhaustive allocator sees no fail", label);
+    env.check(repaired == verdict.repairable,
+              "%s: MEM_REPAIRED %d, the exhaustive allocator says %s (it gives %s)", label, repaired,
+              verdict.repairable ? "repairable" : "unrepairable",
+              hb_spare_text(verdict.entries, env.build.spare_rows).c_str());
+    env.check(!!(p.unrep >> mem & 1) == !verdict.repairable, "%s: MEM_UNREP %d, model says %s",
+              label, p.unrep >> mem & 1, verdict.repairable ? "repairable" : "unrepairable");
+    if (repaired) {
+      hb_repair_check retest = alloc.check(faulty, held);
+      env.check(retest.pass, "%s: repaired with %s, which leaves %u fails in the model", label,
+                describe(env, held).c_str(), retest.count);
+      repaired_cases++;
+    } else {
+      unrepairable_cases++;
+    }
+    if (pc.one_row >= 0) {
+      int target = static_cast<int>(faulty.pin_address(pc.one_row, 0) >> cfg.caw);
+      bool one = spares_used(held) == 1;
+      bool on_row = false;
+      for (int s = 0; s < env.build.spare_rows; s++)
+        on_row |= held[s].valid && held[s].target == target;
+      env.check(repaired && one && on_row, "%s: one spare row on row %d expected, the block gives %s",
+                label, target, describe(env, held).c_str());
+      env.check(hb_same_entries(held, verdict.entries) || spares_used(verdict.entries) == 1,
+                "%s: the block gives %s, the model %s", label, describe(env, held).c_str(),
+                hb_spare_text(verdict.entries, env.build.spare_rows).c_str());
+    }
+    env.info("%s: %s after %d passes, block %s, model %s", label,
+             repaired ? "repaired" : "unrepairable", out.passes, describe(env, held).c_str(),
+             hb_spare_text(verdict.entries, env.build.spare_rows).c_str());
+    judged++;
+
+    // The retest without analysis passes exactly when the memory was repaired
+    hb_run_cfg plain = two_port_cfg(env, mem, false);
+    march_and_compare(env, plain, false, false, "two-port March after the repair run");
+    env.check(!!(env.apb->read(hb_reg::status) & hb_reg::st_pass) == repaired,
+              "%s: the two-port March after the run gives PASS %d, repaired %d", label,
+              !!(env.apb->read(hb_reg::status) & hb_reg::st_pass), repaired);
+
+    // Fuses, a new power-up that loads them, and the retest on the fused table
+    if (repaired) {
+      table current = p.final_table;
+      if (!append_and_check(env, current, label)) continue;
+      fuse_load load = reload(env, false, label);
+      env.check(hb_same_entries(load.entries[mem], current[mem]),
+                "%s: the fuse load gives %s, the append wrote %s", label,
+                describe(env, load.entries[mem]).c_str(), describe(env, current[mem]).c_str());
+      march_and_compare(env, plain, false, false, "two-port March on the fused repair");
+      env.check(!!(env.apb->read(hb_reg::status) & hb_reg::st_pass),
+                "%s: the two-port March fails on the fused repair", label);
+    }
+    env.check(env.srams[mem]->port_conflicts == conflicts,
+              "%s: both ports of mem %d met on one word", label, mem);
+  }
+  env.info("port faults: %d cases judged, %d repaired, %d unrepairable, %d spare rows with pair-read "
+           "fails on their test target", judged, repaired_cases, unrepairable_cases,
+           spare_test_checks);
+  if (only.empty())
+    env.check(spare_test_checks > 0, "no case had a pair read fail on a spare row's test target");
 }

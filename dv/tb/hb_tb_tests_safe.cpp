@@ -1555,3 +1555,157 @@ HB_TB_TEST(safe_claim) {
             "the sweep did not reach both outcomes (run first %d, claim first %d)", run_first,
             claim_first);
 }
+
+// Transparent March C- on the two-port register files, with the masters on both ports
+// between the windows
+
+namespace {
+
+constexpr uint32_t reg_mem_ports = 0x048;
+
+struct port_counts {
+  uint64_t fn_reads = 0;
+  uint64_t fn_writes = 0;
+  uint64_t fn_dual = 0;
+  uint64_t test_dual = 0;
+};
+
+port_counts counts_of(const hb_tb_sram& sram) {
+  return {sram.fn_reads, sram.fn_writes, sram.fn_dual, sram.test_dual};
+}
+
+}  // namespace
+
+HB_TB_TEST(safe_two_port) {
+  env.watchdog_cycles = 6000000;
+  if (!env.power_up(false)) return;
+  uint32_t two_port = 0;
+  for (int i = 0; i < env.nmem; i++)
+    if (env.mems[i].ports == 2) two_port |= 1u << i;
+  uint32_t ports_reg = env.apb->read(reg_mem_ports);
+  env.check(ports_reg == two_port, "MEM_PORTS reads 0x%08x, the memory table gives 0x%08x",
+            ports_reg, two_port);
+  std::vector<int> pool;
+  int max_depth = static_cast<int>(env.plusarg_int("max_depth", 1024));
+  for (int i = 0; i < env.nmem; i++)
+    if ((two_port >> i & 1) && env.mems[i].depth <= max_depth) pool.push_back(i);
+  if (!env.check(!pool.empty(), "no two-port memory of at most %d words", max_depth)) return;
+  uint32_t mask = 0;
+  for (int mem : pool) mask |= 1u << mem;
+  safe_watch watch(env, mask);
+  setup_safe(env, watch, mask, 300, 0x1000);
+  run_state idle_state = read_run_state(env);
+  for (int mem : pool) {
+    env.masters[mem]->traffic = true;
+    env.masters[mem]->access_percent = 80;
+  }
+
+  // A whole window, then releases in the self-check, inside every element and between
+  // elements 1 and 2 and 3 and 4
+  struct aim {
+    int element;
+    int where;  // 0 start, 1 middle, 2 end
+  };
+  std::vector<aim> aims = {{-2, 0},
+                           {HB_SAFE_SELFCHECK, 1},
+                           {0, 1},
+                           {1, 1},
+                           {1, 2},
+                           {2, 1},
+                           {3, 1},
+                           {3, 2},
+                           {4, 1},
+                           {5, 1}};
+  safe_expect expect;
+  int last = 0;
+  bool first = true;
+  int windows = 0;
+  int intact = 0;
+  int gaps_with_dual = 0;
+  int gaps = 0;
+  for (size_t k = 0; k < aims.size() * pool.size(); k++) {
+    int mem = hb_safe_next_memory(mask, last, first, env.nmem);
+    const hb_mem_cfg& cfg = env.mems[mem];
+    const aim& at = aims[k / pool.size()];
+    window_plan plan;
+    plan.selfcheck = true;
+    plan.bit = static_cast<int>(env.rng() % cfg.width);
+    uint32_t n = static_cast<uint32_t>(cfg.depth);
+    if (at.element >= HB_SAFE_SELFCHECK) {
+      uint32_t done = at.element == HB_SAFE_SELFCHECK ? 1 : at.where == 2 ? n : n / 2 + 1;
+      plan.release_op = ops_before(env, mem, plan.selfcheck, stop_of(at.element, done));
+    }
+    char label[128];
+    if (at.element < HB_SAFE_SELFCHECK)
+      std::snprintf(label, sizeof label, "two-port mem %d, whole window", mem);
+    else
+      std::snprintf(label, sizeof label, "two-port mem %d, release in element %d (%s)", mem,
+                    at.element, at.where == 2 ? "end" : "middle");
+
+    // The owner works on both ports before the window
+    port_counts gap_start = counts_of(*env.srams[mem]);
+    env.run_cycles(400);
+    port_counts gap_end = counts_of(*env.srams[mem]);
+    gaps++;
+    if (gap_end.fn_dual > gap_start.fn_dual) gaps_with_dual++;
+
+    int index = one_test(env, watch, mem, plan, label);
+    last = mem;
+    first = false;
+    if (index < 0) continue;
+    const window_record& record = watch.windows[index];
+    window_check check = check_window(env, record, plan, label);
+    expect.take(check, mem);
+    windows++;
+    if (record.intact) intact++;
+    env.check(record.intact, "%s: own_intact low after a window without port faults", label);
+    env.check(record.after != nullptr, "%s: no copy of the memory at the falling request", label);
+    port_counts after = counts_of(*env.srams[mem]);
+    env.check(after.test_dual == gap_end.test_dual,
+              "%s: %llu cycles of the window had both ports active, transparent March C- has "
+              "one operation per slot", label,
+              static_cast<unsigned long long>(after.test_dual - gap_end.test_dual));
+    if (at.element >= HB_SAFE_SELFCHECK) {
+      if (env.check(check.released, "%s: the window ended before the grant fell", label))
+        env.check(check.release_cycles <= 2 * check.restored + 64,
+                  "%s: release of %llu cycles for %llu restored addresses, bound %llu", label,
+                  static_cast<unsigned long long>(check.release_cycles),
+                  static_cast<unsigned long long>(check.restored),
+                  static_cast<unsigned long long>(2 * check.restored + 64));
+    } else {
+      env.check(check.window_cycles <= window_bound(env, mem),
+                "%s: window of %llu cycles, bound %llu", label,
+                static_cast<unsigned long long>(check.window_cycles),
+                static_cast<unsigned long long>(window_bound(env, mem)));
+    }
+    env.info("%s: %s, %llu restored, own_intact %d", label,
+             check.released ? "released" : "whole", static_cast<unsigned long long>(check.restored),
+             record.intact);
+    watch.windows[index].before.reset();
+    watch.windows[index].after.reset();
+    watch.forget_ops();
+  }
+  env.run_cycles(400);
+  compare_safe(env, expect, "after the two-port windows");
+  compare_run_state(env, idle_state, "after the two-port windows");
+
+  uint64_t data_errors = 0;
+  uint64_t checked = 0;
+  for (int mem : pool) {
+    const hb_tb_master& master = *env.masters[mem];
+    data_errors += master.data_errors;
+    checked += master.checked_reads;
+    port_counts total = counts_of(*env.srams[mem]);
+    env.info("two-port mem %d: %llu functional reads, %llu writes, %llu cycles with both ports",
+             mem, static_cast<unsigned long long>(total.fn_reads),
+             static_cast<unsigned long long>(total.fn_writes),
+             static_cast<unsigned long long>(total.fn_dual));
+    env.check(env.srams[mem]->port_conflicts == 0, "mem %d: both ports met on one word", mem);
+  }
+  env.check(data_errors == 0, "%llu functional reads of the two-port memories returned wrong data",
+            static_cast<unsigned long long>(data_errors));
+  env.check(checked > 0, "the functional masters of the two-port memories checked no read");
+  env.check(gaps_with_dual == gaps, "the owner used both ports in one cycle in only %d of %d gaps "
+            "between windows", gaps_with_dual, gaps);
+  env.info("two-port in-field: %d of %d windows intact on memories 0x%08x", intact, windows, mask);
+}
