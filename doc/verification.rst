@@ -154,6 +154,10 @@ counts.
      - the ``cycle_target`` memories with LOG_EN and no fail, against 10N+64, and the same cycle count from ``own_req`` to ``irq`` as without LOG_EN
    * - ``stale_grant``
      - March C- on one or two memories of a group, then a second START as soon as DONE rises while the owner keeps its old grant up for 1 to 40 cycles: the second request rises only after that grant has fallen, no test access reaches the memory before two cycles after a fresh grant, and the second run's results equal the model's
+   * - ``log_pairs``
+     - a logged user program of pairs on the column-mux-4 two-port memory (memory 3 of large8, memory 4 of the small build), whose partners wrap at the last position of every row and fall off the array on its last one or two rows. A bitline short, a wordline short, a read disturb on the last two rows and two stuck cells fill the log many times over, software frees late, early, one at a time and in bursts through the APB and the TAP, and every entry (address read, operation index, bits, SEQ) must equal the model's fails, with the read and write port accesses equal to the model's stream and no ERR.WDOG under a WDOG of 256. The same program without faults must take the same cycles from ``own_req`` to ``irq`` with and without LOG_EN
+   * - ``repair_port_faults``
+     - the port-interaction faults of the two-port memories under the two-port March (ALG 12) with ``BIRA_EN`` and ``REPAIR_EN``, one new die per case: a wordline short of row 5 with itself (on the column-mux-1 memory of the small build, the review case), a wordline short of the row next to the spare test's targets, a wordline short of a row with its neighbor, a bitline short inside one bit and read disturb between two rows. The passes are replayed as in the other repair tests, the spare records must equal the replay's and stay clean where only pair reads failed on a spare row's test target, and MEM_REPAIRED must follow the model's exhaustive allocator, whose check must pass on the block's entries. The wordline shorts of one row must take exactly one spare row on it. A two-port March without analysis then passes exactly when the memory was repaired, and a repaired memory goes through the fuse append, a new power-up that loads the records, and the same March again
    * - ``repair_maps``
      - seeded fault maps on every memory at once through analysis, allocation, retest and the chain, the repair target, and the fuses end to end (see Repair target)
    * - ``cover_nested_loops``
@@ -3130,6 +3134,8 @@ elements after the grant fell are counted as restored addresses for the release 
      - ``presetn`` and ``trst_n`` alone a third of the way into a window, after which the window goes on to a full match with ``own_intact`` high and SAFE_CTRL unchanged, and ``rst_n`` alone, which drops ``own_req`` and ``own_intact`` at once, resets SAFE_CTRL and SAFE_STATUS and starts no further test
    * - ``safe_claim``
      - START, FUSE_APPEND and REPAIR_APPLY refused in a window with OWNER 3 and BUSY clear, an in-field test that falls due during a logged run with a fail, waits for its end, takes its memory from a SAFE_MASK written while it waited, and leaves the run's results and log alone, a waiting test dropped by clearing EN, no test with SAFE_PERIOD zero, and CMD.START written at 37 offsets of one cycle around the calibrated claim: an accepted START keeps the in-field request back until the run is done and its results equal the model's, a refused one finds the claim made, and both outcomes must occur
+   * - ``safe_two_port``
+     - the two-port memories of at most 1,024 words in turn (memories 3 and 6 of large8, 4 and 5 of the small build), each with a whole window and releases in the self-check, in the middle of every element and at the ends of elements 1 and 3, while the owner drives both ports in one cycle between the windows: each window against the model, the contents word by word, ``own_intact`` high, no cycle of the window with both ports active, MEM_PORTS, and the masters' own data checks
 
 The figures below were measured with the in-field manager's branch merged into a copy of
 this one, where all 17 lines passed. On this branch alone the lines fail, because the

@@ -1563,14 +1563,14 @@ namespace {
 
 constexpr uint32_t reg_mem_ports = 0x048;
 
-struct port_counts {
+struct port_tally {
   uint64_t fn_reads = 0;
   uint64_t fn_writes = 0;
   uint64_t fn_dual = 0;
   uint64_t test_dual = 0;
 };
 
-port_counts counts_of(const hb_tb_sram& sram) {
+port_tally tally_of(const hb_tb_sram& sram) {
   return {sram.fn_reads, sram.fn_writes, sram.fn_dual, sram.test_dual};
 }
 
@@ -1643,9 +1643,9 @@ HB_TB_TEST(safe_two_port) {
                     at.element, at.where == 2 ? "end" : "middle");
 
     // The owner works on both ports before the window
-    port_counts gap_start = counts_of(*env.srams[mem]);
+    port_tally gap_start = tally_of(*env.srams[mem]);
     env.run_cycles(400);
-    port_counts gap_end = counts_of(*env.srams[mem]);
+    port_tally gap_end = tally_of(*env.srams[mem]);
     gaps++;
     if (gap_end.fn_dual > gap_start.fn_dual) gaps_with_dual++;
 
@@ -1660,7 +1660,7 @@ HB_TB_TEST(safe_two_port) {
     if (record.intact) intact++;
     env.check(record.intact, "%s: own_intact low after a window without port faults", label);
     env.check(record.after != nullptr, "%s: no copy of the memory at the falling request", label);
-    port_counts after = counts_of(*env.srams[mem]);
+    port_tally after = tally_of(*env.srams[mem]);
     env.check(after.test_dual == gap_end.test_dual,
               "%s: %llu cycles of the window had both ports active, transparent March C- has "
               "one operation per slot", label,
@@ -1695,7 +1695,7 @@ HB_TB_TEST(safe_two_port) {
     const hb_tb_master& master = *env.masters[mem];
     data_errors += master.data_errors;
     checked += master.checked_reads;
-    port_counts total = counts_of(*env.srams[mem]);
+    port_tally total = tally_of(*env.srams[mem]);
     env.info("two-port mem %d: %llu functional reads, %llu writes, %llu cycles with both ports",
              mem, static_cast<unsigned long long>(total.fn_reads),
              static_cast<unsigned long long>(total.fn_writes),
