@@ -1561,8 +1561,6 @@ HB_TB_TEST(safe_claim) {
 
 namespace {
 
-constexpr uint32_t reg_mem_ports = 0x048;
-
 struct port_tally {
   uint64_t fn_reads = 0;
   uint64_t fn_writes = 0;
@@ -1582,7 +1580,7 @@ HB_TB_TEST(safe_two_port) {
   uint32_t two_port = 0;
   for (int i = 0; i < env.nmem; i++)
     if (env.mems[i].ports == 2) two_port |= 1u << i;
-  uint32_t ports_reg = env.apb->read(reg_mem_ports);
+  uint32_t ports_reg = env.apb->read(hb_reg::mem_ports);
   env.check(ports_reg == two_port, "MEM_PORTS reads 0x%08x, the memory table gives 0x%08x",
             ports_reg, two_port);
   std::vector<int> pool;
