@@ -1615,9 +1615,10 @@ hb_run_result predict_with(hb_tb_env& env, const hb_ref_model& model, const hb_r
   return result;
 }
 
-// Port faults that give pair-read fails and stuck cells whose words are read only as a
-// wrapped or upper partner
-std::vector<hb_fault> pair_faults(hb_tb_env& env, int mem) {
+// Port faults that give pair-read fails, stuck cells on words that are also read as a
+// wrapped partner, and a stuck cell that fails the program's last read, so the run ends
+// with entries still valid
+std::vector<hb_fault> pair_faults(hb_tb_env& env, int mem, const hb_op& last) {
   const hb_mem_cfg& cfg = env.mems[mem];
   hb_mem_model& model = env.srams[mem]->mem;
   std::vector<hb_fault> list;
@@ -1649,6 +1650,12 @@ std::vector<hb_fault> pair_faults(hb_tb_env& env, int mem) {
     cell.label = "stuck cell";
     list.push_back(cell);
   }
+  hb_fault final_read;
+  final_read.kind = hb_fault_kind::stuck_at;
+  final_read.victim = model.cell_of(last.addr, 1);
+  final_read.value = last.data.bit(1) ^ hb_twist(cfg, final_read.victim.row, final_read.victim.col) ^ 1;
+  final_read.label = "stuck cell under the last read";
+  list.push_back(final_read);
   return list;
 }
 
@@ -1684,10 +1691,12 @@ uint64_t clean_cycles(hb_tb_env& env, const hb_ref_model& model, int mem, bool l
 HB_TB_TEST(log_pairs) {
   env.watchdog_cycles = 40000000;
   if (!env.power_up(false)) return;
-  int mem = -1;
+  int mem = static_cast<int>(env.plusarg_int("mem", ~0ull));
   for (int i = 0; i < env.nmem && mem < 0; i++)
     if (env.mems[i].ports == 2 && env.mems[i].cmux == 4) mem = i;
-  if (!env.check(mem >= 0, "no two-port memory with column mux 4 in this build")) return;
+  if (!env.check(mem >= 0 && mem < env.nmem && env.mems[mem].ports == 2 && env.mems[mem].cmux == 4,
+                 "no two-port memory with column mux 4 in this build (+mem=%d)", mem))
+    return;
   const hb_mem_cfg& cfg = env.mems[mem];
 
   hb_ref_model model(env.build, env.mems, env.nmem);
@@ -1734,14 +1743,27 @@ HB_TB_TEST(log_pairs) {
             "LOG_EN", static_cast<unsigned long long>(logged), static_cast<unsigned long long>(plain));
 
   // The faulty run against the full log
-  for (const hb_fault& fault : pair_faults(env, mem)) env.srams[mem]->mem.inject(fault);
+  for (const hb_fault& fault : pair_faults(env, mem, stream.back()))
+    env.srams[mem]->mem.inject(fault);
   hb_run_cfg run_cfg = logged_cfg(env, HB_ALG_USER, 1u << mem);
   run_cfg.ustart = pair_ustart;
   log_reader reader(env);
   run_traces traces(env, 1u << mem);
   wait_monitor monitor(env, reader, traces);
+  // Frees completed when the request falls, which ends the run's only session
+  bool requested = false;
+  bool ended = false;
+  uint64_t frees_at_end = 0;
   env.before_clk.push_back([&] { traces.sample(); });
-  env.after_clk.push_back([&] { monitor.after_edge(); });
+  env.after_clk.push_back([&] {
+    monitor.after_edge();
+    bool req = get_bit(env.top->own_req, mem);
+    if (req) requested = true;
+    if (requested && !req && !ended) {
+      ended = true;
+      frees_at_end = reader.frees_done;
+    }
+  });
   env.apb->write(hb_reg::wdog, 256);
   if (!start_logged(env, run_cfg, hb_reg::irq_log)) {
     env.error("CMD.START of the logged pair program refused");
@@ -1750,10 +1772,10 @@ HB_TB_TEST(log_pairs) {
   uint64_t depth = static_cast<uint64_t>(env.build.log_depth);
   drain_plan plan;
   plan.late_span = 800;
-  plan.phases = {{style::late, false, depth + 3}, {style::one_at_a_time, false, depth},
-                 {style::late, true, depth / 2}, {style::burst, false, 2 * depth}};
-  plan.repeat = {{style::late, false, depth}, {style::early, false, depth},
-                 {style::one_at_a_time, false, depth / 2}, {style::burst, true, depth}};
+  plan.phases = {{style::late, false, depth + 2}, {style::late, true, depth + 2},
+                 {style::one_at_a_time, false, 4}, {style::burst, true, depth + 2}};
+  plan.repeat = {{style::late, false, depth + 2}, {style::early, false, depth},
+                 {style::one_at_a_time, false, 4}, {style::burst, false, depth + 2}};
   drain_stats stats = drain(env, reader, monitor, plan, cfg.stages,
                             logged_bound(env, run_cfg, 4000) + 40ull * cfg.depth, "log pairs");
 
@@ -1770,9 +1792,19 @@ HB_TB_TEST(log_pairs) {
   env.check(list.size() > 2 * depth && pair_reads > 0,
             "the faults give %zu fails and %d pair-read fails, more than two full logs with pair "
             "reads expected", list.size(), pair_reads);
+  env.check(!list.empty() && list.back().addr == stream.back().addr &&
+                list.back().element == stream.back().element,
+            "the model's last fail is not the program's last read");
   reader.compare(list, "log pairs");
   env.before_clk.pop_back();
   env.after_clk.pop_back();
+
+  // The lane's credits at the end of the run are the free entries, fewer than the depth
+  uint64_t valid_at_end = ended && list.size() > frees_at_end ? list.size() - frees_at_end : 0;
+  env.info("log pairs: about %llu entries were still valid when the run ended",
+           static_cast<unsigned long long>(valid_at_end));
+  env.check(ended && valid_at_end > 0, "the run ended with every entry freed, so its credits were "
+            "never short at the end");
   for (auto& trace : traces.traces()) trace->compare(model.op_stream(trace->mem(), HB_ALG_USER, pair_ustart), "log pairs");
   compare_results(env, expected, false, "log pairs");
   uint32_t err = env.apb->read(hb_reg::err);

@@ -1636,6 +1636,8 @@ HB_TB_TEST(safe_two_port) {
     char label[128];
     if (at.element < HB_SAFE_SELFCHECK)
       std::snprintf(label, sizeof label, "two-port mem %d, whole window", mem);
+    else if (at.element == HB_SAFE_SELFCHECK)
+      std::snprintf(label, sizeof label, "two-port mem %d, release in the self-check", mem);
     else
       std::snprintf(label, sizeof label, "two-port mem %d, release in element %d (%s)", mem,
                     at.element, at.where == 2 ? "end" : "middle");
