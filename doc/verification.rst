@@ -171,9 +171,9 @@ counts.
    * - ``stale_grant``
      - March C- on one or two memories of a group, then a second START as soon as DONE rises while the owner keeps its old grant up for 1 to 40 cycles: the second request rises only after that grant has fallen, no test access reaches the memory before two cycles after a fresh grant, and the second run's results equal the model's
    * - ``log_pairs``
-     - a logged user program of pairs on the column-mux-4 two-port memory (memory 3 of large8, memory 4 of the small build), whose partners wrap at the last position of every row and fall off the array on its last one or two rows. A bitline short, a wordline short, a read disturb on the last two rows and two stuck cells fill the log many times over, software frees late, early, one at a time and in bursts through the APB and the TAP, and every entry (address read, operation index, bits, SEQ) must equal the model's fails, with the read and write port accesses equal to the model's stream and no ERR.WDOG under a WDOG of 256. The same program without faults must take the same cycles from ``own_req`` to ``irq`` with and without LOG_EN
+     - a logged user program of pairs on a column-mux-4 two-port memory (memory 3 of large8, memory 13 of the large build with ``+mem=13``, memory 4 of the small build), whose partners wrap at the last position of every row and fall off the array on its last one or two rows. A bitline short, a wordline short, a read disturb on the last two rows and two stuck cells fill the log many times over, software frees late, early, one at a time and in bursts through the APB and the TAP, and every entry (address read, operation index, bits, SEQ) must equal the model's fails, with the read and write port accesses equal to the model's stream and no ERR.WDOG under a WDOG of 256. The same program without faults must take the same cycles from ``own_req`` to ``irq`` with and without LOG_EN
    * - ``repair_port_faults``
-     - the port-interaction faults of the two-port memories under the two-port March (ALG 12) with ``BIRA_EN`` and ``REPAIR_EN``, one new die per case: a wordline short of row 5 with itself (on the column-mux-1 memory of the small build, the review case), a wordline short of the row next to the spare test's targets, a wordline short of a row with its neighbor, a bitline short inside one bit and read disturb between two rows. The passes are replayed as in the other repair tests, the spare records must equal the replay's and stay clean where only pair reads failed on a spare row's test target, and MEM_REPAIRED must follow the model's exhaustive allocator, whose check must pass on the block's entries. The wordline shorts of one row must take exactly one spare row on it. A two-port March without analysis then passes exactly when the memory was repaired, and a repaired memory goes through the fuse append, a new power-up that loads the records, and the same March again
+     - the port-interaction faults of the two-port memories under the two-port March (ALG 12) with ``BIRA_EN`` and ``REPAIR_EN``, one new die per case (see Two-port register files): a wordline short of row 5 with itself (on the column-mux-1 memory of the large and small builds, the review case), a wordline short of the row next to the spare test's targets, a wordline short of a row with its neighbor, a bitline short inside one bit and read disturb between two rows. The passes are replayed as in the other repair tests, the spare records must equal the replay's and stay clean where only pair reads failed on a spare row's test target, and MEM_REPAIRED must follow the model's exhaustive allocator, whose check must pass on the block's entries. The wordline shorts of one row must take exactly one spare row on it. A two-port March without analysis then passes exactly when the memory was repaired, and a repaired memory goes through the fuse append, a new power-up that loads the records, and the same March again
    * - ``repair_maps``
      - seeded fault maps on every memory at once through analysis, allocation, retest and the chain, the repair target, and the fuses end to end (see Repair target)
    * - ``cover_nested_loops``
@@ -2774,8 +2774,16 @@ cells. Every map of these seeds fails in pass 1.
 Results
 ~~~~~~~
 
-The figures below were measured on the release RTL, with every memory's records driven for
-the whole run.
+Every memory of the build gets a map, so the two-port memories (large memories 3, 6, 13, 17
+and 27, small memories 4 and 5) are among them. Their passes run March C-, which has no pair,
+so a two-port lane analyzes them exactly as a single-port one. The wrapper feeds the analysis
+units compare records directly, so it cannot see which row a lane gives a pair's read. The
+port-interaction faults and that row rule are checked at the top level by
+``repair_port_faults``.
+
+The figures below were measured after large memory 17 and small memory 5 became 100-word
+memories with column mux 1, which changed their maps, with every memory's records driven
+for the whole run. The whole set of eleven lines took 344 CPU seconds with its two builds.
 
 .. list-table::
    :header-rows: 1
@@ -2789,23 +2797,23 @@ the whole run.
      - repair target
    * - large
      - 2,016
-     - 1,273
      - 1,270
-     - 3
+     - 1,268
+     - 2
      - 0
      - 99.8%
    * - small
      - 2,000
-     - 1,294
-     - 1,294
+     - 1,305
+     - 1,305
      - 0
      - 0
      - 100.0%
    * - both
      - 4,016
-     - 2,567
-     - 2,564
-     - 3
+     - 2,575
+     - 2,573
+     - 2
      - 0
      - 99.9%
 
@@ -2820,7 +2828,9 @@ cell under a valid column, where no spare row may cover it. One map became unrep
 ``heron.r11.m9`` the wordline of spare row 1 also opens row 2, so image 1 records ``MORE`` on
 its test target row 1, although the spare would work on row 2 itself.
 
-Every miss comes from a spare fault that the spare test cannot see.
+Every miss comes from a spare fault that the spare test cannot see. ``heron.r26.m17``, whose
+spare row 0 failed where it crosses spare column 0, was a third miss before memory 17 changed
+shape, and its new map is no longer among the misses.
 
 .. list-table::
    :header-rows: 1
@@ -2833,10 +2843,6 @@ Every miss comes from a spare fault that the spare test cannot see.
      - faulty cells of spare column 0 that image 2 does not reach (it records row 81 only)
      - R0 row 81, C0 bit 10 and C1 bit 6 in pass 1, then the retest finds one more cell that no free spare covers
      - R0 row 23, R1 row 103 and C1 bit 6 in two passes
-   * - ``heron.r26.m17``
-     - spare row 0 fails where it crosses spare column 0
-     - C0 bit 2, C1 bit 3 and R0 row 99, then (99, 2) fails with no spare column free
-     - three passes that end with both spare columns on bit 2
    * - ``heron.r60.m9``
      - spare row 0's wordline also opens row 0, its own test target in image 1
      - must-repair gives R0 row 1, and the retest fails on rows 0 and 1
@@ -2982,6 +2988,193 @@ memory, and its fails go to the recorder of the same ``hb_spare_test``, whose re
 the old entries, cover the pass's fail cells and hide each recorded position of a new
 spare. The model's complete search under these rules (``hb_each_cover``) decides whether a
 memory may be reported unrepairable.
+
+Two-port register files
+-----------------------
+
+The two-port memories are memories 3, 6, 13, 17 and 27 of the large build, 3 and 6 of large8
+and 4 and 5 of the small build. Three tests take them through the log, the repair path and
+the in-field manager, each with a line per build. Expected values come from the model's
+two-port cycle and its pairs. ``hb_op`` says whether a pair's secondary access happens
+(``partner``), and ``hb_fail`` marks a pair's read (``pair_read``) and gives the row that the
+analysis takes (``row``). The pin traces of a two-port memory list a cycle that uses both
+ports as its read followed by its write, and compare them with the accesses of the model's
+stream. The repair replay of the other repair tests takes its fail cells from ``row`` and
+feeds no pair read to the spare-test recorder, so it serves the two-port March as it serves
+March C-.
+
+``log_pairs`` runs this program from ``USTART`` 40, all on the checkerboard:
+
+.. list-table::
+   :header-rows: 1
+
+   * - element
+     - operations
+     - ``PROW``, ``PCOL``
+     - ``PPOL``, ``SPOL``
+   * - 0
+     - ⇑(w0)
+     - 0, 0
+     - 0, 0
+   * - 1
+     - ⇑(r0,P1,P0)
+     - 0, 1
+     - 0, 0
+   * - 2
+     - ⇑(P0,r0,w1)
+     - 1, 0
+     - 0, 0
+   * - 3
+     - ⇓(P1,r1,P0)
+     - 2, 1
+     - 1, 1
+   * - 4
+     - ⇑(r1,P0,P1,w0)
+     - 1, 1
+     - 1, 1
+   * - 5
+     - ⇑(r0), ``END``
+     - 0, 0
+     - 0, 0
+
+Every pair writes the value that its word holds and reads what its partner holds, so a good
+memory passes. Element 1 wraps the partner to position 0 at the last position of every row,
+and elements 2 to 4 have no partner on their last one or two rows, where a pair is its
+primary access alone and a form-1 pair spends no log credit. The faults are a bitline short
+from position 1 to position 2 of bit 5, a wordline short of the middle row with the row
+above it, a read disturb of the second-last row by the last one, two stuck cells (one on row 3
+at position 0, which element 1 also reads as a wrapped partner) and one under the program's
+last read. That last cell makes the run end with entries still valid, so the lane's credits
+are below the depth when its checker compares them with the free entries at the end of the
+run. The test also checks that the model's stream has wrapped pairs and pairs without
+partner, that the model's fails include pair reads, and that its last fail is the last read.
+
+``repair_port_faults`` gives each case a new die (blank fuses and only that case's fault)
+and runs the two-port March with ``BIRA_EN`` and ``REPAIR_EN`` on its memory alone. The
+narrow memory is the build's column-mux-1 two-port memory (large memory 17, small memory 5,
+and on large8, which has none, memory 3), and the wide one its last column-mux-4 two-port
+memory (large memory 13, large8 memory 6, small memory 4). Rows are physical.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - memory
+     - fault
+     - small
+     - large8
+     - large
+   * - 0
+     - narrow
+     - write and read wordlines of row 5 shorted
+     - one spare row on row 5
+     - one spare row on row 5 (pin row 41)
+     - one spare row on row 5
+   * - 1
+     - wide
+     - wordlines of row R shorted, R the build's spare row count
+     - one spare row on row 1 (pin row 2), spare row 0 clean after 4 failing pair reads on its
+       test target
+     - one spare row on row 2, spare row 1 clean after 2 failing pair reads
+     - one spare row on row 2, spare row 1 clean after 4 failing pair reads
+   * - 2
+     - wide
+     - write wordline of row 20 shorted to the read wordline of row 21
+     - spare row on row 20
+     - spare row on row 20
+     - spare row on row 20
+   * - 3
+     - wide
+     - bitline short from position 1 to position 2 of bit 3
+     - unrepairable (128 failing rows, one spare row), and so is the model
+     - spare column on bit 3 (the model's first cover also takes both spare rows)
+     - spare column on bit 3
+   * - 4
+     - wide
+     - read disturb of row 41 by row 40
+     - spare row on row 40
+     - spare row on row 40
+     - spare row on row 40
+   * - 5
+     - narrow
+     - read disturb of row 12 by row 13
+     - spare row on row 13
+     - spare row on pin row 45
+     - spare row on row 13
+
+Each case checks the replayed passes, every SPARE register against the replay, a clean record
+wherever only pair reads failed on a spare row's test target (cases 1 and 3), and
+MEM_REPAIRED and MEM_UNREP against ``hb_repair_alloc`` for ALG 12 on the same faults and
+records, whose ``check`` must pass on the block's entries. Cases 0 and 1 must end with exactly
+one spare row on the shorted row. A two-port March without analysis follows and must pass
+exactly when the memory was repaired. A repaired memory then goes through
+``CMD.FUSE_APPEND``, a power-up with ``por_en`` clear whose ``CMD.REPAIR_APPLY`` loads the
+record, and the same March on the fused repair, which must pass. ``+case=N`` runs one case.
+
+``safe_two_port`` runs a whole window and releases in the self-check, in the middle of every
+element and at the ends of elements 1 and 3 on each two-port memory of up to 1,024 words in
+turn, with 400 cycles between windows in which the owner issues a read, a write or both
+(never on one word) in 80% of the cycles. Every gap must have cycles with both ports in use.
+
+The figures below were measured with the two-port RTL branches (sequencer, address
+generator, lane and engine) merged into a copy of this branch, where all nine lines passed. On
+this branch alone they fail, because the block here does not yet run pairs, ALG 12 or the
+write port. CPU times are those of the run, without its build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - line
+     - result
+     - cycles
+     - CPU time
+   * - ``log_pairs_small``
+     - pass, memory 4: 282 entries equal to the model's fails (275 of them pair reads, 135 read
+       on another row than the written one), 42 stops handled (3 through the TAP), about 3
+       entries valid at the end, 7,721 cycles from ``own_req`` to ``irq`` with and without
+       LOG_EN
+     - 118,523
+     - 3 s
+   * - ``log_pairs_large8``
+     - pass, memory 3: 147 entries (140 pair reads), about 28 valid at the end, 3,884 cycles with
+       and without LOG_EN
+     - 198,601
+     - 8 s
+   * - ``log_pairs_mem13_large``
+     - pass, memory 13 (75 rows): 176 entries (169 pair reads), about 2 valid at the end, 4,545
+       cycles with and without LOG_EN
+     - 196,164
+     - 59 s
+   * - ``repair_port_faults_small``
+     - pass, 5 cases repaired and the bitline short unrepairable, as the model says, 2 spare rows
+       clean after failing pair reads on their test targets
+     - 190,035
+     - 5 s
+   * - ``repair_port_faults_large8``
+     - pass, all 6 cases repaired, 3 spare rows clean after failing pair reads
+     - 299,310
+     - 15 s
+   * - ``repair_port_faults_large``
+     - pass, all 6 cases repaired, 3 spare rows clean after failing pair reads
+     - 281,043
+     - 85 s
+   * - ``safe_two_port_small``
+     - pass, 20 of 20 windows intact on memories 4 and 5
+     - 62,135
+     - 2 s
+   * - ``safe_two_port_large8``
+     - pass, 20 of 20 windows intact on memories 3 and 6
+     - 71,916
+     - 4 s
+   * - ``safe_two_port_large``
+     - pass, 50 of 50 windows intact on memories 3, 6, 13, 17 and 27
+     - 136,908
+     - 37 s
+
+In the same copy every other line of the log, repair, spare and in-field tests of the small
+build and of large8 passed (the four ``repair_maps_first8_large8`` lines were not run), and so did the ``repair_maps`` lines of all three builds (the two
+large-build lines, the two small-build shards and ``repair_maps_large8``), which give every
+memory a map, the two-port memories included, and run March C- on them.
 
 Static neighborhood pattern test
 --------------------------------
@@ -3230,7 +3423,7 @@ elements after the grant fell are counted as restored addresses for the release 
    * - ``safe_claim``
      - START, FUSE_APPEND and REPAIR_APPLY refused in a window with OWNER 3 and BUSY clear, an in-field test that falls due during a logged run with a fail, waits for its end, takes its memory from a SAFE_MASK written while it waited, and leaves the run's results and log alone, a waiting test dropped by clearing EN, no test with SAFE_PERIOD zero, and CMD.START written at 37 offsets of one cycle around the calibrated claim: an accepted START keeps the in-field request back until the run is done and its results equal the model's, a refused one finds the claim made, and both outcomes must occur
    * - ``safe_two_port``
-     - the two-port memories of at most 1,024 words in turn (memories 3 and 6 of large8, 4 and 5 of the small build), each with a whole window and releases in the self-check, in the middle of every element and at the ends of elements 1 and 3, while the owner drives both ports in one cycle between the windows: each window against the model, the contents word by word, ``own_intact`` high, no cycle of the window with both ports active, MEM_PORTS, and the masters' own data checks
+     - the two-port memories of at most 1,024 words in turn (all five of the large build, memories 3 and 6 of large8, 4 and 5 of the small build), each with a whole window and releases in the self-check, in the middle of every element and at the ends of elements 1 and 3, while the owner drives both ports in one cycle between the windows: each window against the model, the contents word by word, ``own_intact`` high, no cycle of the window with both ports active, MEM_PORTS, and the masters' own data checks
 
 The figures below were measured with the in-field manager's branch merged into a copy of
 this one, where all 17 lines passed. On this branch alone the lines fail, because the
