@@ -277,7 +277,7 @@ struct pin_op {
   bool known = true;
 };
 
-// Accesses of the model's operation stream at the pins of one memory
+// Model stream as pin accesses
 std::vector<pin_op> expected_accesses(const std::vector<hb_op>& stream) {
   std::vector<pin_op> list;
   for (const hb_op& op : stream) {
@@ -1568,7 +1568,7 @@ struct pair_element {
   bool end = false;
 };
 
-// Packed by the element format, checkerboard background, parity in bit 63
+// Element word on the checkerboard, with parity
 uint64_t pack(const pair_element& element) {
   uint64_t value = 0;
   for (size_t k = 0; k < element.ops.size(); k++)
@@ -1709,7 +1709,7 @@ HB_TB_TEST(log_pairs) {
     model.prog_write(index, program[k]);
   }
 
-  // The stream has pairs that wrap and pairs that lose their partner on the last rows
+  // Wrapped and lone pairs in the stream
   std::vector<hb_op> stream = model.op_stream(mem, HB_ALG_USER, pair_ustart);
   int wrapped = 0;
   int lone = 0;
@@ -1726,7 +1726,7 @@ HB_TB_TEST(log_pairs) {
   env.check(wrapped > 0 && lone > 0, "the program has %d wrapped pairs and %d without partner",
             wrapped, lone);
 
-  // The runs without fails, logged and not, from the request to irq
+  // Clean runs, logged and not
   uint64_t bound = 40ull * cfg.depth + 4000;
   hb_tb_master& master = *env.masters[mem];
   master.traffic = false;
@@ -1742,7 +1742,7 @@ HB_TB_TEST(log_pairs) {
   env.check(plain && logged == plain, "the logged run without fails took %llu cycles, %llu without "
             "LOG_EN", static_cast<unsigned long long>(logged), static_cast<unsigned long long>(plain));
 
-  // The faulty run against the full log
+  // Faulty run against the full log
   for (const hb_fault& fault : pair_faults(env, mem, stream.back()))
     env.srams[mem]->mem.inject(fault);
   hb_run_cfg run_cfg = logged_cfg(env, HB_ALG_USER, 1u << mem);
@@ -1750,7 +1750,7 @@ HB_TB_TEST(log_pairs) {
   log_reader reader(env);
   run_traces traces(env, 1u << mem);
   wait_monitor monitor(env, reader, traces);
-  // Frees completed when the request falls, which ends the run's only session
+  // Frees done at the end of the only session
   bool requested = false;
   bool ended = false;
   uint64_t frees_at_end = 0;
@@ -1799,7 +1799,7 @@ HB_TB_TEST(log_pairs) {
   env.before_clk.pop_back();
   env.after_clk.pop_back();
 
-  // The lane's credits at the end of the run are the free entries, fewer than the depth
+  // Credits short at the run end
   uint64_t valid_at_end = ended && list.size() > frees_at_end ? list.size() - frees_at_end : 0;
   env.info("log pairs: about %llu entries were still valid when the run ended",
            static_cast<unsigned long long>(valid_at_end));

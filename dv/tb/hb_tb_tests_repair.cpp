@@ -275,7 +275,7 @@ cell_set fail_cells(hb_tb_env& env, int mem, const hb_mem_result& result) {
   return cells;
 }
 
-// Test reads of one pass of the program, pair reads that happen included
+// Test reads of one pass
 uint64_t pass_reads(hb_tb_env& env, int mem, int alg) {
   uint64_t reads = 0;
   for (const hb_op& op : hb_ref_model(env.build, env.mems, env.nmem).op_stream(mem, alg))
@@ -1873,7 +1873,7 @@ hb_fault read_disturb(const hb_cell& victim, const hb_cell& aggressor) {
   return fault;
 }
 
-// Two-port memories of the build, column mux 1 first
+// Two-port memories, column mux 1 first
 std::vector<int> two_port_memories(hb_tb_env& env) {
   std::vector<int> list;
   for (int i = 0; i < env.nmem; i++)
@@ -1891,8 +1891,8 @@ std::vector<port_case> port_cases(hb_tb_env& env) {
   if (list.empty()) return cases;
   int narrow = list.front();
   int wide = list.back();
-  const hb_mem_cfg& cw = env.mems[wide];
-  hb_mem_model model(cw, env.build.spare_rows, env.build.spare_cols);
+  const hb_mem_cfg& wide_cfg = env.mems[wide];
+  hb_mem_model model(wide_cfg, env.build.spare_rows, env.build.spare_cols);
   int near = env.build.spare_rows;
 
   port_case itself;
@@ -1957,7 +1957,7 @@ int spares_used(const entries& list) {
   return used;
 }
 
-// Pair reads and other reads that fail on the test target of each free spare row in image 1
+// Image 1 fails on each free spare row's test target
 void image_fails(hb_tb_env& env, int mem, const entries& start, std::vector<int>& pair_fails,
                  std::vector<int>& other_fails) {
   pair_fails.assign(env.build.spare_rows, 0);
@@ -1989,19 +1989,19 @@ HB_TB_TEST(repair_port_faults) {
   int unrepairable_cases = 0;
   int spare_test_checks = 0;
   for (size_t c = 0; c < cases.size(); c++) {
-    const port_case& pc = cases[c];
+    const port_case& item = cases[c];
     if (!only.empty() && std::to_string(c) != only) continue;
-    int mem = pc.mem;
+    int mem = item.mem;
     const hb_mem_cfg& cfg = env.mems[mem];
     char label[160];
     std::snprintf(label, sizeof label, "case %zu, mem %d (column mux %d), %s", c, mem, cfg.cmux,
-                  pc.name.c_str());
+                  item.name.c_str());
 
-    // A new die: blank fuses, an empty table and only this case's faults
+    // New die
     clear_faults(env);
     env.fuse->blank();
     if (!bring_up_loaded(env, label)) return;
-    for (const hb_fault& fault : pc.faults) env.srams[mem]->mem.inject(fault);
+    for (const hb_fault& fault : item.faults) env.srams[mem]->mem.inject(fault);
     entries start = read_table(env)[mem];
     hb_run_cfg run_cfg = two_port_cfg(env, mem, true);
     uint64_t conflicts = env.srams[mem]->port_conflicts;
@@ -2009,7 +2009,7 @@ HB_TB_TEST(repair_port_faults) {
     if (!p.tested) continue;
     const mem_outcome& out = p.mems[mem];
 
-    // Spare records, and the pair reads that reached a free spare row of image 1
+    // Spare records
     std::vector<int> pair_fails;
     std::vector<int> other_fails;
     image_fails(env, mem, start, pair_fails, other_fails);
@@ -2027,9 +2027,9 @@ HB_TB_TEST(repair_port_faults) {
       }
     }
 
-    // The verdict of the exhaustive allocator on the same faults and records
+    // Exhaustive allocator verdict
     hb_mem_model faulty(cfg, env.build.spare_rows, env.build.spare_cols);
-    for (const hb_fault& fault : pc.faults) faulty.inject(fault);
+    for (const hb_fault& fault : item.faults) faulty.inject(fault);
     hb_repair_alloc alloc(model, mem, HB_ALG_TWOPORT);
     hb_alloc_result verdict = alloc.solve(faulty, start, out.records);
     entries held = p.final_table[mem];
@@ -2050,8 +2050,8 @@ HB_TB_TEST(repair_port_faults) {
     } else {
       unrepairable_cases++;
     }
-    if (pc.one_row >= 0) {
-      int target = static_cast<int>(faulty.pin_address(pc.one_row, 0) >> cfg.caw);
+    if (item.one_row >= 0) {
+      int target = static_cast<int>(faulty.pin_address(item.one_row, 0) >> cfg.caw);
       bool one = spares_used(held) == 1;
       bool on_row = false;
       for (int s = 0; s < env.build.spare_rows; s++)
@@ -2067,14 +2067,14 @@ HB_TB_TEST(repair_port_faults) {
              hb_spare_text(verdict.entries, env.build.spare_rows).c_str());
     judged++;
 
-    // The retest without analysis passes exactly when the memory was repaired
+    // Retest without analysis
     hb_run_cfg plain = two_port_cfg(env, mem, false);
     march_and_compare(env, plain, false, false, "two-port March after the repair run");
     env.check(!!(env.apb->read(hb_reg::status) & hb_reg::st_pass) == repaired,
               "%s: the two-port March after the run gives PASS %d, repaired %d", label,
               !!(env.apb->read(hb_reg::status) & hb_reg::st_pass), repaired);
 
-    // Fuses, a new power-up that loads them, and the retest on the fused table
+    // Fuses, reload and retest
     if (repaired) {
       table current = p.final_table;
       if (!append_and_check(env, current, label)) continue;

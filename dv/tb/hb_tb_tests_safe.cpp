@@ -1598,8 +1598,7 @@ HB_TB_TEST(safe_two_port) {
     env.masters[mem]->access_percent = 80;
   }
 
-  // A whole window, then releases in the self-check, inside every element and between
-  // elements 1 and 2 and 3 and 4
+  // Whole window, then releases
   struct aim {
     int element;
     int where;  // 0 start, 1 middle, 2 end
@@ -1642,7 +1641,7 @@ HB_TB_TEST(safe_two_port) {
       std::snprintf(label, sizeof label, "two-port mem %d, release in element %d (%s)", mem,
                     at.element, at.where == 2 ? "end" : "middle");
 
-    // The owner works on both ports before the window
+    // Owner traffic on both ports
     port_tally gap_start = tally_of(*env.srams[mem]);
     env.run_cycles(400);
     port_tally gap_end = tally_of(*env.srams[mem]);
