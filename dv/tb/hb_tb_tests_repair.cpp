@@ -1863,6 +1863,18 @@ hb_fault bitline_short(int write_col, int read_col) {
   return fault;
 }
 
+// A decoder fault of one port on a whole wordline
+hb_fault port_decoder(hb_fault_kind kind, hb_port port, int row, int other_row) {
+  hb_fault fault;
+  fault.kind = kind;
+  fault.port = port;
+  fault.victim = {row, -1};
+  fault.aggressor = {other_row, -1};
+  fault.label = std::string(hb_fault_kind_name(kind)) + (port == hb_port::read ? " read" : " write") +
+                " decoder r" + std::to_string(row) + " to r" + std::to_string(other_row);
+  return fault;
+}
+
 hb_fault read_disturb(const hb_cell& victim, const hb_cell& aggressor) {
   hb_fault fault;
   fault.kind = hb_fault_kind::read_disturb;
@@ -1940,6 +1952,19 @@ std::vector<port_case> port_cases(hb_tb_env& env) {
     narrow_disturb.faults = {read_disturb({12, narrow_col}, {13, narrow_col})};
     cases.push_back(narrow_disturb);
   }
+
+  // One decoder of the two is faulty
+  port_case write_decoder;
+  write_decoder.name = "write decoder that opens no wordline for row 30";
+  write_decoder.mem = wide;
+  write_decoder.faults = {port_decoder(hb_fault_kind::decoder_no_access, hb_port::write, 30, 30)};
+  cases.push_back(write_decoder);
+
+  port_case read_decoder;
+  read_decoder.name = "read decoder that opens row 34 for row 33";
+  read_decoder.mem = narrow;
+  read_decoder.faults = {port_decoder(hb_fault_kind::decoder_many_to_one, hb_port::read, 33, 34)};
+  cases.push_back(read_decoder);
   return cases;
 }
 
