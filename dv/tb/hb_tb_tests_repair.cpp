@@ -1965,6 +1965,14 @@ std::vector<port_case> port_cases(hb_tb_env& env) {
   read_decoder.mem = narrow;
   read_decoder.faults = {port_decoder(hb_fault_kind::decoder_many_to_one, hb_port::read, 33, 34)};
   cases.push_back(read_decoder);
+
+  // Pair reads of a stuck cell count at their partners' rows
+  port_case cell;
+  cell.name = "stuck cell on row 33 that pairs also read";
+  cell.mem = narrow;
+  hb_mem_model narrow_cells(env.mems[narrow], env.build.spare_rows, env.build.spare_cols);
+  cell.faults = {stuck({33, narrow_cells.bitline(0, 0)}, 1, "stuck cell read by pairs")};
+  cases.push_back(cell);
   return cases;
 }
 
