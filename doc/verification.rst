@@ -173,7 +173,7 @@ counts.
    * - ``log_pairs``
      - a logged user program of pairs on a column-mux-4 two-port memory (memory 3 of large8, memory 13 of the large build with ``+mem=13``, memory 4 of the small build), whose partners wrap at the last position of every row and fall off the array on its last one or two rows. A bitline short, a wordline short, a read disturb on the last two rows and two stuck cells fill the log many times over, software frees late, early, one at a time and in bursts through the APB and the TAP, and every entry (address read, operation index, bits, SEQ) must equal the model's fails, with the read and write port accesses equal to the model's stream and no ERR.WDOG under a WDOG of 256. The same program without faults must take the same cycles from ``own_req`` to ``irq`` with and without LOG_EN
    * - ``repair_port_faults``
-     - the port-interaction faults of the two-port memories under the two-port March (ALG 12) with ``BIRA_EN`` and ``REPAIR_EN``, one new die per case (see Two-port register files): a wordline short of row 5 with itself (on the column-mux-1 memory of the large and small builds, the review case), a wordline short of the row next to the spare test's targets, a wordline short of a row with its neighbor, a bitline short inside one bit and read disturb between two rows. The passes are replayed as in the other repair tests, the spare records must equal the replay's and stay clean where only pair reads failed on a spare row's test target, and MEM_REPAIRED must follow the model's exhaustive allocator, whose check must pass on the block's entries. The wordline shorts of one row must take exactly one spare row on it. A two-port March without analysis then passes exactly when the memory was repaired, and a repaired memory goes through the fuse append, a new power-up that loads the records, and the same March again
+     - the port-interaction faults of the two-port memories under the two-port March (ALG 12) with ``BIRA_EN`` and ``REPAIR_EN``, one new die per case (see Two-port register files): a wordline short of row 5 with itself (on the column-mux-1 memory of the large and small builds, the review case), a wordline short of the row next to the spare test's targets, a wordline short of a row with its neighbor, a bitline short inside one bit, read disturb between two rows, a write-decoder and a read-decoder fault, and a stuck cell that pairs read. The passes are replayed as in the other repair tests, the spare records must equal the replay's and stay clean where only pair reads failed on a spare row's test target, and MEM_REPAIRED must follow the model's exhaustive allocator, whose check must pass on the block's entries. The wordline shorts of one row must take exactly one spare row on it. A two-port March without analysis then passes exactly when the memory was repaired, and a repaired memory goes through the fuse append, a new power-up that loads the records, and the same March again
    * - ``repair_maps``
      - seeded fault maps on every memory at once through analysis, allocation, retest and the chain, the repair target, and the fuses end to end (see Repair target)
    * - ``cover_nested_loops``
@@ -3101,6 +3101,33 @@ memory (large memory 13, large8 memory 6, small memory 4). Rows are physical.
      - spare row on row 13
      - spare row on pin row 45
      - spare row on row 13
+   * - 6
+     - wide
+     - write decoder that opens no wordline for row 30
+     - unrepairable
+     - unrepairable
+     - unrepairable
+   * - 7
+     - narrow
+     - read decoder that opens row 34 for row 33
+     - unrepairable
+     - unrepairable
+     - unrepairable
+   * - 8
+     - narrow
+     - cell of row 33, bit 0, stuck at 1
+     - unrepairable
+     - spare column on bit 0
+     - spare column on bit 0
+
+The model agrees with the block in every case. Cases 6 to 8 show what the row rule of pair
+reads does to faults of the array itself. A pair that reads the faulty word fails at the row
+that the write port wrote in that cycle, so the fail cells of one faulty row spread over the
+rows of its partners. In case 6 they lie on rows 28 to 32 (118 cells on the small build), which
+no set of spares covers, and a single stuck cell (case 8) fails on rows 31, 33 and 35 of the
+small build's memory 5. Under March C- that cell takes one spare row on row 33, and under the
+two-port March the memory is unrepairable. With spare columns the cells of one bit are still
+covered.
 
 Each case checks the replayed passes, every SPARE register against the replay, a clean record
 wherever only pair reads failed on a spare row's test target (cases 1 and 3), and
@@ -3146,18 +3173,20 @@ write port. CPU times are those of the run, without its build.
      - 196,164
      - 59 s
    * - ``repair_port_faults_small``
-     - pass, 5 cases repaired and the bitline short unrepairable, as the model says, 2 spare rows
-       clean after failing pair reads on their test targets
-     - 190,035
-     - 5 s
+     - pass, 5 of the 9 cases repaired and cases 3, 6, 7 and 8 unrepairable, as the model says,
+       2 spare rows clean after failing pair reads on their test targets
+     - 228,670
+     - 9 s
    * - ``repair_port_faults_large8``
-     - pass, all 6 cases repaired, 3 spare rows clean after failing pair reads
-     - 299,310
-     - 15 s
+     - pass, 7 cases repaired and cases 6 and 7 unrepairable, 3 spare rows clean after failing
+       pair reads
+     - 389,828
+     - 21 s
    * - ``repair_port_faults_large``
-     - pass, all 6 cases repaired, 3 spare rows clean after failing pair reads
-     - 281,043
-     - 85 s
+     - pass, 7 cases repaired and cases 6 and 7 unrepairable, 3 spare rows clean after failing
+       pair reads
+     - 368,371
+     - 119 s
    * - ``safe_two_port_small``
      - pass, 20 of 20 windows intact on memories 4 and 5
      - 62,135
