@@ -3123,8 +3123,8 @@ memory (large memory 13, large8 memory 6, small memory 4). Rows are physical.
 The model agrees with the block in every case. Cases 6 to 8 show what the row rule of pair
 reads does to faults of the array itself. A pair that reads the faulty word fails at the row
 that the write port wrote in that cycle, so the fail cells of one faulty row spread over the
-rows of its partners. In case 6 they lie on rows 28 to 32 (118 cells on the small build), which
-no set of spares covers, and a single stuck cell (case 8) fails on rows 31, 33 and 35 of the
+rows of its partners. In case 6 they lie on the row parts 28 to 32 (118 cells in the small build's run),
+which no set of spares covers, and a single stuck cell (case 8) fails on rows 31, 33 and 35 of the
 small build's memory 5. Under March C- that cell takes one spare row on row 33, and under the
 two-port March the memory is unrepairable. With spare columns the cells of one bit are still
 covered.
