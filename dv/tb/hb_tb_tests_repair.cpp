@@ -2091,9 +2091,12 @@ HB_TB_TEST(repair_port_faults) {
         on_row |= held[s].valid && held[s].target == target;
       env.check(repaired && one && on_row, "%s: one spare row on row %d expected, the block gives %s",
                 label, target, describe(env, held).c_str());
-      env.check(hb_same_entries(held, verdict.entries) || spares_used(verdict.entries) == 1,
-                "%s: the block gives %s, the model %s", label, describe(env, held).c_str(),
-                hb_spare_text(verdict.entries, env.build.spare_rows).c_str());
+      bool model_on_row = false;
+      for (int s = 0; s < env.build.spare_rows; s++)
+        model_on_row |= verdict.entries[s].valid && verdict.entries[s].target == target;
+      env.check(spares_used(verdict.entries) == 1 && model_on_row,
+                "%s: the model repairs with %s, one spare row on row %d expected", label,
+                hb_spare_text(verdict.entries, env.build.spare_rows).c_str(), target);
     }
     env.info("%s: %s after %d passes, block %s, model %s", label,
              repaired ? "repaired" : "unrepairable", out.passes, describe(env, held).c_str(),
