@@ -188,3 +188,43 @@ plan, and the cases below changed the design. DR-22 is the case that led to the 
      - medium
      - No change to the reset rule. The power-on sequence broadcasts the table before ``ready``, and the specification says that with ``por_en`` low the memories keep their last image until software applies the repairs.
      - ``spare_resets_*`` (a reset of the BIST domain in each image with ``por_en`` high, then every repair register against the fused table after ``ready``).
+
+Review of two-port register files
+---------------------------------
+
+The pair operations, partner addresses and port-interaction faults were reviewed before they
+were built. Four findings came with failing cases, and the design was changed for each. The
+reviewer found no fault in the timing of the partner path, the decoder faults on either
+port, RWC and restore on two ports, the window on both ports, mixed sessions, or the visited
+order under both orders, directions and hammer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - TP-1
+     - A 200-row memory with column mux 1 and the write wordline of row 0 shorted to the read wordline of row 1. With row offsets of one, the only pairs that write row 0 read row 1, the shorted line itself, so no program sees the short (and likewise rows 199 and 198).
+     - high
+     - Partner row offsets of 0, 1 and 2. The two-port March pairs every word with the word two rows up in its element 2, so writing row 0 while reading row 2 returns row 2 AND row 1 and fails.
+     - ``tp1_wordline_short_*`` (every short of the first and last rows, and of each row with itself, on the 100-row column-mux-1 register files of both builds, against the model), ``campaign_two_port_*``, and the model's detection check of ALG 12 over every row pair in ``test_model``.
+   * - TP-2
+     - Column mux 4, layout 0: physical columns 3 (bit 0, position 3) and 4 (bit 1, position 0) are neighbors three positions apart, so a bitline short or a disturb between them needs a write at position 3 and a read at position 0 in one cycle, which offsets of one position never give.
+     - high
+     - The column-position offset wraps within the row, modulo the column mux. Element 0 of the two-port March pairs each position with the next one, the wrap included, and element 2 reaches the layout-1 boundaries, whose neighbor columns share a position.
+     - ``tp2_bitline_short_*`` (bitline shorts and disturbs on the bit-group boundary columns of the column-mux-4 register files, layout 0 on large8 memory 3 and layout 1 on large memory 13 and small memory 4), ``campaign_two_port_*``, and the partner wrap cases of ``tb_agen`` and ``pair_forms_*``.
+   * - TP-3
+     - A logged run on column mux 4 with 256 rows, with pairs that read the partner at the last position. If the partner's range were known only after issue, every such slot would spend a credit that no compare returns, and after 32 rows the lane would wait on an empty log forever.
+     - high
+     - Whether the secondary access happens is decided at issue from the current coordinates, and a read that does not happen spends no credit and waits for none.
+     - ``log_pairs_*`` (logged pair programs whose partners leave the array at every row end, with the log filled, freed and resumed, on both builds), the ``CREDIT_AT_END`` rule of ``hb_lane_chk`` (the lane's credits equal the log's free entries at the end of every logged run), and the credit checks of ``tb_agen``.
+   * - TP-4
+     - Column mux 1, the write and read wordlines of row 5 shorted. Pairs that write row 5 fail at the rows they read (4 and 6), so both spare rows go there, the retest still fails and the memory is declared unrepairable, while one spare row on row 5 cures it. The spare test would also mark a good spare row on target 4 as failing.
+     - medium
+     - The analysis takes a fail of a pair's read at the row that the write port wrote in the same cycle, with its failing bits, and the model's allocator does the same. The spare test does not record fails of pair reads, and the retest passes catch a spare with a port-interaction fault.
+     - ``repair_port_faults_*`` (a wordline short of a row with itself and with its neighbor, a bitline short and a disturb on a register file of each build, through the spare test, fuses, chain and retest, judged by the model's exhaustive allocator, the row-5 case included), and the pair-read flag and analysis row of ``tb_lane``.
+
