@@ -213,9 +213,9 @@ on large8 and 2,048 on the small build, and ``user_programs`` with ``+pairs`` ad
 register file to every random run.
 
 The TARGET lines of ``twoport_targets`` gave these cycle counts, from the first access cycle
-of the START write to ``irq``, on the register files alone with no fault. They were measured
-on the two-port lanes, sequencer, register file and engine before these were integrated.
-Four more seeds of the large line moved memory 13 by at most 3 cycles.
+of the START write to ``irq``, on the register files alone with no fault, both before and
+after the two-port lanes, sequencer, register file and engine were integrated. Four more
+seeds of the large line, run before the integration, moved memory 13 by at most 3 cycles.
 
 .. list-table::
    :header-rows: 1
