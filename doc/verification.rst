@@ -2158,7 +2158,8 @@ memories, fill the other campaign memories of those runs and then runs of their 
 port-interaction classes and the one-port decoder classes go to the two-port memories of
 the campaign only. A claimed class of that kind gets ``+port_rounds`` runs (``+rounds`` by
 default) in which every two-port campaign memory holds one, and each other memory takes the
-first open slot of an unclaimed class that it can hold. After each run we read MEM_FAIL and
+first open slot of an unclaimed class that it can hold. An unclaimed port class goes on
+``+port_spread`` memories per round (``+spread`` by default). After each run we read MEM_FAIL and
 each memory's MEM_STAT. A fault counts as detected when its
 memory's MEM_FAIL bit is set. On every injection the FAIL bit and the count must equal the
 model's prediction (the model's ``run`` on the window snapshots, with the test's own program
@@ -2470,11 +2471,11 @@ build comes from memories 13, 17 and 27, and the row marked large8 from memories
      - **5/5**
      - 3/3
      - 0/3
-     - 0/3
-     - 0/3
-     - 0/3
-     - 3/3
-     - 3/3
+     - 0/1
+     - 0/1
+     - 0/1
+     - 1/1
+     - 1/1
    * - ``disturb``
      - 3/3
      - 3/3
@@ -2816,7 +2817,7 @@ build comes from memories 13, 17 and 27, and the row marked large8 from memories
      - **8/8**
      - **8/8**
 
-The large build ran 724 injections with 495 detected and 4 timing dependent, large8 60
+The large build ran 714 injections with 491 detected and 4 timing dependent, large8 60
 with 53 detected and 1 timing dependent, and the small build 1,494 with 1,004 detected and
 14 timing dependent. Inside a word, the marches that read every cell after each of its
 writes (March X and the longer ones) find every inversion coupling but only some idempotent
@@ -2882,11 +2883,14 @@ the rows bound neither skips rows of the large memory nor adds any to the small 
      - 288
      - 5
 
-The campaign lines, the ``two_port`` lines included, simulate about 1.78 million cycles on
-the large build, 377,000 on large8 and 6.4 million on the small build, and took 543, 23 and
-159 CPU-seconds on this machine. The port classes add runs that hold only memories 17 and 27
-(or 4 and 5), because no other campaign memory can take them. The longest line is
-``campaign_procedure_2_large`` at 236 CPU-seconds, and ``campaign_two_port_large`` takes 50.
+The campaign lines, the ``two_port`` lines included, simulate about 1.59 million cycles on
+the large build, 377,000 on large8 and 6.4 million on the small build, and took about 505, 23
+and 159 CPU-seconds on this machine. The port classes add runs that hold only memories 17
+and 27 (or 4 and 5), because no other campaign memory can take them. Procedure II on those
+two memories alone takes about 37,000 cycles a run, so ``campaign_procedure_2_large`` places
+one injection of each unclaimed port class (``+port_spread=1``) instead of three. It is still
+the longest line, at 198 CPU-seconds on a heavily loaded machine, and
+``campaign_two_port_large`` takes 50.
 The lines run with::
 
    make test TEST_ARGS="-k 'campaign_*'"

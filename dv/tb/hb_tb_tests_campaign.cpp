@@ -331,17 +331,19 @@ HB_TB_TEST(alg_campaign) {
   // Plan of runs. A claimed class takes rounds runs with a fault in every cover memory, and
   // a class of the two-port memories port_rounds runs with a fault in each of them. The
   // unclaimed classes, each on spread memories per round, fill the other memories of those
-  // runs and then runs of their own. A memory takes the first open slot that it can hold.
+  // runs and then runs of their own, the port classes on port_spread memories. A memory
+  // takes the first open slot that it can hold.
   int n = static_cast<int>(chosen.size());
   int spread = std::min(n, static_cast<int>(env.plusarg_int("spread", n)));
   int port_rounds = static_cast<int>(env.plusarg_int("port_rounds", rounds));
+  int port_spread = std::min(n, static_cast<int>(env.plusarg_int("port_spread", spread)));
   uint32_t two_port = 0;
   for (int i : chosen)
     if (env.mems[i].ports == 2) two_port |= 1u << i;
   std::vector<int> slots;
   for (int c = 0; c < HB_FAULT_CLASSES; c++)
     if (!(row->claimed >> c & 1) && (!port_class(c) || two_port))
-      for (int k = 0; k < spread * rounds; k++) slots.push_back(c);
+      for (int k = 0; k < (port_class(c) ? port_spread : spread) * rounds; k++) slots.push_back(c);
   std::vector<bool> placed(slots.size(), false);
   size_t open_slots = slots.size();
   auto take_slot = [&](int mem) {
