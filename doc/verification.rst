@@ -1055,8 +1055,8 @@ runs twice:
      - small
      - large8
    * - top-level test on the netlist
-     - ``regs_reset_small`` fails with 3 errors (see below)
-     - ``regs_reset`` (seed amber) fails with 3 errors (see below)
+     - ``regs_reset_small`` passes
+     - ``regs_reset`` (seed amber) passes
    * - reset from X, ``por_en`` low
      - 46 control outputs known from cycle 4 to 215, ``mem_waddr`` equal to ``fn_waddr`` on
        all 208 cycles checked
@@ -1071,9 +1071,7 @@ runs twice:
 These figures were taken on netlists of the present RTL from the synthesis step alone
 (``make gate-small`` and ``make gate-large8``), with no layout. The RTL of both builds
 reaches ``ready`` on the same cycles in the same testbench. The routed netlists are not
-simulated. The top-level test fails on the RTL too, because the testbench's register model
-does not know MEM_PORTS yet and expects address 0x048 to be unmapped (an error response and
-no data on an APB read and a TAP read).
+simulated.
 
 Coverage
 --------
