@@ -3666,7 +3666,9 @@ records, whose ``check`` must pass on the block's entries. Cases 0 and 1 must en
 one spare row on the shorted row. A two-port March without analysis follows and must pass
 exactly when the memory was repaired. A repaired memory then goes through
 ``CMD.FUSE_APPEND``, a power-up with ``por_en`` clear whose ``CMD.REPAIR_APPLY`` loads the
-record, and the same March on the fused repair, which must pass. ``+case=N`` runs one case.
+record, and the same March on the fused repair, which must pass. ``+only`` names the cases to
+run (``+only=0,1,5,8``), and the large build's line runs those four, its two column-mux-1
+cases and its two cases of free spare rows next to a fault, to stay short.
 
 ``safe_two_port`` runs a whole window and releases in the self-check, in the middle of every
 element and at the ends of elements 1 and 3 on each two-port memory of up to 1,024 words in

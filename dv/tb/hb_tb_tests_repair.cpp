@@ -1,6 +1,7 @@
 // Top-level tests of the repair path
 #include <algorithm>
 #include <cstdio>
+#include <cstdlib>
 #include <memory>
 #include <set>
 #include <string>
@@ -1843,6 +1844,8 @@ struct port_case {
   std::vector<hb_fault> faults;
   // Physical row that the only new entry must take as a spare row, -1 when the cover is free
   int one_row = -1;
+  // Pair reads of the fault reach the test target of a free spare row
+  bool near_targets = false;
 };
 
 hb_fault wordline_short(int write_row, int read_row) {
@@ -1919,6 +1922,7 @@ std::vector<port_case> port_cases(hb_tb_env& env) {
   spare_test.mem = narrow == wide ? narrow : wide;
   spare_test.faults = {wordline_short(near, near)};
   spare_test.one_row = near;
+  spare_test.near_targets = true;
   cases.push_back(spare_test);
 
   port_case neighbor;
@@ -2015,7 +2019,16 @@ HB_TB_TEST(repair_port_faults) {
   env.watchdog_cycles = 60000000;
   std::vector<port_case> cases = port_cases(env);
   if (!env.check(!cases.empty(), "the build has no two-port memory")) return;
-  std::string only = env.plusarg("case", "");
+  // +only=0,1,5 runs those cases alone
+  std::set<size_t> chosen;
+  std::string list = env.plusarg("only", "");
+  for (size_t at = 0; at < list.size();) {
+    size_t comma = list.find(',', at);
+    if (comma == std::string::npos) comma = list.size();
+    chosen.insert(std::strtoul(list.substr(at, comma - at).c_str(), nullptr, 10));
+    at = comma + 1;
+  }
+  bool near_case = false;
   hb_ref_model model(env.build, env.mems, env.nmem);
   int judged = 0;
   int repaired_cases = 0;
@@ -2023,7 +2036,8 @@ HB_TB_TEST(repair_port_faults) {
   int spare_test_checks = 0;
   for (size_t c = 0; c < cases.size(); c++) {
     const port_case& item = cases[c];
-    if (!only.empty() && std::to_string(c) != only) continue;
+    if (!chosen.empty() && !chosen.count(c)) continue;
+    near_case |= item.near_targets;
     int mem = item.mem;
     const hb_mem_cfg& cfg = env.mems[mem];
     char label[160];
@@ -2128,6 +2142,8 @@ HB_TB_TEST(repair_port_faults) {
   env.info("port faults: %d cases judged, %d repaired, %d unrepairable, %d spare rows with pair-read "
            "fails on their test target", judged, repaired_cases, unrepairable_cases,
            spare_test_checks);
-  if (only.empty())
+  size_t wanted = chosen.empty() ? cases.size() : chosen.size();
+  env.check(static_cast<size_t>(judged) == wanted, "%d of %zu cases were judged", judged, wanted);
+  if (near_case)
     env.check(spare_test_checks > 0, "no case had a pair read fail on a spare row's test target");
 }
