@@ -3675,10 +3675,9 @@ element and at the ends of elements 1 and 3 on each two-port memory of up to 1,0
 turn, with 400 cycles between windows in which the owner issues a read, a write or both
 (never on one word) in 80% of the cycles. Every gap must have cycles with both ports in use.
 
-The figures below were measured with the two-port RTL branches (sequencer, address
-generator, lane and engine) merged into a copy of this branch, where all nine lines passed. On
-this branch alone they fail, because the block here does not yet run pairs, ALG 12 or the
-write port. CPU times are those of the run, without its build.
+The figures below come from this branch with the two-port RTL in it, where all nine lines
+passed. The machine was shared with other work, so the CPU times (of the run, without its
+build) are those of a loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -3698,27 +3697,27 @@ write port. CPU times are those of the run, without its build.
      - pass, memory 3: 147 entries (140 pair reads), about 28 valid at the end, 3,884 cycles with
        and without LOG_EN
      - 198,601
-     - 8 s
+     - 11 s
    * - ``log_pairs_mem13_large``
      - pass, memory 13 (75 rows): 176 entries (169 pair reads), about 2 valid at the end, 4,545
        cycles with and without LOG_EN
      - 196,164
-     - 59 s
+     - 72 s
    * - ``repair_port_faults_small``
      - pass, 5 of the 9 cases repaired and cases 3, 6, 7 and 8 unrepairable, as the model says,
        2 spare rows clean after failing pair reads on their test targets
      - 228,670
-     - 9 s
+     - 7 s
    * - ``repair_port_faults_large8``
      - pass, 7 cases repaired and cases 6 and 7 unrepairable, 3 spare rows clean after failing
        pair reads
      - 389,828
-     - 21 s
+     - 19 s
    * - ``repair_port_faults_large``
-     - pass, 7 cases repaired and cases 6 and 7 unrepairable, 3 spare rows clean after failing
-       pair reads
-     - 368,371
-     - 119 s
+     - pass, cases 0, 1, 5 and 8 repaired, 1 spare row clean after failing pair reads (all nine
+       cases gave the large8 outcomes in a run of 368,371 cycles and 119 CPU seconds)
+     - 155,267
+     - 47 s
    * - ``safe_two_port_small``
      - pass, 20 of 20 windows intact on memories 4 and 5
      - 62,135
@@ -3730,7 +3729,7 @@ write port. CPU times are those of the run, without its build.
    * - ``safe_two_port_large``
      - pass, 50 of 50 windows intact on memories 3, 6, 13, 17 and 27
      - 136,908
-     - 37 s
+     - 49 s
 
 In the same copy every other line of the log, repair, spare and in-field tests of the small
 build and of large8 passed (the four ``repair_maps_first8_large8`` lines were not run), and so did the ``repair_maps`` lines of all three builds (the two
