@@ -26,6 +26,7 @@ module tb_lane;
   logic seq_bc_bira_en = 0;
   logic sched_bira_clr_p = 0;
   bit logged_done;
+  bit gap_watch = 0;
   logic [NM-1:0] sched_lane_act = 0;
   logic sched_por_tm = 0;
   logic [NM-1:0] own_req = 0;
@@ -85,6 +86,21 @@ module tb_lane;
     always @(posedge clk) begin
       if (u_lane.u_agen.credit_hold && !u_lane.u_agen.log_hold) bira_hold_cycles++;
       if (u_lane.agen_hold) log_hold_cycles++;
+    end
+
+    // Shortest and longest gap between two reads while gap_watch is set
+    int read_cycle = -1;
+    int read_gap_min = 0;
+    int read_gap_max = 0;
+
+    always @(posedge clk) begin
+      if (gap_watch && u_lane.agen_rd_s1) begin
+        if (read_cycle >= 0) begin
+          if (read_gap_min == 0 || cycle - read_cycle < read_gap_min) read_gap_min <= cycle - read_cycle;
+          if (cycle - read_cycle > read_gap_max) read_gap_max <= cycle - read_cycle;
+        end
+        read_cycle <= cycle;
+      end
     end
 
     // Last failing compare: the address read for the log, its operation, and the address
@@ -394,6 +410,14 @@ module tb_lane;
     `TB_LANE_GET(fail_pair_read)
   endfunction
 
+  function automatic int lane_read_gap_min(int lane);
+    `TB_LANE_GET(read_gap_min)
+  endfunction
+
+  function automatic int lane_read_gap_max(int lane);
+    `TB_LANE_GET(read_gap_max)
+  endfunction
+
   function automatic bit two_port(int lane);
     return HB_MEM_PORTS[16*lane+:16] == 16'd2;
   endfunction
@@ -655,6 +679,53 @@ module tb_lane;
     check(logged_done, "a logged element after the log was emptied runs to its end");
     sequencer.seq_bc_log_en = 0;
     sched_lane_act = {NM{1'b1}};
+
+    // One log credit on the smaller lanes with return stages. A read decided in cycle 0 is in
+    // the issue register in cycle 1, at the pins in cycle 1 + S and in the return registers
+    // in cycle 1 + 2S + L, which give its credit back. The next read is decided one cycle
+    // later, so every read follows the one before by 2 + 2S + L cycles.
+    begin
+      logic [NM-1:0] staged;
+      for (int lane = 0; lane < NM; lane++) begin
+        staged[lane] = HB_MEM_STAGES[16*lane+:16] > 0 && HB_MEM_DEPTH[16*lane+:16] <= 1024;
+      end
+      repeat (4) @(negedge clk);
+      sched_lane_act = staged;
+      sequencer.seq_bc_run = 0;
+      log_credit_free = 1;
+      sequencer.seq_bc_log_en = 1;
+      repeat (4) @(negedge clk);
+      sequencer.seq_bc_run = 1;
+      gap_watch = 1;
+      logged_done = 0;
+      fork
+        begin
+          element(r0, 0, 0, 0, 0, 0, 1, 0, 0);
+          logged_done = 1;
+        end
+        repeat (16 * 1024 + 200) @(negedge clk);
+      join_any
+      disable fork;
+      gap_watch = 0;
+      check(logged_done, "a logged element with one credit runs to its end");
+      sequencer.seq_bc_log_en = 0;
+      repeat (4) @(negedge clk);
+      log_credit_free = HB_LS_COUNT_W'(HB_LOG_DEPTH);
+      for (int lane = 0; lane < NM; lane++) begin
+        int want;
+        if (!staged[lane]) continue;
+        want = 2 + 2 * int'(HB_MEM_STAGES[16*lane+:16]) + int'(HB_MEM_RLAT[16*lane+:16]);
+        check(lane_read_gap_min(lane) == want && lane_read_gap_max(lane) == want, $sformatf(
+              "one credit: lane %0d reads %0d to %0d cycles apart, expected %0d",
+              lane,
+              lane_read_gap_min(lane),
+              lane_read_gap_max(lane),
+              want
+              ));
+      end
+      sched_lane_act = {NM{1'b1}};
+      expect_counts(-1, 0, "one credit");
+    end
 
     // A hammered read of a wordline with a stuck cell, with the analysis on. The fails come
     // once per cycle, so the queue backs up behind the step that takes the spare row and the
