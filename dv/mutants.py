@@ -32,9 +32,14 @@ SHARES = (
     ("rchain", 1, 0, ("rtl/repair/hb_rchain.v",)),
     ("sched", 2, 1, ("rtl/sched/*.v",)),
     ("safe", 2, 1, ("rtl/safe/hb_safe.v", "rtl/lane/hb_safe_lane.v")),
-    ("lane", 1, 1, ("rtl/lane/hb_lane.v",)),
+    ("lane", 1, 1, ("rtl/lane/hb_lane.v", "rtl/lane/hb_lane_port.v")),
     ("top", 1, 2, ("rtl/hb_top.v", "rtl/hb_engine.v", "rtl/repair/hb_repair.v")),
     ("lib", 0, 0, ("rtl/lib/*.v",)),
+)
+
+# Shares of the rows drawn from one feature's changes: control and data rows
+FEATURE_SHARES = (
+    ("two-port", 3, 3),
 )
 print_lock = threading.Lock()
 
@@ -53,6 +58,7 @@ class Mutant:
             raise ValueError(f"line {line_number}: kind must be control or data")
         self.line_number = line_number
         self.old = self.new = self.waiver = self.equivalent = self.returned = None
+        self.feature = None
 
 
 def read_table(path):
@@ -62,7 +68,7 @@ def read_table(path):
             line = line.rstrip("\n")
             if not line.strip() or line.startswith("#"):
                 continue
-            field = re.match(r"^(old|new|waived|equivalent|returned): (.*)$", line)
+            field = re.match(r"^(old|new|waived|equivalent|returned|feature): (.*)$", line)
             if field:
                 key = {"waived": "waiver"}.get(field.group(1), field.group(1))
                 if not mutants or getattr(mutants[-1], key) is not None:
@@ -77,6 +83,9 @@ def read_table(path):
             raise ValueError(f"line {mutant.line_number}: {mutant.name} is waived without a reason")
         if mutant.returned is not None and not mutant.returned.strip():
             raise ValueError(f"line {mutant.line_number}: {mutant.name} is returned without a reason")
+        if mutant.returned is not None and mutant.feature is not None:
+            raise ValueError(f"line {mutant.line_number}: {mutant.name} is both returned and "
+                             "drawn from a feature")
         if mutant.waiver is not None and mutant.equivalent is not None:
             raise ValueError(f"line {mutant.line_number}: {mutant.name} is both waived and "
                              "claimed equivalent")
@@ -231,23 +240,35 @@ def unit_of(path):
 
 
 def check_shares(mutants):
-    """Every row belongs to a unit, and each unit has exactly its share of each kind.
+    """Every row belongs to a unit, and each unit and feature has exactly its share of each kind.
 
-    Returned rows count in no share, because they were not drawn with the others.
+    Returned rows count in no share, because they were not drawn with the others, and a
+    feature's rows count in the feature's share instead of their unit's.
     """
     problems = []
     counts = {unit: {kind: 0 for kind in KINDS} for unit, _, _, _ in SHARES}
+    features = {feature: {kind: 0 for kind in KINDS} for feature, _, _ in FEATURE_SHARES}
     for mutant in mutants:
         unit = unit_of(mutant.path)
         if unit is None:
             problems.append(f"{mutant.name}: {mutant.path} belongs to no unit")
             continue
-        if mutant.returned is None:
+        if mutant.feature is not None:
+            if mutant.feature not in features:
+                problems.append(f"{mutant.name}: no feature named {mutant.feature}")
+            else:
+                features[mutant.feature][mutant.kind] += 1
+        elif mutant.returned is None:
             counts[unit][mutant.kind] += 1
     for unit, control, data, _ in SHARES:
         if (counts[unit]["control"], counts[unit]["data"]) != (control, data):
             problems.append(f"{unit} has {counts[unit]['control']} control and "
                             f"{counts[unit]['data']} data rows, its share is {control} and {data}")
+    for feature, control, data in FEATURE_SHARES:
+        found = features[feature]
+        if (found["control"], found["data"]) != (control, data):
+            problems.append(f"feature {feature} has {found['control']} control and "
+                            f"{found['data']} data rows, its share is {control} and {data}")
     return problems
 
 
@@ -256,13 +277,17 @@ def summary_table(results):
     columns = ("rows", "share", "returned", "killed", "equivalent", "waived", "survived",
                "error")
     lines = ["%-8s" % "unit" + "".join("%11s" % column for column in columns)]
-    groups = [(unit, control + data, [r for r in results if unit_of(r[0].path) == unit])
+    unit_rows = [r for r in results if r[0].feature is None]
+    groups = [(unit, control + data, [r for r in unit_rows if unit_of(r[0].path) == unit])
               for unit, control, data, _ in SHARES]
-    groups.append(("other", 0, [r for r in results if unit_of(r[0].path) is None]))
+    groups.append(("other", 0, [r for r in unit_rows if unit_of(r[0].path) is None]))
+    groups += [(feature, control + data, [r for r in results if r[0].feature == feature])
+               for feature, control, data in FEATURE_SHARES]
+    shares = [(c, d) for _, c, d, _ in SHARES] + [(c, d) for _, c, d in FEATURE_SHARES]
     for kind in KINDS:
-        groups.append((kind, sum(c if kind == "control" else d for _, c, d, _ in SHARES),
+        groups.append((kind, sum(c if kind == "control" else d for c, d in shares),
                        [r for r in results if r[0].kind == kind]))
-    groups.append(("all", sum(c + d for _, c, d, _ in SHARES), results))
+    groups.append(("all", sum(c + d for c, d in shares), results))
     for label, share, rows in groups:
         if label == "other" and not rows:
             continue
