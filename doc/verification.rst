@@ -293,6 +293,14 @@ two-port lane never enables both ports on one address in test mode). ``tb_lane``
 log stand-in consistent for that rule, taking an entry for every fail of a logged run and
 returning it with its credit.
 
+The log credit of a clean read must come back from the return registers on a lane with
+return stages (see Credits in the design description). ``tb_lane`` checks this with a
+logged read element that has a single credit, on memories 2, 3, 5 and 7 of the small build
+(the lanes with return stages and at most 1,024 words). A read decided in cycle 0 reaches
+the return registers in cycle 1 + 2S + L, and the next read is decided one cycle later, so
+every read must follow the one before it by exactly 2 + 2S + L cycles (6, 7, 5 and 5). A
+credit taken one cycle later from the compare register makes that gap one cycle longer.
+
 ``hb_port_chk`` covers both ports of a two-port memory. Its FUNCTIONAL_PINS rule includes
 the write address there, CHIP_ENABLE follows only the reads at the pins, and WRITE_ENABLE
 holds the write enable to the writes and complement-writes on either port type. Three of
@@ -1401,11 +1409,13 @@ capture, which ``chain_readback`` reaches on the small build only. These stay in
 Mutation table
 --------------
 
-``make mutants`` checks that the tests catch real faults. ``dv/mutants.txt`` holds 32
+``make mutants`` checks that the tests catch real faults. ``dv/mutants.txt`` holds 38
 one-line faults of the RTL. Thirty of them are drawn rows, shared among the units by size and
 split evenly between control logic (state, handshakes, flags, timers and counters of
-progress) and data logic (addresses, data, compares, fields and counts of results). The
-other two are returned rows of an earlier table, described below, which count in no share. A
+progress) and data logic (addresses, data, compares, fields and counts of results). Six more
+were drawn from the lines that the two-port register files changed (see Rows of the two-port
+feature). The other two are returned rows of an earlier table, described below, which count
+in no share. A
 unit's size is the number of non-blank, non-comment lines of its files, without the
 generated ``hb_seq_rom.v``, and the shares of the 30 drawn rows are taken by largest
 remainder:
@@ -1474,7 +1484,7 @@ remainder:
      - 2
      - 1
    * - lane
-     - ``hb_lane.v``
+     - ``hb_lane.v``, ``hb_lane_port.v``
      - 2
      - 1
      - 1
@@ -1600,10 +1610,49 @@ flipped, the word job finds a counterexample at step 6, and against a copy that 
 ``fuse_readback_q`` with bit 31 flipped, the read-back job finds one at step 47. The word job
 also rejects m12, whose register it compares in every step, at step 1.
 
+Rows of the two-port feature
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Six rows (m126 to m131) were drawn on commit c73cef2 with the seed ``osprey`` from the lines
+that the two-port register files added or changed since 0d81198, in the hand-written RTL
+that the feature touched (``hb_regs.v``, ``hb_engine.v``, ``hb_top.v``, ``hb_agen.v``,
+``hb_lane.v``, ``hb_lane_port.v``, ``hb_port.v`` and ``hb_seq.v``). The grep and the order
+are those of the redraw, except that only lines which ``git diff -U0 0d81198 c73cef2`` shows
+as added take part (95 lines) and one ``shuf`` draws from all files at once. The feature's
+share is three control and three data rows. Such a row carries ``feature:`` with the
+feature's name and counts in the feature's share instead of its unit's. The table's header
+lists the places that were skipped.
+
+Two rows are caught by ``tb_agen`` as they are: m128 (the partner polarity of a one-port
+lane set to 1) and m131 (a pair's secondary access issued whether or not the partner row
+exists). m130 moves the early log credit to lanes with two or more stages, so a one-stage
+lane takes its credit from the compare register one cycle late. No run without fails holds
+for that, because the loop of such a lane still fits into eight credits, and ``tb_lane``
+passed with the fault until it got the one-credit check (see Testbench). That check fails
+on memories 2, 5 and 7, whose reads come 7, 6 and 6 cycles apart instead of 6, 5 and 5.
+
+The other three rows change reset values and are proved equivalent.
+``dv/equiv/agen_partner_miter.sby`` serves m126 and m129, the partner range flags
+``sweep_here_q`` and ``stepped_q``. Both are loaded in every cycle after reset, and the job
+places a clean and a faulty ``hb_agen`` on the same inputs for each of the two-port lanes 4
+and 5 of the small build, asserts reset in the first step and proves with ``abc pdr`` that
+every output stays equal. The copies share nothing else, so the proof holds for a fault
+anywhere in ``hb_agen.v`` that changes these lanes alone. It took 136 seconds for m126 and
+291 seconds for m129, and on the copy of m131 it found a counterexample on lane 5 in 39
+seconds. ``dv/equiv/seq_pair_miter.sby`` serves m127, the reset value of
+``seq_el_pair_s2``. It is a cut proof like ``seq_miter.sby``. It first checks that the
+copies are structurally equal with the register's reset value set alike, then that the
+register reaches only its own hold multiplexer and ``seq_bc_pair_q`` within a cycle. The
+faulty copy takes the issue, the fetch and the fetched element from the clean copy, and
+``abc pdr`` proves the broadcast pair fields equal from reset on in 292 seconds. The proof
+rests on the issue needing ``seq_el_valid_s2``, which only a fetch sets, and that fetch
+also loads the register. Against the copy of m106 the job stops at its structural check.
+
 A run of ``make mutants`` on four workers (``MUTANT_JOBS=4``) took 709 seconds of wall time,
 with a load average of about 6 to 22 from other jobs on the machine's eight cores. The four
 builds of the small top level, the TAP miter and the lane miter take most of it. That run
-gave these counts, the two returned rows being data rows:
+was made before the feature's six rows were added, and it gave these counts, the two
+returned rows being data rows:
 
 .. list-table::
    :header-rows: 1
@@ -1668,6 +1717,14 @@ The equivalent and waived rows are these:
      - ``lane_bc_iter_s0`` resets to 1
      - the address and data generators take it only while an element runs, and every element
        starts with ``seq_bc_start``, which loads it (proved by ``lane_miter.sby``)
+   * - m126, m129
+     - ``sweep_here_q`` or ``stepped_q`` of ``hb_agen`` resets to 1
+     - both are loaded in every cycle after reset, and in the first cycle no element runs,
+       so the partner range check is not read (proved by ``agen_partner_miter.sby``)
+   * - m127
+     - ``seq_el_pair_s2`` resets to all ones
+     - it reaches the broadcast only at an issue, and an issue needs a fetched element,
+       whose fetch also loads the register (proved by ``seq_pair_miter.sby``)
    * - m12
      - ``fuse_readback_q`` resets to 1
      - it is read only in ``ST_APP_CHK``, and ``ST_APP_CAP`` loads it on the one way into that
@@ -1696,7 +1753,7 @@ build side by side with shared inputs, asserts reset in the first step, and prov
 high. It takes a few seconds, and the same job fails within five steps on m116, a real fault
 of the packer.
 
-Seven rows survived the first tests and are now caught by tests written for them:
+Eight rows survived the first tests and are now caught by tests written for them:
 
 .. list-table::
    :header-rows: 1
@@ -1755,6 +1812,12 @@ Seven rows survived the first tests and are now caught by tests written for them
      - ``tb_lane`` runs a logged element after the lane has joined the session while the log
        still showed no free slot, then had every slot freed by START, and the element must
        run to its end
+   * - m130
+     - a lane with one return stage takes its clean-read credit from the compare register
+     - a clean run never runs out of credits on such a lane even one cycle late, and
+       ``tb_lane`` timed no logged run with scarce credits
+     - ``tb_lane`` gives a logged read element a single credit and checks the gap between
+       reads against 2 + 2S + L
 
 ``tb_apb`` also checks now that a write in flight when ``rst_n`` is asserted and answered
 without PSLVERR does not land after the reset. That check does not catch m101, for the reason
