@@ -96,8 +96,10 @@ module tb_lane;
     always @(posedge clk) begin
       if (gap_watch && u_lane.agen_rd_s1) begin
         if (read_cycle >= 0) begin
-          if (read_gap_min == 0 || cycle - read_cycle < read_gap_min) read_gap_min <= cycle - read_cycle;
-          if (cycle - read_cycle > read_gap_max) read_gap_max <= cycle - read_cycle;
+          int gap;
+          gap = cycle - read_cycle;
+          if (read_gap_min == 0 || gap < read_gap_min) read_gap_min <= gap;
+          if (gap > read_gap_max) read_gap_max <= gap;
         end
         read_cycle <= cycle;
       end
