@@ -4,9 +4,9 @@
 # Valid for a fault in the reset value of seq_el_pair_s2 alone, which the first check
 # confirms. Within a cycle the register reaches only its own hold multiplexer and the
 # broadcast pair register, which loads it at an issue, and the next checks fail if it
-# reaches anything else. The faulty
-# copy then takes the issue, the fetch and the fetched element from the clean copy, and the
-# proof shows the broadcast pair fields equal from reset on.
+# reaches anything else. The faulty copy then takes the issue, the fetch and the fetched
+# element from the clean copy, and the proof shows the broadcast pair fields equal from
+# reset on.
 
 [options]
 mode prove
