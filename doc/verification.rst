@@ -1637,16 +1637,18 @@ The other three rows change reset values and are proved equivalent.
 places a clean and a faulty ``hb_agen`` on the same inputs for each of the two-port lanes 4
 and 5 of the small build, asserts reset in the first step and proves with ``abc pdr`` that
 every output stays equal. The copies share nothing else, so the proof holds for a fault
-anywhere in ``hb_agen.v`` that changes these lanes alone. It took 136 seconds for m126 and
-291 seconds for m129, and on the copy of m131 it found a counterexample on lane 5 in 39
-seconds. ``dv/equiv/seq_pair_miter.sby`` serves m127, the reset value of
+anywhere in ``hb_agen.v`` that changes these lanes alone. In two runs on the loaded machine
+it took 136 and 154 seconds for m126 and 291 and 31 seconds for m129, and on the copy of
+m131 it found a counterexample on lane 5 in 39 seconds. ``dv/equiv/seq_pair_miter.sby`` serves m127, the reset value of
 ``seq_el_pair_s2``. It is a cut proof like ``seq_miter.sby``. It first checks that the
 copies are structurally equal with the register's reset value set alike, then that the
 register reaches only its own hold multiplexer and ``seq_bc_pair_q`` within a cycle. The
 faulty copy takes the issue, the fetch and the fetched element from the clean copy, and
-``abc pdr`` proves the broadcast pair fields equal from reset on in 292 seconds. The proof
+``abc pdr`` proves the broadcast pair fields equal from reset on, in 292 and 417 seconds in
+two runs. The proof
 rests on the issue needing ``seq_el_valid_s2``, which only a fetch sets, and that fetch
-also loads the register. Against the copy of m106 the job stops at its structural check.
+also loads the register. Against the copy of m106 the job stops at its structural check. The six rows took 460
+seconds through ``dv/mutants.py`` on two workers, with a load average of about 20.
 
 A run of ``make mutants`` on four workers (``MUTANT_JOBS=4``) took 709 seconds of wall time,
 with a load average of about 6 to 22 from other jobs on the machine's eight cores. The four
