@@ -3731,7 +3731,7 @@ build) are those of a loaded machine.
      - 136,908
      - 49 s
 
-In the same copy every other line of the log, repair, spare and in-field tests of the small
+On the same branch every other line of the log, repair, spare and in-field tests of the small
 build and of large8 passed (the four ``repair_maps_first8_large8`` lines were not run), and so did the ``repair_maps`` lines of all three builds (the two
 large-build lines, the two small-build shards and ``repair_maps_large8``), which give every
 memory a map, the two-port memories included, and run March C- on them.
