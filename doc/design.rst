@@ -154,6 +154,19 @@ window flag is set one cycle after ``own_gnt`` is seen with ``own_req`` high and
 ``sched_clr_p`` takes priority over a compare in the same cycle. The scheduler pulses it only
 while the lanes are idle.
 
+A lane of a two-port register file (``HB_MEM_PORTS`` 2) keeps the same pipeline, and
+``hb_lane_port`` steers its addresses and words onto the two ports after the issue register.
+The read port takes the partner's address and word for a pair of form 1 with its secondary
+access and the current word otherwise, and the write port does the same for form 0. The
+selects come from registers, so each path gains one AND-OR level before the port's stages.
+A second ``hb_dgen`` computes the partner's word from ``agen_prow_s0``, ``agen_pcol_s0`` and
+``SPOL`` in the issue cycle, beside the current word's. The read tag of a two-port lane also
+carries a pair-read flag and the pin address that the write port took in the same cycle. The
+compare record keeps the address read for the log, ``hb_bira_lane`` gets the written address,
+whose row part is where the analysis places a pair-read fail, and ``hb_bira_spare`` never
+sees a pair read. Complement-writes and the in-field unit's restore put one address on both
+ports, so RWC and restore behave as on a single-port memory.
+
 Resets
 ------
 
