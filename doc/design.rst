@@ -25,7 +25,7 @@ Units
      - program store and parameter table, built-in ROM, element fetch and check, loops, pauses, broadcast, with the session bounds and the barrier and idle trees in ``hb_seq_lanes``
    * - ``hb_lane``
      - per memory
-     - ``hb_agen``, ``hb_dgen``, ``hb_port``, the lane part of ``hb_cmp``, the lane analysis ``hb_bira_lane`` and the spare-test recorder ``hb_bira_spare``
+     - ``hb_agen``, ``hb_dgen``, ``hb_lane_port`` (the merge of in-field and march operations, the pair steering and partner data of a two-port memory, ``hb_port``, the lane part of ``hb_cmp`` and the credit returns), the lane analysis ``hb_bira_lane`` and the spare-test recorder ``hb_bira_spare``
    * - ``hb_bira_alloc``
      - 1
      - shared spare allocator, with the compare stage ``hb_bira_cells``, one ``hb_bira_order`` per ordering and the cover choice ``hb_bira_best``
@@ -69,9 +69,11 @@ error register each:
 The lane of memory 3 is therefore ``u_engine.g_lane[3].u_lane``, and the allocator is
 ``u_repair.u_alloc``. The memory pins and functional masters of every lane are cut out of
 the packed buses in ``hb_engine``, at the offsets of the memory table, so a new per-memory
-pin only needs wiring there and in the port lists above it. ``hb_top`` ORs the engine
-requests of the scheduler and the in-field manager and builds ``err_set`` and the ERR_INFO
-word from the error pulses of all units.
+pin only needs wiring there and in the port lists above it. A two-port lane also takes its
+slice of ``fn_waddr`` and ``mem_waddr`` at ``waoff``. A single-port lane has no write-address
+pins, so it gets a write address of zero and its write-address output goes nowhere.
+``hb_top`` ORs the engine requests of the scheduler and the in-field manager and builds
+``err_set`` and the ERR_INFO word from the error pulses of all units.
 
 The register file lives inside ``hb_acc`` and is clocked by ``clk``. It owns every
 configuration register and the sticky ``ERR`` bits, which the other units set with one-cycle
@@ -151,6 +153,19 @@ window flag is set one cycle after ``own_gnt`` is seen with ``own_req`` high and
 
 ``sched_clr_p`` takes priority over a compare in the same cycle. The scheduler pulses it only
 while the lanes are idle.
+
+A lane of a two-port register file (``HB_MEM_PORTS`` 2) keeps the same pipeline, and
+``hb_lane_port`` steers its addresses and words onto the two ports after the issue register.
+The read port takes the partner's address and word for a pair of form 1 with its secondary
+access and the current word otherwise, and the write port does the same for form 0. The
+selects come from registers, so each path gains one AND-OR level before the port's stages.
+A second ``hb_dgen`` computes the partner's word from ``agen_prow_s0``, ``agen_pcol_s0`` and
+``SPOL`` in the issue cycle, beside the current word's. The read tag of a two-port lane also
+carries a pair-read flag and the pin address that the write port took in the same cycle. The
+compare record keeps the address read for the log, ``hb_bira_lane`` gets the written address,
+whose row part is where the analysis places a pair-read fail, and ``hb_bira_spare`` never
+sees a pair read. Complement-writes and the in-field unit's restore put one address on both
+ports, so RWC and restore behave as on a single-port memory.
 
 Resets
 ------
@@ -409,6 +424,32 @@ the same two modules for its restore. The restore therefore visits addresses in 
 that the march used, and a change to the mapping reaches both. ``hb_agen`` passes the last
 row count of the sweep to the map (one or two rows in the wordline modes), and the wordline
 choice itself stays in ``hb_agen``.
+
+On a two-port memory (``TWO_PORT`` 1) ``hb_agen`` also works out the partner of every
+operation. Whether a pair's secondary access happens decides whether a pair of form 1 reads,
+and so whether it waits for a credit, which puts the range check in front of the issue
+decision. We therefore never derive it from the physical row. We compare the count with a
+constant per ``PROW`` value instead. An up sweep's partner exists while the count is below
+``rows - PROW``, a down sweep's once the count reaches ``PROW``, and the wordline modes
+compare the target wordline, which is fixed for the element. On the 100-row memories with
+``PROW`` 2, for example, rows 98 and 99 get no secondary access in either direction, which a
+down sweep meets at counts 0 and 1. A sweep's result is registered for the count in use and
+for the count after the next step, and a flag of the last step picks one, so the issue
+decision takes the range from a flop. Only the first address of an element is checked in the
+issue cycle, from the element's fields alone, because the counts are zero there. The wordline
+modes need no register, because their one or two rows come from the element. The address mode
+picks between the sweep and the wordline result last. The mode fields are the same in every
+lane, and synthesis shares their registers among the lanes, so they arrive through a deep
+buffer tree, and in the large build the worst paths of ``hb_agen`` start there.
+
+The partner's row, position and ``SPOL`` go to the lane's second data generator in the issue
+cycle (``agen_prow_s0``, ``agen_pcol_s0``, ``agen_pinv_s0``). The row adds ``PROW`` to each
+input of the mode mux rather than to its output. The row and position are registered beside
+``agen_row_s1`` and ``agen_col_s1``, and a second scramble gives the partner's pin address
+``agen_paddr_s1``, valid with ``agen_pair_s1``. A pair without its secondary access is a
+plain read or write of the current word, so a read that it loses neither spends a log credit
+nor waits for one. On a single-port memory none of this is built and the partner outputs are
+zero.
 
 Data generation
 ---------------

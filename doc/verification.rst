@@ -40,6 +40,16 @@ APB master inserts random wait and idle cycles, and the TAP driver performs IR a
 and register accesses that poll DONE with a chosen Run-Test/Idle count. A remote_bitbang server on the loopback address lets OpenOCD drive the
 TAP pins.
 
+A two-port register file has a pin model with a read port (``mem_ce``, ``mem_addr`` and
+``mem_rdata``) and a write port (``mem_we``, ``mem_waddr``, ``mem_wdata`` and ``mem_bmask``),
+each enable in its own polarity. Every cycle of every memory goes through the memory model's
+two-port cycle, so the read of a cycle with both ports active returns the word as it was
+before the write, and the port-interaction faults act there. The pin model counts test
+reads, test writes and the cycles that use both ports, and it flags a cycle with both ports
+on one word as an error, as it does a write address that is not a copy of ``fn_waddr`` in
+functional mode. The master of a register file drives a read, a write or both in one cycle,
+always on two different words.
+
 Expected values come from the reference model. A run's prediction starts from a copy of
 each memory taken in the cycle its window opens (at the release of ``rst_n`` for the
 power-on test), because a faulty cell's content before the first write decides some fail
@@ -65,11 +75,17 @@ counts.
    * - ``builtins``
      - every built-in algorithm on mixed groups with stuck-at, transition, decoder, coupling and disturb faults, every memory's result against the model
    * - ``user_programs``
-     - random user programs with every legal field (orders, directions, address modes, backgrounds 0 to 4, W, R and RWC, hammer, pauses, loops at both levels with parameter and per-memory counts), and illegal programs with their ERR.PROG, STATUS.ELEM and untouched memories
+     - random user programs with every legal field (orders, directions, address modes, backgrounds 0 to 4, W, R and RWC, hammer, pauses, loops at both levels with parameter and per-memory counts), and illegal programs with their ERR.PROG, STATUS.ELEM and untouched memories (a reserved AMODE, BG or PROW, bit 62 set, a pair on BG 5 or 6, a loop start above the element, element 63 without END and a parity error). With ``+pairs`` the random elements also hold pairs with random PROW, PCOL, PPOL and SPOL
    * - ``fault_campaign``
      - every stuck-at, transition and decoder fault of the model's campaign on every memory, counts against the model, in rounds whose faults touch no common word. ``+shards`` and ``+shard`` split the rounds across lines, and ``+groups`` takes the memories of some groups only, which keeps each memory's faults and rounds
    * - ``alg_campaign``
      - one algorithm or user program against every fault class, each claimed class on every campaign memory, with the FAIL bit and count of every injection against the model (see Fault campaigns)
+   * - ``tp_wordline_short``
+     - TP-1: wordline shorts at the first and last rows of the column-mux-1 two-port memory whose rows are not a power of two, each under the two-port March, detected and logged as the model predicts (see Pairs and port-interaction faults)
+   * - ``tp_bitline_short``
+     - TP-2: bitline shorts and concurrent-read disturb at the bit-group boundaries of a column-mux-4 two-port memory, each under the two-port March, detected and logged as the model predicts
+   * - ``pair_programs``
+     - user programs with pairs of both forms in every direction, order, partner offset, polarity, background 0 to 4, hammer count and address mode on the two-port memories and a single-port one, with faults, every log entry against the model, and pair programs that end in ERR.PROG
    * - ``dr4_disturb``
      - DR-4: the disturb test in one session on the memories with the fewest and the most rows, with disturb faults on their last rows, counts and accesses against the model
    * - ``last_read_fail``
@@ -83,7 +99,7 @@ counts.
    * - ``domain_reset_phase``
      - ``rst_n`` released from the random start state and then asserted and released 1 ps, 50 ps and just under half a cycle before and after a rising ``clk`` edge: the outputs in reset at once with no clock edge, ``ready`` within 16 cycles and on the same edge after every release, every register at its reset value (APB, and the TAP after the first release), no fuse read or test access with ``por_en`` low, and ``por_en`` falling just before and just after its sampling edge
    * - ``functional_traffic``
-     - functional traffic on memories outside the session and after the run, with no test access in functional mode
+     - functional traffic on memories outside the session and after the run, with no test access in functional mode. While the block is idle, after each run and over the whole test, the reads, writes and two-port cycles that each master drove must equal those that reached its memory, and every register file must see cycles with both ports
    * - ``por_off``, ``por_on``, ``por_fault``
      - the power-on sequence with the strap clear and set, and with a fault
    * - ``por_repair``
@@ -116,6 +132,12 @@ counts.
      - the repaired entry appended with ``CMD.FUSE_APPEND`` (USED, FUSED, no ERR.FUSE), then loaded by the next power-on, whose self-test passes with the entry fused
    * - ``cycle_target``
      - March C- cycles at L = 2 with two stages on the smallest, a non-power-of-two and the largest such depth of up to ``+max_depth`` words, against 10N+64
+   * - ``mem_ports``
+     - MEM_PORTS through APB and the TAP against the memory table and the specification's list of register files, refused writes, and the value during a run
+   * - ``twoport_targets``
+     - the two-port March (ALG 12) and March C- on each register file alone, with no fault and no traffic on it: cycles from the first access cycle of the START write to ``irq`` against 16N+64 and 10N+64, printed as TARGET lines, the results, the reads, writes and two-port cycles against the model's stream, and 16N and 10N operations
+   * - ``twoport_mixed``
+     - ALG 12 in sessions of every group that holds a register file, with the group's single-port memories of up to ``+max_depth`` words, first clean and then with stuck-at, transition and decoder faults in about half of them and in at least one memory of each kind: results through APB and the TAP and the accesses of every memory against the model, and no two-port cycle on a single-port memory
    * - ``openocd``
      - OpenOCD over remote_bitbang reads IDCODE, writes and reads registers polling DONE, runs March C- and reads the results
    * - ``log_fill``
@@ -154,6 +176,10 @@ counts.
      - the ``cycle_target`` memories with LOG_EN and no fail, against 10N+64, and the same cycle count from ``own_req`` to ``irq`` as without LOG_EN
    * - ``stale_grant``
      - March C- on one or two memories of a group, then a second START as soon as DONE rises while the owner keeps its old grant up for 1 to 40 cycles: the second request rises only after that grant has fallen, no test access reaches the memory before two cycles after a fresh grant, and the second run's results equal the model's
+   * - ``log_pairs``
+     - a logged user program of pairs on a column-mux-4 two-port memory (memory 3 of large8, memory 13 of the large build with ``+mem=13``, memory 4 of the small build), whose partners wrap at the last position of every row and fall off the array on its last one or two rows. A bitline short, a wordline short, a read disturb on the last two rows and two stuck cells fill the log many times over, software frees late, early, one at a time and in bursts through the APB and the TAP, and every entry (address read, operation index, bits, SEQ) must equal the model's fails, with the read and write port accesses equal to the model's stream and no ERR.WDOG under a WDOG of 256. The same program without faults must take the same cycles from ``own_req`` to ``irq`` with and without LOG_EN
+   * - ``repair_port_faults``
+     - the port-interaction faults of the two-port memories under the two-port March (ALG 12) with ``BIRA_EN`` and ``REPAIR_EN``, one new die per case (see Two-port register files): a wordline short of row 5 with itself (on the column-mux-1 memory of the large and small builds, the review case), a wordline short of the row next to the spare test's targets, a wordline short of a row with its neighbor, a bitline short inside one bit, read disturb between two rows, a write-decoder and a read-decoder fault, and a stuck cell that pairs read. The passes are replayed as in the other repair tests, the spare records must equal the replay's and stay clean where only pair reads failed on a spare row's test target, and MEM_REPAIRED must follow the model's exhaustive allocator, whose check must pass on the block's entries. The wordline shorts of one row must take exactly one spare row on it. A two-port March without analysis then passes exactly when the memory was repaired, and a repaired memory goes through the fuse append, a new power-up that loads the records, and the same March again
    * - ``repair_maps``
      - seeded fault maps on every memory at once through analysis, allocation, retest and the chain, the repair target, and the fuses end to end (see Repair target)
    * - ``cover_nested_loops``
@@ -178,6 +204,63 @@ The large campaign of ``fault_campaign`` runs memories 8 to 31 on the large buil
 (``+groups=0xe``) and memories 0 to 7 on large8 with the same seed, which gives them the
 same faults and rounds.
 
+The register file tests run on the small build and on the large one. ``twoport_targets``
+runs on the large build rather than large8, because memories 13, 17 and 27 are register
+files of that build only, and its memories 3 and 6 have the table rows of large8's.
+``functional_traffic`` has a large line for the same reason. ``twoport_mixed`` keeps its
+sessions short by taking single-port memories of up to 256 words on the large build, 1,024
+on large8 and 2,048 on the small build, and ``user_programs`` with ``+pairs`` adds a
+register file to every random run.
+
+The TARGET lines of ``twoport_targets`` gave these cycle counts, from the first access cycle
+of the START write to ``irq``, on the register files alone with no fault, both before and
+after the two-port lanes, sequencer, register file and engine were integrated. Four more
+seeds of the large line, run before the integration, moved memory 13 by at most 3 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build, memory
+     - N
+     - L, stages
+     - two-port March (16N+64)
+     - March C- (10N+64)
+   * - large, 3
+     - 256
+     - 1, 2
+     - 4,149 (16N+53)
+     - 2,614 (10N+54)
+   * - large, 6
+     - 512
+     - 2, 0
+     - 8,243 (16N+51)
+     - 5,171 (10N+51)
+   * - large, 13
+     - 300
+     - 2, 2
+     - 4,857 (16N+57)
+     - 3,056 (10N+56)
+   * - large, 17
+     - 100
+     - 2, 0
+     - 1,650 (16N+50)
+     - 1,050 (10N+50)
+   * - large, 27
+     - 128
+     - 1, 2
+     - 2,103 (16N+55)
+     - 1,333 (10N+53)
+   * - small, 4
+     - 512
+     - 2, 0
+     - 8,244 (16N+52)
+     - 5,171 (10N+51)
+   * - small, 5
+     - 100
+     - 1, 1
+     - 1,654 (16N+54)
+     - 1,052 (10N+52)
+
 Unit testbenches in SystemVerilog cover the access unit (``tb_tap``, ``tb_apb``), the
 scheduler (``tb_sched``), the sequencer (``tb_seq``), the lane (``tb_agen``, ``tb_port``,
 ``tb_lane``), the fuse controller (``tb_fuse``), the repair chain (``tb_rchain``) and the
@@ -192,6 +275,39 @@ the neighborhood record) and the sequencer stand-in that broadcasts an element a
 the barrier. ``tb_safe_lane`` uses the model with one row per word and no scramble, so its
 memory is indexed by the pin address.
 
+``tb_port`` runs both port types at every stage count and read latency with both polarity
+sets. Its two-port units read and write two different words in one cycle, and the test
+checks the read and write pins of every operation, the complement-write through the write
+port, the pass-through of both addresses, and drops on either port outside test mode. The
+memory model of ``tb_lane_env.svh`` is two-port for memories 4 and 5 of the small build,
+and fails a cycle in which both ports meet on one word. There ``tb_lane`` runs the two-port
+March on the checkerboard over every memory and counts the cycles with both ports active
+against the pairs whose partner exists. It then reads a stuck cell through form-1 and
+form-0 pairs and checks the log record (address read and operation index), the pair-read
+flag and the row that the analysis takes, which is the row that the write port wrote.
+
+``hb_lane_chk`` follows each pair in the issue stream (secondary access, form and partner
+address), and its rule vector adds CREDIT_AT_END (when a logged run ends, the credits that
+the lane counted equal the log's free entries that it reloads from) and PORTS_APART (a
+two-port lane never enables both ports on one address in test mode). ``tb_lane`` keeps its
+log stand-in consistent for that rule, taking an entry for every fail of a logged run and
+returning it with its credit.
+
+The log credit of a clean read must come back from the return registers on a lane with
+return stages (see Credits in the design description). ``tb_lane`` checks this with a
+logged read element that has a single credit, on memories 2, 3, 5 and 7 of the small build
+(the lanes with return stages and at most 1,024 words). A read decided in cycle 0 reaches
+the return registers in cycle 1 + 2S + L, and the next read is decided one cycle later, so
+every read must follow the one before it by exactly 2 + 2S + L cycles (6, 7, 5 and 5). A
+credit taken one cycle later from the compare register makes that gap one cycle longer.
+
+``hb_port_chk`` covers both ports of a two-port memory. Its FUNCTIONAL_PINS rule includes
+the write address there, CHIP_ENABLE follows only the reads at the pins, and WRITE_ENABLE
+holds the write enable to the writes and complement-writes on either port type. Three of
+the planted faults of ``fv_port`` (see Formal proofs), put into a copy of the tree one at a
+time, also made ``tb_port`` fail, on FUNCTIONAL_PINS, CHIP_ENABLE and WRITE_ENABLE
+respectively.
+
 ``tb_agen`` runs one address generator per memory of both builds against a stream of slots
 built from the address sequence rules. For the analysis hold each memory's checker drives
 ``lane_bira_hold`` from a plan over that stream, with holds before the first read, in the
@@ -199,8 +315,25 @@ middle of the element, at its last read, on consecutive reads, at hammer turns, 
 read, and on random slots that include writes and the write half of an RWC. A hold that is up
 in one cycle must keep the next read out of the issue register in the following cycle and
 keep the tag from coming back. A hold anywhere else changes nothing, and every slot of the
-unheld stream must still issue once and in order. ``agen_hold`` must stay low throughout,
-because no session is logged.
+unheld stream must still issue once and in order.
+
+Pairs run on every memory of both tables. The checker applies the partner rule itself (row
+r + ``PROW``, position (c + ``PCOL``) mod cmux, secondary access only inside the array and off
+the current word). On a two-port memory it expects ``agen_pair_s1``, the read and write flags
+of each form and the partner's pin address, and it compares the issue-stage copy of the
+partner's row, position and ``SPOL`` for every operation whose partner row exists. On a
+single-port memory a pair must issue as a plain read (form 0) or write (form 1) of the current
+word with ``PPOL``, and every partner output must stay zero. The pair elements cover every
+partner offset in both directions and orders, the two lists of the two-port March, targets of
+``AMODE`` 1 and 2 on the first and last three rows of each two-port memory (64, 75, 100 and 128
+rows), hammer counts up to 3, holds and aborts.
+
+Some elements run in a logged session with 0 to 3 credits. Each checker then returns credits
+at random on all three return inputs, never more than three in hand or on the way, and keeps
+its own count from the reads of its expected stream. ``agen_read_p`` must fire for exactly the
+reads that happen, so a pair whose read is lost spends nothing. A read that finds the count
+empty must be held, with ``agen_hold`` in the next cycle, and ``agen_hold`` must stay low
+everywhere else.
 
 ``tb_sched`` drives the scheduler with behavioral models of the sequencer, the lanes, the
 memory owners, the fuse controller, the repair chain and the spare allocator. In a run with
@@ -434,17 +567,22 @@ state the proof must cover stays small. The other tasks take a shipped build's
        idle count reaching WDOG
      - ``hb_sched_chk``: GRANT_FREE, SAFE_QUIET, REQ_OWNER, SESSION_HELD,
        SESSION_STABLE, WDOG_BOUND
-   * - ``fv_port.direct``, ``fv_port.staged``
+   * - ``fv_port.direct``, ``fv_port.staged``, ``fv_port.twoport``
      - 3 address and 4 data bits, no stages and read latency 1 with active-high pins
-       (direct), two stages each way and read latency 2 with the other polarities (staged)
-     - outside test mode, in reset too, every memory pin is the functional pin and the read
-       data goes straight back, no window in reset, the window flag only with the request,
-       it rises only after a grant sampled high over the request and holds until the
-       request falls, a BIST operation at the pins outside test mode raises the port error,
-       and a read comes back exactly when it was taken at the pins in test mode
+       (direct), two stages each way and read latency 2 with the other polarities (staged),
+       and a two-port memory with one stage each way, read latency 2 and the polarities of
+       staged (twoport)
+     - outside test mode, in reset too, every memory pin is the functional pin (the write
+       address of a two-port memory included) and the read data goes straight back, no
+       window in reset, the window flag only with the request, it rises only after a grant
+       sampled high over the request and holds until the request falls, a BIST operation
+       at the pins outside test mode raises the port error, a read comes back exactly when
+       it was taken at the pins in test mode, and in test mode the chip enable is active
+       exactly for an operation at the pins (for a read on a two-port memory) and the
+       write enable exactly for a write or complement-write
      - ``hb_port_chk``: FUNCTIONAL_PINS, READ_COPY, RESET_FUNCTIONAL,
        WINDOW_NEEDS_REQUEST, WINDOW_NEEDS_GRANT, WINDOW_HOLDS, PORT_ERROR,
-       RETURN_FROM_TEST
+       RETURN_FROM_TEST, CHIP_ENABLE, WRITE_ENABLE
    * - ``fv_safe.tiny``
      - 2 memories of 4 words, SAFE_GNT_TO below 16
      - at most one request, raised only over a low grant and only while the manager holds
@@ -656,6 +794,18 @@ copy. Every run below ended FAIL with a counterexample on the property named.
    * - ``fv_port.direct``
      - the port error ignores the power-on test mode
      - the port error
+   * - ``fv_port.twoport``
+     - the write address follows the BIST operation outside test mode too
+     - functional pins outside test mode
+   * - ``fv_port.twoport``
+     - the write address takes the functional read address outside test mode
+     - functional pins outside test mode
+   * - ``fv_port.twoport``
+     - the read enable is active for every operation at the pins
+     - the enables in test mode
+   * - ``fv_port.staged``
+     - the write enable is active for every operation at the pins
+     - the enables in test mode
    * - ``fv_fuse.small``
      - a pulse is given whatever ``fuse_busy``
      - a pulse only over a low ``fuse_busy``
@@ -887,11 +1037,15 @@ which for large8 are 8 memories, 4 groups, 2 spare rows, 2 spare columns and 32 
 entries.
 
 ``dv/gate/hb_gate_xreset_tb.sv`` then takes the netlist out of reset from an unknown state,
-four-state and without timing. It holds every input idle, ties the memories, repair ports
-and fuse macro to zero, and checks that every control output (``tdo_en``, ``pready``,
-``pslverr``, ``ready``, ``ready_pass``, ``irq``, ``alarm``, ``rep_shift``, ``rep_update``,
-``rep_capture``, ``fuse_rd``, ``fuse_pgm``, ``mem_ce``, ``mem_we``, ``own_req`` and
-``own_intact``) is known on every cycle from the fourth cycle of reset on. It runs twice:
+four-state and without timing. It holds every input idle but the write addresses, ties the
+memories, repair ports and fuse macro to zero, and checks that every control output
+(``tdo_en``, ``pready``, ``pslverr``, ``ready``, ``ready_pass``, ``irq``, ``alarm``,
+``rep_shift``, ``rep_update``, ``rep_capture``, ``fuse_rd``, ``fuse_pgm``, ``mem_ce``,
+``mem_we``, ``own_req`` and ``own_intact``) is known on every cycle from the fourth cycle of
+reset on. ``fn_waddr`` takes
+a new random value every cycle, and ``mem_waddr`` must equal it on every cycle from the
+fourth of reset to the release and from ``ready`` on, when no memory is in test mode. It
+runs twice:
 
 * with ``por_en`` low, for 200 cycles after the release;
 * with ``+por_en``, which drives ``por_en`` high, until ``ready`` rises and for 200 cycles
@@ -912,13 +1066,15 @@ and fuse macro to zero, and checks that every control output (``tdo_en``, ``prea
      - ``regs_reset_small`` passes
      - ``regs_reset`` (seed amber) passes
    * - reset from X, ``por_en`` low
-     - 46 control outputs known from cycle 4 to 215
-     - 46 control outputs known from cycle 4 to 215
+     - 46 control outputs known from cycle 4 to 215, ``mem_waddr`` equal to ``fn_waddr`` on
+       all 208 cycles checked
+     - 46 control outputs known from cycle 4 to 215, ``mem_waddr`` equal to ``fn_waddr`` on
+       all 208 cycles checked
    * - reset from X, ``por_en`` high
      - 46 known from cycle 4 to 82,323, ``ready`` 82,107 cycles after the release (limit
-       83,600)
+       83,600), ``mem_waddr`` equal on all 214 cycles checked
      - 46 known from cycle 4 to 154,193, ``ready`` 153,977 cycles after the release (limit
-       156,644)
+       156,644), ``mem_waddr`` equal on all 214 cycles checked
 
 These figures were taken on netlists of the present RTL from the synthesis step alone
 (``make gate-small`` and ``make gate-large8``), with no layout. The RTL of both builds
@@ -1251,11 +1407,13 @@ capture, which ``chain_readback`` reaches on the small build only. These stay in
 Mutation table
 --------------
 
-``make mutants`` checks that the tests catch real faults. ``dv/mutants.txt`` holds 32
+``make mutants`` checks that the tests catch real faults. ``dv/mutants.txt`` holds 38
 one-line faults of the RTL. Thirty of them are drawn rows, shared among the units by size and
 split evenly between control logic (state, handshakes, flags, timers and counters of
-progress) and data logic (addresses, data, compares, fields and counts of results). The
-other two are returned rows of an earlier table, described below, which count in no share. A
+progress) and data logic (addresses, data, compares, fields and counts of results). Six more
+were drawn from the lines that the two-port register files changed (see Rows of the two-port
+feature). The other two are returned rows of an earlier table, described below, which count
+in no share. A
 unit's size is the number of non-blank, non-comment lines of its files, without the
 generated ``hb_seq_rom.v``, and the shares of the 30 drawn rows are taken by largest
 remainder:
@@ -1324,7 +1482,7 @@ remainder:
      - 2
      - 1
    * - lane
-     - ``hb_lane.v``
+     - ``hb_lane.v``, ``hb_lane_port.v``
      - 2
      - 1
      - 1
@@ -1402,8 +1560,14 @@ else. Next they check which flops and outputs the register reaches within a cycl
 fail if that set ever changes. For ``seq_win_param_data_s1`` it is the output
 ``seq_win_rdata`` alone. For ``lane_bc_iter_s0`` it is the address generator's
 ``agen_row_s1`` and the data generator's ``dgen_data_s1``, in each of the eight lanes of the
-small build. The faulty copy then takes every other signal that enters this logic from the
-clean copy, and ``abc pdr`` proves the listed flops and outputs equal from reset on.
+small build. On the two-port lanes 4 and 5 it also reaches the partner's row register and
+word, and the address generator's decision whether a pair's secondary access happens
+(``pair_second``), which decides whether the slot reads and so reaches most of the lane.
+There the structural check runs with that decision of the faulty copy taken from the clean
+copy, so that the decision is the only further way out of the listed logic, and the proof
+lists the decision beside the flops. The faulty copy then takes every other signal that
+enters this logic from the clean copy, and ``abc pdr`` proves the listed flops and outputs
+equal from reset on.
 
 The cut is sound because of the order in which a difference can spread. As long as the
 listed flops and outputs agree, every other flop of the two copies sees the same values and
@@ -1418,7 +1582,7 @@ Both jobs were seen to fail. Each rejects at its structural check the other row 
 (m105, m121) and a fault in its cut logic that the unit test catches, such as the window read
 register loaded from entry 0 only or the lane register loaded with bit 0 cleared. With the
 structural check taken out, ``abc pdr`` finds a counterexample for each of these two faults
-within five steps. The sequencer job takes about a minute and the lane job about four, most
+within five steps. The sequencer job takes about a minute and the lane job about two, most
 of it in building the model.
 
 The two returned rows need a third kind of proof. ``fuse_readback_q`` is read only in
@@ -1444,10 +1608,51 @@ flipped, the word job finds a counterexample at step 6, and against a copy that 
 ``fuse_readback_q`` with bit 31 flipped, the read-back job finds one at step 47. The word job
 also rejects m12, whose register it compares in every step, at step 1.
 
+Rows of the two-port feature
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Six rows (m126 to m131) were drawn on commit c73cef2 with the seed ``osprey`` from the lines
+that the two-port register files added or changed since 0d81198, in the hand-written RTL
+that the feature touched (``hb_regs.v``, ``hb_engine.v``, ``hb_top.v``, ``hb_agen.v``,
+``hb_lane.v``, ``hb_lane_port.v``, ``hb_port.v`` and ``hb_seq.v``). The grep and the order
+are those of the redraw, except that only lines which ``git diff -U0 0d81198 c73cef2`` shows
+as added take part (95 lines) and one ``shuf`` draws from all files at once. The feature's
+share is three control and three data rows. Such a row carries ``feature:`` with the
+feature's name and counts in the feature's share instead of its unit's. The table's header
+lists the places that were skipped.
+
+Two rows are caught by ``tb_agen`` as they are: m128 (the partner polarity of a one-port
+lane set to 1) and m131 (a pair's secondary access issued whether or not the partner row
+exists). m130 moves the early log credit to lanes with two or more stages, so a one-stage
+lane takes its credit from the compare register one cycle late. No run without fails holds
+for that, because the loop of such a lane still fits into eight credits, and ``tb_lane``
+passed with the fault until it got the one-credit check (see Testbench). That check fails
+on memories 2, 5 and 7, whose reads come 7, 6 and 6 cycles apart instead of 6, 5 and 5.
+
+The other three rows change reset values and are proved equivalent.
+``dv/equiv/agen_partner_miter.sby`` serves m126 and m129, the partner range flags
+``sweep_here_q`` and ``stepped_q``. Both are loaded in every cycle after reset, and the job
+places a clean and a faulty ``hb_agen`` on the same inputs for each of the two-port lanes 4
+and 5 of the small build, asserts reset in the first step and proves with ``abc pdr`` that
+every output stays equal. The copies share nothing else, so the proof holds for a fault
+anywhere in ``hb_agen.v`` that changes these lanes alone. In two runs on the loaded machine
+it took 136 and 154 seconds for m126 and 291 and 31 seconds for m129, and on the copy of
+m131 it found a counterexample on lane 5 in 39 seconds. ``dv/equiv/seq_pair_miter.sby`` serves m127, the reset value of
+``seq_el_pair_s2``. It is a cut proof like ``seq_miter.sby``. It first checks that the
+copies are structurally equal with the register's reset value set alike, then that the
+register reaches only its own hold multiplexer and ``seq_bc_pair_q`` within a cycle. The
+faulty copy takes the issue, the fetch and the fetched element from the clean copy, and
+``abc pdr`` proves the broadcast pair fields equal from reset on, in 292 and 417 seconds in
+two runs. The proof
+rests on the issue needing ``seq_el_valid_s2``, which only a fetch sets, and that fetch
+also loads the register. Against the copy of m106 the job stops at its structural check. The six rows took 460
+seconds through ``dv/mutants.py`` on two workers, with a load average of about 20.
+
 A run of ``make mutants`` on four workers (``MUTANT_JOBS=4``) took 709 seconds of wall time,
 with a load average of about 6 to 22 from other jobs on the machine's eight cores. The four
 builds of the small top level, the TAP miter and the lane miter take most of it. That run
-gave these counts, the two returned rows being data rows:
+was made before the feature's six rows were added, and it gave these counts, the two
+returned rows being data rows:
 
 .. list-table::
    :header-rows: 1
@@ -1512,6 +1717,14 @@ The equivalent and waived rows are these:
      - ``lane_bc_iter_s0`` resets to 1
      - the address and data generators take it only while an element runs, and every element
        starts with ``seq_bc_start``, which loads it (proved by ``lane_miter.sby``)
+   * - m126, m129
+     - ``sweep_here_q`` or ``stepped_q`` of ``hb_agen`` resets to 1
+     - both are loaded in every cycle after reset, and in the first cycle no element runs,
+       so the partner range check is not read (proved by ``agen_partner_miter.sby``)
+   * - m127
+     - ``seq_el_pair_s2`` resets to all ones
+     - it reaches the broadcast only at an issue, and an issue needs a fetched element,
+       whose fetch also loads the register (proved by ``seq_pair_miter.sby``)
    * - m12
      - ``fuse_readback_q`` resets to 1
      - it is read only in ``ST_APP_CHK``, and ``ST_APP_CAP`` loads it on the one way into that
@@ -1540,7 +1753,7 @@ build side by side with shared inputs, asserts reset in the first step, and prov
 high. It takes a few seconds, and the same job fails within five steps on m116, a real fault
 of the packer.
 
-Seven rows survived the first tests and are now caught by tests written for them:
+Eight rows survived the first tests and are now caught by tests written for them:
 
 .. list-table::
    :header-rows: 1
@@ -1599,6 +1812,12 @@ Seven rows survived the first tests and are now caught by tests written for them
      - ``tb_lane`` runs a logged element after the lane has joined the session while the log
        still showed no free slot, then had every slot freed by START, and the element must
        run to its end
+   * - m130
+     - a lane with one return stage takes its clean-read credit from the compare register
+     - a clean run never runs out of credits on such a lane even one cycle late, and
+       ``tb_lane`` timed no logged run with scarce credits
+     - ``tb_lane`` gives a logged read element a single credit and checks the gap between
+       reads against 2 + 2S + L
 
 ``tb_apb`` also checks now that a write in flight when ``rst_n`` is asserted and answered
 without PSLVERR does not land after the reset. That check does not catch m101, for the reason
@@ -1638,6 +1857,14 @@ The pin operations are ``write(addr, data, mask)`` with the mask as a bit enable
 spares included, and ``fill`` and ``poke`` set them directly. Pin polarities, read latency
 and the holding of read data belong to the testbench's pin wrapper.
 
+A two-port register file (``ports`` 2) has one more operation,
+``cycle(read, raddr, rdata, write, waddr, data, mask)``, which is one clock of both ports.
+The read returns the word as it was before the cycle's write, and only such a cycle with
+both ports active lets the port-interaction faults act. ``read`` and ``write`` are the read
+port and the write port used alone. A cycle that puts both ports on one pin address still
+reads the old word and writes the new one, and it counts in ``same_word_cycles()``, which
+the testbench treats as an error because the block must never do it.
+
 The repair register is ``repair_bits()`` and ``set_repair_bits()``, in the order of the
 serial repair port: spare rows first, each field its target and then its valid bit. The
 testbench's serial port model shifts through it.
@@ -1676,6 +1903,12 @@ wordline (a read-then-write-complement activates it twice).
      - the faulty slot selects the other slot's cells instead of its own, so two addresses share them
    * - ``decoder_one_to_many``
      - the faulty slot selects its own cells and the other slot's cells
+   * - ``wordline_short``
+     - two-port only. While a write selects main wordline ``aggressor.row`` (r), a read of any row other than ``victim.row`` (r') returns in each main column the AND of its stored value and that of row r' before the write. ``|r - r'|`` is at most 1
+   * - ``bitline_short``
+     - two-port only. While a write drives main column ``aggressor.col`` (its mask bit set), a read that senses column ``victim.col`` returns the stored value driven, for columns at most one apart
+   * - ``read_disturb``
+     - two-port only. A read of the victim cell in a cycle whose write drives the aggressor cell, a physical neighbor in another word, with the opposite of the victim's stored value flips the victim, and the read returns the flipped value
 
 A coupling aggressor may sit in the victim's own word, elsewhere on its wordline, on the next
 wordline or far away. When both are in one word, one write moves both. Every written cell
@@ -1691,13 +1924,26 @@ ignores the pattern bit of a neighbor that does not exist, so the spare row belo
 main row is never its south neighbor. The neighbors of a spare cell are the grid cells
 around it.
 
+The port-interaction faults always have their aggressor on the write port and their victim
+on the read port. They sit on main lines and cells, and a spare acts on them only by taking
+the access elsewhere. A spare row on r moves the write off wordline r and stops a wordline
+short. A spare column on the failing bit makes the read sense its own bitline, which cures a
+wordline short, a bitline short or a disturb victim in that bit. A spare row on the
+aggressor's (or the victim's) row keeps the write (or the read) off the disturb cells. A
+spare row on the written row leaves a bitline short, because the spare wordline's cells sit
+on the same bitlines, and a spare row on r' leaves a wordline short. The injection refuses
+these kinds on a single-port memory, rows or columns more than one apart, and disturb
+cells that are not neighbors or lie in one word.
+
 The decoder faults follow the three types of "Fault Detection of Semiconductor Random Access
-Memories Using Built-In Testing Techniques", section II. They act on word slots, a wordline
-and a column position, or on every position of a wordline when the column is -1. Since
-they act after spare selection, a faulty main wordline is cured by a spare row, and a
-faulty spare wordline shows up through the repair. A write to several slots writes them
-all. A read of several cells gives the OR of their pin values, and a read of no cell gives
-0.
+Memories Using Built-In Testing Techniques", section II. Their ``port`` field places them on
+both decoders (``hb_port::both``, the default), on the read decoder or on the write decoder
+alone. On a single-port memory a read uses the read decoder and a write the write decoder,
+so a one-port fault acts there on that kind of access only. They act on word slots, a
+wordline and a column position, or on every position of a wordline when the column is -1.
+Since they act after spare selection, a faulty main wordline is cured by a spare row, and a
+faulty spare wordline shows up through the repair. A write to several slots writes them all.
+A read of several cells gives the OR of their pin values, and a read of no cell gives 0.
 
 The campaign helper ``hb_fault_campaign(cfg, spare_rows, spare_cols, seed_name)`` returns a
 fixed list for one memory and one seed name. It places every class on the first and last
@@ -1732,6 +1978,17 @@ variant of its class in turn.
      - the wordline below and above as aggressor, and a count of 1, ``limits.disturb_limit`` or one drawn between them
    * - ``retention``
      - value 0 and 1, after ``limits.retention_time`` cycles
+   * - ``decoder_read``, ``decoder_write``
+     - the variants of ``decoder`` on the read decoder or the write decoder alone
+   * - ``wordline_short``
+     - write wordline r with read wordline r-1, r and r+1, on rows 0, rows-1, 1, rows-2 and the middle first, then random rows
+   * - ``bitline_short``
+     - write column c with read column c-1, c and c+1, on the first and last columns and both sides of the first and last bit-group boundaries first, then random columns
+   * - ``read_disturb``
+     - the four neighbors of the victim that lie in another word, on the same edge columns first
+
+The last five classes are the port classes (``hb_port_class``). They give an empty list on a
+single-port memory, and a bitline short list stops when every short of the memory is in it.
 
 Programs and operation streams
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1746,9 +2003,19 @@ element with its iteration value, loop counters, pause and hammer count. ``expan
 one such step into the operations of one memory, and ``op_stream`` does the whole program.
 Each operation carries its kind, pin address, physical row and position, element, operation
 index, iteration and hammer pass, with the write data of a W or the expected data of an R
-or RWC, twist included. ``element_slots`` gives the issue slots of every step (W and R one,
+or RWC, twist included. ``element_slots`` gives the issue slots of every step (W, R and P one,
 RWC L+1), so a testbench can check cycle budgets such as the 10N+64 of March C- without
 trusting the design.
+
+``hb_element`` has the pair fields ``prow``, ``pcol``, ``ppol`` and ``spol``, and
+``reserved`` is bit 62 alone. A pair is an operation of kind ``pair`` with its form in
+``form``. Its ``data`` is the current word's background at its own coordinates XOR PPOL.
+``partner`` tells whether the secondary access happens (a two-port memory, ``row + PROW``
+below ``rows`` and not the current word), and then ``partner_addr``, ``partner_row``,
+``partner_position`` and ``partner_data`` (the partner's background XOR SPOL) give it.
+``partner()`` applies the rule to one address. ``reads()``, ``read_addr()``, ``expected()``,
+``writes()``, ``write_addr()`` and ``write_data()`` list the port accesses of any operation,
+so a testbench can compare the pins with the stream without knowing the forms.
 
 For example, March C- on large memory 3 (perm ``{1,0,7,6,5,4,3,2}``, pin bit 2 inverted)
 starts at pin addresses 0x04, 0x06, 0x05, 0x07 and 0x84, and its first down element starts
@@ -1760,9 +2027,13 @@ Manufacturing runs
 ``run(cfg, memories)`` takes the RUN_CFG, GROUP_EN, MEM_EN and BUDGET values and one memory
 model per tested memory. It packs the sessions, applies each memory's stream (an RWC writes
 back the complement of the word it actually read) and returns the prediction below.
-Memories of one session advance their clocks to the slowest lane at each element, and a
-pause ticks every memory of the session, so retention faults see the cycles of issue
-slots and pauses. Fixed pipeline and barrier overheads are not counted.
+``execute`` applies one operation, and a pair on a two-port memory is one ``cycle`` of both
+ports. A failing read gives an ``hb_fail`` whose ``addr`` is the address read (the partner's
+for form 1). ``pair_read`` marks a pair read on a two-port memory, and ``row`` is the row
+part that the analysis takes, the row written in the same cycle for a pair read and the row
+of ``addr`` otherwise. Memories of one session advance their clocks to the slowest lane at
+each element, and a pause ticks every memory of the session, so retention faults see the
+cycles of issue slots and pauses. Fixed pipeline and barrier overheads are not counted.
 
 .. list-table::
    :header-rows: 1
@@ -1778,7 +2049,7 @@ slots and pauses. Fixed pipeline and barrier overheads are not counted.
    * - ``mems[i].count``
      - MEM_STAT.COUNT, saturating at 65,535
    * - ``mems[i].fails``
-     - the failing reads in order, with element, iteration, operation, pin address and failing bits
+     - the failing reads in order, with element, iteration, operation, pin address, failing bits, pair read and analysis row
    * - ``sessions``
      - the memories of each session in order
    * - ``unmodeled``
@@ -1796,35 +2067,40 @@ after all of them or after any number of them, and which entries are fused at th
 It also gives each memory's repair register and the chain's bit stream for a broadcast, in
 the order the bits are shifted in.
 
-``hb_repair_alloc`` is the allocator of one memory. We first run March C- with the old
-entries in use and collect the fail cells (row part, bit). Then we try every cover of those
-cells by the free spares under the cover rule of the specification, retest each cover, and
-cover the retest's cells with the spares still free, until a retest is clean or no spare is
-left. The search branches on the first uncovered cell over every free spare that covers
-it, so every row or bit that matters is tried and no other. A memory is repairable when
-some sequence of covers ends clean, and ``solve`` returns the entries of the first one
-found. To keep this fast, a retest runs only the rows that a fault or a spare row touches,
-and the self-test shows that this gives the same cells as the whole memory.
+``hb_repair_alloc`` is the allocator of one memory under one built-in algorithm, March C-
+unless the constructor names another (ALG 12 for the two-port memories). We first run the
+algorithm with the old entries in use and collect the fail cells (row part, bit). A pair
+read gives its cells at the row written in the same cycle, as the analysis does. Then we try
+every cover of those cells by the free spares under the cover rule of the specification,
+retest each cover, and cover the retest's cells with the spares still free, until a retest
+is clean or no spare is left. The search branches on the first uncovered cell over every
+free spare that covers it, so every row or bit that matters is tried and no other. A memory
+is repairable when some sequence of covers ends clean, and ``solve`` returns the entries of
+the first one found. To keep this fast, a retest runs only the rows that a fault or a spare
+row touches, and the self-test shows that this gives the same cells as the whole memory. A
+two-port memory under a program with pairs runs every row, because a pair reaches rows that
+its own address does not.
 
 Before pass 1 the model runs the spare test of the specification. ``hb_spare_test`` builds
 the two images from a memory's table entries (the free spares of one kind on the lowest
 targets that no valid entry of that kind uses) and turns the failing reads of each image's
 pass into the records that ``SPARE[i][s]`` shows (``hb_spare_record``). ``spare_test`` runs
-March C- on both images, and ``solve`` then searches only covers that the spare rules allow.
-When a cover gives a spare a new entry, each recorded position of that spare must be hidden
-by another spare on exactly that position, and a spare with ``MORE`` set is never given.
-The recorded bit of a spare row is hidden by any spare column on that bit. The recorded row
-of a spare column is hidden when the winning spare row on that row was free at the spare
-test, which its record shows by ``TESTED``. Such a spare row moves the access of the row to
-another wordline than at test time, whether it was given in this pass or in an earlier pass
-of the session. In ``heron.r23.m0``, for example, pass 1 gives spare row 1 row 47, and the
-retest may then give spare column 1, whose record holds row 47. A spare row that was valid at
-the spare test and sits above the free one on the same row still wins, and the column's
-recorded cell is then still reached, so the column is refused. ``hb_position_hidden`` is this
-rule, and the testbenches call it rather than keeping copies. The search therefore branches
-on the first open fail cell as before and, once every cell is covered, on the first recorded
-position that is not hidden yet. ``hb_each_cover`` is that one-pass search on its own, and ``hb_must_repair_pick`` gives
-the spare that online must-repair takes next.
+the algorithm on both images without the pair reads, and ``solve`` then searches only covers
+that the spare rules allow. When a cover gives a spare a new entry, each recorded position
+of that spare must be hidden by another spare on exactly that position, and a spare with
+``MORE`` set is never given. The recorded bit of a spare row is hidden by any spare column
+on that bit. The recorded row of a spare column is hidden when the winning spare row on that
+row was free at the spare test, which its record shows by ``TESTED``. Such a spare row moves
+the access of the row to another wordline than at test time, whether it was given in this
+pass or in an earlier pass of the session. In ``heron.r23.m0``, for example, pass 1 gives
+spare row 1 row 47, and the retest may then give spare column 1, whose record holds row 47.
+A spare row that was valid at the spare test and sits above the free one on the same row
+still wins, and the column's recorded cell is then still reached, so the column is refused.
+``hb_position_hidden`` is this rule, and the testbenches call it rather than keeping copies.
+The search therefore branches on the first open fail cell as before and, once every cell is
+covered, on the first recorded position that is not hidden yet. ``hb_each_cover`` is that
+one-pass search on its own, and ``hb_must_repair_pick`` gives the spare that online
+must-repair takes next.
 
 Positions are recorded in the order of the reads in which they first fail, and the failing
 bits of one word in ascending bit index. The order matters only for the ``POS0`` and
@@ -1836,7 +2112,7 @@ its cell starts with.
 
 ``check`` is the independent judge of a result: it applies a set of entries to a copy of
 the memory with ``set_spare_row`` and ``set_spare_col``, runs the reference model's whole
-March C- stream and reports the fails.
+stream of the algorithm and reports the fails.
 
 ``hb_repair_map`` draws a fault map for one memory from a seed name (for example
 ``quarry.r3.m17``), made of one to five parts: single cells (stuck-at or transition), whole
@@ -1855,6 +2131,10 @@ and run with::
 
    g++ -std=c++17 -O2 -Wall -Idv/tb -Idv/model dv/model/*.cpp -o build/model/test_model
    build/model/test_model
+
+Names of tests given on the command line run only those tests (for example
+``build/model/test_model partner_rule twoport_detection``), and a name that matches no
+test fails.
 
 .. list-table::
    :header-rows: 1
@@ -1911,6 +2191,24 @@ and run with::
      - 168 maps on the memories up to 1,024 words of both builds
    * - fault maps are deterministic, lie inside the array, use every kind of part, and a third are unrepairable
      - eight maps per memory of both builds
+   * - a two-port cycle reads the old word and counts a cycle with both ports on one word. Each port fault acts when sensitized and not when one condition is missing (read of r', another written row, one port alone, mask bit off, another position, the same value, another word), and each spare cures it or not as listed above
+     - large memory 13 (layout 1, 75 rows)
+   * - one-port decoder faults act on their own port only, and the injection refuses port faults outside their rule and on single-port memories
+     - large memories 12, 13 and 27
+   * - pair fields at bits 57 to 62, PROW 3 and bit 62 illegal, pairs illegal on BG 5 and 6 and legal on 0 to 4 and past NOPS
+     - hand-computed cases
+   * - the partner rule in both directions and orders, on the last rows, with the wrap, on the current word, at column mux 1, on rows that are not a power of two, under AMODE 1 and 2 with hammer 3, with the data of each word's own coordinates, and a pair in one slot
+     - large memories 3, 6, 12, 13, 17 and 27
+   * - fail records of pair reads (address read, operation index, analysis row, with and without the partner) and pairs on a single-port memory as plain reads and writes
+     - large memories 12 and 13
+   * - ALG 12 follows its element table, is 16N operations and slots, passes fault-free memories without a cycle on one word, changes no cell of a good memory, and stores the physical checkerboard through twist
+     - every memory of up to 2,048 words of the three builds
+   * - ALG 12 detects every injection of wordline shorts (every pair of rows), bitline shorts (every pair of columns), read disturb (edge rows and boundary columns), one-port decoder faults and the March C- classes with the aggressor in another word
+     - every two-port memory of the three builds
+   * - ALG 12 analysis: a wordline short, a bitline short and a read disturb give their fail cells at the written row in the failing bit and are repaired, and the spare test records no pair read
+     - large memory 6
+   * - port class lists are empty on single-port memories and otherwise full, legal, repeatable and start on the edge rows
+     - every memory of the three builds
 
 Fault campaigns
 ---------------
@@ -1919,8 +2217,13 @@ The test ``alg_campaign`` runs one algorithm (``+row``) against every fault clas
 ``hb_class_faults``. Every memory of a run holds exactly one fault, and the run tests
 exactly those memories. A claimed class gets a run of its own in which every cover memory
 (``+cover``) holds a fault of that class. The unclaimed classes, each on ``+spread``
-memories, fill the other campaign memories of those runs and then runs of their own. After
-each run we read MEM_FAIL and each memory's MEM_STAT. A fault counts as detected when its
+memories, fill the other campaign memories of those runs and then runs of their own. The
+port-interaction classes and the one-port decoder classes go to the two-port memories of
+the campaign only. A claimed class of that kind gets ``+port_rounds`` runs (``+rounds`` by
+default) in which every two-port campaign memory holds one, and each other memory takes the
+first open slot of an unclaimed class that it can hold. An unclaimed port class goes on
+``+port_spread`` memories per round (``+spread`` by default). After each run we read MEM_FAIL and
+each memory's MEM_STAT. A fault counts as detected when its
 memory's MEM_FAIL bit is set. On every injection the FAIL bit and the count must equal the
 model's prediction (the model's ``run`` on the window snapshots, with the test's own program
 store and parameters), whether the class is claimed or not. A claimed fault that the block
@@ -1955,8 +2258,8 @@ The claimed classes are those that the reference documents assign each algorithm
      - same, Table 1
    * - ``march_c_minus``
      - 4
-     - stuck-at, transition, decoder, inversion and idempotent coupling
-     - same, Table 1
+     - stuck-at, transition, decoder, inversion and idempotent coupling, read-decoder and write-decoder faults
+     - same, Table 1, and "Fault Detection of Semiconductor Random Access Memories Using Built-In Testing Techniques", section II, for one decoder at a time
    * - ``march_c``
      - 5
      - stuck-at, transition, decoder
@@ -1989,9 +2292,18 @@ The claimed classes are those that the reference documents assign each algorithm
      - 31
      - stuck-at, retention
      - ⇑(w0); pause; ⇑(r0,w1); pause; ⇑(r1), row-fast and column-fast (the column-fast one on the small build only, to save time)
+   * - ``two_port``
+     - 12
+     - as March C-, wordline short, bitline short, concurrent-read disturb
+     - the two-port March of the specification, whose pairs sensitize the port-interaction faults (``interface.rst``, Built-in algorithms)
 
 The next-generation memories paper gives March C "some CF", so its coupling classes run
-unclaimed.
+unclaimed. A decoder fault on one port's decoder is one of the three decoder types of
+section II on that port alone. Only March C- and its column-fast form claim these two
+classes, because they read every word after both an up and a down element, and the other
+rows run them unclaimed (see Results). A single-port memory cannot show a
+port-interaction fault, because it never reads and writes in one cycle, so no row but
+``two_port`` claims those three classes.
 March A and March B are given "linked CF", which we read as covering the unlinked inversion
 and idempotent faults. None of the tables assigns retention faults, so only the two pause
 programs claim them, with a pause at least as long as the retention time. The documents
@@ -2011,6 +2323,16 @@ build's memory 31 meets it. A claimed class gets 5 injections per line on the la
 one per cover memory, and 8 on the small build, which runs two rounds (``+rounds=2``). An
 unclaimed class gets 3 injections per line on the large build and 6 on the small
 (``+spread=3``).
+
+The two-port memories among these are 17 and 27 on the large build and 4 and 5 on the small
+build, so every row places its port classes there. March C- and its column-fast form run
+their one-port decoder classes in three rounds on the large build (``+port_rounds=3``, 6
+injections) and in four on the small (8 injections). The ``two_port`` row has lines of its
+own whose cover is the two-port memories: 13, 17 and 27 on the large build
+(``+mems=0x08022000``), 3 and 6 on large8 in two rounds, and 4 and 5 on the small build in
+four rounds, where the other memories of up to 1,000 words take the unclaimed classes. Each
+of these lines waives the kinds that its two-port memories lack (``+waive``). Together they
+meet every kind of the list except column mux 2, 8 and 16, which no two-port memory has.
 
 The disturb test runs with a hammer count of 8 (``+hammer``, written to ``PARAM[2]``), and
 the disturb faults have counts from 1 to 8. The retention time and the pause (``PARAM[3]``)
@@ -2032,10 +2354,11 @@ Results
 ~~~~~~~
 
 Each cell gives the faults detected (MEM_FAIL set) of those injected, claimed classes in
-bold, and "t" counts the timing-dependent retention faults among them. Every injection of
-both builds agreed with the model in FAIL bit and count, and no claimed fault was missed.
-The ``procedure_2`` rows (ALG 9) were measured in the same lines once Procedure II had
-landed, again with no claimed fault missed and no disagreement.
+bold, and "t" counts the timing-dependent retention faults among them. WLS, BLS and CRD are
+the wordline shorts, bitline shorts and concurrent-read disturb faults, and ADF read and ADF
+write the decoder faults of one port. Every injection of every build agreed with the model
+in FAIL bit and count, and no claimed fault was missed. The ``two_port`` row of the large
+build comes from memories 13, 17 and 27, and the row marked large8 from memories 3 and 6.
 
 .. list-table:: Large build
    :header-rows: 1
@@ -2051,20 +2374,30 @@ landed, again with no claimed fault missed and no disagreement.
      - NPSF
      - disturb
      - retention
+     - WLS
+     - BLS
+     - CRD
+     - ADF read
+     - ADF write
    * - ``mats``
      - **5/5**
-     - 0/3
+     - 1/3
      - 3/3
      - 3/3
      - 1/3
      - 3/3
-     - 2/3
-     - 2/3
+     - 1/3
+     - 3/3
      - 2/3
      - 0/3
+     - 0/3
+     - 0/3
+     - 0/3
+     - 1/3
+     - 3/3
    * - ``mats_plus``
      - **5/5**
-     - 0/3
+     - 1/3
      - **5/5**
      - 3/3
      - 2/3
@@ -2073,17 +2406,27 @@ landed, again with no claimed fault missed and no disagreement.
      - 2/3
      - 1/3
      - 0/3
+     - 0/3
+     - 0/3
+     - 0/3
+     - 2/3
+     - 3/3
    * - ``mats_plus_plus``
      - **5/5**
      - **5/5**
      - **5/5**
      - 3/3
-     - 2/3
+     - 3/3
      - 3/3
      - 2/3
      - 2/3
      - 1/3
      - 0/3
+     - 0/3
+     - 0/3
+     - 0/3
+     - 2/3
+     - 3/3
    * - ``march_x``
      - **5/5**
      - **5/5**
@@ -2092,9 +2435,14 @@ landed, again with no claimed fault missed and no disagreement.
      - 2/3
      - 3/3
      - 1/3
-     - 2/3
+     - 3/3
      - 1/3
      - 0/3
+     - 0/3
+     - 0/3
+     - 0/3
+     - 1/3
+     - 3/3
    * - ``march_c_minus``
      - **5/5**
      - **5/5**
@@ -2103,9 +2451,14 @@ landed, again with no claimed fault missed and no disagreement.
      - **5/5**
      - 3/3
      - 1/3
-     - 2/3
+     - 3/3
      - 1/3
      - 0/3
+     - 0/3
+     - 0/3
+     - 0/3
+     - **6/6**
+     - **6/6**
    * - ``march_c``
      - **5/5**
      - **5/5**
@@ -2117,6 +2470,11 @@ landed, again with no claimed fault missed and no disagreement.
      - 2/3
      - 1/3
      - 1/3
+     - 0/3
+     - 0/3
+     - 0/3
+     - 3/3
+     - 3/3
    * - ``march_a``
      - **5/5**
      - 3/3
@@ -2125,9 +2483,14 @@ landed, again with no claimed fault missed and no disagreement.
      - **5/5**
      - 3/3
      - 1/3
-     - 2/3
+     - 3/3
      - 2/3
      - 2/3 (2 t)
+     - 0/3
+     - 0/3
+     - 0/3
+     - 1/3
+     - 3/3
    * - ``march_b``
      - **5/5**
      - **5/5**
@@ -2136,9 +2499,14 @@ landed, again with no claimed fault missed and no disagreement.
      - **5/5**
      - 3/3
      - 1/3
+     - 3/3
      - 2/3
-     - 2/3
-     - 3/3 (1 t)
+     - 3/3
+     - 0/3
+     - 0/3
+     - 0/3
+     - 1/3
+     - 3/3
    * - ``procedure_1``
      - **5/5**
      - **5/5**
@@ -2147,9 +2515,14 @@ landed, again with no claimed fault missed and no disagreement.
      - **5/5**
      - 3/3
      - 1/3
-     - 2/3
+     - 3/3
      - 2/3
      - 0/3
+     - 0/3
+     - 0/3
+     - 0/3
+     - 1/3
+     - 3/3
    * - ``procedure_2``
      - 3/3
      - 3/3
@@ -2161,6 +2534,11 @@ landed, again with no claimed fault missed and no disagreement.
      - **5/5**
      - 3/3
      - 0/3
+     - 0/1
+     - 0/1
+     - 0/1
+     - 1/1
+     - 1/1
    * - ``disturb``
      - 3/3
      - 3/3
@@ -2172,6 +2550,11 @@ landed, again with no claimed fault missed and no disagreement.
      - 2/3
      - **5/5**
      - 1/3 (1 t)
+     - 0/3
+     - 0/3
+     - 0/3
+     - 3/3
+     - 2/3
    * - ``march_c_minus_column``
      - **5/5**
      - **5/5**
@@ -2180,12 +2563,17 @@ landed, again with no claimed fault missed and no disagreement.
      - **5/5**
      - 3/3
      - 1/3
-     - 2/3
+     - 3/3
      - 1/3
      - 0/3
+     - 0/3
+     - 0/3
+     - 0/3
+     - **6/6**
+     - **6/6**
    * - ``pause``
      - **5/5**
-     - 0/3
+     - 1/3
      - 3/3
      - 2/3
      - 1/3
@@ -2194,6 +2582,43 @@ landed, again with no claimed fault missed and no disagreement.
      - 1/3
      - 2/3
      - **5/5**
+     - 0/3
+     - 0/3
+     - 0/3
+     - 2/3
+     - 3/3
+   * - ``two_port``
+     - **3/3**
+     - **3/3**
+     - **3/3**
+     - **3/3**
+     - **3/3**
+     - 3/3
+     - 3/3
+     - 1/3
+     - 3/3
+     - 1/3 (1 t)
+     - **3/3**
+     - **3/3**
+     - **3/3**
+     - **3/3**
+     - **3/3**
+   * - ``two_port`` (large8)
+     - **4/4**
+     - **4/4**
+     - **4/4**
+     - **4/4**
+     - **4/4**
+     - 4/4
+     - 2/4
+     - 2/4
+     - 4/4
+     - 1/4 (1 t)
+     - **4/4**
+     - **4/4**
+     - **4/4**
+     - **4/4**
+     - **4/4**
 
 .. list-table:: Small build
    :header-rows: 1
@@ -2209,28 +2634,43 @@ landed, again with no claimed fault missed and no disagreement.
      - NPSF
      - disturb
      - retention
+     - WLS
+     - BLS
+     - CRD
+     - ADF read
+     - ADF write
    * - ``mats``
      - **8/8**
      - 5/6
      - 6/6
      - 5/6
-     - 3/6
+     - 2/6
      - 6/6
      - 2/6
      - 3/6
      - 4/6
      - 0/6
+     - 0/6
+     - 0/6
+     - 0/6
+     - 4/6
+     - 6/6
    * - ``mats_plus``
      - **8/8**
      - 3/6
      - **8/8**
      - 5/6
      - 4/6
-     - 4/6
+     - 3/6
      - 2/6
      - 1/6
      - 5/6
      - 0/6
+     - 0/6
+     - 0/6
+     - 0/6
+     - 6/6
+     - 6/6
    * - ``mats_plus_plus``
      - **8/8**
      - **8/8**
@@ -2242,6 +2682,11 @@ landed, again with no claimed fault missed and no disagreement.
      - 2/6
      - 5/6
      - 0/6
+     - 0/6
+     - 0/6
+     - 0/6
+     - 6/6
+     - 6/6
    * - ``march_x``
      - **8/8**
      - **8/8**
@@ -2253,6 +2698,11 @@ landed, again with no claimed fault missed and no disagreement.
      - 1/6
      - 5/6
      - 0/6
+     - 0/6
+     - 0/6
+     - 0/6
+     - 6/6
+     - 6/6
    * - ``march_c_minus``
      - **8/8**
      - **8/8**
@@ -2264,6 +2714,11 @@ landed, again with no claimed fault missed and no disagreement.
      - 2/6
      - 5/6
      - 1/6 (1 t)
+     - 0/6
+     - 0/6
+     - 0/6
+     - **8/8**
+     - **8/8**
    * - ``march_c``
      - **8/8**
      - **8/8**
@@ -2275,6 +2730,11 @@ landed, again with no claimed fault missed and no disagreement.
      - 3/6
      - 5/6
      - 1/6
+     - 0/6
+     - 0/6
+     - 0/6
+     - 6/6
+     - 6/6
    * - ``march_a``
      - **8/8**
      - 6/6
@@ -2286,6 +2746,11 @@ landed, again with no claimed fault missed and no disagreement.
      - 4/6
      - 5/6
      - 2/6 (3 t)
+     - 0/6
+     - 0/6
+     - 0/6
+     - 6/6
+     - 6/6
    * - ``march_b``
      - **8/8**
      - **8/8**
@@ -2297,6 +2762,11 @@ landed, again with no claimed fault missed and no disagreement.
      - 2/6
      - 5/6
      - 3/6 (1 t)
+     - 0/6
+     - 0/6
+     - 0/6
+     - 6/6
+     - 6/6
    * - ``procedure_1``
      - **8/8**
      - **8/8**
@@ -2308,17 +2778,27 @@ landed, again with no claimed fault missed and no disagreement.
      - 2/6
      - 5/6
      - 0/6
+     - 0/6
+     - 0/6
+     - 0/6
+     - 4/6
+     - 6/6
    * - ``procedure_2``
      - 6/6
      - 6/6
-     - 6/6
-     - 6/6
-     - 3/6
-     - 6/6
      - 5/6
+     - 6/6
+     - 2/6
+     - 6/6
+     - 4/6
      - **8/8**
      - 4/6
      - 0/6
+     - 0/6
+     - 0/6
+     - 0/6
+     - 6/6
+     - 6/6
    * - ``disturb``
      - 6/6
      - 6/6
@@ -2330,6 +2810,11 @@ landed, again with no claimed fault missed and no disagreement.
      - 2/6
      - **8/8**
      - 3/6
+     - 0/6
+     - 0/6
+     - 0/6
+     - 6/6
+     - 6/6
    * - ``march_c_minus_column``
      - **8/8**
      - **8/8**
@@ -2341,39 +2826,82 @@ landed, again with no claimed fault missed and no disagreement.
      - 2/6
      - 5/6
      - 1/6 (1 t)
+     - 0/6
+     - 0/6
+     - 0/6
+     - **8/8**
+     - **8/8**
    * - ``pause``
      - **8/8**
      - 5/6
      - 6/6
      - 5/6
      - 3/6
-     - 5/6
+     - 6/6
      - 3/6
      - 3/6
      - 4/6
      - **8/8**
+     - 0/6
+     - 0/6
+     - 0/6
+     - 4/6
+     - 6/6
    * - ``pause_column``
      - **8/8**
      - 5/6
      - 6/6
      - 5/6
      - 3/6
-     - 5/6
+     - 6/6
      - 3/6
      - 3/6
      - 4/6
      - **8/8**
+     - 0/6
+     - 0/6
+     - 0/6
+     - 4/6
+     - 6/6
+   * - ``two_port``
+     - **8/8**
+     - **8/8**
+     - **8/8**
+     - **8/8**
+     - **8/8**
+     - 12/12
+     - 7/12
+     - 7/12
+     - 9/12
+     - 9/12 (8 t)
+     - **8/8**
+     - **8/8**
+     - **8/8**
+     - **8/8**
+     - **8/8**
 
-The large build ran 440 injections with 340 detected and 4 timing dependent, and the small
-build 864 with 665 detected and 6 timing dependent, before the ``procedure_2`` rows, which add
-32 injections with 28 detected (large) and 62 with 50 detected (small). Inside a word, the marches that read
-every cell after each of its writes (March X and the longer ones) find every inversion
-coupling but only some idempotent ones, because a forced value that equals the value just
-written to the victim leaves no trace (for example ``<rising; 1>`` on an untwisted victim
-when the whole word goes from 0 to 1). The disturb test finds 4 of the 9 decoder faults it
-was given. Without a pause, a retention fault is found only where the gap between a write
-and a read of its cell exceeds the retention time, mostly in March A, March B and the
-disturb test.
+The large build ran 714 injections with 491 detected and 4 timing dependent, large8 60
+with 53 detected and 1 timing dependent, and the small build 1,494 with 1,004 detected and
+14 timing dependent. Inside a word, the marches that read every cell after each of its
+writes (March X and the longer ones) find every inversion coupling but only some idempotent
+ones, because a forced value that equals the value just written to the victim leaves no
+trace (for example ``<rising; 1>`` on an untwisted victim when the whole word goes from 0 to
+1). The disturb test finds 4 of the 9 decoder faults it was given. Without a pause, a
+retention fault is found only where the gap between a write and a read of its cell exceeds
+the retention time, mostly in March A, March B, the disturb test and the two-port March.
+
+No algorithm but the two-port March finds a wordline short, a bitline short or a
+concurrent-read disturb fault, because none of the others ever reads and writes in one
+cycle. The two-port March finds every one of them. A write-decoder fault leaves a wrong
+value in the cells, so almost every algorithm finds it (the disturb test misses one of 3 on
+the large build). A read-decoder fault leaves the cells right, and a read shows it only
+where the other slot holds a different value at that moment. March C- reads every word
+after both an up and a down element and finds all 14 of them, while MATS, March X, March A,
+March B and Procedure I find only 1 of 3 on the large build. A one-to-many read fault on
+slot 0 of memory 27 that takes the OR with row 119, for example, escapes March B in the
+model, because whenever row 0 is expected to read 0, row 119 holds 0 as well. Under the
+two-port March most of the retention faults are timing dependent (8 of 12 on the small
+build), because its long elements leave gaps close to the retention time.
 
 The test ``dr4_disturb`` runs the disturb test in one session on the group's memory with the
 fewest rows and the one with the most (up to ``+max_depth`` words). On the large build that
@@ -2418,14 +2946,182 @@ the rows bound neither skips rows of the large memory nor adds any to the small 
      - 288
      - 5
 
-The campaign lines simulate about 533,000 cycles on the large build and 1.7 million on the
-small. Measured on this machine under load, the large build ran about 710 cycles and the
-small about 6,100 per CPU-second, so the lines take about 13 and 5 CPU-minutes, and the two
-DR-4 lines about one more. The longest line, ``campaign_procedure_1_large``, takes about 105
-CPU-seconds. The lines run with::
+The campaign lines, the ``two_port`` lines included, simulate about 1.59 million cycles on
+the large build, 377,000 on large8 and 6.4 million on the small build, and took about 505, 23
+and 159 CPU-seconds on this machine. The port classes add runs that hold only memories 17
+and 27 (or 4 and 5), because no other campaign memory can take them. Procedure II on those
+two memories alone takes about 37,000 cycles a run, so ``campaign_procedure_2_large`` places
+one injection of each unclaimed port class (``+port_spread=1``) instead of three. It is still
+the longest line, at 198 CPU-seconds on a heavily loaded machine, and
+``campaign_two_port_large`` takes 50.
+The lines run with::
 
    make test TEST_ARGS="-k 'campaign_*'"
    make test TEST_ARGS="-k dr4_disturb"
+
+Pairs and port-interaction faults
+---------------------------------
+
+A two-port memory's pin model hands each cycle's read and write to the memory model
+together (``hb_mem_model::cycle``), so a port-interaction fault acts exactly in the cycles in
+which the block works both ports. The tests of this section log every run
+(``RUN_CFG.LOG_EN``), read and free each entry as it appears, and compare the entries one by
+one with the model's fails: SEQ, memory, element, operation index, the pin address read (the
+partner's for a pair of form 1) and the failing bits. They also compare STATUS, ERR,
+MEM_DONE, MEM_FAIL and every MEM_STAT with the model's run, and the test reads and writes at
+each memory's pins with the model's operation stream, where a pair with its secondary access
+counts one of each.
+
+TP-1 (``tp_wordline_short``) runs the two-port March on the column-mux-1 memory of 100 rows
+(large memory 17, small memory 5) once per wordline short: write wordline 0 with read
+wordline 1, the last row with the one below it, rows 0 and 99 each with itself, and the two
+edge pairs the other way round (1 with 0, 98 with 99). Every run must fail in the block and
+in the model, with equal counts and entries.
+
+TP-2 (``tp_bitline_short``) does the same on a column-mux-4 memory at three bit-group
+boundaries (bits 0 and 1, the middle pair and the last pair), with 5 faults per boundary:
+the bitline short from each side to the other, a disturb victim on each side, and a disturb
+victim whose aggressor is one row away. A victim's aggressor is the cell across the boundary
+when that cell is in another word (layout 0), and otherwise the victim's neighbor in its own
+bit group, because in layout 1 both sides of a boundary belong to one word. The victims of
+the three boundaries sit in row 0, the middle row and the last row. The memories are large
+memory 13 (layout 1), memory 3 on large8 (layout 0) and small memory 4 (layout 1).
+
+``pair_programs`` loads user programs at USTART 5 and runs them with ALG 31 on the two-port
+memories of a line and on one single-port memory, where every pair is a plain access of the
+current word. Before each program every memory gets a stuck cell in its last row, one in row
+0 or 1 and an inversion coupling from the next row, and a two-port memory also gets one
+fault of a port class, the classes in turn from the model's class lists. The parts
+(``+part``) are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - programs
+   * - ``forms``
+     - on BG 1 and BG 3 (``+backgrounds``), a fill and then a pair element for every partner offset (PROW 0 to 2, PCOL 0 and 1), direction and order, with both forms and a read between them in half of them. Every pair writes the value its word holds, so a good memory passes. The offsets include the same word (PROW 0 with PCOL 0, and PCOL 1 on column mux 1), the column-position wrap, partners past the last row, and the down direction on rows that are not a power of two (large memories 13 and 17, small memory 5)
+   * - ``polarity``
+     - on each of BG 0 to 4, a block per PPOL and SPOL pair: a fill with D XOR SPOL, form 1 up with PROW 1 and PCOL 1, a read of D XOR PPOL, form 0 down with PROW 1, and a read of D XOR SPOL, which fails row 0 when the polarities differ. BG 4 runs the blocks in a loop over the memory's word-oriented backgrounds. The single-port memory is left out, because there every word of a block with different polarities fails
+   * - ``loops``
+     - hammer counts of 3 up and down (column-fast), AMODE 1 over every row, AMODE 2 down over every row, an inner loop inside an outer one with ISEL 1 and 0, and an RWC followed by a pair on one address
+   * - ``errors``
+     - a fill and a pair element, then one of: a pair on BG 5, a pair at operation NOPS on BG 6, a pair code past NOPS on BG 5 (legal), PROW 3 with and without a pair, and bit 62 with and without a pair, then a last element. Every illegal element must end the run with ERR.PROG, STATUS.ELEM on it and none of its operations at the pins. Every second case runs with LOG_EN, so its memories run in sessions of their own and the error also keeps the later sessions from running
+
+Results
+~~~~~~~
+
+Every line passed on both builds and on large8, with every entry, count and access count
+equal to the model's. In TP-1 each of the six wordline shorts gives exactly one fail, on
+both builds. The short of write wordline 0 to read wordline 1, for example, is seen only by
+the form-1 pair of element 2 at row 0, which writes row 0 and reads row 2 and gets the AND of
+rows 2 and 1. In TP-2 every fault was found:
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory
+     - layout
+     - bitline shorts, each
+     - disturb victims, each
+     - log entries
+   * - large 13
+     - 1
+     - 146
+     - 1
+     - 885
+   * - large8 3
+     - 0
+     - 64
+     - 1 (2 for the victim right of the boundary)
+     - 396
+   * - small 4
+     - 1
+     - 252
+     - 1
+     - 1,521
+
+On layout 0 the victim right of a boundary (position 0) fails twice. It flips when the
+form-1 pair of element 0 at position 3 writes the aggressor and reads the wrapped partner, and
+it keeps the flipped value until element 1 reads it. The victim left of the boundary flips
+under the form-0 pair, and the form-1 pair of the same address writes it again at once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - line
+     - memories
+     - runs
+     - log entries compared
+     - CPU seconds
+   * - ``pair_forms_small``
+     - 1, 4, 5
+     - 2
+     - 5,430
+     - 13.1
+   * - ``pair_polarity_small``
+     - 4, 5
+     - 5
+     - 1,281
+     - 8.4
+   * - ``pair_loops_small``
+     - 1, 4, 5
+     - 1
+     - 102
+     - 0.9
+   * - ``pair_errors_small``
+     - 1, 4, 5
+     - 7
+     - 18
+     - 0.8
+   * - ``pair_forms_large``
+     - 13, 17, 23, 27
+     - 1
+     - 145
+     - 11.4
+   * - ``pair_polarity_large``
+     - 13, 17, 27
+     - 5
+     - 1,822
+     - 66.1
+   * - ``pair_loops_large``
+     - 13, 17, 23, 27
+     - 1
+     - 86
+     - 5.3
+   * - ``pair_errors_large``
+     - 13, 17, 23, 27
+     - 7
+     - 24
+     - 5.0
+   * - ``pair_forms_large8``
+     - 0, 3, 6
+     - 2
+     - 2,566
+     - 10.4
+   * - ``pair_polarity_large8``
+     - 3, 6
+     - 5
+     - 1,454
+     - 9.4
+   * - ``pair_loops_large8``
+     - 0, 3, 6
+     - 1
+     - 51
+     - 1.0
+   * - ``pair_errors_large8``
+     - 0, 3, 6
+     - 7
+     - 18
+     - 0.6
+
+The large build's forms part runs on BG 1 alone (``+backgrounds=1``), because a bitline
+short under BG 3 gave its line about 8,600 entries and three minutes of CPU time, and the
+small build and large8 run BG 3 as well. The TP lines took 0.6 (TP-1, small), 7.6 (TP-1,
+large), 8.7 (TP-2, small), 3.7 (TP-2, large8) and 44.0 CPU-seconds (TP-2, large). The lines run with::
+
+   make test TEST_ARGS="-k 'tp*'"
+   make test TEST_ARGS="-k 'pair_*'"
 
 Repair target
 -------------
@@ -2675,8 +3371,16 @@ cells. Every map of these seeds fails in pass 1.
 Results
 ~~~~~~~
 
-The figures below were measured on the release RTL, with every memory's records driven for
-the whole run.
+Every memory of the build gets a map, so the two-port memories (large memories 3, 6, 13, 17
+and 27, small memories 4 and 5) are among them. Their passes run March C-, which has no pair,
+so a two-port lane analyzes them exactly as a single-port one. The wrapper feeds the analysis
+units compare records directly, so it cannot see which row a lane gives a pair's read. The
+port-interaction faults and that row rule are checked at the top level by
+``repair_port_faults``.
+
+The figures below were measured after large memory 17 and small memory 5 became 100-word
+memories with column mux 1, which changed their maps, with every memory's records driven
+for the whole run. The whole set of eleven lines took 344 CPU seconds with its two builds.
 
 .. list-table::
    :header-rows: 1
@@ -2690,23 +3394,23 @@ the whole run.
      - repair target
    * - large
      - 2,016
-     - 1,273
      - 1,270
-     - 3
+     - 1,268
+     - 2
      - 0
      - 99.8%
    * - small
      - 2,000
-     - 1,294
-     - 1,294
+     - 1,305
+     - 1,305
      - 0
      - 0
      - 100.0%
    * - both
      - 4,016
-     - 2,567
-     - 2,564
-     - 3
+     - 2,575
+     - 2,573
+     - 2
      - 0
      - 99.9%
 
@@ -2721,7 +3425,9 @@ cell under a valid column, where no spare row may cover it. One map became unrep
 ``heron.r11.m9`` the wordline of spare row 1 also opens row 2, so image 1 records ``MORE`` on
 its test target row 1, although the spare would work on row 2 itself.
 
-Every miss comes from a spare fault that the spare test cannot see.
+Every miss comes from a spare fault that the spare test cannot see. ``heron.r26.m17``, whose
+spare row 0 failed where it crosses spare column 0, was a third miss before memory 17 changed
+shape, and its new map is no longer among the misses.
 
 .. list-table::
    :header-rows: 1
@@ -2734,10 +3440,6 @@ Every miss comes from a spare fault that the spare test cannot see.
      - faulty cells of spare column 0 that image 2 does not reach (it records row 81 only)
      - R0 row 81, C0 bit 10 and C1 bit 6 in pass 1, then the retest finds one more cell that no free spare covers
      - R0 row 23, R1 row 103 and C1 bit 6 in two passes
-   * - ``heron.r26.m17``
-     - spare row 0 fails where it crosses spare column 0
-     - C0 bit 2, C1 bit 3 and R0 row 99, then (99, 2) fails with no spare column free
-     - three passes that end with both spare columns on bit 2
    * - ``heron.r60.m9``
      - spare row 0's wordline also opens row 0, its own test target in image 1
      - must-repair gives R0 row 1, and the retest fails on rows 0 and 1
@@ -2883,6 +3585,223 @@ memory, and its fails go to the recorder of the same ``hb_spare_test``, whose re
 the old entries, cover the pass's fail cells and hide each recorded position of a new
 spare. The model's complete search under these rules (``hb_each_cover``) decides whether a
 memory may be reported unrepairable.
+
+Two-port register files
+-----------------------
+
+The two-port memories are memories 3, 6, 13, 17 and 27 of the large build, 3 and 6 of large8
+and 4 and 5 of the small build. Three tests take them through the log, the repair path and
+the in-field manager, each with a line per build. Expected values come from the model's
+two-port cycle and its pairs. ``hb_op`` says whether a pair's secondary access happens
+(``partner``), and ``hb_fail`` marks a pair's read (``pair_read``) and gives the row that the
+analysis takes (``row``). The pin traces of a two-port memory list a cycle that uses both
+ports as its read followed by its write, and compare them with the accesses of the model's
+stream. The repair replay of the other repair tests takes its fail cells from ``row`` and
+feeds no pair read to the spare-test recorder, so it serves the two-port March as it serves
+March C-.
+
+``log_pairs`` runs this program from ``USTART`` 40, all on the checkerboard:
+
+.. list-table::
+   :header-rows: 1
+
+   * - element
+     - operations
+     - ``PROW``, ``PCOL``
+     - ``PPOL``, ``SPOL``
+   * - 0
+     - ⇑(w0)
+     - 0, 0
+     - 0, 0
+   * - 1
+     - ⇑(r0,P1,P0)
+     - 0, 1
+     - 0, 0
+   * - 2
+     - ⇑(P0,r0,w1)
+     - 1, 0
+     - 0, 0
+   * - 3
+     - ⇓(P1,r1,P0)
+     - 2, 1
+     - 1, 1
+   * - 4
+     - ⇑(r1,P0,P1,w0)
+     - 1, 1
+     - 1, 1
+   * - 5
+     - ⇑(r0), ``END``
+     - 0, 0
+     - 0, 0
+
+Every pair writes the value that its word holds and reads what its partner holds, so a good
+memory passes. Element 1 wraps the partner to position 0 at the last position of every row,
+and elements 2 to 4 have no partner on their last one or two rows, where a pair is its
+primary access alone and a form-1 pair spends no log credit. The faults are a bitline short
+from position 1 to position 2 of bit 5, a wordline short of the middle row with the row
+above it, a read disturb of the second-last row by the last one, two stuck cells (one on row 3
+at position 0, which element 1 also reads as a wrapped partner) and one under the program's
+last read. That last cell makes the run end with entries still valid, so the lane's credits
+are below the depth when its checker compares them with the free entries at the end of the
+run. The test also checks that the model's stream has wrapped pairs and pairs without
+partner, that the model's fails include pair reads, and that its last fail is the last read.
+
+``repair_port_faults`` gives each case a new die (blank fuses and only that case's fault)
+and runs the two-port March with ``BIRA_EN`` and ``REPAIR_EN`` on its memory alone. The
+narrow memory is the build's column-mux-1 two-port memory (large memory 17, small memory 5,
+and on large8, which has none, memory 3), and the wide one its last column-mux-4 two-port
+memory (large memory 13, large8 memory 6, small memory 4). Rows are physical.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - memory
+     - fault
+     - small
+     - large8
+     - large
+   * - 0
+     - narrow
+     - write and read wordlines of row 5 shorted
+     - one spare row on row 5
+     - one spare row on row 5 (pin row 41)
+     - one spare row on row 5
+   * - 1
+     - wide
+     - wordlines of row R shorted, R the build's spare row count
+     - one spare row on row 1 (pin row 2), spare row 0 clean after 4 failing pair reads on its
+       test target
+     - one spare row on row 2, spare row 1 clean after 2 failing pair reads
+     - one spare row on row 2, spare row 1 clean after 4 failing pair reads
+   * - 2
+     - wide
+     - write wordline of row 20 shorted to the read wordline of row 21
+     - spare row on row 20
+     - spare row on row 20
+     - spare row on row 20
+   * - 3
+     - wide
+     - bitline short from position 1 to position 2 of bit 3
+     - unrepairable (128 failing rows, one spare row), and so is the model
+     - spare column on bit 3 (the model's first cover also takes both spare rows)
+     - spare column on bit 3
+   * - 4
+     - wide
+     - read disturb of row 41 by row 40
+     - spare row on row 40
+     - spare row on row 40
+     - spare row on row 40
+   * - 5
+     - narrow
+     - read disturb of row 12 by row 13
+     - spare row on row 13
+     - spare row on pin row 45
+     - spare row on row 13
+   * - 6
+     - wide
+     - write decoder that opens no wordline for row 30
+     - unrepairable
+     - unrepairable
+     - unrepairable
+   * - 7
+     - narrow
+     - read decoder that opens row 34 for row 33
+     - unrepairable
+     - unrepairable
+     - unrepairable
+   * - 8
+     - narrow
+     - cell of row 33, bit 0, stuck at 1
+     - unrepairable
+     - spare column on bit 0
+     - spare column on bit 0
+
+The model agrees with the block in every case. Cases 6 to 8 show what the row rule of pair
+reads does to faults of the array itself. A pair that reads the faulty word fails at the row
+that the write port wrote in that cycle, so the fail cells of one faulty row spread over the
+rows of its partners. In case 6 they lie on the row parts 28 to 32 (118 cells in the small build's run),
+which no set of spares covers, and a single stuck cell (case 8) fails on rows 31, 33 and 35 of the
+small build's memory 5. Under March C- that cell takes one spare row on row 33, and under the
+two-port March the memory is unrepairable. With spare columns the cells of one bit are still
+covered.
+
+Each case checks the replayed passes, every SPARE register against the replay, a clean record
+wherever only pair reads failed on a spare row's test target (cases 1 and 3), and
+MEM_REPAIRED and MEM_UNREP against ``hb_repair_alloc`` for ALG 12 on the same faults and
+records, whose ``check`` must pass on the block's entries. Cases 0 and 1 must end with exactly
+one spare row on the shorted row. A two-port March without analysis follows and must pass
+exactly when the memory was repaired. A repaired memory then goes through
+``CMD.FUSE_APPEND``, a power-up with ``por_en`` clear whose ``CMD.REPAIR_APPLY`` loads the
+record, and the same March on the fused repair, which must pass. ``+only`` names the cases to
+run (``+only=0,1,5,8``), and the large build's line runs those four, its two column-mux-1
+cases and its two cases of free spare rows next to a fault, to stay short.
+
+``safe_two_port`` runs a whole window and releases in the self-check, in the middle of every
+element and at the ends of elements 1 and 3 on each two-port memory of up to 1,024 words in
+turn, with 400 cycles between windows in which the owner issues a read, a write or both
+(never on one word) in 80% of the cycles. Every gap must have cycles with both ports in use.
+
+The figures below come from this branch with the two-port RTL in it, where all nine lines
+passed. The machine was shared with other work, so the CPU times (of the run, without its
+build) are those of a loaded machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - line
+     - result
+     - cycles
+     - CPU time
+   * - ``log_pairs_small``
+     - pass, memory 4: 282 entries equal to the model's fails (275 of them pair reads, 135 read
+       on another row than the written one), 42 stops handled (3 through the TAP), about 3
+       entries valid at the end, 7,721 cycles from ``own_req`` to ``irq`` with and without
+       LOG_EN
+     - 118,523
+     - 3 s
+   * - ``log_pairs_large8``
+     - pass, memory 3: 147 entries (140 pair reads), about 28 valid at the end, 3,884 cycles with
+       and without LOG_EN
+     - 198,601
+     - 11 s
+   * - ``log_pairs_mem13_large``
+     - pass, memory 13 (75 rows): 176 entries (169 pair reads), about 2 valid at the end, 4,545
+       cycles with and without LOG_EN
+     - 196,164
+     - 72 s
+   * - ``repair_port_faults_small``
+     - pass, 5 of the 9 cases repaired and cases 3, 6, 7 and 8 unrepairable, as the model says,
+       2 spare rows clean after failing pair reads on their test targets
+     - 228,670
+     - 7 s
+   * - ``repair_port_faults_large8``
+     - pass, 7 cases repaired and cases 6 and 7 unrepairable, 3 spare rows clean after failing
+       pair reads
+     - 389,828
+     - 19 s
+   * - ``repair_port_faults_large``
+     - pass, cases 0, 1, 5 and 8 repaired, 1 spare row clean after failing pair reads (all nine
+       cases gave the large8 outcomes in a run of 368,371 cycles and 119 CPU seconds)
+     - 155,267
+     - 47 s
+   * - ``safe_two_port_small``
+     - pass, 20 of 20 windows intact on memories 4 and 5
+     - 62,135
+     - 2 s
+   * - ``safe_two_port_large8``
+     - pass, 20 of 20 windows intact on memories 3 and 6
+     - 71,916
+     - 4 s
+   * - ``safe_two_port_large``
+     - pass, 50 of 50 windows intact on memories 3, 6, 13, 17 and 27
+     - 136,908
+     - 49 s
+
+On the same branch every other line of the log, repair, spare and in-field tests of the small
+build and of large8 passed (the four ``repair_maps_first8_large8`` lines were not run), and so did the ``repair_maps`` lines of all three builds (the two
+large-build lines, the two small-build shards and ``repair_maps_large8``), which give every
+memory a map, the two-port memories included, and run March C- on them.
 
 Static neighborhood pattern test
 --------------------------------
@@ -3130,6 +4049,8 @@ elements after the grant fell are counted as restored addresses for the release 
      - ``presetn`` and ``trst_n`` alone a third of the way into a window, after which the window goes on to a full match with ``own_intact`` high and SAFE_CTRL unchanged, and ``rst_n`` alone, which drops ``own_req`` and ``own_intact`` at once, resets SAFE_CTRL and SAFE_STATUS and starts no further test
    * - ``safe_claim``
      - START, FUSE_APPEND and REPAIR_APPLY refused in a window with OWNER 3 and BUSY clear, an in-field test that falls due during a logged run with a fail, waits for its end, takes its memory from a SAFE_MASK written while it waited, and leaves the run's results and log alone, a waiting test dropped by clearing EN, no test with SAFE_PERIOD zero, and CMD.START written at 37 offsets of one cycle around the calibrated claim: an accepted START keeps the in-field request back until the run is done and its results equal the model's, a refused one finds the claim made, and both outcomes must occur
+   * - ``safe_two_port``
+     - the two-port memories of at most 1,024 words in turn (all five of the large build, memories 3 and 6 of large8, 4 and 5 of the small build), each with a whole window and releases in the self-check, in the middle of every element and at the ends of elements 1 and 3, while the owner drives both ports in one cycle between the windows: each window against the model, the contents word by word, ``own_intact`` high, no cycle of the window with both ports active, MEM_PORTS, and the masters' own data checks
 
 The figures below were measured with the in-field manager's branch merged into a copy of
 this one, where all 17 lines passed. On this branch alone the lines fail, because the

@@ -44,12 +44,14 @@ module hb_engine (
     fn_ce,
     fn_we,
     fn_addr,
+    fn_waddr,
     fn_wdata,
     fn_bmask,
     fn_rdata,
     mem_ce,
     mem_we,
     mem_addr,
+    mem_waddr,
     mem_wdata,
     mem_bmask,
     mem_rdata,
@@ -139,6 +141,7 @@ module hb_engine (
   input wire [HB_NMEM-1:0] fn_ce;
   input wire [HB_NMEM-1:0] fn_we;
   input wire [HB_AW_SUM-1:0] fn_addr;
+  input wire [HB_WAW_SUM-1:0] fn_waddr;
   input wire [HB_DW_SUM-1:0] fn_wdata;
   input wire [HB_DW_SUM-1:0] fn_bmask;
   output wire [HB_DW_SUM-1:0] fn_rdata;
@@ -147,6 +150,7 @@ module hb_engine (
   output wire [HB_NMEM-1:0] mem_ce;
   output wire [HB_NMEM-1:0] mem_we;
   output wire [HB_AW_SUM-1:0] mem_addr;
+  output wire [HB_WAW_SUM-1:0] mem_waddr;
   output wire [HB_DW_SUM-1:0] mem_wdata;
   output wire [HB_DW_SUM-1:0] mem_bmask;
   input wire [HB_DW_SUM-1:0] mem_rdata;
@@ -201,6 +205,7 @@ module hb_engine (
   wire seq_bc_transparent;
   wire seq_bc_log_en;
   wire seq_bc_bira_en;
+  wire [HB_PAIR_W-1:0] seq_bc_pair;
 
   // Barrier and port errors
   wire [HB_NMEM-1:0] lane_tag;
@@ -263,7 +268,8 @@ module hb_engine (
       .seq_bc_elem(seq_bc_elem),
       .seq_bc_transparent(seq_bc_transparent),
       .seq_bc_log_en(seq_bc_log_en),
-      .seq_bc_bira_en(seq_bc_bira_en)
+      .seq_bc_bira_en(seq_bc_bira_en),
+      .seq_bc_pair(seq_bc_pair)
   );
 
   // One lane per memory
@@ -274,6 +280,20 @@ module hb_engine (
       localparam integer DOFF = HB_MEM_DOFF[16*lane_index+:16];
       localparam integer AW = HB_MEM_AW[16*lane_index+:16];
       localparam integer DW = HB_MEM_WIDTH[16*lane_index+:16];
+      localparam integer PORTS = HB_MEM_PORTS[16*lane_index+:16];
+      localparam integer WAOFF = HB_MEM_WAOFF[16*lane_index+:16];
+
+      // Write port. Only two-port memories have a slice of the write-address buses.
+      wire [AW-1:0] lane_fn_waddr;
+      wire [AW-1:0] lane_mem_waddr;
+
+      if (PORTS == 2) begin : g_two_port
+        assign lane_fn_waddr = fn_waddr[WAOFF+:AW];
+        assign mem_waddr[WAOFF+:AW] = lane_mem_waddr;
+      end else begin : g_one_port
+        assign lane_fn_waddr = {AW{1'b0}};
+        wire lane_waddr_unused = ^lane_mem_waddr;
+      end
 
       hb_lane #(
           .LANE(lane_index)
@@ -297,6 +317,7 @@ module hb_engine (
           .seq_bc_transparent(seq_bc_transparent),
           .seq_bc_log_en(seq_bc_log_en),
           .seq_bc_bira_en(seq_bc_bira_en),
+          .seq_bc_pair(seq_bc_pair),
           .sched_lane_act(sched_lane_act[lane_index]),
           .sched_por_tm(sched_por_tm),
           .own_req(own_req[lane_index]),
@@ -310,12 +331,14 @@ module hb_engine (
           .fn_ce(fn_ce[lane_index]),
           .fn_we(fn_we[lane_index]),
           .fn_addr(fn_addr[AOFF+:AW]),
+          .fn_waddr(lane_fn_waddr),
           .fn_wdata(fn_wdata[DOFF+:DW]),
           .fn_bmask(fn_bmask[DOFF+:DW]),
           .fn_rdata(fn_rdata[DOFF+:DW]),
           .mem_ce(mem_ce[lane_index]),
           .mem_we(mem_we[lane_index]),
           .mem_addr(mem_addr[AOFF+:AW]),
+          .mem_waddr(lane_mem_waddr),
           .mem_wdata(mem_wdata[DOFF+:DW]),
           .mem_bmask(mem_bmask[DOFF+:DW]),
           .mem_rdata(mem_rdata[DOFF+:DW]),

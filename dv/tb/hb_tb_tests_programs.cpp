@@ -26,7 +26,7 @@ constexpr int bound_wbg = 15;
 constexpr int kind_write = 0;
 constexpr int kind_read = 1;
 constexpr int kind_rwc = 2;
-constexpr int kind_reserved = 3;
+constexpr int kind_pair = 3;
 
 // Unmodeled cycles allowed per executed element when judging a retention fault
 constexpr uint64_t element_overhead = 64;
@@ -344,6 +344,19 @@ HB_TB_TEST(builtins) {
     std::snprintf(label, sizeof label, "ALG %d", alg);
     run_and_compare(env, model, make_run_cfg(env, alg, 0, masks[run]), label, totals);
   }
+
+  // The two-port March on every register file and the three smallest single-port memories
+  uint32_t twoport_mask = two_port_mask(env);
+  int single = 0;
+  for (auto it = by_depth.rbegin(); it != by_depth.rend() && single < 3; ++it) {
+    if (twoport_mask >> *it & 1) continue;
+    twoport_mask |= 1u << *it;
+    single++;
+  }
+  clear_faults(env);
+  inject_faults(env, twoport_mask, true, false, 0);
+  run_and_compare(env, model, make_run_cfg(env, HB_ALG_TWOPORT, 0, twoport_mask), "ALG 12",
+                  totals);
   clear_faults(env);
   print_tally(env, "builtins", totals);
 }
@@ -356,13 +369,23 @@ struct loop_plan {
   int lcount = 0;
 };
 
+// Set by +pairs, so that random elements also hold pairs with random partner fields
+bool random_pairs = false;
+
 hb_element random_element(hb_tb_env& env) {
   hb_element element;
   element.nops = 1 + static_cast<int>(env.rng() % 8);
-  const int kinds[] = {kind_write, kind_read, kind_rwc};
+  const int kinds[] = {kind_write, kind_read, kind_rwc, kind_pair};
+  int choices = random_pairs ? 4 : 3;
   for (int k = 0; k < element.nops; k++) {
-    element.op_kind[k] = kinds[env.rng() % 3];
+    element.op_kind[k] = kinds[env.rng() % choices];
     element.op_inv[k] = static_cast<int>(env.rng() & 1);
+  }
+  if (random_pairs) {
+    element.prow = static_cast<int>(env.rng() % 3);
+    element.pcol = static_cast<int>(env.rng() & 1);
+    element.ppol = static_cast<int>(env.rng() & 1);
+    element.spol = static_cast<int>(env.rng() & 1);
   }
   element.dir = static_cast<int>(env.rng() & 1);
   element.order = static_cast<int>(env.rng() & 1);
@@ -491,7 +514,15 @@ HB_TB_TEST(user_programs) {
   env.watchdog_cycles = 50000000;
   int programs = static_cast<int>(env.plusarg_int("programs", 12));
   uint64_t cost_limit = env.plusarg_int("cost", 40000);
+  random_pairs = env.plusarg_int("pairs", 0) != 0;
   if (!env.power_up(false)) return;
+
+  // With pairs every random program also runs on a register file
+  std::vector<int> register_files;
+  for (int i = 0; i < env.nmem; i++)
+    if (env.mems[i].ports == 2) register_files.push_back(i);
+  bool usable = !random_pairs || !register_files.empty();
+  if (!env.check(usable, "+pairs on a build without register files")) return;
   hb_ref_model model(env.build, env.mems, env.nmem);
   write_param_table(env, model);
   tally totals;
@@ -505,8 +536,9 @@ HB_TB_TEST(user_programs) {
     for (int attempt = 0; attempt < 200; attempt++) {
       ustart = static_cast<int>(env.rng() % 48);
       program = random_program(env, ustart, 2 + static_cast<int>(env.rng() % 6));
-      run_cfg = make_run_cfg(env, HB_ALG_USER, ustart,
-                             random_memories(env, 2 + static_cast<int>(env.rng() % 4)));
+      uint32_t mems = random_memories(env, 2 + static_cast<int>(env.rng() % 4));
+      if (random_pairs) mems |= 1u << register_files[env.rng() % register_files.size()];
+      run_cfg = make_run_cfg(env, HB_ALG_USER, ustart, mems);
       hb_ref_model trial = model;
       for (size_t k = 0; k < program.size(); k++) trial.prog_write(ustart + k, program[k]);
       cost = run_estimate(trial, run_cfg, 24);
@@ -556,10 +588,11 @@ HB_TB_TEST(user_programs) {
   // Illegal programs: legal elements, then the bad one, then one that must never run
   const illegal_case cases[] = {
       {"parity", hb_element_error::parity},
-      {"reserved kind", hb_element_error::op_kind},
       {"reserved AMODE", hb_element_error::amode},
       {"reserved BG", hb_element_error::background},
-      {"reserved bits", hb_element_error::reserved_bits},
+      {"reserved PROW", hb_element_error::pair_row},
+      {"reserved bit 62", hb_element_error::reserved_bits},
+      {"pair on BG 5 or 6", hb_element_error::pair_background},
       {"LSTART above own index", hb_element_error::loop_start},
       {"element 63 without END", hb_element_error::past_end},
   };
@@ -580,17 +613,21 @@ HB_TB_TEST(user_programs) {
       bad.end = past_end ? 0 : static_cast<int>(env.rng() & 1);
       int index = ustart + ahead;
       switch (item.error) {
-        case hb_element_error::op_kind:
-          bad.op_kind[env.rng() % bad.nops] = kind_reserved;
-          break;
         case hb_element_error::amode:
           bad.amode = 3;
           break;
         case hb_element_error::background:
           bad.bg = 7 + static_cast<int>(env.rng() % 9);
           break;
+        case hb_element_error::pair_row:
+          bad.prow = 3;
+          break;
         case hb_element_error::reserved_bits:
-          bad.reserved = 1 << (env.rng() % 6);
+          bad.reserved = 1;
+          break;
+        case hb_element_error::pair_background:
+          bad.bg = 5 + static_cast<int>(env.rng() & 1);
+          bad.op_kind[env.rng() % bad.nops] = kind_pair;
           break;
         case hb_element_error::loop_start:
           bad.loop = 1;

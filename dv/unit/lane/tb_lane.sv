@@ -14,11 +14,19 @@ module tb_lane;
 
   logic clk = 0;
   logic rst_n = 0;
+  // Log stand-in: its free entries less the fails of memory 3 that it took, plus the entries
+  // that software freed, each free with its credit return in the same cycle
   logic [HB_LS_COUNT_W-1:0] log_credit_free = 0;
   logic log_credit_ret_p = 0;
+  bit log_taking = 0;
+  int log_fails = 0;
+  int log_frees = 0;
+  wire [HB_LS_COUNT_W-1:0] log_free_now =
+      log_credit_free - HB_LS_COUNT_W'(log_fails) + HB_LS_COUNT_W'(log_frees);
   logic seq_bc_bira_en = 0;
   logic sched_bira_clr_p = 0;
   bit logged_done;
+  bit gap_watch = 0;
   logic [NM-1:0] sched_lane_act = 0;
   logic sched_por_tm = 0;
   logic [NM-1:0] own_req = 0;
@@ -63,6 +71,7 @@ module tb_lane;
     logic mem_ce;
     logic mem_we;
     logic [AW-1:0] mem_addr;
+    logic [AW-1:0] mem_waddr;
     logic [DW-1:0] mem_wdata;
     logic [DW-1:0] mem_bmask;
     logic [DW-1:0] mem_rdata;
@@ -79,6 +88,39 @@ module tb_lane;
       if (u_lane.agen_hold) log_hold_cycles++;
     end
 
+    // Shortest and longest gap between two reads while gap_watch is set
+    int read_cycle = -1;
+    int read_gap_min = 0;
+    int read_gap_max = 0;
+
+    always @(posedge clk) begin
+      if (gap_watch && u_lane.agen_rd_s1) begin
+        if (read_cycle >= 0) begin
+          int gap;
+          gap = cycle - read_cycle;
+          if (read_gap_min == 0 || gap < read_gap_min) read_gap_min <= gap;
+          if (gap > read_gap_max) read_gap_max <= gap;
+        end
+        read_cycle <= cycle;
+      end
+    end
+
+    // Last failing compare: the address read for the log, its operation, and the address
+    // and pair flag that the analysis and the spare test take
+    int fail_addr = -1;
+    int fail_op = -1;
+    int fail_bira_addr = -1;
+    bit fail_pair_read = 0;
+
+    always @(posedge clk) begin
+      if (u_lane.lane_cmp_fail_s1) begin
+        fail_addr <= int'(u_lane.lane_cmp_addr_s1);
+        fail_op <= int'(u_lane.lane_cmp_op_s1);
+        fail_bira_addr <= int'(u_lane.cmp_bira_addr_s1);
+        fail_pair_read <= u_lane.cmp_pair_read_s1;
+      end
+    end
+
     hb_lane #(
         .LANE(lane)
     ) u_lane (
@@ -89,6 +131,7 @@ module tb_lane;
         .seq_bc_run(sequencer.seq_bc_run),
         .seq_bc_abort(sequencer.seq_bc_abort),
         .seq_bc_ops(sequencer.seq_bc_ops),
+        .seq_bc_pair(sequencer.seq_bc_pair),
         .seq_bc_nops(sequencer.seq_bc_nops),
         .seq_bc_dir(sequencer.seq_bc_dir),
         .seq_bc_order(sequencer.seq_bc_order),
@@ -109,17 +152,19 @@ module tb_lane;
         .sched_bira_clr_p(sched_bira_clr_p),
         .lane_tab_valid('0),
         .lane_tab_target('0),
-        .log_credit_free(log_credit_free),
+        .log_credit_free(log_free_now),
         .log_credit_ret_p(log_credit_ret_p),
         .fn_ce(!HB_MEM_CE_POL[16*lane]),
         .fn_we(!HB_MEM_WE_POL[16*lane]),
         .fn_addr({AW{1'b0}}),
+        .fn_waddr({AW{1'b0}}),
         .fn_wdata({DW{1'b0}}),
         .fn_bmask({DW{1'b0}}),
         .fn_rdata(fn_rdata),
         .mem_ce(mem_ce),
         .mem_we(mem_we),
         .mem_addr(mem_addr),
+        .mem_waddr(mem_waddr),
         .mem_wdata(mem_wdata),
         .mem_bmask(mem_bmask),
         .mem_rdata(mem_rdata),
@@ -146,6 +191,7 @@ module tb_lane;
 
     tb_lane_sram #(
         .LANE(lane),
+        .TWO_PORT(HB_MEM_PORTS[16*lane+:16] == 2),
         .ROWS(HB_MEM_ROWS[16*lane+:16]),
         .CMUX(HB_MEM_CMUX[16*lane+:16]),
         .AW(AW),
@@ -163,17 +209,21 @@ module tb_lane;
         .mem_ce(mem_ce),
         .mem_we(mem_we),
         .mem_addr(mem_addr),
+        .mem_waddr(mem_waddr),
         .mem_wdata(mem_wdata),
         .mem_bmask(mem_bmask),
         .mem_rdata(mem_rdata)
     );
   end
 
+  always @(posedge clk) if (log_taking && g_lane[3].u_lane.lane_cmp_fail_s1) log_fails <= log_fails + 1;
+
   // One element with every field scrambled after the start
   task automatic element(logic [23:0] ops, int nops, bit dir, bit order, int amode, int bg,
-                         int hammer, int iter, logic [NM-1:0] skip, int abort_after = -1);
+                         int hammer, int iter, logic [NM-1:0] skip, int abort_after = -1,
+                         logic [HB_PAIR_W-1:0] pair = 0);
     sequencer.start(ops, nops, dir, order, amode, bg, hammer, iter, skip, 0,
-                    sequencer.SCRAMBLE_ALL);
+                    sequencer.SCRAMBLE_ALL, pair);
     sequencer.barrier(abort_after);
     sequencer.seq_bc_abort = 0;
   endtask
@@ -316,6 +366,133 @@ module tb_lane;
       return g_lane[7].bira_new_valid[0] ? int'(g_lane[7].bira_new_target[HB_TARGET_W-1:0]) : -1;
     endcase
   endfunction
+
+  // Per-lane values of the generate block, which a function can reach only by a constant index
+`define TB_LANE_GET(expr) \
+    case (lane) \
+      0: return g_lane[0].expr; \
+      1: return g_lane[1].expr; \
+      2: return g_lane[2].expr; \
+      3: return g_lane[3].expr; \
+      4: return g_lane[4].expr; \
+      5: return g_lane[5].expr; \
+      6: return g_lane[6].expr; \
+      default: return g_lane[7].expr; \
+    endcase
+
+  function automatic int lane_both_ports(int lane);
+    `TB_LANE_GET(u_sram.both_ports)
+  endfunction
+
+  function automatic int lane_pin_at(int lane, int r, int c);
+    `TB_LANE_GET(u_sram.pin_at(r, c))
+  endfunction
+
+  function automatic int lane_stuck_pin(int lane);
+    `TB_LANE_GET(u_sram.stuck_pin())
+  endfunction
+
+  function automatic int lane_stuck_position(int lane);
+    `TB_LANE_GET(u_sram.stuck_position())
+  endfunction
+
+  function automatic int lane_fail_addr(int lane);
+    `TB_LANE_GET(fail_addr)
+  endfunction
+
+  function automatic int lane_fail_op(int lane);
+    `TB_LANE_GET(fail_op)
+  endfunction
+
+  function automatic int lane_fail_bira_addr(int lane);
+    `TB_LANE_GET(fail_bira_addr)
+  endfunction
+
+  function automatic bit lane_fail_pair_read(int lane);
+    `TB_LANE_GET(fail_pair_read)
+  endfunction
+
+  function automatic int lane_read_gap_min(int lane);
+    `TB_LANE_GET(read_gap_min)
+  endfunction
+
+  function automatic int lane_read_gap_max(int lane);
+    `TB_LANE_GET(read_gap_max)
+  endfunction
+
+  function automatic bit two_port(int lane);
+    return HB_MEM_PORTS[16*lane+:16] == 16'd2;
+  endfunction
+
+  // Secondary accesses of the two-port March: both pairs of every word in element 0 when the
+  // row has a second position, and both pairs of every word with a partner row in elements 1
+  // and 2
+  function automatic int march_secondaries(int lane);
+    int rows;
+    int cmux;
+    rows = int'(HB_MEM_ROWS[16*lane+:16]);
+    cmux = int'(HB_MEM_CMUX[16*lane+:16]);
+    if (!two_port(lane)) return 0;
+    return 2 * ((cmux > 1) ? rows * cmux : 0) + 2 * (rows - 1) * cmux + 2 * (rows - 2) * cmux;
+  endfunction
+
+  // One stuck-cell fail per lane as a pair read sees it: the address read for the log, the
+  // operation, the pair flag, and the analysis row with the spare row that it takes
+  task automatic expect_pair_fail(logic [NM-1:0] lanes, int op_index, int row_offset,
+                                  string what);
+    for (int lane = 0; lane < NM; lane++) begin
+      int want_count;
+      int want_bira;
+      bit want_pair;
+      want_count = lanes[lane] ? 1 : 0;
+      want_pair = two_port(lane);
+      want_bira = two_port(lane) ? lane_pin_at(
+          lane, 37 + row_offset, lane_stuck_position(lane)
+      ) : lane_stuck_pin(lane);
+      check(int'(lane_fail_count[HB_MS_COUNT_W*lane+:HB_MS_COUNT_W]) == want_count, $sformatf(
+            "%s: lane %0d count %0d, expected %0d",
+            what,
+            lane,
+            lane_fail_count[HB_MS_COUNT_W*lane+:HB_MS_COUNT_W],
+            want_count
+            ));
+      if (!lanes[lane]) begin
+        check(!lane_bira_fail[lane] && lane_new_row(lane) == -1, $sformatf(
+              "%s: lane %0d analysis fail %0d spare row %0d, expected none",
+              what,
+              lane,
+              lane_bira_fail[lane],
+              lane_new_row(lane)
+              ));
+        continue;
+      end
+      check(lane_fail_addr(lane) == lane_stuck_pin(lane) && lane_fail_op(lane) == op_index &&
+                lane_fail_pair_read(lane) == want_pair && lane_fail_bira_addr(lane) == want_bira,
+            $sformatf(
+            "%s: lane %0d record address %0h operation %0d pair read %0d analysis address %0h, expected %0h %0d %0d %0h",
+            what,
+            lane,
+            lane_fail_addr(lane),
+            lane_fail_op(lane),
+            lane_fail_pair_read(lane),
+            lane_fail_bira_addr(lane),
+            lane_stuck_pin(lane),
+            op_index,
+            want_pair,
+            want_bira
+            ));
+      check(lane_bira_fail[lane] && !lane_bira_unrep[lane] &&
+                lane_new_row(lane) == (want_bira >> HB_MEM_CAW[16*lane+:16]), $sformatf(
+            "%s: lane %0d analysis fail %0d unrepairable %0d spare row %0d, expected %0d",
+            what,
+            lane,
+            lane_bira_fail[lane],
+            lane_bira_unrep[lane],
+            lane_new_row(lane),
+            want_bira >> HB_MEM_CAW[16*lane+:16]
+            ));
+    end
+  endtask
 
   task automatic start_analysis();
     @(negedge clk);
@@ -505,6 +682,53 @@ module tb_lane;
     sequencer.seq_bc_log_en = 0;
     sched_lane_act = {NM{1'b1}};
 
+    // One log credit on the smaller lanes with return stages. A read decided in cycle 0 is in
+    // the issue register in cycle 1, at the pins in cycle 1 + S and in the return registers
+    // in cycle 1 + 2S + L, which give its credit back. The next read is decided one cycle
+    // later, so every read follows the one before by 2 + 2S + L cycles.
+    begin
+      logic [NM-1:0] staged;
+      for (int lane = 0; lane < NM; lane++) begin
+        staged[lane] = HB_MEM_STAGES[16*lane+:16] > 0 && HB_MEM_DEPTH[16*lane+:16] <= 1024;
+      end
+      repeat (4) @(negedge clk);
+      sched_lane_act = staged;
+      sequencer.seq_bc_run = 0;
+      log_credit_free = 1;
+      sequencer.seq_bc_log_en = 1;
+      repeat (4) @(negedge clk);
+      sequencer.seq_bc_run = 1;
+      gap_watch = 1;
+      logged_done = 0;
+      fork
+        begin
+          element(r0, 0, 0, 0, 0, 0, 1, 0, 0);
+          logged_done = 1;
+        end
+        repeat (16 * 1024 + 200) @(negedge clk);
+      join_any
+      disable fork;
+      gap_watch = 0;
+      check(logged_done, "a logged element with one credit runs to its end");
+      sequencer.seq_bc_log_en = 0;
+      repeat (4) @(negedge clk);
+      log_credit_free = HB_LS_COUNT_W'(HB_LOG_DEPTH);
+      for (int lane = 0; lane < NM; lane++) begin
+        int want;
+        if (!staged[lane]) continue;
+        want = 2 + 2 * int'(HB_MEM_STAGES[16*lane+:16]) + int'(HB_MEM_RLAT[16*lane+:16]);
+        check(lane_read_gap_min(lane) == want && lane_read_gap_max(lane) == want, $sformatf(
+              "one credit: lane %0d reads %0d to %0d cycles apart, expected %0d",
+              lane,
+              lane_read_gap_min(lane),
+              lane_read_gap_max(lane),
+              want
+              ));
+      end
+      sched_lane_act = {NM{1'b1}};
+      expect_counts(-1, 0, "one credit");
+    end
+
     // A hammered read of a wordline with a stuck cell, with the analysis on. The fails come
     // once per cycle, so the queue backs up behind the step that takes the spare row and the
     // lanes hold for analysis credits in the middle of the repeats. The checker sees every
@@ -544,6 +768,7 @@ module tb_lane;
     sched_lane_act = NM'(8);
     sequencer.seq_bc_run = 0;
     log_credit_free = 3;
+    log_taking = 1;
     sequencer.seq_bc_log_en = 1;
     repeat (4) @(negedge clk);
     sequencer.seq_bc_run = 1;
@@ -560,6 +785,7 @@ module tb_lane;
           @(negedge clk);
           if (g_lane[3].u_lane.agen_hold) begin
             log_credit_ret_p = 1;
+            log_frees++;
             @(negedge clk);
             log_credit_ret_p = 0;
             repeat (6) @(negedge clk);
@@ -574,10 +800,70 @@ module tb_lane;
     end
     wait_analysis();
     sequencer.seq_bc_log_en = 0;
+    repeat (4) @(negedge clk);
+    log_taking = 0;
+    log_fails = 0;
+    log_frees = 0;
     log_credit_free = HB_LS_COUNT_W'(HB_LOG_DEPTH);
     expect_counts(3, 32, "logged hammer");
     expect_spare_rows(NM'(8), "logged hammer");
     sched_lane_act = {NM{1'b1}};
+    seq_bc_bira_en = 0;
+    stuck_all(0, 0, 0);
+
+    // Two-port March on the checkerboard. The pairs change no cell and every read is clean,
+    // and exactly the expected secondary accesses put both ports to work, on the two-port
+    // lanes only.
+    begin
+      int both_before[NM];
+      for (int lane = 0; lane < NM; lane++) both_before[lane] = lane_both_ports(lane);
+      sequencer.clear_results();
+      element({15'd0, op(HB_OPK_PAIR, 1), op(HB_OPK_PAIR, 0), op(HB_OPK_W, 0)}, 2, 0, 0, 0,
+              HB_BG_CHECKER, 1, 0, 0, -1, 5'b00100);
+      check_arrays(1, 0, 0);
+      element({12'd0, op(HB_OPK_W, 1), op(HB_OPK_PAIR, 0), op(HB_OPK_PAIR, 1), op(HB_OPK_R, 0)},
+              3, 0, 0, 0, HB_BG_CHECKER, 1, 0, 0, -1, 5'b00001);
+      check_arrays(1, 0, 1);
+      element({12'd0, op(HB_OPK_W, 0), op(HB_OPK_PAIR, 0), op(HB_OPK_PAIR, 1), op(HB_OPK_R, 1)},
+              3, 0, 0, 0, HB_BG_CHECKER, 1, 0, 0, -1, 5'b11010);
+      check_arrays(1, 0, 0);
+      element({18'd0, op(HB_OPK_W, 1), op(HB_OPK_R, 0)}, 1, 1, 0, 0, HB_BG_CHECKER, 1, 0, 0);
+      element({18'd0, op(HB_OPK_W, 0), op(HB_OPK_R, 1)}, 1, 1, 0, 0, HB_BG_CHECKER, 1, 0, 0);
+      element(r0, 0, 0, 0, 0, HB_BG_CHECKER, 1, 0, 0);
+      check_arrays(1, 0, 0);
+      repeat (12) @(negedge clk);
+      expect_counts(-1, 0, "two-port March on clean memories");
+      for (int lane = 0; lane < NM; lane++) begin
+        check(lane_both_ports(lane) - both_before[lane] == march_secondaries(lane), $sformatf(
+              "two-port March: lane %0d used both ports in %0d cycles, expected %0d",
+              lane,
+              lane_both_ports(lane) - both_before[lane],
+              march_secondaries(lane)
+              ));
+      end
+    end
+
+    // A stuck-at-1 cell read by form-1 pairs one row below it, which read the partner: a
+    // two-port memory logs the partner's address with the pair's operation index and
+    // analyzes the fail at the row that the write port wrote, while on a single-port memory
+    // the pair is a plain write
+    element(w0, 0, 0, 0, 0, 0, 1, 0, 0);
+    sequencer.clear_results();
+    stuck_all(1, 37, 5);
+    seq_bc_bira_en = 1;
+    start_analysis();
+    element({18'd0, op(HB_OPK_PAIR, 1), op(HB_OPK_W, 0)}, 1, 0, 0, 0, 0, 1, 0, 0, -1, 5'b00001);
+    wait_analysis();
+    for (int lane = 0; lane < NM; lane++) skip_some[lane] = two_port(lane);
+    expect_pair_fail(skip_some, 1, -1, "form-1 pair reading a stuck cell");
+
+    // The same cell read by form-0 pairs, which write the partner one row up, where the
+    // analysis of a two-port memory places the fail
+    sequencer.clear_results();
+    start_analysis();
+    element({21'd0, op(HB_OPK_PAIR, 0)}, 0, 0, 0, 0, 0, 1, 0, 0, -1, 5'b00001);
+    wait_analysis();
+    expect_pair_fail({NM{1'b1}}, 0, 1, "form-0 pair reading a stuck cell");
     seq_bc_bira_en = 0;
     stuck_all(0, 0, 0);
 

@@ -12,7 +12,7 @@ depth 12
 smtbmc yices
 
 [script]
-read_slang -I . hb_ram_stub.v hb_seq_rom.v hb_seq_lanes.v hb_seq.v hb_agen.v hb_dgen.v hb_port.v hb_cmp_lane.v hb_safe_lane.v hb_addr_map.v hb_addr_scramble.v hb_bira_word.v hb_bira_lane_queue.v hb_bira_lane_pick.v hb_bira_lane_step.v hb_bira_lane.v hb_bira_spare.v hb_lane.v hb_safe.v fv_release.sv --top fv_release
+read_slang -I . hb_ram_stub.v hb_seq_rom.v hb_seq_lanes.v hb_seq.v hb_agen.v hb_dgen.v hb_port.v hb_cmp_lane.v hb_lane_port.v hb_safe_lane.v hb_addr_map.v hb_addr_scramble.v hb_bira_word.v hb_bira_lane_queue.v hb_bira_lane_pick.v hb_bira_lane_step.v hb_bira_lane.v hb_bira_spare.v hb_lane.v hb_safe.v fv_release.sv --top fv_release
 prep -top fv_release
 techmap t:$shiftx
 setundef -undriven -anyseq
@@ -27,6 +27,7 @@ setundef -undriven -anyseq
 ../../../rtl/lane/hb_dgen.v
 ../../../rtl/lane/hb_port.v
 ../../../rtl/lane/hb_cmp_lane.v
+../../../rtl/lane/hb_lane_port.v
 ../../../rtl/lane/hb_safe_lane.v
 ../../../rtl/lane/hb_addr_map.v
 ../../../rtl/lane/hb_addr_scramble.v
@@ -84,6 +85,8 @@ localparam integer HB_FUSE_WORDS = 32;
 localparam integer HB_FUSE_AW = 5;
 localparam integer HB_AW_SUM = 6;
 localparam integer HB_DW_SUM = 8;
+localparam integer HB_WAW_SUM = 0;
+localparam [31:0] HB_TWO_PORT_MASK = 32'h00000000;
 localparam integer HB_MAX_ROWS = 16;
 localparam integer HB_MAX_WBG = 4;
 localparam [15:0] HB_MEM_DEPTH = {16'd64};
@@ -106,6 +109,8 @@ localparam [15:0] HB_MEM_BW = {16'd3};
 localparam [15:0] HB_MEM_WBG = {16'd4};
 localparam [15:0] HB_MEM_AOFF = {16'd0};
 localparam [15:0] HB_MEM_DOFF = {16'd0};
+localparam [15:0] HB_MEM_PORTS = {16'd1};
+localparam [15:0] HB_MEM_WAOFF = {16'd0};
 localparam [63:0] HB_MEM_APERM = {64'hFEDCBA9876543210};
 localparam [15:0] HB_MEM_AINV = {16'd0};
 localparam [31:0] HB_GROUP_MASK = {32'd1};
