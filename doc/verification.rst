@@ -3239,9 +3239,8 @@ could still give out a spare with ``MORE``:
 
 Every failure is a broken spare rule, and every SPARE register and every count of test
 images matched the model. All 46 repairable large-build maps without a fault in the spares
-were repaired, and 17 of the 30 with one. The four large-build lines and
-``repair_maps_small_0`` are listed in ``dv/known_issues.txt`` until they pass with the lanes'
-pick rule.
+were repaired, and 17 of the 30 with one. These figures predate the lanes' pick rule, with
+which every line passes.
 
 
 Analysis harness
@@ -3926,10 +3925,9 @@ The tests run with::
 Results
 ~~~~~~~
 
-On this branch the top-level lines and ``tb_lane_npsf`` fail, because the block here still
-refuses ALG 9 and runs BG 5 and 6 as the solid background, and they are listed in
-``dv/known_issues.txt``. They were run against the Procedure II RTL in a merge of this
-branch with it, one by one outside the runner, with these results (CPU time of one core):
+These figures were taken when the tests were written, with each line run one by one
+outside the runner against the Procedure II RTL (CPU time of one core). Every line now runs
+in the test step:
 
 .. list-table::
    :header-rows: 1
@@ -4052,9 +4050,8 @@ elements after the grant fell are counted as restored addresses for the release 
    * - ``safe_two_port``
      - the two-port memories of at most 1,024 words in turn (all five of the large build, memories 3 and 6 of large8, 4 and 5 of the small build), each with a whole window and releases in the self-check, in the middle of every element and at the ends of elements 1 and 3, while the owner drives both ports in one cycle between the windows: each window against the model, the contents word by word, ``own_intact`` high, no cycle of the window with both ports active, MEM_PORTS, and the masters' own data checks
 
-The figures below were measured with the in-field manager's branch merged into a copy of
-this one, where all 17 lines passed. On this branch alone the lines fail, because the
-manager is not in it, and they are listed in ``dv/known_issues.txt``.
+The figures below were measured when the in-field manager was first merged, where all 17
+lines passed. Every line now runs in the test step.
 
 .. list-table::
    :header-rows: 1
