@@ -20,6 +20,7 @@ module hb_dgen (
   parameter integer COL_W = 1;
   parameter integer LAYOUT = 0;
   parameter integer TWIST = 0;
+  parameter integer NPSF = 1;
   `include "hb_defs.vh"
 
   localparam integer COUNT_W = 16;
@@ -70,20 +71,40 @@ module hb_dgen (
   wire [COUNT_W-1:0] word_index = lane_bc_iter_s0 - 1'b1;
   wire word_index_small = (word_index[COUNT_W-1:4] == {(COUNT_W - 4) {1'b0}});
 
-  // Neighborhood set and pattern step
-  wire npsf = (lane_bc_bg_s0 == HB_BG_NPSF_A) || (lane_bc_bg_s0 == HB_BG_NPSF_B);
-  wire [CODE_W-1:0] set_b = {{(CODE_W - 1) {1'b0}}, lane_bc_bg_s0 == HB_BG_NPSF_B};
-  wire [3:0] step = lane_bc_iter_s0[3:0];
-  wire [3:0] gray = step ^ {1'b0, step[3:1]};
+  wire npsf;
+  wire [3:0] subgroup_value;
+  wire [CODE_W-1:0] code_up;
+  wire [CODE_W-1:0] code_mirror;
 
-  // Subgroup values, indexed by subgroup T, B, L, R
-  wire [3:0] subgroup_value = {gray[0], gray[1], gray[2], gray[3]};
+  generate
+    if (NPSF != 0) begin : g_npsf
+      // Neighborhood set and pattern step
+      wire [CODE_W-1:0] set_b = {{(CODE_W - 1) {1'b0}}, lane_bc_bg_s0 == HB_BG_NPSF_B};
+      wire [3:0] step = lane_bc_iter_s0[3:0];
+      wire [3:0] gray = step ^ {1'b0, step[3:1]};
 
-  // Code (pc - 3r - s) mod 8 without the bit's own column offset, once for bits whose physical
-  // column counts up with the column position and once for the mirrored odd bits of layout 1
-  wire [CODE_W-1:0] row_triple = row_low + {row_low[CODE_W-2:0], 1'b0};
-  wire [CODE_W-1:0] code_up = col_low - row_triple - set_b;
-  wire [CODE_W-1:0] code_mirror = {CODE_W{1'b0}} - col_low - row_triple - set_b;
+      assign npsf = (lane_bc_bg_s0 == HB_BG_NPSF_A) || (lane_bc_bg_s0 == HB_BG_NPSF_B);
+
+      // Subgroup values, indexed by subgroup T, B, L, R
+      assign subgroup_value = {gray[0], gray[1], gray[2], gray[3]};
+
+      // Code (pc - 3r - s) mod 8 without the bit's own column offset, once for bits whose
+      // physical column counts up with the column position and once for the mirrored odd
+      // bits of layout 1
+      wire [CODE_W-1:0] row_triple = row_low + {row_low[CODE_W-2:0], 1'b0};
+      assign code_up = col_low - row_triple - set_b;
+      assign code_mirror = {CODE_W{1'b0}} - col_low - row_triple - set_b;
+    end else begin : g_no_npsf
+      // Only the partner's word is built this way. A pair on background 5 or 6 is a program
+      // error at fetch, so that word is never used there and we let it be the solid word.
+      wire code_unused = ^{row_low, col_low};
+
+      assign npsf = 1'b0;
+      assign subgroup_value = 4'd0;
+      assign code_up = {CODE_W{1'b0}};
+      assign code_mirror = {CODE_W{1'b0}};
+    end
+  endgenerate
 
   wire [DW-1:0] dgen_data_s0;
 

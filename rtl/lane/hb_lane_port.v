@@ -171,7 +171,7 @@ module hb_lane_port (
 
   generate
     if (TWO_PORT != 0) begin : g_two
-      // Partner word
+      // Partner word, without the neighborhood patterns that pairs never use
       wire [DW-1:0] pair_data_s1;
 
       hb_dgen #(
@@ -180,7 +180,8 @@ module hb_lane_port (
           .RAW   (RAW),
           .COL_W (COL_W),
           .LAYOUT(LAYOUT),
-          .TWIST (TWIST)
+          .TWIST (TWIST),
+          .NPSF  (0)
       ) u_pdgen (
           .clk(clk),
           .rst_n(rst_n),
