@@ -1,10 +1,12 @@
-// Unit test of hb_dgen over a grid of widths, column muxes, layouts, twists and row counts
+// Unit test of hb_dgen over a grid of widths, column muxes, layouts, twists and row counts,
+// with the partner's generator without neighborhood patterns beside it
 
 package tb_dgen_pkg;
   int passed = 0;
   int failed = 0;
   int reported = 0;
   int cases_done = 0;
+  int reduced_compared = 0;
 
   function automatic void check(bit ok, string what);
     if (ok) begin
@@ -108,6 +110,7 @@ module tb_dgen_case #(
   logic [HB_EL_BG_W-1:0] bg = '0;
   logic [15:0] iter = '0;
   logic [DW-1:0] data_s1;
+  logic [DW-1:0] reduced_s1;
 
   hb_dgen #(
       .DW    (DW),
@@ -128,6 +131,27 @@ module tb_dgen_case #(
       .dgen_data_s1(data_s1)
   );
 
+  // Partner's generator on the same inputs
+  hb_dgen #(
+      .DW    (DW),
+      .CMUX  (CMUX),
+      .RAW   (RAW),
+      .COL_W (COL_W),
+      .LAYOUT(LAYOUT),
+      .TWIST (TWIST),
+      .NPSF  (0)
+  ) u_reduced (
+      .clk(clk),
+      .rst_n(rst_n),
+      .agen_load_s0(load),
+      .agen_row_s0(row),
+      .agen_col_s0(col),
+      .agen_inv_s0(inv),
+      .lane_bc_bg_s0(bg),
+      .lane_bc_iter_s0(iter),
+      .dgen_data_s1(reduced_s1)
+  );
+
   function automatic logic [DW-1:0] expected_word(int e_bg, int r, int c, int i, bit e_inv);
     logic [DW-1:0] word;
     for (int b = 0; b < DW; b++) begin
@@ -138,6 +162,8 @@ module tb_dgen_case #(
 
   // Drive one issue-stage operation, then compare the registered word
   logic [DW-1:0] held = '0;
+  bit held_npsf = 1'b0;
+  logic [DW-1:0] held_reduced = '0;
 
   task automatic apply(bit e_load, int e_bg, int r, int c, int i, bit e_inv, string what);
     logic [DW-1:0] want;
@@ -165,11 +191,44 @@ module tb_dgen_case #(
           want
           ));
     held = data_s1;
+
+    // The partner's word must match on every other background and be the solid word on these
+    if (e_load) held_npsf = (e_bg == 5 || e_bg == 6);
+    if (held_npsf) begin
+      check(reduced_s1 === (e_load ? expected_word(0, r, c, i, e_inv) : held_reduced), $sformatf(
+            "case %0d %s: bg %0d row %0d col %0d iter %0d inv %0d: partner generator gives %h, expected the solid word",
+            LABEL,
+            what,
+            e_bg,
+            r,
+            c,
+            i,
+            e_inv,
+            reduced_s1
+            ));
+    end else begin
+      reduced_compared++;
+      check(reduced_s1 === data_s1, $sformatf(
+            "case %0d %s: bg %0d row %0d col %0d iter %0d inv %0d load %0d: partner generator gives %h, full one %h",
+            LABEL,
+            what,
+            e_bg,
+            r,
+            c,
+            i,
+            e_inv,
+            e_load,
+            reduced_s1,
+            data_s1
+            ));
+    end
+    held_reduced = reduced_s1;
   endtask
 
   initial begin
     @(posedge rst_n);
     check(data_s1 === '0, $sformatf("case %0d: word is zero after reset", LABEL));
+    check(reduced_s1 === '0, $sformatf("case %0d: partner word is zero after reset", LABEL));
 
     // Every neighborhood code, step and base value on the first 16 rows
     for (int set = 0; set < 2; set++)
@@ -190,6 +249,16 @@ module tb_dgen_case #(
       i = (e_bg == 4) ? $urandom_range(9, 0) : $urandom_range(65535, 0);
       apply($urandom_range(3, 0) != 0, e_bg, $urandom_range(ROWS - 1, 0), $urandom_range(CMUX - 1, 0
             ), i, 1'($urandom()), "random");
+    end
+
+    // Random operations of the other backgrounds, reserved values included
+    for (int n = 0; n < RANDOM_OPS / 2; n++) begin
+      int e_bg;
+      int i;
+      do e_bg = $urandom_range(15, 0); while (e_bg == 5 || e_bg == 6);
+      i = (e_bg == 4) ? $urandom_range(17, 0) : $urandom_range(65535, 0);
+      apply($urandom_range(3, 0) != 0, e_bg, $urandom_range(ROWS - 1, 0), $urandom_range(CMUX - 1, 0
+            ), i, 1'($urandom()), "other");
     end
     cases_done++;
   end
@@ -382,7 +451,9 @@ module tb_dgen;
     rst_n = 1'b1;
     wait (cases_done == CASES);
     repeat (2) @(negedge clk);
-    $display("tb_dgen: %0d cases, %0d cycles", cases_done, cycles);
+    $display("tb_dgen: %0d cases, %0d cycles, %0d partner words compared with the full ones",
+             cases_done, cycles, reduced_compared);
+    check(reduced_compared > 0, "partner words were compared");
     $display("tb_dgen: %0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) $fatal(1, "tb_dgen failed");
     $finish;
