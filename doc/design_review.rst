@@ -63,7 +63,7 @@ that covers the finding in this repository. A finding whose test has not landed 
      - Row 7 takes spare row 0 whose bit 3 is stuck: a single retest fails and the memory is reported bad although spare row 1 is free.
      - medium
      - A retest with analysis on follows every repair pass, up to R+C+1 passes, and repair is claimed only after a clean retest.
-     - ``dr10_spare`` (a spare row with a stuck bit, and a spare column in the large build, taken by the first allocation and replaced after the retest, at power-on and in a run) and ``bira_dead_spare_row_large``.
+     - ``dr10_spare_large8`` (a spare row and a spare column with a stuck bit, each taken by the first allocation and replaced after the retest, then a March C- on the repaired memories), ``dr10_spare_small`` (a memory whose only spare row has a stuck bit is found unrepairable) and ``bira_dead_spare_row_large``.
    * - DR-11
      - Update-DR to Capture-DR is at least 125 ns at 20 MHz, shorter than the crossing's round trip, so captures returned stale data with no flag.
      - medium
@@ -193,7 +193,8 @@ Review of two-port register files
 ---------------------------------
 
 The pair operations, partner addresses and port-interaction faults were reviewed before they
-were built. Four findings came with failing cases, and the design was changed for each. The
+were built. Four findings came with failing cases, and the design was changed for each. A
+fifth, TP-5, came up later from the analysis rule of TP-4 and changed that rule. The
 reviewer found no fault in the timing of the partner path, the decoder faults on either
 port, RWC and restore on two ports, the window on both ports, mixed sessions, or the visited
 order under both orders, directions and hammer.
@@ -227,4 +228,8 @@ order under both orders, directions and hammer.
      - medium
      - The analysis takes a fail of a pair's read at the row that the write port wrote in the same cycle, with its failing bits, and the model's allocator does the same. The spare test does not record fails of pair reads, and the retest passes catch a spare with a port-interaction fault.
      - ``repair_port_faults_*`` (a wordline short of a row with itself and with its neighbor, a bitline short and a disturb on a register file of each build, through the spare test, fuses, chain and retest, judged by the model's exhaustive allocator, the row-5 case included), and the pair-read flag and analysis row of ``tb_lane``.
-
+   * - TP-5
+     - A stuck cell in row 33 of small memory 5 under ALG 12 with ``BIRA_EN`` and ``REPAIR_EN``. Pair reads of the stuck cell fail too, and under the rule of TP-4 pass 1 took each of those fails at the row written in its cycle. The analysis saw fail cells in rows 31, 33 and 35 and declared the memory unrepairable with its one spare row, which on row 33 alone cures it.
+     - medium
+     - Pair-read fails are deferred to the retest passes. Pass 1 of a session with ``REPAIR_EN`` records no fail of a pair's read, and the memory is retested even when pass 1 gave it no new entry. Later passes, whose spares already cure the cell faults that ordinary reads see, and the single pass without ``REPAIR_EN`` take a pair-read fail at the written row as before.
+     - ``defer_stuck_cell_small_5`` and its large and large8 twins (``defer_stuck_cell_*``), and ``repair_port_faults_*`` (port-interaction faults that only pair reads see, repaired in the passes after pass 1).
