@@ -1826,6 +1826,75 @@ given above.
 m26 and m09 are faults that the block hides behind its reset synchronizers. m26 can still
 be caught at the port of ``hb_log``, while m09 cannot be caught at any port of the block.
 
+Miters seen to fail
+~~~~~~~~~~~~~~~~~~~
+
+A miter that cannot fail proves nothing, so every job that proves a row is also run on a
+pair of copies where the row's fault does show. ``dv/equiv/miter_fail.py`` makes two copies
+of ``rtl`` and ``dv/equiv`` for each row under ``build/miter_fail/``. Both copies take a
+second change that lets the row's register reach an output that the job compares, and the
+faulty copy also takes the row's new text. The copies then differ in the row's text alone,
+the structural and fan-out checks of the cut proofs hold as before, and the counterexample
+has to come from ``abc pdr``. The script passes a row only when its job ends FAIL and every
+engine of the job file returned FAIL. A job that passes, stops with an error or runs out of
+time fails the script, and so does a row of the table with a job but no case in the script.
+It is not part of CI, and ``-k`` takes a list of rows::
+
+   python3 dv/equiv/miter_fail.py -j 5
+
+One run with five workers, on the shared machine under a load average of about 30, gave
+these results. The step is where the counterexample fails, with reset asserted in step 0,
+and the time is the wall time of the job.
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - row
+     - change in both copies
+     - result
+   * - ``tap_miter``
+     - m09
+     - Test-Logic-Reset keeps ``tap_ir_q`` instead of loading IDCODE
+     - FAIL at step 14, 51 s
+   * - ``seq_miter``
+     - m106
+     - ``seq_win_param_s1`` resets to 1
+     - FAIL at step 1, 215 s
+   * - ``sched_pack_miter``
+     - m117
+     - ``valid_s2`` of ``hb_sched_pack`` resets to 1
+     - FAIL at step 2, 334 s
+   * - ``lane_miter``
+     - m122
+     - an element start loads ``lane_bc_iter_s0`` with ``seq_bc_iter`` XOR its old value
+     - FAIL at step 2, 1,283 s
+   * - ``fuse_readback_miter``
+     - m12
+     - ``ST_APP_CAP`` keeps ``fuse_readback_q``
+     - FAIL at step 47, 97 s
+   * - ``fuse_word1_miter``
+     - m62
+     - ``ST_LOAD_CAP1`` keeps ``fuse_word1_q``
+     - FAIL at step 6, 328 s
+   * - ``agen_partner_miter``
+     - m126
+     - ``sweep_here_q`` keeps its value
+     - FAIL at step 2, 163 s
+   * - ``agen_partner_miter``
+     - m129
+     - ``stepped_q`` keeps its value
+     - FAIL at step 2, 73 s
+   * - ``seq_pair_miter``
+     - m127
+     - the issue no longer waits for ``seq_el_valid_s2``
+     - FAIL at step 3, 182 s
+
+Every miter found its counterexample, so none of the nine rows is a survivor for want of a
+failing run. The partner's data generator on the two-port lanes has no neighborhood patterns
+now (``NPSF`` 0). It still holds the word register that ``lane_miter`` compares, and the job
+proved m122 again on that RTL through ``dv/mutants.py``, in 1,676 s on the loaded machine.
+
 Reference model
 ---------------
 
