@@ -435,6 +435,12 @@ runners take a slot of one shared pool (``HB_RUN_SLOTS``, a folder of lock files
 core) before each build, run or equivalence job, and the limit counts from there, so a test
 that waits for a core behind the other steps does not spend its limit waiting.
 
+Every build compiles its C++ through ccache where it is installed, and ``.ci/run`` installs
+it. The cache is kept in ``build/ccache``, and paths under the tree are hashed relative to
+the object folder, so a mutant copy or a second build with the same flags takes the objects
+that an earlier build compiled. ccache keys on the source, every header it includes and the
+flags, so a changed file or option always compiles again.
+
 The repair tests cannot know in advance which cover the allocator picks, because the
 choice is free. They replay each memory's passes instead. The SRAM model records the value
 of the repair register at every ``rep_update``. A session with analysis starts with the
@@ -1523,7 +1529,8 @@ These are deliberate bugs. ``dv/mutants.py`` copies ``rtl``, ``dv`` and ``tools`
 ``build/mutants/<row>/``, applies the row there and runs the row's test in the copy with the
 simulator. The checked-in RTL is never changed. Every named test first runs on a clean copy,
 and a row whose test fails there is an error. The top-level binaries of the faulty copies are
-built while those clean runs go on, and the faulty tests start only when every clean run has
+built as soon as the clean binary of their build is done, so that they take its testbench
+objects from the compiler cache, and the faulty tests start only when every clean run has
 finished. A row is killed when its test fails in the copy. For a unit test that means the
 testbench reached its summary line and reported a failure or a failed assertion, and for a
 top-level test a FAIL verdict, which includes the cycle watchdog. A build error, a time-out of

@@ -336,6 +336,10 @@ def main():
     work = os.path.join(ROOT, "build", "mutants")
     os.makedirs(work, exist_ok=True)
 
+    # One compiler cache for the clean copy and every faulty one
+    os.environ.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
+    os.environ.setdefault("CCACHE_BASEDIR", ROOT)
+
     base_root = os.path.join(work, "clean")
     make_copy(base_root)
     base_runner = load_runner(base_root, "clean")
@@ -349,8 +353,9 @@ def main():
                                None if problem else load_runner(copy_root, mutant.name))
 
     # Every test first passes on a clean copy, or a failure under a fault means nothing.
-    # The top-level binaries, clean and faulty, build in the same pass as the clean unit
-    # runs, and each build of the clean copy is shared by its tests.
+    # The clean top-level binaries build in the same pass as the clean unit runs, and each
+    # one is shared by its tests. The faulty binaries build after them, so that they take
+    # the testbench objects from the compiler cache and compile only the changed design.
     def top_target(name):
         test = find_test(base_runner, base_root, name)
         return test.target if test is not None and test.kind == "top" else None
@@ -359,15 +364,15 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
         clean_builds = {target: pool.submit(build_target, base_runner, base_root, target)
                         for target in sorted({top_target(name) for name in base_tests} - {None})}
+        clean = {name: pool.submit(run_test, base_runner, base_root, name, options.timeout)
+                 for name in base_tests if not top_target(name)}
+        clean_built = {target: future.result() for target, future in clean_builds.items()}
         builds = {}
         for mutant in mutants:
             copy_root, problem, runner = copies[mutant.name]
             if not problem and top_target(mutant.test):
                 builds[mutant.name] = pool.submit(build_target, runner, copy_root,
                                                   top_target(mutant.test))
-        clean = {name: pool.submit(run_test, base_runner, base_root, name, options.timeout)
-                 for name in base_tests if not top_target(name)}
-        clean_built = {target: future.result() for target, future in clean_builds.items()}
         clean.update({name: pool.submit(run_test, base_runner, base_root, name, options.timeout,
                                         clean_built[top_target(name)])
                       for name in base_tests if top_target(name)})

@@ -224,6 +224,22 @@ def run_in_slot(command, log_path, cwd, timeout, env):
     return code, Seconds(time.time() - start, usage.ru_utime + usage.ru_stime)
 
 
+def build_environment():
+    """Environment of a build, with ccache where it is installed.
+
+    The cache lives in the build folder because CI runs with an empty HOME. Paths under
+    CCACHE_BASEDIR are hashed relative to the object folder, so a mutant copy of the tree
+    shares the objects of its clean build.
+    """
+    env = dict(os.environ)
+    if "OBJCACHE" not in env and shutil.which("ccache"):
+        env["OBJCACHE"] = "ccache"
+    env.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
+    env.setdefault("CCACHE_BASEDIR", ROOT)
+    env.setdefault("CCACHE_DEPEND", "1")
+    return env
+
+
 def tb_sources():
     sources = sorted(os.path.join(TB_DIR, name) for name in os.listdir(TB_DIR)
                      if name.endswith(".cpp"))
@@ -258,7 +274,7 @@ def build_top(build, tool, verilate, out_dir, jobs):
         with open(log, "w") as handle:
             handle.write(f"{command[0]} is not installed\n")
         return None, log
-    code, seconds = run_logged(command, log, ROOT, 3600)
+    code, seconds = run_logged(command, log, ROOT, 3600, build_environment())
     say(f"BUILT {build} ({timing(seconds)})")
     binary = os.path.join(obj, "hb_tb")
     if code != 0 or not os.path.exists(binary):
@@ -324,7 +340,7 @@ def run_unit(test, tool, sim_run, verilate, run_dir, timeout, jobs, random_init)
             "-f", filelist] + coverage_make(test.name)
         if shutil.which(command[0]) is None:
             return "crash", f"{command[0]} is not installed", 0.0, log
-        code, seconds = run_logged(command, build_log, ROOT, 1800)
+        code, seconds = run_logged(command, build_log, ROOT, 1800, build_environment())
         say(f"BUILT {test.name} ({timing(seconds)})")
         if code != 0:
             return "crash", "build failed, see " + build_log, 0.0, build_log
@@ -408,7 +424,7 @@ def build_harness(test, verilate, out_root, jobs):
             with open(log, "w") as handle:
                 handle.write(f"harness source {main_source} does not exist\n")
         else:
-            code, seconds = run_logged(command, log, ROOT, 3600)
+            code, seconds = run_logged(command, log, ROOT, 3600, build_environment())
             say(f"BUILT {stem}.{top} ({timing(seconds)})")
             if code == 0 and os.path.exists(os.path.join(obj, top)):
                 binary = os.path.join(obj, top)
