@@ -3493,12 +3493,13 @@ including the whole run from START to ``irq`` with the spare test (``run``).
 ``+picks`` names the memories of ``ar1_clean_cycles`` (``deepest``, ``longest``, or both by
 default) and ``+modes`` its runs with analysis (``bira``, ``bira+repair``, or both by
 default). Each memory starts with its own run without ``BIRA_EN``, and both modes are
-compared with it. The target holds for any N, so the large build measures its 8,192-word
-memory and its 128-word memory on separate lines, and the small build runs its 8,192- and
-2,048-word memories on one line, which is cheap with eight lanes. We give each mode of the
-large build's 8,192-word memory a line of its own (``ar1_clean_cycles_large_8192_bira`` and
-``_repair``), each with its own run without ``BIRA_EN``, because both modes on one line take
-about 575,000 cycles and such a line ran past the runner's limit on a loaded machine.
+compared with it. The target holds for any N, so the large build measures its 128-word
+memory, and the small build runs its 8,192- and 2,048-word memories on one line, which is
+cheap with eight lanes. The 8,192-word memory of the large build is memory 1, whose table
+row large8 shares, and the run touches no other memory, so it is measured on large8 with one
+line per mode (``ar1_clean_cycles_large8_8192_bira`` and ``_repair``), each with its own run
+without ``BIRA_EN``. On the large build each of these lines took about 190 CPU seconds,
+and one line of both modes ran past the runner's limit on a loaded machine.
 
 The fault cases are placed on physical cells once the table has been broadcast:
 
@@ -3549,7 +3550,7 @@ without it.
      - case
      - extra cycles in each pass (bound)
      - last access to the broadcast or ``irq``, with and without ``BIRA_EN``
-   * - large, 8,192 words
+   * - large8, 8,192 words (memory 1 of both builds)
      - clean
      - 0 (0)
      - 13 and 13
