@@ -3200,14 +3200,17 @@ within the specified 16 to 200) to keep appends short.
 
 A top-level run is slow, and the spare test doubles the cycles of a large-build run (about
 790,000), which then takes about four minutes. The large build therefore runs run 0 of seed
-``tarn`` (32 maps) in two lines, groups 0 and 1 (``_g01``) and groups 2 and 3 (``_g23``),
-without the initial power-on, the fuses and the second run (``+por=0 +fuses=0 +rerun=0``).
-Sessions run one group at a time anyway, so the two lines test the same sessions on the same
-maps as the whole run. Runs 1 to 12 of ``tarn`` (96 maps) run on large8 in four lines
-(``repair_maps_first8_large8_*``) with the same options. A map depends only on its name
-(seed, run and memory) and on the memory's table row, and large8 has the table rows of the
-large build's first eight memories, so each of its memories gets the map that the same
-memory of the large build would get in that run. Two small-build shards with everything on
+``tarn`` without the initial power-on, the fuses and the second run (``+por=0 +fuses=0
++rerun=0``), on memories 8 to 31 only, in two lines: group 1 (``_g1``) and groups 2 and 3
+(``_g23``). Sessions run one group at a time anyway, so the lines test the same sessions on
+the same maps as the whole run. Runs 0 to 12 of ``tarn`` (104 maps) run on large8 with the
+same options, run 0 on ``repair_maps_first8_large8_run0`` and runs 1 to 12 on four more lines
+(``repair_maps_first8_large8_0`` to ``_3``). A map depends only on its name (seed, run and
+memory) and on the memory's table row, and large8 has the table rows of the large build's
+first eight memories, so each of its memories gets the map that the same memory of the
+large build would get in that run. Group 0 of the large build holds its 8,192-word memory,
+which set the length of the old line of groups 0 and 1 (214 CPU seconds in a CI run); the
+two lines that replace it took 67 and 65 CPU seconds on a loaded machine. Two small-build shards with everything on
 cover 8 maps each in under half a minute. The 2,000 maps of the requirement would take
 several hours this way, so they run on the analysis harness below. The lines run with::
 
