@@ -197,9 +197,11 @@ register map and the repair chain of 32 memories (``regs_reset``, ``regs_random`
 ``chain_readback``), the memories that only it has (``builtins``, ``dr4_disturb``,
 ``safe_periodic``, the per-algorithm campaigns, the NPSF lines, and ``safe_targets`` at
 L = 1 on 1,024 words), one run of each cycle target (``cycle_target`` and ``log_cycles`` up to 256
-words, ``npsf_cycles``) and run 0 of the repair target (``repair_maps``), besides the
-analysis cycle lines. The 8,192-word memory is memory 1 of both builds, so its March C-
-cycle figures, with and without LOG_EN, and its in-field figures come from the large8 lines.
+words, ``npsf_cycles``), run 0 of the repair target on memories 8 to 31 (``repair_maps``)
+and the analysis cycles of its 128-word memory. The 8,192-word memory is memory 1 of both
+builds, so its March C- cycle figures, with and without LOG_EN, its analysis cycles and its
+in-field figures come from the large8 lines. The analysis cycles with fails run on large8's
+1,000-word memory, because one memory runs alone there and large8 has the same spares.
 The large campaign of ``fault_campaign`` runs memories 8 to 31 on the large build
 (``+groups=0xe``) and memories 0 to 7 on large8 with the same seed, which gives them the
 same faults and rounds.
@@ -3527,14 +3529,16 @@ The fault cases are placed on physical cells once the table has been broadcast:
 
 ``+faults`` picks the cases and ``+modes`` the runs with analysis. Each case starts with its
 own run without ``BIRA_EN``, and the runs of both modes on a line are compared with that one
-run. The bound does not depend on the depth, so the cases run on the large build's 1,024-word
-memory and the small build's 1,000-word memory. The small build runs the hammer case on one
-line and the other three cases on another (``ar5_hammer_cycles_small_1000`` and
-``ar5_fail_cycles_small_1000``). The large build runs each case on a line of its own
-(``ar5_bitline_cycles_large_1024`` and so on), and the hammer case once per mode
-(``ar5_hammer_cycles_large_1024_bira`` and ``_repair``), each with its own run without
-``BIRA_EN``, because both modes of the hammer case on one line take about 365,000 cycles,
-which came close to the runner's limit under load.
+run. The bound does not depend on the depth, so the cases run on the 1,000-word memory 2 of
+large8 and of the small build. Large8 has the lanes and the spares of the large build (two
+rows and two columns, so the same bound of 21), and one memory runs alone, so its 32 lanes
+are not needed. The small build runs the hammer case on one line and the other three cases
+on another (``ar5_hammer_cycles_small_1000`` and ``ar5_fail_cycles_small_1000``). Large8 runs
+each case on a line of its own (``ar5_bitline_cycles_large8_1000`` and so on), and the hammer
+case once per mode (``ar5_hammer_cycles_large8_1000_bira`` and ``_repair``), each with its own
+run without ``BIRA_EN``. These lines ran on the large build's 1,024-word memory 14 before,
+where the five took about 475 CPU seconds in a CI run, and both modes of the hammer case on
+one line came close to the runner's limit under load.
 
 The repair results of every run with ``BIRA_EN`` are replayed on the model as in the repair
 tests, and with ``REPAIR_EN`` the March C- cases are also judged by the model's exhaustive
@@ -3565,11 +3569,11 @@ without it.
      - clean
      - 0 (0)
      - 13 and 13
-   * - large, 1,024 words
+   * - large8, 1,000 words
      - bitline, rows and every
      - 0 (21)
      - 30 to 31 and 12
-   * - large, 1,024 words
+   * - large8, 1,000 words
      - hammer
      - 1 in pass 1, 0 in the retest (21)
      - 30 and 12
