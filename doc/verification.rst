@@ -440,8 +440,8 @@ that waits for a core behind the other steps does not spend its limit waiting.
 Every build compiles its C++ through ccache where it is installed, and ``.ci/run`` installs
 it. The cache is kept in ``build/ccache``, and paths under the tree are hashed relative to
 the object folder, so a mutant copy or a second build with the same flags takes the objects
-that an earlier build compiled. ccache keys on the source, every header it includes and the
-flags, so a changed file or option always compiles again.
+that an earlier build compiled. The cache keys on the preprocessed source and the flags
+(its direct mode is off), so a changed file or option always compiles again.
 
 The repair tests cannot know in advance which cover the allocator picks, because the
 choice is free. They replay each memory's passes instead. The SRAM model records the value

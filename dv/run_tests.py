@@ -227,16 +227,17 @@ def run_in_slot(command, log_path, cwd, timeout, env):
 def build_environment():
     """Environment of a build, with ccache where it is installed.
 
-    The cache lives in the build folder because CI runs with an empty HOME. Paths under
-    CCACHE_BASEDIR are hashed relative to the object folder, so a mutant copy of the tree
-    shares the objects of its clean build.
+    The cache lives in the build folder because CI runs with an empty HOME. It keys on the
+    preprocessed source alone (no direct mode), so a header that appears earlier in the
+    include path can never give a stale hit. Paths under CCACHE_BASEDIR are hashed relative
+    to the object folder, so a mutant copy of the tree shares the objects of its clean build.
     """
     env = dict(os.environ)
     if "OBJCACHE" not in env and shutil.which("ccache"):
         env["OBJCACHE"] = "ccache"
     env.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
     env.setdefault("CCACHE_BASEDIR", ROOT)
-    env.setdefault("CCACHE_DEPEND", "1")
+    env.setdefault("CCACHE_NODIRECT", "1")
     return env
 
 
