@@ -197,9 +197,11 @@ register map and the repair chain of 32 memories (``regs_reset``, ``regs_random`
 ``chain_readback``), the memories that only it has (``builtins``, ``dr4_disturb``,
 ``safe_periodic``, the per-algorithm campaigns, the NPSF lines, and ``safe_targets`` at
 L = 1 on 1,024 words), one run of each cycle target (``cycle_target`` and ``log_cycles`` up to 256
-words, ``npsf_cycles``) and run 0 of the repair target (``repair_maps``), besides the
-analysis cycle lines. The 8,192-word memory is memory 1 of both builds, so its March C-
-cycle figures, with and without LOG_EN, and its in-field figures come from the large8 lines.
+words, ``npsf_cycles``), run 0 of the repair target on memories 8 to 31 (``repair_maps``)
+and the analysis cycles of its 128-word memory. The 8,192-word memory is memory 1 of both
+builds, so its March C- cycle figures, with and without LOG_EN, its analysis cycles and its
+in-field figures come from the large8 lines. The analysis cycles with fails run on large8's
+1,000-word memory, because one memory runs alone there and large8 has the same spares.
 The large campaign of ``fault_campaign`` runs memories 8 to 31 on the large build
 (``+groups=0xe``) and memories 0 to 7 on large8 with the same seed, which gives them the
 same faults and rounds.
@@ -434,6 +436,12 @@ Each test has 900 seconds of wall time. Under ``make ci`` the test, coverage and
 runners take a slot of one shared pool (``HB_RUN_SLOTS``, a folder of lock files, one per
 core) before each build, run or equivalence job, and the limit counts from there, so a test
 that waits for a core behind the other steps does not spend its limit waiting.
+
+Every build compiles its C++ through ccache where it is installed, and ``.ci/run`` installs
+it. The cache is kept in ``build/ccache``, and paths under the tree are hashed relative to
+the object folder, so a mutant copy or a second build with the same flags takes the objects
+that an earlier build compiled. The cache keys on the preprocessed source and the flags
+(its direct mode is off), so a changed file or option always compiles again.
 
 The repair tests cannot know in advance which cover the allocator picks, because the
 choice is free. They replay each memory's passes instead. The SRAM model records the value
@@ -1523,7 +1531,8 @@ These are deliberate bugs. ``dv/mutants.py`` copies ``rtl``, ``dv`` and ``tools`
 ``build/mutants/<row>/``, applies the row there and runs the row's test in the copy with the
 simulator. The checked-in RTL is never changed. Every named test first runs on a clean copy,
 and a row whose test fails there is an error. The top-level binaries of the faulty copies are
-built while those clean runs go on, and the faulty tests start only when every clean run has
+built as soon as the clean binary of their build is done, so that they take its testbench
+objects from the compiler cache, and the faulty tests start only when every clean run has
 finished. A row is killed when its test fails in the copy. For a unit test that means the
 testbench reached its summary line and reported a failure or a failed assertion, and for a
 top-level test a FAIL verdict, which includes the cycle watchdog. A build error, a time-out of
@@ -3262,14 +3271,17 @@ within the specified 16 to 200) to keep appends short.
 
 A top-level run is slow, and the spare test doubles the cycles of a large-build run (about
 790,000), which then takes about four minutes. The large build therefore runs run 0 of seed
-``tarn`` (32 maps) in two lines, groups 0 and 1 (``_g01``) and groups 2 and 3 (``_g23``),
-without the initial power-on, the fuses and the second run (``+por=0 +fuses=0 +rerun=0``).
-Sessions run one group at a time anyway, so the two lines test the same sessions on the same
-maps as the whole run. Runs 1 to 12 of ``tarn`` (96 maps) run on large8 in four lines
-(``repair_maps_first8_large8_*``) with the same options. A map depends only on its name
-(seed, run and memory) and on the memory's table row, and large8 has the table rows of the
-large build's first eight memories, so each of its memories gets the map that the same
-memory of the large build would get in that run. Two small-build shards with everything on
+``tarn`` without the initial power-on, the fuses and the second run (``+por=0 +fuses=0
++rerun=0``), on memories 8 to 31 only, in two lines: group 1 (``_g1``) and groups 2 and 3
+(``_g23``). Sessions run one group at a time anyway, so the lines test the same sessions on
+the same maps as the whole run. Runs 0 to 12 of ``tarn`` (104 maps) run on large8 with the
+same options, run 0 on ``repair_maps_first8_large8_run0`` and runs 1 to 12 on four more lines
+(``repair_maps_first8_large8_0`` to ``_3``). A map depends only on its name (seed, run and
+memory) and on the memory's table row, and large8 has the table rows of the large build's
+first eight memories, so each of its memories gets the map that the same memory of the
+large build would get in that run. Group 0 of the large build holds its 8,192-word memory,
+which set the length of the old line of groups 0 and 1 (214 CPU seconds in a CI run); the
+two lines that replace it took 67 and 65 CPU seconds on a loaded machine. Two small-build shards with everything on
 cover 8 maps each in under half a minute. The 2,000 maps of the requirement would take
 several hours this way, so they run on the analysis harness below. The lines run with::
 
@@ -3555,12 +3567,13 @@ including the whole run from START to ``irq`` with the spare test (``run``).
 ``+picks`` names the memories of ``ar1_clean_cycles`` (``deepest``, ``longest``, or both by
 default) and ``+modes`` its runs with analysis (``bira``, ``bira+repair``, or both by
 default). Each memory starts with its own run without ``BIRA_EN``, and both modes are
-compared with it. The target holds for any N, so the large build measures its 8,192-word
-memory and its 128-word memory on separate lines, and the small build runs its 8,192- and
-2,048-word memories on one line, which is cheap with eight lanes. We give each mode of the
-large build's 8,192-word memory a line of its own (``ar1_clean_cycles_large_8192_bira`` and
-``_repair``), each with its own run without ``BIRA_EN``, because both modes on one line take
-about 575,000 cycles and such a line ran past the runner's limit on a loaded machine.
+compared with it. The target holds for any N, so the large build measures its 128-word
+memory, and the small build runs its 8,192- and 2,048-word memories on one line, which is
+cheap with eight lanes. The 8,192-word memory of the large build is memory 1, whose table
+row large8 shares, and the run touches no other memory, so it is measured on large8 with one
+line per mode (``ar1_clean_cycles_large8_8192_bira`` and ``_repair``), each with its own run
+without ``BIRA_EN``. On the large build each of these lines took about 190 CPU seconds,
+and one line of both modes ran past the runner's limit on a loaded machine.
 
 The fault cases are placed on physical cells once the table has been broadcast:
 
@@ -3585,14 +3598,16 @@ The fault cases are placed on physical cells once the table has been broadcast:
 
 ``+faults`` picks the cases and ``+modes`` the runs with analysis. Each case starts with its
 own run without ``BIRA_EN``, and the runs of both modes on a line are compared with that one
-run. The bound does not depend on the depth, so the cases run on the large build's 1,024-word
-memory and the small build's 1,000-word memory. The small build runs the hammer case on one
-line and the other three cases on another (``ar5_hammer_cycles_small_1000`` and
-``ar5_fail_cycles_small_1000``). The large build runs each case on a line of its own
-(``ar5_bitline_cycles_large_1024`` and so on), and the hammer case once per mode
-(``ar5_hammer_cycles_large_1024_bira`` and ``_repair``), each with its own run without
-``BIRA_EN``, because both modes of the hammer case on one line take about 365,000 cycles,
-which came close to the runner's limit under load.
+run. The bound does not depend on the depth, so the cases run on the 1,000-word memory 2 of
+large8 and of the small build. Large8 has the lanes and the spares of the large build (two
+rows and two columns, so the same bound of 21), and one memory runs alone, so its 32 lanes
+are not needed. The small build runs the hammer case on one line and the other three cases
+on another (``ar5_hammer_cycles_small_1000`` and ``ar5_fail_cycles_small_1000``). Large8 runs
+each case on a line of its own (``ar5_bitline_cycles_large8_1000`` and so on), and the hammer
+case once per mode (``ar5_hammer_cycles_large8_1000_bira`` and ``_repair``), each with its own
+run without ``BIRA_EN``. These lines ran on the large build's 1,024-word memory 14 before,
+where the five took about 475 CPU seconds in a CI run, and both modes of the hammer case on
+one line came close to the runner's limit under load.
 
 The repair results of every run with ``BIRA_EN`` are replayed on the model as in the repair
 tests, and with ``REPAIR_EN`` the March C- cases are also judged by the model's exhaustive
@@ -3611,7 +3626,7 @@ without it.
      - case
      - extra cycles in each pass (bound)
      - last access to the broadcast or ``irq``, with and without ``BIRA_EN``
-   * - large, 8,192 words
+   * - large8, 8,192 words (memory 1 of both builds)
      - clean
      - 0 (0)
      - 13 and 13
@@ -3623,11 +3638,11 @@ without it.
      - clean
      - 0 (0)
      - 13 and 13
-   * - large, 1,024 words
+   * - large8, 1,000 words
      - bitline, rows and every
      - 0 (21)
      - 30 to 31 and 12
-   * - large, 1,024 words
+   * - large8, 1,000 words
      - hammer
      - 1 in pass 1, 0 in the retest (21)
      - 30 and 12
