@@ -8,6 +8,7 @@ rtl/acc/hb_xing_rx.v
 rtl/acc/hb_regs.v
 rtl/acc/hb_acc.v
 rtl/sched/hb_sched_pack.v
+rtl/sched/hb_sched_tally.v
 rtl/sched/hb_sched_run.v
 rtl/sched/hb_sched.v
 rtl/seq/hb_seq_rom.v

@@ -13,6 +13,7 @@ module hb_engine (
     sched_seq_transparent,
     sched_log_en,
     sched_bira_en,
+    sched_bira_defer,
     sched_lane_act,
     sched_por_tm,
     sched_clr_p,
@@ -64,6 +65,7 @@ module hb_engine (
     lane_fail_count,
     lane_bira_busy,
     lane_bira_fail,
+    lane_bira_defer,
     lane_bira_unrep,
     lane_bira_new_valid,
     lane_bira_new_target,
@@ -100,6 +102,7 @@ module hb_engine (
   input wire sched_seq_transparent;
   input wire sched_log_en;
   input wire sched_bira_en;
+  input wire sched_bira_defer;
   input wire [HB_NMEM-1:0] sched_lane_act;
   input wire sched_por_tm;
   input wire sched_clr_p;
@@ -169,6 +172,7 @@ module hb_engine (
   output wire [HB_NMEM*HB_MS_COUNT_W-1:0] lane_fail_count;
   output wire [HB_NMEM-1:0] lane_bira_busy;
   output wire [HB_NMEM-1:0] lane_bira_fail;
+  output wire [HB_NMEM-1:0] lane_bira_defer;
   output wire [HB_NMEM-1:0] lane_bira_unrep;
   output wire [HB_NMEM*SPARES-1:0] lane_bira_new_valid;
   output wire [HB_NMEM*SPARES*HB_TARGET_W-1:0] lane_bira_new_target;
@@ -319,6 +323,7 @@ module hb_engine (
           .seq_bc_bira_en(seq_bc_bira_en),
           .seq_bc_pair(seq_bc_pair),
           .sched_lane_act(sched_lane_act[lane_index]),
+          .sched_bira_defer(sched_bira_defer),
           .sched_por_tm(sched_por_tm),
           .own_req(own_req[lane_index]),
           .own_gnt(own_gnt[lane_index]),
@@ -357,6 +362,7 @@ module hb_engine (
           .lane_cmp_iter_s1(lane_cmp_iter_s1[16*lane_index+:16]),
           .lane_bira_busy(lane_bira_busy[lane_index]),
           .lane_bira_fail(lane_bira_fail[lane_index]),
+          .lane_bira_defer(lane_bira_defer[lane_index]),
           .lane_bira_unrep(lane_bira_unrep[lane_index]),
           .lane_bira_new_valid(lane_bira_new_valid[SPARES*lane_index+:SPARES]),
           .lane_bira_new_target(

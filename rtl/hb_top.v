@@ -171,6 +171,7 @@ module hb_top (
   wire sched_seq_transparent;
   wire sched_log_en;
   wire sched_bira_en;
+  wire sched_bira_defer;
   wire [HB_NMEM-1:0] sched_lane_act;
   wire sched_por_tm;
   wire [HB_NMEM-1:0] sched_req;
@@ -218,6 +219,7 @@ module hb_top (
   wire [HB_NMEM*HB_MS_COUNT_W-1:0] lane_fail_count;
   wire [HB_NMEM-1:0] lane_bira_busy;
   wire [HB_NMEM-1:0] lane_bira_fail;
+  wire [HB_NMEM-1:0] lane_bira_defer;
   wire [HB_NMEM-1:0] lane_bira_unrep;
   wire [HB_NMEM*SPARES-1:0] lane_bira_new_valid;
   wire [HB_NMEM*SPARES*HB_TARGET_W-1:0] lane_bira_new_target;
@@ -421,6 +423,7 @@ module hb_top (
       .alloc_new(alloc_new),
       .alloc_unrep(alloc_unrep),
       .lane_bira_fail(lane_bira_fail),
+      .lane_bira_defer(lane_bira_defer),
       .lane_bira_busy(lane_bira_busy),
       .log_wait(log_wait),
       .lane_free_row(tab_free_row),
@@ -432,6 +435,7 @@ module hb_top (
       .sched_seq_transparent(sched_seq_transparent),
       .sched_log_en(sched_log_en),
       .sched_bira_en(sched_bira_en),
+      .sched_bira_defer(sched_bira_defer),
       .sched_lane_act(sched_lane_act),
       .sched_por_tm(sched_por_tm),
       .sched_req(sched_req),
@@ -505,6 +509,7 @@ module hb_top (
       .sched_seq_transparent(sched_seq_transparent),
       .sched_log_en(sched_log_en),
       .sched_bira_en(sched_bira_en),
+      .sched_bira_defer(sched_bira_defer),
       .sched_lane_act(sched_lane_act),
       .sched_por_tm(sched_por_tm),
       .sched_clr_p(sched_clr_p),
@@ -556,6 +561,7 @@ module hb_top (
       .lane_fail_count(lane_fail_count),
       .lane_bira_busy(lane_bira_busy),
       .lane_bira_fail(lane_bira_fail),
+      .lane_bira_defer(lane_bira_defer),
       .lane_bira_unrep(lane_bira_unrep),
       .lane_bira_new_valid(lane_bira_new_valid),
       .lane_bira_new_target(lane_bira_new_target),

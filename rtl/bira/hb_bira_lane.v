@@ -16,11 +16,13 @@ module hb_bira_lane (
     lane_credit_clean,
     lane_credit_drop,
     lane_cmp_fail_s1,
+    lane_cmp_defer_s1,
     lane_cmp_bits_s1,
     lane_cmp_addr_s1,
     bira_hold,
     bira_busy,
     bira_fail,
+    bira_defer,
     bira_unrep,
     bira_new_valid,
     bira_new_target,
@@ -62,11 +64,13 @@ module hb_bira_lane (
   input wire lane_credit_clean;
   input wire lane_credit_drop;
   input wire lane_cmp_fail_s1;
+  input wire lane_cmp_defer_s1;
   input wire [DW-1:0] lane_cmp_bits_s1;
   input wire [AW-1:0] lane_cmp_addr_s1;
   output wire bira_hold;
   output wire bira_busy;
   output wire bira_fail;
+  output wire bira_defer;
   output wire bira_unrep;
   output wire [S-1:0] bira_new_valid;
   output wire [S*TW-1:0] bira_new_target;
@@ -85,6 +89,7 @@ module hb_bira_lane (
   reg [EV*SR-1:0] bira_st_elig_q;
   reg bira_unrep_q;
   reg bira_fail_q;
+  reg bira_defer_q;
   reg bira_recheck_q;
 
   // Spares of each kind
@@ -304,10 +309,22 @@ module hb_bira_lane (
     end
   end
 
+  // Deferred pair-read fails of the pass
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bira_defer_q <= 1'b0;
+    end else if (sched_bira_clr_p) begin
+      bira_defer_q <= 1'b0;
+    end else if (bira_en && lane_cmp_defer_s1) begin
+      bira_defer_q <= 1'b1;
+    end
+  end
+
   // Outputs
   assign bira_busy = bira_accept_s1 || bira_valid_s2 || queue_head_valid_q || step_s2_q ||
       bira_recheck_q;
   assign bira_fail = bira_fail_q;
+  assign bira_defer = bira_defer_q;
   assign bira_unrep = bira_unrep_q;
 
   genvar out_index;

@@ -24,6 +24,7 @@ module hb_lane (
     seq_bc_log_en,
     seq_bc_bira_en,
     sched_lane_act,
+    sched_bira_defer,
     sched_por_tm,
     own_req,
     own_gnt,
@@ -62,6 +63,7 @@ module hb_lane (
     lane_cmp_iter_s1,
     lane_bira_busy,
     lane_bira_fail,
+    lane_bira_defer,
     lane_bira_unrep,
     lane_bira_new_valid,
     lane_bira_new_target,
@@ -116,6 +118,7 @@ module hb_lane (
   input wire seq_bc_log_en;
   input wire seq_bc_bira_en;
   input wire sched_lane_act;
+  input wire sched_bira_defer;
   input wire sched_por_tm;
   input wire own_req;
   input wire own_gnt;
@@ -154,6 +157,7 @@ module hb_lane (
   output wire [15:0] lane_cmp_iter_s1;
   output wire lane_bira_busy;
   output wire lane_bira_fail;
+  output wire lane_bira_defer;
   output wire lane_bira_unrep;
   output wire [SPARES-1:0] lane_bira_new_valid;
   output wire [SPARES*HB_TARGET_W-1:0] lane_bira_new_target;
@@ -226,6 +230,7 @@ module hb_lane (
   reg lane_bc_abort_s0;
   reg lane_act_s0;
   reg lane_bira_en_s0;
+  reg lane_bira_defer_s0;
   reg lane_bc_tag_s0;
   reg [HB_EL_OPS_W-1:0] lane_bc_ops_s0;
   reg [HB_PAIR_W-1:0] lane_bc_pair_s0;
@@ -250,6 +255,7 @@ module hb_lane (
       lane_bc_abort_s0 <= 1'b0;
       lane_act_s0 <= 1'b0;
       lane_bira_en_s0 <= 1'b0;
+      lane_bira_defer_s0 <= 1'b0;
       lane_log_live_s0 <= 1'b0;
       lane_credit_free_s0 <= {HB_LS_COUNT_W{1'b0}};
       lane_credit_ret_s0 <= 1'b0;
@@ -258,6 +264,7 @@ module hb_lane (
       lane_bc_abort_s0 <= seq_bc_abort;
       lane_act_s0 <= sched_lane_act;
       lane_bira_en_s0 <= seq_bc_bira_en;
+      lane_bira_defer_s0 <= sched_bira_defer;
       lane_log_live_s0 <= seq_bc_run && seq_bc_log_en && sched_lane_act;
       lane_credit_free_s0 <= log_credit_free;
       lane_credit_ret_s0 <= log_credit_ret_p;
@@ -507,6 +514,8 @@ module hb_lane (
   wire [HB_CTX_W-1:0] cmp_ctx_s1;
   wire cmp_pair_read_s1;
   wire [AW-1:0] cmp_bira_addr_s1;
+  wire cmp_defer_s1;
+  wire bira_credit_clean;
 
   hb_lane_port #(
       .LANE(LANE)
@@ -570,6 +579,9 @@ module hb_lane (
       .cmp_addr_s1(lane_cmp_addr_s1),
       .cmp_pair_read_s1(cmp_pair_read_s1),
       .cmp_bira_addr_s1(cmp_bira_addr_s1),
+      .bira_defer(lane_bira_defer_s0),
+      .cmp_defer_s1(cmp_defer_s1),
+      .bira_credit_clean(bira_credit_clean),
       .lane_fail(lane_fail),
       .lane_fail_count(lane_fail_count),
       .lane_credit_clean(lane_credit_clean),
@@ -582,7 +594,10 @@ module hb_lane (
   assign lane_cmp_elem_s1  = lane_ctx_elem[cmp_ctx_s1];
   assign lane_cmp_iter_s1  = lane_ctx_iter[cmp_ctx_s1];
 
-  // Redundancy analysis
+  // Redundancy analysis. A deferred pair-read fail stays out of it and has already given its
+  // credit back with the clean reads.
+  wire bira_cmp_fail_s1 = lane_cmp_fail_s1 && !cmp_defer_s1;
+
   hb_bira_lane #(
       .LANE(LANE)
   ) u_bira (
@@ -595,14 +610,16 @@ module hb_lane (
       .spare_flag(lane_spare_flag),
       .spare_more(lane_spare_more),
       .lane_read_p(agen_read_p),
-      .lane_credit_clean(lane_credit_clean),
+      .lane_credit_clean(bira_credit_clean),
       .lane_credit_drop(lane_credit_drop),
-      .lane_cmp_fail_s1(lane_cmp_fail_s1),
+      .lane_cmp_fail_s1(bira_cmp_fail_s1),
+      .lane_cmp_defer_s1(cmp_defer_s1),
       .lane_cmp_bits_s1(lane_cmp_bits_s1),
       .lane_cmp_addr_s1(cmp_bira_addr_s1),
       .bira_hold(lane_bira_hold),
       .bira_busy(lane_bira_busy),
       .bira_fail(lane_bira_fail),
+      .bira_defer(lane_bira_defer),
       .bira_unrep(lane_bira_unrep),
       .bira_new_valid(lane_bira_new_valid),
       .bira_new_target(lane_bira_new_target),

@@ -64,6 +64,9 @@ module hb_lane_port (
     cmp_addr_s1,
     cmp_pair_read_s1,
     cmp_bira_addr_s1,
+    bira_defer,
+    cmp_defer_s1,
+    bira_credit_clean,
     lane_fail,
     lane_fail_count,
     lane_credit_clean,
@@ -150,6 +153,9 @@ module hb_lane_port (
   output wire [AW-1:0] cmp_addr_s1;
   output wire cmp_pair_read_s1;
   output wire [AW-1:0] cmp_bira_addr_s1;
+  input wire bira_defer;
+  output wire cmp_defer_s1;
+  output wire bira_credit_clean;
   output wire lane_fail;
   output wire [HB_MS_COUNT_W-1:0] lane_fail_count;
   output wire lane_credit_clean;
@@ -168,6 +174,7 @@ module hb_lane_port (
   wire [DW-1:0] port_ret_expect;
   wire [RTAG_W-1:0] port_ret_rtag;
   wire [RTAG_W-1:0] cmp_rtag_s1;
+  wire pair_credit;
 
   generate
     if (TWO_PORT != 0) begin : g_two
@@ -217,6 +224,14 @@ module hb_lane_port (
       assign port_rtag_s1 = {pair_read_s1, port_waddr_s1, lane_ctx_s1, port_op_s1, port_raddr_s1};
       assign cmp_pair_read_s1 = cmp_rtag_s1[BASE_TAG_W+AW];
       assign cmp_bira_addr_s1 = cmp_rtag_s1[BASE_TAG_W+:AW];
+
+      // Deferred pair reads. Each gives its analysis credit back at the point where a clean
+      // read does, so the two never meet in one cycle, and its fail stays out of the
+      // analysis.
+      wire ret_pair_read = port_ret_rtag[BASE_TAG_W+AW];
+      assign cmp_defer_s1 = bira_defer && cmp_fail_s1 && cmp_pair_read_s1;
+      assign pair_credit = bira_defer && ((STAGES > 0) ? (port_ret_valid && ret_pair_read) :
+          (cmp_valid_s1 && cmp_pair_read_s1));
     end else begin : g_one
       wire pair_unused = ^{
         agen_load_s0,
@@ -228,7 +243,8 @@ module hb_lane_port (
         lane_bc_ops_s0,
         agen_pair_s1,
         agen_pform_s1,
-        agen_paddr_s1
+        agen_paddr_s1,
+        bira_defer
       };
 
       assign port_raddr_s1 = safe_valid_s1 ? safe_addr_s1 : agen_addr_s1;
@@ -238,6 +254,8 @@ module hb_lane_port (
       assign port_rtag_s1 = {lane_ctx_s1, port_op_s1, port_raddr_s1};
       assign cmp_pair_read_s1 = 1'b0;
       assign cmp_bira_addr_s1 = cmp_addr_s1;
+      assign cmp_defer_s1 = 1'b0;
+      assign pair_credit = 1'b0;
     end
   endgenerate
 
@@ -355,6 +373,7 @@ module hb_lane_port (
     end
   endgenerate
 
-  assign lane_credit_drop = lane_port_err_p && lane_rd_at_pin;
+  assign lane_credit_drop  = lane_port_err_p && lane_rd_at_pin;
+  assign bira_credit_clean = lane_credit_clean || pair_credit;
 
 endmodule

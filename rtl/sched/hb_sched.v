@@ -41,6 +41,7 @@ module hb_sched (
     alloc_new,
     alloc_unrep,
     lane_bira_fail,
+    lane_bira_defer,
     lane_bira_busy,
     log_wait,
     lane_free_row,
@@ -52,6 +53,7 @@ module hb_sched (
     sched_seq_transparent,
     sched_log_en,
     sched_bira_en,
+    sched_bira_defer,
     sched_lane_act,
     sched_por_tm,
     sched_req,
@@ -125,6 +127,7 @@ module hb_sched (
   input wire [HB_NMEM-1:0] alloc_new;
   input wire [HB_NMEM-1:0] alloc_unrep;
   input wire [HB_NMEM-1:0] lane_bira_fail;
+  input wire [HB_NMEM-1:0] lane_bira_defer;
   input wire [HB_NMEM-1:0] lane_bira_busy;
   input wire log_wait;
   input wire [HB_NMEM-1:0] lane_free_row;
@@ -136,6 +139,7 @@ module hb_sched (
   output wire sched_seq_transparent;
   output wire sched_log_en;
   output wire sched_bira_en;
+  output wire sched_bira_defer;
   output wire [HB_NMEM-1:0] sched_lane_act;
   output wire sched_por_tm;
   output wire [HB_NMEM-1:0] sched_req;
@@ -274,6 +278,7 @@ module hb_sched (
       .alloc_new(alloc_new),
       .alloc_unrep(alloc_unrep),
       .lane_bira_fail(lane_bira_fail),
+      .lane_bira_defer(lane_bira_defer),
       .lane_free_row(lane_free_row),
       .lane_free_col(lane_free_col),
       .skip_mask(skip_mask),
@@ -294,6 +299,7 @@ module hb_sched (
       .sched_seq_transparent(sched_seq_transparent),
       .sched_log_en(sched_log_en),
       .sched_bira_en(sched_bira_en),
+      .sched_bira_defer(sched_bira_defer),
       .sched_lane_act(sched_lane_act),
       .sched_por_tm(sched_por_tm),
       .sched_req(sched_req),

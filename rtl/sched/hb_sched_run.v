@@ -32,6 +32,7 @@ module hb_sched_run (
     alloc_new,
     alloc_unrep,
     lane_bira_fail,
+    lane_bira_defer,
     lane_free_row,
     lane_free_col,
     skip_mask,
@@ -52,6 +53,7 @@ module hb_sched_run (
     sched_seq_transparent,
     sched_log_en,
     sched_bira_en,
+    sched_bira_defer,
     sched_lane_act,
     sched_por_tm,
     sched_req,
@@ -115,9 +117,6 @@ module hb_sched_run (
   localparam [1:0] IMAGE_TABLE = 2'd0;
   localparam [1:0] IMAGE_ROWS = 2'd1;
   localparam [1:0] IMAGE_COLS = 2'd2;
-  localparam [2:0] PASS_FIRST = 3'd1;
-  localparam integer PASS_LIMIT_INT = HB_SPARE_ROWS + HB_SPARE_COLS + 1;
-  localparam [2:0] PASS_LIMIT = PASS_LIMIT_INT[2:0];
   localparam [1:0] SETTLE_LAST = 2'd3;
   localparam [HB_NMEM-1:0] MEM_NONE = {HB_NMEM{1'b0}};
 
@@ -148,6 +147,7 @@ module hb_sched_run (
   input wire [HB_NMEM-1:0] alloc_new;
   input wire [HB_NMEM-1:0] alloc_unrep;
   input wire [HB_NMEM-1:0] lane_bira_fail;
+  input wire [HB_NMEM-1:0] lane_bira_defer;
   input wire [HB_NMEM-1:0] lane_free_row;
   input wire [HB_NMEM-1:0] lane_free_col;
   input wire [HB_NMEM-1:0] skip_mask;
@@ -168,6 +168,7 @@ module hb_sched_run (
   output wire sched_seq_transparent;
   output wire sched_log_en;
   output wire sched_bira_en;
+  output wire sched_bira_defer;
   output wire [HB_NMEM-1:0] sched_lane_act;
   output wire sched_por_tm;
   output wire [HB_NMEM-1:0] sched_req;
@@ -206,7 +207,7 @@ module hb_sched_run (
   output reg [HB_NMEM-1:0] lane_act_q;
   output reg run_abort_q;
   output reg skip_check_q;
-  output reg tally_any_unrep_q;
+  output wire tally_any_unrep_q;
 
   reg [3:0] state_q;
   reg [1:0] owner_q;
@@ -239,15 +240,12 @@ module hb_sched_run (
   reg alloc_start_q;
   reg [HB_NMEM-1:0] alloc_mask_q;
   reg [HB_NMEM-1:0] session_q;
-  reg [2:0] pass_count_q;
   reg [1:0] settle_q;
   reg tally_phase_q;
-  reg [HB_NMEM-1:0] tally_new_q;
-  reg [HB_NMEM-1:0] tally_unrep_q;
-  reg [HB_NMEM-1:0] tally_clean_q;
-  reg tally_any_new_q;
-  reg [HB_NMEM-1:0] mem_unrep_q;
-  reg [HB_NMEM-1:0] mem_repaired_q;
+  wire pass_first;
+  wire [HB_NMEM-1:0] tally_retest_q;
+  wire tally_any_new_q;
+  wire tally_any_retest_q;
 
   // Spare test state
   reg [1:0] image_q;
@@ -267,9 +265,10 @@ module hb_sched_run (
   wire session_go;
   wire pass_fail_any;
   wire clean_end;
-  wire last_pass;
   wire settled;
   wire retest_go;
+  wire retest_start;
+  wire pass_over;
   wire bira_end;
   wire [HB_NMEM-1:0] begin_session;
   wire [HB_NMEM-1:0] begin_rows;
@@ -307,16 +306,19 @@ module hb_sched_run (
   // sequencer ends a pass two cycles after it saw every lane idle with no compare in flight,
   // and a lane's fail flag rises the cycle after the failing compare, so the flags are final
   // here. A lane without a fail has an empty queue and cleared state, so the allocator would
-  // find nothing and the tally would only mark the retested memories repaired.
-  assign pass_fail_any = |(lane_act_q & lane_bira_fail);
+  // find nothing and the tally would only mark the retested memories repaired. A deferred
+  // pair-read fail counts here, because its memory is retested.
+  assign pass_fail_any = |(lane_act_q & (lane_bira_fail | lane_bira_defer));
   assign clean_end = session_end & run_bira_q & session_clean & (spare_pass_q == 2'd0) &
       ~pass_fail_any;
-  assign last_pass = run_repair_q & (pass_count_q == PASS_LIMIT);
   assign settled = (state_q == ST_SETTLE) & (settle_q == SETTLE_LAST) & ~bira_busy_any_q;
   assign tally_decide = (state_q == ST_TALLY) & tally_phase_q;
-  assign retest_go = run_repair_q & ~run_abort_q & ~abort_now & (pass_count_q < PASS_LIMIT);
-  assign bira_end = (tally_decide & ~tally_any_new_q) |
-      ((state_q == ST_CHAIN) & (chain_ctx_q == CHAIN_SESSION) & rchain_done_p & ~retest_go);
+  assign retest_go = run_repair_q & ~run_abort_q & ~abort_now & tally_any_retest_q;
+  // A pass with deferred fails but no new entry goes to its retest without a broadcast
+  assign pass_over = (tally_decide & ~tally_any_new_q) |
+      ((state_q == ST_CHAIN) & (chain_ctx_q == CHAIN_SESSION) & rchain_done_p);
+  assign retest_start = pass_over & retest_go;
+  assign bira_end = pass_over & ~retest_go;
 
   // State decodes for the parent
   assign run_strap = state_q == ST_STRAP;
@@ -357,16 +359,8 @@ module hb_sched_run (
       alloc_start_q <= 1'b0;
       alloc_mask_q <= MEM_NONE;
       session_q <= MEM_NONE;
-      pass_count_q <= PASS_FIRST;
       settle_q <= 2'd0;
       tally_phase_q <= 1'b0;
-      tally_new_q <= MEM_NONE;
-      tally_unrep_q <= MEM_NONE;
-      tally_clean_q <= MEM_NONE;
-      tally_any_new_q <= 1'b0;
-      tally_any_unrep_q <= 1'b0;
-      mem_unrep_q <= MEM_NONE;
-      mem_repaired_q <= MEM_NONE;
       image_q <= IMAGE_TABLE;
       spare_pass_q <= 2'd0;
       spare_clr_q <= 1'b0;
@@ -420,8 +414,6 @@ module hb_sched_run (
             run_repair_q <= acc_run_repair_en;
             run_err_q <= 1'b0;
             run_abort_q <= 1'b0;
-            mem_unrep_q <= MEM_NONE;
-            mem_repaired_q <= MEM_NONE;
             state_q <= ST_PACK;
           end else if (acc_cmd_repair_apply_p) begin
             // The register file accepts the command only while the engine is free
@@ -443,7 +435,6 @@ module hb_sched_run (
           end else if (issue) begin
             lane_act_q <= pack_session;
             session_q <= pack_session;
-            pass_count_q <= PASS_FIRST;
             group_q <= pack_group;
             if (!run_por) begin
               req_q   <= pack_session & ~own_gnt;
@@ -483,7 +474,6 @@ module hb_sched_run (
             req_q <= MEM_NONE;
             seq_abort_q <= 1'b0;
             if (~stopping) mem_done_q <= mem_done_q | session_q;
-            if (pass_count_q != PASS_FIRST) mem_repaired_q <= mem_repaired_q | lane_act_q;
             state_q <= stopping ? ST_DRAIN : ST_PACK;
           end else if (session_end & run_bira_q & session_clean) begin
             // A finished pass is always analyzed, even when an abort has just arrived
@@ -515,9 +505,6 @@ module hb_sched_run (
 
         ST_ALLOC: begin
           if (alloc_done_p) begin
-            tally_new_q <= alloc_new & lane_act_q;
-            tally_unrep_q <= lane_act_q & (alloc_unrep | ({HB_NMEM{last_pass}} & lane_bira_fail));
-            tally_clean_q <= lane_act_q & ~lane_bira_fail & {HB_NMEM{pass_count_q != PASS_FIRST}};
             tally_phase_q <= 1'b0;
             state_q <= ST_TALLY;
           end
@@ -526,12 +513,7 @@ module hb_sched_run (
         // Reduces the pass results in one cycle and decides in the next
         ST_TALLY: begin
           tally_phase_q <= 1'b1;
-          if (!tally_phase_q) begin
-            tally_any_new_q <= |tally_new_q;
-            tally_any_unrep_q <= |tally_unrep_q;
-            mem_unrep_q <= mem_unrep_q | tally_unrep_q;
-            mem_repaired_q <= mem_repaired_q | tally_clean_q;
-          end else begin
+          if (tally_phase_q) begin
             if (tally_any_unrep_q) run_err_q <= 1'b1;
             if (tally_any_new_q) begin
               chain_ctx_q <= CHAIN_SESSION;
@@ -551,7 +533,7 @@ module hb_sched_run (
         ST_CHAIN: begin
           if (rchain_done_p) begin
             case (chain_ctx_q)
-              CHAIN_POR:   state_q <= ST_PACK;
+              CHAIN_POR: state_q <= ST_PACK;
               CHAIN_APPLY: state_q <= ST_IDLE;
               CHAIN_IMAGE: begin
                 if (stopping) begin
@@ -575,14 +557,7 @@ module hb_sched_run (
                   state_q <= ST_RUN;
                 end
               end
-              default: begin
-                if (retest_go) begin
-                  lane_act_q <= tally_new_q;
-                  pass_count_q <= pass_count_q + 3'd1;
-                  seq_start_q <= 1'b1;
-                  state_q <= ST_RUN;
-                end
-              end
+              default: ;
             endcase
           end
         end
@@ -628,7 +603,13 @@ module hb_sched_run (
         end
       end
 
-      // End of a session with analysis
+      // Retest, and end of a session with analysis
+      if (retest_start) begin
+        lane_act_q <= tally_retest_q;
+        seq_start_q <= 1'b1;
+        state_q <= ST_RUN;
+      end
+
       if (bira_end) begin
         req_q <= MEM_NONE;
         if (~run_abort_q) mem_done_q <= mem_done_q | session_q;
@@ -646,6 +627,7 @@ module hb_sched_run (
   assign sched_seq_transparent = run_safe;
   assign sched_log_en = run_log_q & ~run_safe & (spare_pass_q == 2'd0);
   assign sched_bira_en = run_bira_q & ~run_safe & (spare_pass_q == 2'd0);
+  assign sched_bira_defer = sched_bira_en & run_repair_q & pass_first;
   assign sched_lane_act = run_safe ? safe_lane_act : lane_act_q;
   assign sched_por_tm = por_tm_q;
   assign sched_req = req_q;
@@ -661,8 +643,6 @@ module hb_sched_run (
   assign sched_por_ran = por_ran_q;
   assign sched_mem_done = mem_done_q;
   assign sched_mem_skip = mem_skip_q;
-  assign sched_mem_unrep = mem_unrep_q;
-  assign sched_mem_repaired = mem_repaired_q;
   assign sched_fuse_load_p = fuse_load_q;
   assign sched_chain_start_p = chain_start_q;
   assign sched_alloc_start_p = alloc_start_q;
@@ -674,5 +654,29 @@ module hb_sched_run (
   assign sched_session = session_q;
   assign sched_spare_pass = spare_pass_q;
   assign sched_spare_clr_p = spare_clr_q;
+
+  hb_sched_tally u_tally (
+      .clk(clk),
+      .rst_n(rst_n),
+      .run_clear_p(start_ok),
+      .session_clear_p(issue),
+      .run_repair(run_repair_q),
+      .retest_start_p(retest_start),
+      .alloc_take_p((state_q == ST_ALLOC) & alloc_done_p),
+      .tally_reduce_p((state_q == ST_TALLY) & ~tally_phase_q),
+      .clean_end_p(clean_end),
+      .lane_act(lane_act_q),
+      .alloc_new(alloc_new),
+      .alloc_unrep(alloc_unrep),
+      .lane_bira_fail(lane_bira_fail),
+      .lane_bira_defer(lane_bira_defer),
+      .pass_first(pass_first),
+      .tally_retest_q(tally_retest_q),
+      .tally_any_new_q(tally_any_new_q),
+      .tally_any_unrep_q(tally_any_unrep_q),
+      .tally_any_retest_q(tally_any_retest_q),
+      .mem_unrep_q(sched_mem_unrep),
+      .mem_repaired_q(sched_mem_repaired)
+  );
 
 endmodule
