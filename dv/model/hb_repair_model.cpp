@@ -583,12 +583,21 @@ struct pass_runner {
     }
   }
 
-  std::vector<hb_fail_cell> run(hb_mem_model& work, const hb_spare_set& entries) const {
+  // With defer set, as in pass 1 of a session with REPAIR_EN, a failing pair read gives no
+  // cell and only sets deferred
+  std::vector<hb_fail_cell> run(hb_mem_model& work, const hb_spare_set& entries, bool defer = false,
+                                bool* deferred = nullptr) const {
     std::set<hb_fail_cell> cells;
-    sweep(work, entries, true, [&](const hb_op&, int row, bool, const hb_word& bits) {
+    bool held = false;
+    sweep(work, entries, true, [&](const hb_op&, int row, bool pair_read, const hb_word& bits) {
+      if (defer && pair_read) {
+        held = true;
+        return;
+      }
       for (int b = 0; b < cfg.width; ++b)
         if (bits.bit(b)) cells.insert({row, b});
     });
+    if (deferred) *deferred = held;
     return std::vector<hb_fail_cell>(cells.begin(), cells.end());
   }
 
@@ -669,6 +678,14 @@ std::vector<hb_fail_cell> hb_repair_alloc::fail_cells(const hb_mem_model& memory
   return runner.run(work, entries);
 }
 
+std::vector<hb_fail_cell> hb_repair_alloc::first_pass_cells(const hb_mem_model& memory,
+                                                            const hb_spare_set& entries,
+                                                            bool& deferred) const {
+  hb_mem_model work(memory);
+  pass_runner runner(cfg_, stream_, spare_rows_, spare_cols_, memory);
+  return runner.run(work, entries, true, &deferred);
+}
+
 hb_spare_records hb_repair_alloc::spare_test(const hb_mem_model& memory, const hb_spare_set& old,
                                              bool keep_contents) const {
   hb_spare_test test(cfg_, spare_rows_, spare_cols_, old);
@@ -709,14 +726,32 @@ hb_alloc_result hb_repair_alloc::solve(const hb_mem_model& memory, const hb_spar
     return seen.emplace(key, runner.run(work, entries)).first->second;
   };
 
-  result.first_cells = cells_of(start);
+  // Pass 1 holds back the pair reads. A memory that failed only in them is retested with
+  // the entries it had, and it may then run one pass more than R+C+1.
+  result.first_cells = runner.run(work, start, true, &result.deferred);
+  result.evaluated++;
   result.passes = 1;
-  if (result.first_cells.empty()) {
+  result.deepest = 1;
+  if (result.first_cells.empty() && !result.deferred) {
     result.repairable = true;
     result.entries = start;
     return result;
   }
   result.failing = true;
+  int first = 1;
+  std::vector<hb_fail_cell> cells = result.first_cells;
+  if (cells.empty()) {
+    first = 2;
+    cells = cells_of(start);
+    result.passes = 2;
+    result.deepest = 2;
+    if (cells.empty()) {
+      result.entries = start;
+      result.clean_without_entry = true;
+      return result;
+    }
+  }
+  int last = spares + (result.deferred ? 1 : 0);
 
   // A pass's fail cells must all be covered by spares that were free at its start; the
   // retest of that cover gives the next pass's cells
@@ -724,7 +759,8 @@ hb_alloc_result hb_repair_alloc::solve(const hb_mem_model& memory, const hb_spar
   std::function<bool(const hb_spare_set&, const std::vector<hb_fail_cell>&, int)> next_pass;
   next_pass = [&](const hb_spare_set& entries, const std::vector<hb_fail_cell>& cells,
                   int pass) -> bool {
-    if (pass > spares) return false;
+    result.deepest = std::max(result.deepest, pass);
+    if (pass > last) return false;
     hb_spare_set trial = entries;
     std::vector<bool> fresh(spares, false);
     return hb_each_cover(trial, fresh, spare_rows_, cells, result.records, -1,
@@ -741,7 +777,7 @@ hb_alloc_result hb_repair_alloc::solve(const hb_mem_model& memory, const hb_spar
                          });
   };
 
-  result.repairable = next_pass(start, result.first_cells, 1);
+  result.repairable = next_pass(start, cells, first);
   if (result.repairable) {
     for (int s = 0; s < spares; ++s) result.added += result.entries[s].valid && !start[s].valid;
   } else {

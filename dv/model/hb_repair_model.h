@@ -223,10 +223,16 @@ bool hb_each_cover(hb_spare_set& entries, std::vector<bool>& is_new, int spare_r
                    const std::vector<hb_fail_cell>& cells, const hb_spare_records& records, int budget,
                    const std::function<bool(const hb_spare_set&, const std::vector<bool>&)>& visit);
 
+// deferred: pass 1 had a failing pair read, which it did not analyze. clean_without_entry:
+// such a memory passed its retest with no new entry, so it is neither repaired nor
+// unrepairable. deepest is the highest pass that any tried cover reached.
 struct hb_alloc_result {
   bool failing = false;
   bool repairable = false;
+  bool deferred = false;
+  bool clean_without_entry = false;
   int passes = 0;
+  int deepest = 0;
   int added = 0;
   int evaluated = 0;
   std::vector<hb_fail_cell> first_cells;
@@ -242,7 +248,8 @@ struct hb_repair_check {
 
 // Exhaustive allocator and checker for one memory under one built-in algorithm, March C-
 // unless named. A failing pair read gives its fail cells at the row that the write port
-// wrote in that cycle, and the spare test records no pair read.
+// wrote in that cycle, except in pass 1 of a session with REPAIR_EN, which defers it, and the
+// spare test records no pair read.
 class hb_repair_alloc {
  public:
   hb_repair_alloc(const hb_ref_model& model, int mem, int alg = HB_ALG_MARCHCM);
@@ -257,6 +264,11 @@ class hb_repair_alloc {
   // under a program with pairs runs every row, because a pair reaches rows above its own.
   std::vector<hb_fail_cell> fail_cells(const hb_mem_model& memory, const hb_spare_set& entries) const;
 
+  // Fail cells of pass 1 of a session with REPAIR_EN, which takes no pair read. deferred
+  // tells whether a pair read failed.
+  std::vector<hb_fail_cell> first_pass_cells(const hb_mem_model& memory, const hb_spare_set& entries,
+                                             bool& deferred) const;
+
   // Spare test of the memory with the table entries old, with the algorithm in both images.
   // By default every wordline that the passes reach starts at 0, as in fail_cells. With
   // keep_contents the memory's own contents are the start state, which gives the order of
@@ -265,8 +277,9 @@ class hb_repair_alloc {
                               bool keep_contents = false) const;
 
   // Tries every cover of each pass's fail cells by the free spares under the spare rules,
-  // retests, and repeats until a pass is clean or no spare is left. old holds the entries
-  // valid before the run. The first form runs the spare test itself.
+  // retests, and repeats until a pass is clean or no spare is left, as a session with
+  // REPAIR_EN does. old holds the entries valid before the run. The first form runs the
+  // spare test itself.
   hb_alloc_result solve(const hb_mem_model& memory, const hb_spare_set& old) const;
   hb_alloc_result solve(const hb_mem_model& memory, const hb_spare_set& old,
                         const hb_spare_records& records) const;

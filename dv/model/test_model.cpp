@@ -3435,6 +3435,153 @@ static void test_twoport_repair() {
         "ALG 12 retest cells on a single-port memory equal the whole run");
 }
 
+static void test_deferred_pairs() {
+  hb_ref_model small(hb_cfg_small::build, table(hb_cfg_small::mems));
+  const int mem = 5;
+  const hb_mem_cfg& cfg = hb_cfg_small::mems[mem];
+  hb_repair_alloc alloc(small, mem, HB_ALG_TWOPORT);
+  hb_spare_set none(1);
+  auto rows_of = [](const std::vector<hb_fail_cell>& cells) {
+    std::set<int> rows;
+    for (const hb_fail_cell& cell : cells) rows.insert(cell.row);
+    return rows;
+  };
+  auto any_cover = [](const std::vector<hb_fail_cell>& cells, int spares, int spare_rows) {
+    hb_spare_set trial(spares);
+    std::vector<bool> fresh(spares, false);
+    return hb_each_cover(trial, fresh, spare_rows, cells, hb_spare_records(spares), -1,
+                         [](const hb_spare_set&, const std::vector<bool>&) { return true; });
+  };
+
+  // Stuck cell in row 33
+  hb_mem_model cell(cfg, 1, 0);
+  hb_fault stuck;
+  stuck.kind = hb_fault_kind::stuck_at;
+  stuck.victim = {33, cell.bitline(0, 0)};
+  stuck.value = 1;
+  cell.inject(stuck);
+  bool deferred = false;
+  std::vector<hb_fail_cell> first = alloc.first_pass_cells(cell, none, deferred);
+  check(deferred && first == std::vector<hb_fail_cell>({{33, 0}}),
+        "stuck cell in row 33: pass 1 takes row 33 only and defers the pair reads");
+  hb_alloc_result fixed = alloc.solve(cell, none);
+  check(fixed.repairable && fixed.deferred && fixed.passes == 2 && fixed.entries[0].valid &&
+            fixed.entries[0].target == 33,
+        "stuck cell in row 33: one spare row on row 33, clean in pass 2");
+  std::vector<hb_fail_cell> single_pass = alloc.fail_cells(cell, none);
+  check(rows_of(single_pass) == std::set<int>({31, 33, 35}) && !any_cover(single_pass, 1, 1) &&
+            any_cover(single_pass, 3, 3),
+        "stuck cell in row 33 without REPAIR_EN: rows 31, 33 and 35, three spare rows");
+
+  // Without REPAIR_EN the one pass takes every fail, pair reads at the written row
+  hb_repair_check whole = alloc.check(cell, none);
+  check(!whole.pass && whole.cells == single_pass,
+        "the single pass's cells are those of every fail of the run");
+
+  // Wordline short of row 5 with itself
+  hb_mem_model shorted(cfg, 1, 0);
+  hb_fault wordline;
+  wordline.kind = hb_fault_kind::wordline_short;
+  wordline.aggressor = {5, -1};
+  wordline.victim = {5, -1};
+  shorted.inject(wordline);
+  first = alloc.first_pass_cells(shorted, none, deferred);
+  std::set<int> pair_rows = rows_of(alloc.fail_cells(shorted, none));
+  hb_alloc_result short_fix = alloc.solve(shorted, none);
+  check(first.empty() && deferred && pair_rows == std::set<int>({5}) && short_fix.repairable &&
+            short_fix.passes == 3 && short_fix.entries[0].valid && short_fix.entries[0].target == 5,
+        "wordline short of row 5: nothing in pass 1, spare row on row 5 in pass 2, clean pass 3");
+
+  // A spare row that goes bad after the spare test leaves the memory failing in every retest.
+  // With only pair reads in pass 1 the memory may run to pass R+C+2, otherwise to R+C+1.
+  hb_fault spare_bit;
+  spare_bit.kind = hb_fault_kind::stuck_at;
+  spare_bit.victim = {cfg.rows, shorted.bitline(3, 0)};
+  spare_bit.value = 1;
+  shorted.inject(spare_bit);
+  hb_spare_records clean(1);
+  clean[0].tested = true;
+  hb_alloc_result limit = alloc.solve(shorted, none, clean);
+  check(!limit.repairable && !limit.clean_without_entry && limit.deferred && limit.deepest == 3,
+        "pair-read fails only in pass 1 and a spare row that goes bad: unrepairable in pass 3");
+  cell.inject(spare_bit);
+  hb_alloc_result plain_limit = alloc.solve(cell, none, clean);
+  hb_mem_model march = cell;
+  hb_repair_alloc march_alloc(small, mem);
+  hb_alloc_result march_limit = march_alloc.solve(march, none, clean);
+  check(!plain_limit.repairable && plain_limit.deferred && plain_limit.deepest == 2 &&
+            !march_limit.repairable && !march_limit.deferred && march_limit.deepest == 2,
+        "a cell fault that pass 1 takes: unrepairable in pass 2 with or without pair reads");
+
+  // The large build's column-mux-1 register file: the same two faults
+  hb_ref_model large(hb_cfg_large::build, table(hb_cfg_large::mems));
+  const int large_mem = 17;
+  hb_repair_alloc large_alloc(large, large_mem, HB_ALG_TWOPORT);
+  hb_spare_set large_none(4);
+  hb_mem_model large_cell(hb_cfg_large::mems[large_mem], 2, 2);
+  stuck.victim = {33, large_cell.bitline(0, 0)};
+  large_cell.inject(stuck);
+  hb_alloc_result large_fixed = large_alloc.solve(large_cell, large_none);
+  int used = 0;
+  for (const hb_repair_entry& e : large_fixed.entries) used += e.valid;
+  check(large_fixed.repairable && large_fixed.passes == 2 && used == 1,
+        "large mem 17 stuck cell in row 33: one spare, clean in pass 2");
+  std::vector<hb_fail_cell> large_single = large_alloc.fail_cells(large_cell, large_none);
+  check(rows_of(large_single) == std::set<int>({31, 33, 35}) && any_cover(large_single, 4, 2),
+        "large mem 17 stuck cell without REPAIR_EN: rows 31, 33 and 35, covered by the spares");
+  hb_mem_model large_short(hb_cfg_large::mems[large_mem], 2, 2);
+  large_short.inject(wordline);
+  hb_alloc_result large_short_fix = large_alloc.solve(large_short, large_none);
+  check(large_short_fix.repairable && large_short_fix.deferred && large_short_fix.passes == 3 &&
+            large_short_fix.entries[0].valid && large_short_fix.entries[0].target == 5,
+        "large mem 17 wordline short of row 5: spare row on row 5 in pass 2, clean pass 3");
+
+  // BIRA_EN without REPAIR_EN on large8 mem 3 (column mux 4): the cover of the single pass
+  // hides every fail of a second run
+  hb_ref_model eight(hb_cfg_large8::build, table(hb_cfg_large8::mems));
+  const int eight_mem = 3;
+  hb_repair_alloc eight_alloc(eight, eight_mem, HB_ALG_TWOPORT);
+  hb_mem_model eight_cell(hb_cfg_large8::mems[eight_mem], 2, 2);
+  stuck.victim = {33, eight_cell.bitline(4, 1)};
+  eight_cell.inject(stuck);
+  std::vector<hb_fail_cell> eight_cells = eight_alloc.fail_cells(eight_cell, large_none);
+  hb_spare_set cover(4);
+  std::vector<bool> fresh(4, false);
+  bool found = hb_each_cover(cover, fresh, 2, eight_cells, hb_spare_records(4), -1,
+                             [](const hb_spare_set&, const std::vector<bool>&) { return true; });
+  check(found && rows_of(eight_cells).size() > 1 && eight_alloc.check(eight_cell, cover).pass,
+        "large8 mem 3 stuck cell without REPAIR_EN: the one-pass cover repairs every fail");
+
+  // Cells on pin rows 33 and 40 take both spare rows in pass 1, and bitline shorts in bits 3
+  // and 9 both spare columns in pass 2
+  hb_mem_model mixed(hb_cfg_large8::mems[eight_mem], 2, 2);
+  const int bits[2][3] = {{0, 5, 12}, {1, 6, 13}};
+  for (int k = 0; k < 2; ++k)
+    for (int bit : bits[k]) {
+      int row;
+      int position;
+      mixed.physical((static_cast<uint32_t>(k ? 40 : 33) << hb_cfg_large8::mems[eight_mem].caw), row,
+                     position);
+      stuck.victim = {row, mixed.bitline(bit, position)};
+      mixed.inject(stuck);
+    }
+  for (int bit : {3, 9}) {
+    hb_fault bitline;
+    bitline.kind = hb_fault_kind::bitline_short;
+    bitline.aggressor = {-1, mixed.bitline(bit, 1)};
+    bitline.victim = {-1, mixed.bitline(bit, 2)};
+    mixed.inject(bitline);
+  }
+  hb_alloc_result both = eight_alloc.solve(mixed, large_none);
+  std::set<int> row_targets;
+  std::set<int> col_targets;
+  for (int s = 0; s < 4; ++s)
+    if (both.entries[s].valid) (s < 2 ? row_targets : col_targets).insert(both.entries[s].target);
+  check(both.repairable && both.passes == 3 && row_targets == std::set<int>({33, 40}) &&
+            col_targets == std::set<int>({3, 9}),
+        "large8 mem 3 cells and bitline shorts: rows 33 and 40, then bits 3 and 9, clean pass 3");
+}
+
 static void test_port_classes() {
   bool empty = true;
   bool ok = true;
@@ -3628,6 +3775,7 @@ int main(int argc, char** argv) {
   run("pair_execution", test_pair_execution);
   run("twoport_march", test_twoport_march);
   run("twoport_repair", test_twoport_repair);
+  run("deferred_pairs", test_deferred_pairs);
   run("port_classes", test_port_classes);
   run("twoport_detection", test_twoport_detection);
   run("algorithm_table", test_algorithm_table);

@@ -267,13 +267,21 @@ int check_append_trace(hb_tb_env& env, size_t pulse_from, size_t read_from,
 // Analysis
 
 // A pair's read counts at the row that the write port wrote in its cycle, which the model
-// gives as the fail's row
-cell_set fail_cells(hb_tb_env& env, int mem, const hb_mem_result& result) {
+// gives as the fail's row. Pass 1 of a session with REPAIR_EN defers pair reads instead.
+cell_set fail_cells(hb_tb_env& env, int mem, const hb_mem_result& result, bool defer = false) {
   cell_set cells;
-  for (const hb_fail& fail : result.fails)
+  for (const hb_fail& fail : result.fails) {
+    if (defer && fail.pair_read) continue;
     for (int b = 0; b < env.mems[mem].width; b++)
       if (fail.bits.bit(b)) cells.insert({fail.row, b});
+  }
   return cells;
+}
+
+bool pair_read_failed(const hb_mem_result& result) {
+  for (const hb_fail& fail : result.fails)
+    if (fail.pair_read) return true;
+  return false;
 }
 
 // Test reads of one pass
@@ -333,7 +341,9 @@ struct mem_outcome {
   bool fail = false;
   bool repaired = false;
   bool unrep = false;
+  bool deferred = false;
   int passes = 0;
+  int max_passes = 0;
   int test_passes = 0;
   entries final_entries;
   hb_spare_records records;
@@ -342,11 +352,12 @@ struct mem_outcome {
 // Replays the passes of one memory's session on a copy of the memory. The spare test comes
 // first, with the images of the model. The allocator's choice is free, so each analysis pass
 // takes the next repair register value that the memory saw at a broadcast, checks that it is
-// a cover the spare rules allow, and predicts the retest from it.
+// a cover the spare rules allow, and predicts the retest from it. A run that was stopped
+// replays only the passes that were analyzed before the stop (analyzed, all when negative).
 mem_outcome replay(hb_tb_env& env, int mem, hb_mem_model copy, const entries& start,
                    const std::vector<uint64_t>& history, size_t from, bool analysis,
                    bool repair_en, int alg, const std::vector<hb_fault>& late,
-                   const char* label) {
+                   const char* label, int analyzed = -1) {
   mem_outcome out;
   out.tested = true;
   out.final_entries = start;
@@ -392,22 +403,32 @@ mem_outcome replay(hb_tb_env& env, int mem, hb_mem_model copy, const entries& st
   }
   for (const hb_fault& fault : late) copy.inject(fault);
   copy.set_repair_bits(bits);
-  int max_passes = repair_en ? spare_count(env) + 1 : 1;
-  for (int pass = 1;; pass++) {
+  out.max_passes = repair_en ? spare_count(env) + 1 : 1;
+  bool got_entry = false;
+  for (int pass = 1; analyzed < 0 || pass <= analyzed; pass++) {
     hb_mem_result result = march_one(env, mem, copy, alg);
     out.passes = pass;
     out.count += result.count;
     out.fail |= result.fail;
-    cell_set cells = fail_cells(env, mem, result);
+    bool defer = repair_en && pass == 1;
+    cell_set cells = fail_cells(env, mem, result, defer);
+    if (defer && pair_read_failed(result)) {
+      out.deferred = true;
+      out.max_passes++;
+    }
+    if (cells.empty() && out.deferred && pass == 1) {
+      env.info("%s: mem %d pass 1 failed only in pair reads, which wait for the retest", label, mem);
+      continue;
+    }
     if (cells.empty()) {
-      out.repaired = pass > 1;
+      out.repaired = pass > 1 && got_entry;
       break;
     }
     if (!analysis) break;
     bool possible = cover_allowed(env, current, cells, out.records);
     size_t next = position;
     while (next < history.size() && history[next] == bits) next++;
-    if (pass == max_passes && repair_en) {
+    if (pass == out.max_passes && repair_en) {
       out.unrep = true;
       break;
     }
@@ -454,6 +475,7 @@ mem_outcome replay(hb_tb_env& env, int mem, hb_mem_model copy, const entries& st
     copy.set_repair_bits(bits);
     position = next + 1;
     out.final_entries = current;
+    got_entry = true;
     if (!repair_en) break;
   }
 
@@ -632,7 +654,7 @@ std::vector<hb_mem_model> snapshot_copies(hb_tb_env& env) {
 }
 
 prediction predict(hb_tb_env& env, const hb_run_cfg& run_cfg, const table& start, const marks& m,
-                   const late_faults* late, bool analysis, const char* label) {
+                   const late_faults* late, bool analysis, const char* label, int analyzed = -1) {
   prediction p;
   p.final_table = start;
   p.alg = run_cfg.alg;
@@ -655,7 +677,7 @@ prediction predict(hb_tb_env& env, const hb_run_cfg& run_cfg, const table& start
     mem_outcome& out = p.mems[i];
     out = replay(env, i, copies[i], start[i], history, m.updates[i], analysis,
                  analysis && run_cfg.repair_en, run_cfg.alg,
-                 late ? late->per_mem[i] : std::vector<hb_fault>(), label);
+                 late ? late->per_mem[i] : std::vector<hb_fault>(), label, analyzed);
     if (out.fail) p.fail |= 1u << i;
     if (out.unrep) p.unrep |= 1u << i;
     if (out.repaired) p.repaired |= 1u << i;
