@@ -2169,3 +2169,395 @@ HB_TB_TEST(repair_port_faults) {
   if (near_case)
     env.check(spare_test_checks > 0, "no case had a pair read fail on a spare row's test target");
 }
+
+// Pair-read fails deferred to the retest passes, under the two-port March on one register
+// file per line
+
+namespace {
+
+hb_fault row33_cell(hb_tb_env& env, int mem) {
+  return stuck(main_cell(env.srams[mem]->mem, pin_of(env, mem, 33, 0), 0), 1, "stuck cell in row 33");
+}
+
+bool new_die(hb_tb_env& env, int mem, const std::vector<hb_fault>& faults, const char* label) {
+  clear_faults(env);
+  env.fuse->blank();
+  if (!bring_up_loaded(env, label)) return false;
+  for (const hb_fault& fault : faults) env.srams[mem]->mem.inject(fault);
+  return true;
+}
+
+int pin_row(hb_tb_env& env, int mem, int physical_row) {
+  return static_cast<int>(env.srams[mem]->mem.pin_address(physical_row, 0) >> env.mems[mem].caw);
+}
+
+struct defer_run {
+  bool done = false;
+  prediction p;
+  entries start;
+  hb_alloc_result verdict;
+  std::vector<hb_fail_cell> single_pass;
+};
+
+// One run with analysis on a new die, replayed pass by pass and then judged by the
+// exhaustive allocator on a fresh model of the same faults. The late faults appear after the
+// spare test, so the allocator takes the block's spare records.
+defer_run defer_session(hb_tb_env& env, int mem, const std::vector<hb_fault>& faults, bool repair_en,
+                        std::shared_ptr<late_faults> late, const char* label) {
+  defer_run run;
+  if (!new_die(env, mem, faults, label)) return run;
+  run.start = read_table(env)[mem];
+  hb_run_cfg run_cfg = two_port_cfg(env, mem, true);
+  run_cfg.repair_en = repair_en;
+  uint64_t conflicts = env.srams[mem]->port_conflicts;
+  run.p = bira_run(env, run_cfg, late, label);
+  if (!(run.p.tested >> mem & 1)) return run;
+  run.done = true;
+  const mem_outcome& out = run.p.mems[mem];
+
+  hb_ref_model model(env.build, env.mems, env.nmem);
+  hb_repair_alloc alloc(model, mem, HB_ALG_TWOPORT);
+  hb_mem_model faulty(env.mems[mem], env.build.spare_rows, env.build.spare_cols);
+  for (const hb_fault& fault : faults) faulty.inject(fault);
+  if (late)
+    for (const hb_fault& fault : late->per_mem[mem]) faulty.inject(fault);
+  run.verdict = alloc.solve(faulty, run.start, out.records);
+  run.single_pass = alloc.fail_cells(faulty, run.start);
+  bool repaired = run.p.repaired >> mem & 1;
+  bool unrep = run.p.unrep >> mem & 1;
+  const entries& held = run.p.final_table[mem];
+  env.check(out.fail && run.verdict.failing, "%s: MEM_FAIL %d, the exhaustive allocator sees %s",
+            label, out.fail, run.verdict.failing ? "fails" : "no fail");
+  if (repair_en) {
+    env.check(out.deferred == run.verdict.deferred,
+              "%s: the replay %s pair reads in pass 1, the exhaustive allocator %s", label,
+              out.deferred ? "defers" : "has no failing", run.verdict.deferred ? "defers" : "has none");
+    env.check(repaired == run.verdict.repairable,
+              "%s: MEM_REPAIRED %d, the exhaustive allocator says %s (it gives %s)", label, repaired,
+              run.verdict.repairable ? "repairable" : "unrepairable",
+              hb_spare_text(run.verdict.entries, env.build.spare_rows).c_str());
+    env.check(unrep == (!run.verdict.repairable && !run.verdict.clean_without_entry),
+              "%s: MEM_UNREP %d, the exhaustive allocator says %s", label, unrep,
+              run.verdict.repairable ? "repairable" : "unrepairable");
+    if (repaired)
+      env.check(out.passes == run.verdict.passes, "%s: repaired in %d passes, the allocator needs %d",
+                label, out.passes, run.verdict.passes);
+  } else {
+    // The one pass takes every fail, pair reads at the written row
+    entries trial = run.start;
+    std::vector<bool> fresh(trial.size(), false);
+    bool cover = hb_each_cover(trial, fresh, env.build.spare_rows, run.single_pass, out.records, -1,
+                               [](const entries&, const std::vector<bool>&) { return true; });
+    cell_set cells;
+    for (const hb_fail_cell& cell : run.single_pass) cells.insert({cell.row, cell.bit});
+    env.check(unrep == !cover, "%s: MEM_UNREP %d, the model %s a cover of its %zu fail cells", label,
+              unrep, cover ? "finds" : "finds no", cells.size());
+    env.check(unrep || covers(env, run.start, held, cells),
+              "%s: the entries %s leave some of the model's %zu fail cells uncovered", label,
+              describe(env, held).c_str(), cells.size());
+    env.check(!repaired && out.passes == 1, "%s: MEM_REPAIRED %d after %d passes without REPAIR_EN",
+              label, repaired, out.passes);
+  }
+  if (repaired) {
+    hb_repair_check retest = alloc.check(faulty, held);
+    env.check(retest.pass, "%s: repaired with %s, which leaves %u fails in the model", label,
+              describe(env, held).c_str(), retest.count);
+  }
+  env.info("%s: %s after %d passes (deferred %d), block %s, model %s in %d passes", label,
+           repaired ? "repaired" : unrep ? "unrepairable" : "not repaired", out.passes, out.deferred,
+           describe(env, held).c_str(), hb_spare_text(run.verdict.entries, env.build.spare_rows).c_str(),
+           run.verdict.passes);
+
+  // The two-port March without analysis passes exactly when the memory was repaired
+  if (repair_en) {
+    march_and_compare(env, two_port_cfg(env, mem, false), false, false, "two-port March after the run");
+    bool pass = env.apb->read(hb_reg::status) & hb_reg::st_pass;
+    env.check(pass == repaired, "%s: the two-port March after the run gives PASS %d, repaired %d",
+              label, pass, repaired);
+  }
+  env.check(env.srams[mem]->port_conflicts == conflicts, "%s: both ports of mem %d met on one word",
+            label, mem);
+  return run;
+}
+
+int new_entries(const entries& before, const entries& after) {
+  int added = 0;
+  for (size_t s = 0; s < after.size(); s++) added += after[s].valid && !before[s].valid;
+  return added;
+}
+
+bool spare_row_on(hb_tb_env& env, const entries& list, int row) {
+  for (int s = 0; s < env.build.spare_rows; s++)
+    if (list[s].valid && list[s].target == row) return true;
+  return false;
+}
+
+// Stuck cell in row 33: pass 1 repairs it from the ordinary reads and the retest is clean
+void defer_stuck_cell(hb_tb_env& env, int mem) {
+  const char* label = "stuck cell in row 33";
+  defer_run run = defer_session(env, mem, {row33_cell(env, mem)}, true, nullptr, label);
+  if (!run.done) return;
+  const entries& held = run.p.final_table[mem];
+  const mem_outcome& out = run.p.mems[mem];
+  env.check(run.p.repaired >> mem & 1, "%s: mem %d was not repaired", label, mem);
+  env.check(out.deferred && out.passes == 2, "%s: %d passes, deferred %d, two passes with pair "
+            "reads deferred expected", label, out.passes, out.deferred);
+  env.check(new_entries(run.start, held) == 1 && covers(env, run.start, held, {{33, 0}}),
+            "%s: one new entry on row 33 bit 0 expected, the block gives %s", label,
+            describe(env, held).c_str());
+  if (env.build.spare_cols == 0)
+    env.check(spare_row_on(env, held, 33), "%s: the spare row is not on row 33", label);
+  env.check(run.verdict.repairable && run.verdict.added == 1, "%s: the model repairs with %s",
+            label, hb_spare_text(run.verdict.entries, env.build.spare_rows).c_str());
+}
+
+// Wordline short of row 5 with itself on a column-mux-1 register file: nothing in pass 1, a
+// spare row on row 5 in pass 2, a clean pass 3
+void defer_wordline_short(hb_tb_env& env, int mem) {
+  const char* label = "wordline short of row 5";
+  defer_run run = defer_session(env, mem, {wordline_short(5, 5)}, true, nullptr, label);
+  if (!run.done) return;
+  const entries& held = run.p.final_table[mem];
+  const mem_outcome& out = run.p.mems[mem];
+  int row = pin_row(env, mem, 5);
+  env.check((run.p.repaired >> mem & 1) && out.passes == 3 && out.deferred,
+            "%s: repaired %d after %d passes, three passes expected", label,
+            run.p.repaired >> mem & 1, out.passes);
+  env.check(new_entries(run.start, held) == 1 && spare_row_on(env, held, row),
+            "%s: one spare row on row %d expected, the block gives %s", label, row,
+            describe(env, held).c_str());
+}
+
+// Only pair reads fail in pass 1, pass 2 gives the memory's last spare, and that spare row
+// then breaks, so the memory is still failing in pass R+C+2
+void defer_pass_limit(hb_tb_env& env, int mem) {
+  const char* label = "pass limit after a deferred pass 1";
+  if (env.build.spare_rows + env.build.spare_cols != 1) {
+    env.error("%s: this case is built for one spare per memory", label);
+    return;
+  }
+  auto late = new_late(env);
+  clear_faults(env);
+  env.fuse->blank();
+  if (!bring_up_loaded(env, label)) return;
+  arm_defective_spare(env, late, mem, false, 3);
+  entries start = read_table(env)[mem];
+  env.srams[mem]->mem.inject(wordline_short(5, 5));
+  prediction p = bira_run(env, two_port_cfg(env, mem, true), late, label);
+  if (!(p.tested >> mem & 1)) return;
+  const mem_outcome& out = p.mems[mem];
+  int last = spare_count(env) + 2;
+  env.check(out.deferred && out.passes == last && out.max_passes == last,
+            "%s: %d passes (deferred %d), pass %d is the last one allowed", label, out.passes,
+            out.deferred, last);
+  env.check((p.unrep >> mem & 1) && !(p.repaired >> mem & 1),
+            "%s: MEM_UNREP %d MEM_REPAIRED %d, unrepairable expected", label, p.unrep >> mem & 1,
+            p.repaired >> mem & 1);
+  env.check(late->per_mem[mem].size() == 1, "%s: the spare row given in pass 2 did not break", label);
+
+  hb_ref_model model(env.build, env.mems, env.nmem);
+  hb_repair_alloc alloc(model, mem, HB_ALG_TWOPORT);
+  hb_mem_model faulty(env.mems[mem], env.build.spare_rows, env.build.spare_cols);
+  faulty.inject(wordline_short(5, 5));
+  for (const hb_fault& fault : late->per_mem[mem]) faulty.inject(fault);
+  hb_alloc_result verdict = alloc.solve(faulty, start, out.records);
+  env.check(!verdict.repairable && !verdict.clean_without_entry && verdict.deferred &&
+                verdict.deepest == last,
+            "%s: the exhaustive allocator says %s, deepest pass %d", label,
+            verdict.repairable ? "repairable" : "unrepairable", verdict.deepest);
+}
+
+// A cell fault and a port-interaction fault that need every spare between them
+void defer_mixed(hb_tb_env& env, int mem) {
+  const char* label = "cell fault and port-interaction fault";
+  std::vector<hb_fault> faults;
+  hb_mem_model& coords = env.srams[mem]->mem;
+  if (env.build.spare_cols == 0) {
+    // One spare row on row 5 takes the stuck cell and stops the shorted write wordline
+    int row = pin_row(env, mem, 5);
+    faults.push_back(stuck(main_cell(coords, pin_of(env, mem, row, 0), 2), 1, "stuck cell in row 5"));
+    faults.push_back(wordline_short(5, 5));
+  } else {
+    // Three cells on each of two rows take both spare rows, and the bitline shorts of two bits
+    // both spare columns in the retest
+    const int rows[2] = {33, 40};
+    const int bits[2][3] = {{0, 5, 12}, {1, 6, 13}};
+    for (int k = 0; k < 2; k++)
+      for (int bit : bits[k])
+        faults.push_back(stuck(main_cell(coords, pin_of(env, mem, rows[k], 0), bit), 1, "row cells"));
+    for (int bit : {3, 9}) faults.push_back(bitline_short(coords.bitline(bit, 1), coords.bitline(bit, 2)));
+  }
+  defer_run run = defer_session(env, mem, faults, true, nullptr, label);
+  if (!run.done) return;
+  const entries& held = run.p.final_table[mem];
+  int spares = spare_count(env);
+  env.check((run.p.repaired >> mem & 1) && spares_used(held) == spares,
+            "%s: repaired %d with %s, every spare expected", label, run.p.repaired >> mem & 1,
+            describe(env, held).c_str());
+  env.check(run.verdict.repairable && spares_used(run.verdict.entries) == spares,
+            "%s: the model repairs with %s, every spare expected", label,
+            hb_spare_text(run.verdict.entries, env.build.spare_rows).c_str());
+}
+
+// BIRA_EN without REPAIR_EN: the single pass takes every fail, pair reads included
+void defer_single_pass(hb_tb_env& env, int mem) {
+  const char* label = "stuck cell in row 33 without REPAIR_EN";
+  defer_run run = defer_session(env, mem, {row33_cell(env, mem)}, false, nullptr, label);
+  if (!run.done) return;
+  std::set<int> rows;
+  for (const hb_fail_cell& cell : run.single_pass) rows.insert(cell.row);
+  env.check(rows.size() > 1, "%s: the model's single pass has fail cells on %zu rows only", label,
+            rows.size());
+  if (env.build.spare_cols == 0) {
+    env.check(rows == std::set<int>({31, 33, 35}), "%s: the single pass should take rows 31, 33 "
+              "and 35", label);
+    env.check(run.p.unrep >> mem & 1, "%s: one spare row cannot cover three rows, MEM_UNREP "
+              "expected", label);
+  }
+}
+
+// One run of the wordline short of row 5 that an abort or the watchdog stops. The abort is
+// written in the middle of pass abort_pass, and the watchdog has limit wdog from the start.
+// Returns the analysis pass in which the run stopped, 0 for the spare test, -1 on an error.
+int stopped_run(hb_tb_env& env, int mem, int abort_pass, uint32_t wdog, const char* label) {
+  if (!new_die(env, mem, {wordline_short(5, 5)}, label)) return -1;
+  hb_run_cfg run_cfg = two_port_cfg(env, mem, true);
+  table start = read_table(env);
+  marks m = mark(env);
+  hb_spare_test spare_test(env.mems[mem], env.build.spare_rows, env.build.spare_cols, start[mem]);
+  int test_passes = spare_test.has_image(1) + spare_test.has_image(2);
+  uint64_t per_pass = pass_reads(env, mem, HB_ALG_TWOPORT);
+  uint64_t trigger = m.reads[mem] + per_pass * (test_passes + abort_pass - 1) + per_pass / 2;
+
+  auto acted = std::make_shared<bool>(false);
+  auto write = std::make_shared<std::shared_ptr<hb_apb_xfer>>();
+  size_t before_hook = env.before_clk.size();
+  env.before_clk.push_back([&env, acted, write, mem, trigger, abort_pass] {
+    if (!abort_pass || *acted || env.srams[mem]->test_reads < trigger) return;
+    *acted = true;
+    *write = env.apb->issue(true, hb_reg::cmd, hb_reg::cmd_abort);
+  });
+  auto requested = std::make_shared<bool>(false);
+  auto released = std::make_shared<bool>(false);
+  auto released_bits = std::make_shared<uint64_t>(0);
+  size_t after_hook = env.after_clk.size();
+  env.after_clk.push_back([&env, mem, requested, released, released_bits] {
+    bool req = get_bit(env.top->own_req, mem);
+    if (*requested && !req && !*released) {
+      *released_bits = env.srams[mem]->mem.repair_bits();
+      *released = true;
+    }
+    *requested = req;
+  });
+  // The wait for a grant counts for the watchdog, so the grant comes at once
+  hb_tb_master& master = *env.masters[mem];
+  int delay_min = master.grant_delay_min;
+  int delay_max = master.grant_delay_max;
+  if (wdog) {
+    master.grant_delay_min = 0;
+    master.grant_delay_max = 0;
+    env.apb->write(hb_reg::wdog, wdog);
+  }
+  bool started = start_run(env, run_cfg, false);
+  bool ended = started && wait_run_done(env, repair_cycle_bound(env, run_cfg));
+  env.before_clk[before_hook] = [] {};
+  env.after_clk[after_hook] = [] {};
+  env.apb->write(hb_reg::wdog, 0x10000);
+  master.grant_delay_min = delay_min;
+  master.grant_delay_max = delay_max;
+  if (!started) env.error("%s: CMD.START refused", label);
+  if (!ended) return -1;
+  if (abort_pass)
+    env.check(*acted && *write && (*write)->done && !(*write)->slverr,
+              "%s: the abort was not written or was refused", label);
+
+  // The pass under way is not analyzed, one whose reads have all been done is
+  uint64_t reads = env.srams[mem]->test_reads - m.reads[mem];
+  int complete = static_cast<int>(reads / per_pass) - test_passes;
+  bool inside = reads % per_pass != 0;
+  int stopped = inside || complete < 0 ? complete + 1 : complete;
+  uint32_t status = env.apb->read(hb_reg::status);
+  uint32_t err = env.apb->read(hb_reg::err);
+  env.info("%s: stopped %s pass %d after %llu test reads, STATUS 0x%08x ERR 0x%03x", label,
+           inside ? "inside" : "after", stopped, static_cast<unsigned long long>(reads), status, err);
+  env.check((status & 0xF) == (hb_reg::st_done | hb_reg::st_aborted),
+            "%s: STATUS 0x%08x, DONE and ABORTED expected", label, status);
+  uint32_t want = wdog ? 1u << HB_ERR_WDOG : 0;
+  env.check(err == want, "%s: ERR 0x%03x, 0x%03x expected", label, err, want);
+  uint32_t done = env.apb->read(hb_reg::mem_done);
+  uint32_t repaired = env.apb->read(hb_reg::mem_repaired);
+  uint32_t unrep = env.apb->read(hb_reg::mem_unrep);
+  env.check(!(done >> mem & 1) && !(repaired >> mem & 1) && !(unrep >> mem & 1),
+            "%s: mem %d MEM_DONE 0x%08x MEM_REPAIRED 0x%08x MEM_UNREP 0x%08x", label, mem, done,
+            repaired, unrep);
+  table expected = start;
+  if (complete > 0) expected = predict(env, run_cfg, start, m, nullptr, true, label, complete).final_table;
+  check_table(env, expected, label);
+  env.check(*released && *released_bits == bits_of(env, mem, expected[mem]),
+            "%s: mem %d held %s when its request fell, the table gives %s", label, mem,
+            describe(env, entries_of(env, mem, *released_bits)).c_str(),
+            describe(env, expected[mem]).c_str());
+  return stopped;
+}
+
+// An abort or a watchdog stop in the deferred pass 1 and in the pass after it. The watchdog
+// limit is written before the run, so the limits from 1 up are tried until the stops have
+// fallen into both passes.
+void defer_stops(hb_tb_env& env, int mem) {
+  for (int pass = 1; pass <= 2; pass++) {
+    char label[64];
+    std::snprintf(label, sizeof label, "abort in pass %d", pass);
+    int stopped = stopped_run(env, mem, pass, 0, label);
+    env.check(stopped < 0 || stopped == pass, "%s: the abort stopped pass %d", label, stopped);
+  }
+  bool hit[3] = {false, false, false};
+  for (uint32_t limit = 1; limit <= 16 && !(hit[1] && hit[2]); limit++) {
+    char label[64];
+    std::snprintf(label, sizeof label, "watchdog limit %u", limit);
+    int stopped = stopped_run(env, mem, 0, limit, label);
+    if (stopped < 0) return;
+    if (stopped <= 2) hit[stopped] = true;
+  }
+  env.check(hit[1] && hit[2], "no watchdog limit up to 16 stopped the run in pass 1%s%s",
+            hit[1] ? "" : " (missed)", hit[2] ? " and pass 2" : " and in pass 2 (missed)");
+}
+
+// Power-on repair of a stuck cell in a register file
+void defer_power_on(hb_tb_env& env, int mem) {
+  const char* label = "power-on with a stuck cell in a register file";
+  watch_ready(env);
+  clear_faults(env);
+  env.fuse->blank();
+  inject(env, mem, row33_cell(env, mem));
+  por_outcome out = repair_power_on(env, true, new_late(env), 0, label);
+  if (!out.up) return;
+  env.check(out.p.repaired >> mem & 1, "%s: mem %d was not repaired", label, mem);
+  env.check(env.top->ready_pass, "%s: ready_pass low", label);
+}
+
+}  // namespace
+
+HB_TB_TEST(defer_pairs) {
+  env.watchdog_cycles = 40000000;
+  int mem = static_cast<int>(env.plusarg_int("mem", ~0ull));
+  std::string part = env.plusarg("part", "");
+  if (!env.check(mem >= 0 && mem < env.nmem && env.mems[mem].ports == 2,
+                 "+mem=%d does not name a register file", mem))
+    return;
+  if (part == "stuck_cell")
+    defer_stuck_cell(env, mem);
+  else if (part == "wordline_short")
+    defer_wordline_short(env, mem);
+  else if (part == "pass_limit")
+    defer_pass_limit(env, mem);
+  else if (part == "mixed")
+    defer_mixed(env, mem);
+  else if (part == "single_pass")
+    defer_single_pass(env, mem);
+  else if (part == "stops")
+    defer_stops(env, mem);
+  else if (part == "power_on")
+    defer_power_on(env, mem);
+  else
+    env.error("+part=%s is not a part of defer_pairs", part.c_str());
+}
