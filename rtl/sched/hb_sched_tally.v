@@ -71,6 +71,11 @@ module hb_sched_tally (
 
   wire [HB_NMEM-1:0] pass_unrep = lane_act & (alloc_unrep | (last_pass & lane_bira_fail));
 
+  // Only pass 1 defers, and no memory runs past its last allowed pass, whatever the lanes
+  // and the allocator report
+  wire [HB_NMEM-1:0] pass_defer = lane_act & lane_bira_defer & {HB_NMEM{pass_first}};
+  wire [HB_NMEM-1:0] pass_retest = ~pass_unrep & ~last_pass & (lane_act & alloc_new | pass_defer);
+
   assign pass_first = pass_count_q == PASS_FIRST;
 
   always @(posedge clk or negedge rst_n) begin
@@ -107,8 +112,8 @@ module hb_sched_tally (
         tally_new_q <= lane_act & alloc_new;
         tally_unrep_q <= pass_unrep;
         tally_clean_q <= lane_act & ~lane_bira_fail & mem_entry_q;
-        tally_retest_q <= lane_act & ~pass_unrep & (alloc_new | lane_bira_defer);
-        mem_defer_q <= mem_defer_q | (lane_act & lane_bira_defer);
+        tally_retest_q <= pass_retest;
+        mem_defer_q <= mem_defer_q | pass_defer;
       end
 
       // Reduce and accumulate
