@@ -13,11 +13,13 @@ module hb_bira_lanes (
     bira_credit_clean,
     bira_credit_drop,
     bira_cmp_fail_s1,
+    bira_cmp_defer_s1,
     bira_cmp_bits_s1,
     bira_cmp_addr_s1,
     bira_hold,
     bira_busy,
     bira_fail,
+    bira_defer,
     bira_unrep,
     bira_new_valid,
     bira_new_target,
@@ -67,11 +69,13 @@ module hb_bira_lanes (
   input wire [NM-1:0] bira_credit_clean;
   input wire [NM-1:0] bira_credit_drop;
   input wire [NM-1:0] bira_cmp_fail_s1;
+  input wire [NM-1:0] bira_cmp_defer_s1;
   input wire [HB_DW_SUM-1:0] bira_cmp_bits_s1;
   input wire [HB_AW_SUM-1:0] bira_cmp_addr_s1;
   output wire [NM-1:0] bira_hold;
   output wire [NM-1:0] bira_busy;
   output wire [NM-1:0] bira_fail;
+  output wire [NM-1:0] bira_defer;
   output wire [NM-1:0] bira_unrep;
   output wire [NM*S-1:0] bira_new_valid;
   output wire [NM*S*TW-1:0] bira_new_target;
@@ -123,11 +127,13 @@ module hb_bira_lanes (
           .lane_credit_clean(bira_credit_clean[lane]),
           .lane_credit_drop(bira_credit_drop[lane]),
           .lane_cmp_fail_s1(bira_cmp_fail_s1[lane]),
+          .lane_cmp_defer_s1(bira_cmp_defer_s1[lane]),
           .lane_cmp_bits_s1(bira_cmp_bits_s1[DOFF+:DW]),
           .lane_cmp_addr_s1(bira_cmp_addr_s1[AOFF+:AW]),
           .bira_hold(bira_hold[lane]),
           .bira_busy(bira_busy[lane]),
           .bira_fail(bira_fail[lane]),
+          .bira_defer(bira_defer[lane]),
           .bira_unrep(bira_unrep[lane]),
           .bira_new_valid(bira_new_valid[lane*S+:S]),
           .bira_new_target(bira_new_target[lane*S*TW+:S*TW]),

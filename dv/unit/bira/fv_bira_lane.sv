@@ -1,5 +1,6 @@
-// Formal harness of hb_bira_lane: the hold keeps the queue from overflowing, and every
-// accepted word is dropped with a cover for each failing bit or reaches the step once
+// Formal harness of hb_bira_lane: the hold keeps the queue from overflowing, every
+// accepted word is dropped with a cover for each failing bit or reaches the step once, and
+// deferred pair-read fails only set their flag
 module fv_bira_lane (
     clk,
     rst_n,
@@ -8,6 +9,7 @@ module fv_bira_lane (
     tab_target,
     fv_issue,
     fv_fail,
+    fv_pair,
     fv_bits,
     fv_row
 );
@@ -36,6 +38,7 @@ module fv_bira_lane (
   input wire [S*TW-1:0] tab_target;
   input wire fv_issue;
   input wire fv_fail;
+  input wire fv_pair;
   input wire [DW-1:0] fv_bits;
   input wire [RAW-1:0] fv_row;
 
@@ -45,8 +48,10 @@ module fv_bira_lane (
   reg [LOOP-1:0] flight_q;
   wire lane_read_p = fv_issue && !bira_hold;
   wire at_compare = flight_q[LOOP-1];
-  wire lane_cmp_fail_s1 = at_compare && fv_fail;
-  wire lane_credit_clean = at_compare && !fv_fail;
+  // A deferred fail stays out of the analysis and credits like a clean read, as in hb_lane
+  wire lane_cmp_defer_s1 = at_compare && fv_fail && fv_pair;
+  wire lane_cmp_fail_s1 = at_compare && fv_fail && !fv_pair;
+  wire lane_credit_clean = at_compare && (!fv_fail || fv_pair);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) flight_q <= {LOOP{1'b0}};
@@ -55,6 +60,7 @@ module fv_bira_lane (
 
   wire bira_busy;
   wire bira_fail;
+  wire bira_defer;
   wire bira_unrep;
   wire [S-1:0] bira_new_valid;
   wire [S*TW-1:0] bira_new_target;
@@ -77,11 +83,13 @@ module fv_bira_lane (
       .lane_credit_clean(lane_credit_clean),
       .lane_credit_drop(1'b0),
       .lane_cmp_fail_s1(lane_cmp_fail_s1),
+      .lane_cmp_defer_s1(lane_cmp_defer_s1),
       .lane_cmp_bits_s1(fv_bits),
       .lane_cmp_addr_s1(fv_row),
       .bira_hold(bira_hold),
       .bira_busy(bira_busy),
       .bira_fail(bira_fail),
+      .bira_defer(bira_defer),
       .bira_unrep(bira_unrep),
       .bira_new_valid(bira_new_valid),
       .bira_new_target(bira_new_target),
@@ -127,6 +135,22 @@ module fv_bira_lane (
     if (!rst_n) in_flight_q <= 4'd0;
     else if (sched_bira_clr_p) in_flight_q <= 4'd0;
     else in_flight_q <= in_flight_q + lane_read_p - at_compare;
+  end
+
+  // Fails of the pass that entered the analysis, and deferred ones
+  reg fail_seen_q;
+  reg defer_seen_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_seen_q  <= 1'b0;
+      defer_seen_q <= 1'b0;
+    end else if (sched_bira_clr_p) begin
+      fail_seen_q  <= 1'b0;
+      defer_seen_q <= 1'b0;
+    end else begin
+      if (lane_cmp_fail_s1) fail_seen_q <= 1'b1;
+      if (lane_cmp_defer_s1) defer_seen_q <= 1'b1;
+    end
   end
 
   // Word tokens: accepted, dropped by the filter and taken by the step
@@ -199,6 +223,8 @@ module fv_bira_lane (
       assert (accepted_q == dropped_q + taken_q + dut.bira_valid_s2 + dut.queue_count_q);
       assert (!dut.queue_pop || dut.step_go || bira_unrep);
       assert (!dut.filter_drop || bira_unrep || word_open == {DW{1'b0}});
+      // A deferred fail only sets its own flag
+      assert (bira_fail == fail_seen_q && bira_defer == defer_seen_q);
     end
   end
 

@@ -17,10 +17,13 @@ package tb_bira_pkg;
     end
   endfunction
 
+  // A deferred word is a failing pair read of a pass that defers them, which the lane keeps
+  // out of the analysis and credits like a clean read
   typedef struct {
     int row;
     int col;
     logic [71:0] bits;
+    bit deferred;
   } word_t;
 
   typedef struct {
@@ -54,7 +57,7 @@ module tb_bira_shape #(
   localparam int TW = 13;
   localparam int SBW = 7;
   localparam int ROWS = 1 << RAW;
-  localparam int DIRECTED = 20;
+  localparam int DIRECTED = 22;
   // The queue, one extra cycle per step that may change the state, and the pipeline
   localparam int DRAIN_LIMIT = 11 + (2 * E + S + 1) + 4;
 
@@ -63,6 +66,7 @@ module tb_bira_shape #(
   logic [S-1:0] tab_valid = '0;
   logic [S*TW-1:0] tab_target = '0;
   logic lane_cmp_fail_s1 = 1'b0;
+  logic lane_cmp_defer_s1 = 1'b0;
   logic [DW-1:0] lane_cmp_bits_s1 = '0;
   logic [AW-1:0] lane_cmp_addr_s1 = '0;
   logic lane_read_p = 1'b0;
@@ -70,6 +74,7 @@ module tb_bira_shape #(
   wire bira_hold;
   wire bira_busy;
   wire bira_fail;
+  wire bira_defer;
   wire bira_unrep;
   wire [S-1:0] bira_new_valid;
   wire [S*TW-1:0] bira_new_target;
@@ -95,11 +100,13 @@ module tb_bira_shape #(
           .lane_credit_clean(lane_credit_clean),
           .lane_credit_drop(1'b0),
           .lane_cmp_fail_s1(lane_cmp_fail_s1),
+          .lane_cmp_defer_s1(lane_cmp_defer_s1),
           .lane_cmp_bits_s1(lane_cmp_bits_s1),
           .lane_cmp_addr_s1(lane_cmp_addr_s1),
           .bira_hold(bira_hold),
           .bira_busy(bira_busy),
           .bira_fail(bira_fail),
+          .bira_defer(bira_defer),
           .bira_unrep(bira_unrep),
           .bira_new_valid(bira_new_valid),
           .bira_new_target(bira_new_target),
@@ -129,11 +136,13 @@ module tb_bira_shape #(
           .lane_credit_clean(lane_credit_clean),
           .lane_credit_drop(1'b0),
           .lane_cmp_fail_s1(lane_cmp_fail_s1),
+          .lane_cmp_defer_s1(lane_cmp_defer_s1),
           .lane_cmp_bits_s1(lane_cmp_bits_s1),
           .lane_cmp_addr_s1(lane_cmp_addr_s1),
           .bira_hold(bira_hold),
           .bira_busy(bira_busy),
           .bira_fail(bira_fail),
+          .bira_defer(bira_defer),
           .bira_unrep(bira_unrep),
           .bira_new_valid(bira_new_valid),
           .bira_new_target(bira_new_target),
@@ -144,8 +153,9 @@ module tb_bira_shape #(
     end
   endgenerate
 
-  wire [S+S*TW+EV+EV*TW+EV*SBW+1:0] results = {
+  wire [S+S*TW+EV+EV*TW+EV*SBW+2:0] results = {
     bira_fail,
+    bira_defer,
     bira_unrep,
     bira_new_valid,
     bira_new_target,
@@ -167,6 +177,7 @@ module tb_bira_shape #(
   int stored_seen = 0;
   int max_settle = 0;
   int holds = 0;
+  int deferred_seen = 0;
 
   function automatic bit same_cell(cell_t first, cell_t second);
     return first.row == second.row && first.data_bit == second.data_bit;
@@ -334,6 +345,19 @@ module tb_bira_shape #(
     if (extra == 3) add_cell(rows[6], bits[6]);
   endfunction
 
+  // Deferred words on rows and bits of their own or on the failing ones
+  function automatic void add_deferred(int count);
+    word_t word;
+    repeat (count) begin
+      word.row = pick_row();
+      word.col = $urandom_range(0, (1 << CAW) - 1);
+      word.bits = '0;
+      repeat ($urandom_range(1, 3)) word.bits[pick_bit()] = 1'b1;
+      word.deferred = 1'b1;
+      words.push_back(word);
+    end
+  endfunction
+
   function automatic void shuffle_words();
     word_t swap;
     for (int index = words.size() - 1; index > 0; index--) begin
@@ -489,6 +513,7 @@ module tb_bira_shape #(
         end
       end
     endcase
+    if ($urandom_range(0, 3) == 0) add_deferred($urandom_range(1, 12));
     shuffle_words();
   endfunction
 
@@ -617,6 +642,17 @@ module tb_bira_shape #(
         if (E >= 8) add_full_store(index - 15);
         else add_cell(1, 1);
       end
+      20: begin
+        // Far more back-to-back than the lane has credits, which must not hold it
+        label = "deferred words only";
+        add_deferred(40);
+      end
+      21: begin
+        label = "one cell among deferred words";
+        add_deferred(12);
+        add_cell(3, 1);
+        shuffle_words();
+      end
       default: begin
         label = "old spares without fails";
         set_old(0, 1);
@@ -636,8 +672,16 @@ module tb_bira_shape #(
     bit seen;
     bit truth;
     bit view;
-    logic [S+S*TW+EV+EV*TW+EV*SBW+1:0] snapshot;
+    logic [S+S*TW+EV+EV*TW+EV*SBW+2:0] snapshot;
     int settle;
+    int cell_words = 0;
+    int deferred_words = 0;
+    int holds_before = holds;
+
+    foreach (words[index]) begin
+      if (words[index].deferred) deferred_words++;
+      else cell_words++;
+    end
 
     // Start of pass
     @(negedge clk);
@@ -656,6 +700,7 @@ module tb_bira_shape #(
       int gap = ($urandom_range(0, 2) == 0) ? $urandom_range(1, 3) : 0;
       repeat (gap) begin
         lane_cmp_fail_s1 = 1'b0;
+        lane_cmp_defer_s1 = 1'b0;
         lane_read_p = !bira_hold;
         lane_credit_clean = !bira_hold;
         lane_cmp_bits_s1 = {$urandom(), $urandom(), $urandom()};
@@ -664,22 +709,28 @@ module tb_bira_shape #(
       end
       while (bira_hold) begin
         lane_cmp_fail_s1 = 1'b0;
+        lane_cmp_defer_s1 = 1'b0;
         lane_read_p = 1'b0;
         lane_credit_clean = 1'b0;
         holds++;
         @(negedge clk);
       end
-      lane_cmp_fail_s1 = 1'b1;
+      lane_cmp_fail_s1 = !words[index].deferred;
+      lane_cmp_defer_s1 = words[index].deferred;
       lane_read_p = 1'b1;
-      lane_credit_clean = 1'b0;
+      lane_credit_clean = words[index].deferred;
       lane_cmp_bits_s1 = words[index].bits[DW-1:0];
       lane_cmp_addr_s1 = AW'((words[index].row << CAW) | words[index].col);
       @(negedge clk);
     end
     lane_cmp_fail_s1 = 1'b0;
+    lane_cmp_defer_s1 = 1'b0;
     lane_read_p = 1'b0;
     lane_credit_clean = 1'b0;
     lane_cmp_bits_s1 = '0;
+    if (cell_words == 0)
+      check(holds == holds_before, $sformatf("%s %s: held %0d cycles on deferred words only", NAME,
+                                             label, holds - holds_before));
 
     // The unit drains its queue at one word per cycle and one more per step that changes
     // the state, and the results are final once it is no longer busy
@@ -713,8 +764,9 @@ module tb_bira_shape #(
     end
     if (settle > max_settle) max_settle = settle;
 
-    // Fail cells of the pass
+    // Fail cells of the pass, none from a deferred word
     foreach (words[index]) begin
+      if (words[index].deferred) continue;
       for (int b = 0; b < DW; b++) begin
         if (words[index].bits[b]) begin
           one_cell.row = words[index].row;
@@ -727,12 +779,15 @@ module tb_bira_shape #(
     end
 
     if (!enable) begin
-      check(!bira_fail && !bira_unrep && bira_new_valid == '0 && bira_store_valid == '0,
-            $sformatf("%s %s: analysis off but results set", NAME, label));
+      check(!bira_fail && !bira_defer && !bira_unrep && bira_new_valid == '0 &&
+            bira_store_valid == '0, $sformatf("%s %s: analysis off but results set", NAME, label));
       return;
     end
-    check(bira_fail == (words.size() > 0), $sformatf("%s %s: fail flag %0b", NAME, label,
-                                                     bira_fail));
+    deferred_seen += deferred_words;
+    check(bira_fail == (cell_words > 0), $sformatf("%s %s: fail flag %0b", NAME, label,
+                                                   bira_fail));
+    check(bira_defer == (deferred_words > 0), $sformatf("%s %s: deferral flag %0b", NAME, label,
+                                                        bira_defer));
 
     rows_new = new[SR];
     cols_new = new[SC];
@@ -870,9 +925,9 @@ module tb_bira_shape #(
       make_random_pass();
       run_pass($urandom_range(0, 19) != 0);
     end
-    $display("tb_bira_lane: %s %0d passes, %0d unrepairable, %0d new spares, %0d stored cells, %0d full stores, busy at most %0d cycles, %0d held cycles",
+    $display("tb_bira_lane: %s %0d passes, %0d unrepairable, %0d new spares, %0d stored cells, %0d full stores, busy at most %0d cycles, %0d held cycles, %0d deferred words",
              NAME, PASSES * scale + DIRECTED, unrep_passes, new_spares_seen, stored_seen, overflow_like,
-             max_settle, holds);
+             max_settle, holds, deferred_seen);
     done = 1'b1;
   end
 endmodule

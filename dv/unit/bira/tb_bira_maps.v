@@ -107,6 +107,7 @@ module tb_bira_maps (
           .lane_credit_clean(lane_read_p[lane_index] && !lane_cmp_fail_s1[lane_index]),
           .lane_credit_drop(1'b0),
           .lane_cmp_fail_s1(lane_cmp_fail_s1[lane_index]),
+          .lane_cmp_defer_s1(1'b0),
           .lane_cmp_bits_s1(lane_cmp_bits_s1[DOFF+:DW]),
           .lane_cmp_addr_s1(lane_cmp_addr_s1[AOFF+:AW]),
           .bira_hold(lane_bira_hold[lane_index]),

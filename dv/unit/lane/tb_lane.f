@@ -19,4 +19,6 @@ rtl/lane/hb_lane.v
 dv/sva/hb_port_chk.sv
 dv/sva/hb_lane_chk.sv
 dv/sva/hb_lane_bind.sv
+dv/sva/hb_defer_chk.sv
+dv/sva/hb_defer_bind.sv
 dv/unit/lane/tb_lane.sv

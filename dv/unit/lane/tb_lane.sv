@@ -145,6 +145,7 @@ module tb_lane;
         .seq_bc_log_en(sequencer.seq_bc_log_en),
         .seq_bc_bira_en(seq_bc_bira_en),
         .sched_lane_act(sched_lane_act[lane]),
+        .sched_bira_defer(1'b0),
         .sched_por_tm(sched_por_tm),
         .own_req(own_req[lane]),
         .own_gnt(own_gnt[lane]),

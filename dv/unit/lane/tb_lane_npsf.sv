@@ -81,6 +81,7 @@ module tb_lane_npsf;
         .seq_bc_log_en(1'b0),
         .seq_bc_bira_en(1'b0),
         .sched_lane_act(sched_lane_act[lane]),
+        .sched_bira_defer(1'b0),
         .sched_por_tm(sched_por_tm),
         .own_req(own_req[lane]),
         .own_gnt(own_gnt[lane]),

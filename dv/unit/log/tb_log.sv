@@ -270,6 +270,7 @@ module tb_log;
         .seq_bc_log_en(seq_bc_log_en),
         .seq_bc_bira_en(1'b0),
         .sched_lane_act(sched_lane_act[lane]),
+        .sched_bira_defer(1'b0),
         .sched_por_tm(sched_por_tm),
         .own_req(1'b0),
         .own_gnt(1'b0),

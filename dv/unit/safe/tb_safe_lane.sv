@@ -103,6 +103,7 @@ module tb_safe_lane;
         .seq_bc_log_en(1'b0),
         .seq_bc_bira_en(1'b0),
         .sched_lane_act(sched_lane_act[lane]),
+        .sched_bira_defer(1'b0),
         .sched_por_tm(1'b0),
         .own_req(own_req[lane]),
         .own_gnt(own_gnt[lane]),

@@ -54,6 +54,7 @@ module tb_sched;
   mask_t alloc_new;
   mask_t alloc_unrep;
   mask_t lane_bira_fail;
+  mask_t lane_bira_defer;
   mask_t lane_bira_busy;
   logic sched_seq_start_p;
   logic [HB_RUN_ALG_W-1:0] sched_seq_alg;
@@ -62,6 +63,7 @@ module tb_sched;
   logic sched_seq_transparent;
   logic sched_log_en;
   logic sched_bira_en;
+  logic sched_bira_defer;
   mask_t sched_lane_act;
   logic sched_por_tm;
   mask_t sched_req;
@@ -131,6 +133,7 @@ module tb_sched;
       .alloc_new(alloc_new),
       .alloc_unrep(alloc_unrep),
       .lane_bira_fail(lane_bira_fail),
+      .lane_bira_defer(lane_bira_defer),
       .lane_bira_busy(lane_bira_busy),
       .log_wait(1'b0),
       .lane_free_row(lane_free_row),
@@ -142,6 +145,7 @@ module tb_sched;
       .sched_seq_transparent(sched_seq_transparent),
       .sched_log_en(sched_log_en),
       .sched_bira_en(sched_bira_en),
+      .sched_bira_defer(sched_bira_defer),
       .sched_lane_act(sched_lane_act),
       .sched_por_tm(sched_por_tm),
       .sched_req(sched_req),
@@ -217,8 +221,10 @@ module tb_sched;
   int prog_err_session = -1;
 
   // Repair knobs: a memory of fail_inject fails its first fail_passes passes, and the
-  // allocation after pass unrep_at finds it unrepairable
+  // allocation after pass unrep_at finds it unrepairable. Its pair reads fail in its first
+  // pair_passes passes, which the lane defers while the scheduler asks for it.
   int fail_passes[NM];
+  int pair_passes[NM];
   int unrep_at[NM];
   int spares_start[NM];
   int load_len_max = 20;
@@ -285,6 +291,10 @@ module tb_sched;
   int bira_clr_bad = 0;
   int err_unrep_count = 0;
   int repair_busy_bad = 0;
+  int defer_bad = 0;
+  int defer_passes = 0;
+  mask_t analysed_session = '0;
+  bit defer_prev = 1'b0;
   int first_seq_cycle = 0;
   int chain_first_cycle = -1;
   int chain_first_done = -1;
@@ -365,6 +375,15 @@ module tb_sched;
     return fails;
   endfunction
 
+  function automatic mask_t pair_fails(input mask_t act);
+    mask_t fails = '0;
+    for (int index = 0; index < NM; index++) begin
+      if (act[index] && fail_inject[index] && pass_no[index] <= pair_passes[index])
+        fails[index] = 1'b1;
+    end
+    return fails;
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_busy <= 1'b0;
@@ -374,6 +393,7 @@ module tb_sched;
       seq_progress <= 1'b0;
       lane_fail <= '0;
       lane_bira_fail <= '0;
+      lane_bira_defer <= '0;
       seq_left <= 0;
       seq_stall <= 0;
       seq_abort_seen <= 1'b0;
@@ -390,7 +410,10 @@ module tb_sched;
         cur_session <= '0;
         for (int index = 0; index < NM; index++) pass_no[index] <= 0;
       end
-      if (sched_bira_clr_p) lane_bira_fail <= '0;
+      if (sched_bira_clr_p) begin
+        lane_bira_fail  <= '0;
+        lane_bira_defer <= '0;
+      end
       if (sched_seq_start_p) begin
         seq_busy <= 1'b1;
         seq_aborted <= 1'b0;
@@ -437,8 +460,11 @@ module tb_sched;
           seq_progress <= 1'b0;
           seq_aborted <= seq_abort_seen;
           seq_err_prog_p <= seq_prog_err && !seq_abort_seen;
-          lane_fail <= lane_fail | pass_fails(seq_act);
-          if (sched_bira_en) lane_bira_fail <= pass_fails(seq_act);
+          lane_fail <= lane_fail | pass_fails(seq_act) | pair_fails(seq_act);
+          if (sched_bira_en) begin
+            lane_bira_fail <= pass_fails(seq_act) | (sched_bira_defer ? '0 : pair_fails(seq_act));
+            lane_bira_defer <= sched_bira_defer ? pair_fails(seq_act) : '0;
+          end
           if (!seq_abort_seen && !seq_prog_err && !seq_retest) completed.push_back(seq_act);
         end
       end
@@ -627,6 +653,23 @@ module tb_sched;
       err_wdog_progress <= last_progress_cycle;
     end
     if (sched_clr_p) clr_count <= clr_count + 1;
+    // Pair-read fails are deferred in exactly the first analysed pass of a session with
+    // repair, and the request holds through the pass
+    if (rst_n !== 1'b1 || sched_clr_p) begin
+      analysed_session <= '0;
+    end else if (sched_seq_start_p && sched_spare_pass == 2'd0) begin
+      bit repair_on;
+      bit first_pass;
+      repair_on = (sched_owner == HB_OWN_POR) ? por_repair_en : acc_run_repair_en;
+      first_pass = (sched_lane_act & analysed_session) == '0;
+      analysed_session <= sched_session;
+      if (sched_bira_defer != (sched_bira_en && repair_on && first_pass))
+        defer_bad <= defer_bad + 1;
+      if (sched_bira_defer) defer_passes <= defer_passes + 1;
+    end
+    if (seq_busy && !sched_seq_start_p && sched_bira_defer != defer_prev)
+      defer_bad <= defer_bad + 1;
+    defer_prev <= sched_bira_defer;
     if (sched_bira_clr_p) bira_clr_count <= bira_clr_count + 1;
     if (sched_bira_clr_p != sched_seq_start_p) bira_clr_bad <= bira_clr_bad + 1;
     if (sched_err_set[HB_ERR_UNREP]) err_unrep_count <= err_unrep_count + 1;
@@ -746,6 +789,8 @@ module tb_sched;
 
   task automatic predict_repair(input bit bira, input bit repair);
     int spares[NM];
+    mask_t deferred_mem;
+    mask_t entry_mem;
     exp_fail = '0;
     exp_unrep = '0;
     exp_repaired = '0;
@@ -758,17 +803,26 @@ module tb_sched;
     foreach (plan[session]) begin
       mask_t act = plan[session];
       int pass = 1;
+      deferred_mem = '0;
+      entry_mem = '0;
       forever begin
         mask_t fails = '0;
+        mask_t pairs = '0;
+        mask_t deferred;
         mask_t new_entries = '0;
         mask_t unrepairable = '0;
+        mask_t retest;
         exp_passes++;
         for (int index = 0; index < NM; index++) begin
           if (act[index] && fail_inject[index] && pass <= fail_passes[index]) fails[index] = 1'b1;
+          if (act[index] && fail_inject[index] && pass <= pair_passes[index]) pairs[index] = 1'b1;
         end
-        exp_fail |= fails;
+        exp_fail |= fails | pairs;
         if (!bira) break;
-        if (fails != '0) exp_allocs++;
+        deferred = (repair && pass == 1) ? pairs : '0;
+        fails |= pairs & ~deferred;
+        deferred_mem |= deferred;
+        if ((fails | deferred) != '0) exp_allocs++;
         for (int index = 0; index < NM; index++) begin
           if (!fails[index]) continue;
           if (unrep_at[index] == pass || spares[index] == 0) begin
@@ -777,15 +831,17 @@ module tb_sched;
             new_entries[index] = 1'b1;
             spares[index]--;
           end
+          if (repair && pass == PASS_LIMIT + int'(deferred_mem[index])) unrepairable[index] = 1'b1;
         end
-        if (repair && pass == PASS_LIMIT) unrepairable |= fails;
         if (unrepairable != '0) exp_unrep_pulses++;
         exp_unrep |= unrepairable;
-        if (pass > 1) exp_repaired |= act & ~fails;
+        exp_repaired |= act & ~fails & entry_mem;
+        entry_mem |= new_entries;
         if (new_entries != '0) exp_chains++;
-        if (new_entries == '0 || !repair || pass == PASS_LIMIT) break;
-        exp_retests.push_back(new_entries);
-        act = new_entries;
+        retest = (new_entries | deferred) & ~unrepairable;
+        if (retest == '0 || !repair) break;
+        exp_retests.push_back(retest);
+        act = retest;
         pass++;
       end
     end
@@ -1063,6 +1119,7 @@ module tb_sched;
   task automatic reset_knobs();
     for (int index = 0; index < NM; index++) begin
       fail_passes[index]  = NEVER;
+      pair_passes[index]  = 0;
       unrep_at[index]     = 0;
       spares_start[index] = SPARES;
     end
@@ -1195,9 +1252,42 @@ module tb_sched;
       if ($urandom_range(3, 0) != 0) continue;
       fail_inject[index]  = 1'b1;
       fail_passes[index]  = $urandom_range(PASS_LIMIT + 1, 0);
-      unrep_at[index]     = ($urandom_range(3, 0) == 0) ? $urandom_range(PASS_LIMIT, 1) : 0;
+      pair_passes[index]  = ($urandom_range(2, 0) == 0) ? $urandom_range(PASS_LIMIT + 2, 1) : 0;
+      unrep_at[index]     = ($urandom_range(3, 0) == 0) ? $urandom_range(PASS_LIMIT + 1, 1) : 0;
       spares_start[index] = $urandom_range(SPARES, 0);
     end
+  endtask
+
+  // One memory of the first group with pair-read fails in its first pairs passes, in a run
+  // with analysis, against the plan and against the hand-counted passes and broadcasts
+  task automatic defer_run(input int pairs, input int cells, input int spares, input bit repair,
+                           input int passes, input int chains, input bit repaired,
+                           input bit unrepairable, input string name);
+    bit timed_out;
+    mask_t first = members_of(0);
+    mask_t mem = first & ~(first - 1);
+    int defer_base = defer_passes;
+    reset_knobs();
+    bira_mode = 1;
+    fail_inject = mem;
+    pair_passes[$clog2(mem)] = pairs;
+    fail_passes[$clog2(mem)] = cells;
+    spares_start[$clog2(mem)] = spares;
+    setup_run(mem, '1, 65535, 1'b0, 0);
+    acc_run_repair_en <= repair;
+    pulse_start();
+    wait_for_done(timed_out);
+    check(!timed_out, {name, ": run ends"});
+    predict_repair(1'b1, repair);
+    check_repair(0, name);
+    check(seq_starts - run_seq_base == passes && chain_starts - run_chain_base == chains, $sformatf(
+          "%s: %0d passes and %0d broadcasts, %0d and %0d expected", name,
+          seq_starts - run_seq_base, chain_starts - run_chain_base, passes, chains));
+    check(sched_mem_repaired == (repaired ? mem : '0) &&
+          sched_mem_unrep == (unrepairable ? mem : '0), {name, ": repaired and unrepairable"});
+    check(defer_passes - defer_base == (repair ? 1 : 0), {name, ": passes with deferral"});
+    check(sched_mem_done == mem && sched_pass == repaired, {name, ": result"});
+    reset_knobs();
   endtask
 
   task automatic pulse_apply();
@@ -1522,6 +1612,30 @@ module tb_sched;
     reset_knobs();
     gnt_delay_max = 4;
 
+    // Deferred pair-read fails. Pair fails in pass 1 alone give a retest without a broadcast
+    // and leave the memory neither repaired nor unrepairable. A short that fails pair reads
+    // until a spare covers it is repaired in pass 2, also behind a cell fault of pass 1. Pair
+    // fails that never stop make the memory unrepairable after pass R+C+2. Without REPAIR_EN
+    // the single pass takes them.
+    // A memory with a spare more than the build has reaches its last allowed pass with a
+    // spare still free.
+    defer_run(1, 0, SPARES, 1'b1, 2, 0, 1'b0, 1'b0, "deferred pair fails only in pass 1");
+    defer_run(2, 0, SPARES, 1'b1, 3, 1, 1'b1, 1'b0, "pair fails until pass 2");
+    defer_run(1, 1, SPARES, 1'b1, 2, 1, 1'b1, 1'b0, "cell fault and deferred pair fails");
+    if (SPARES > 1) defer_run(2, 1, SPARES, 1'b1, 3, 2, 1'b1, 1'b0, "cell fault, then pair fails");
+    else defer_run(2, 1, SPARES, 1'b1, 2, 1, 1'b0, 1'b1, "cell fault, then pair fails");
+    defer_run(PASS_LIMIT, 0, SPARES, 1'b1, PASS_LIMIT + 1, PASS_LIMIT - 1, 1'b1, 1'b0,
+              "pair fails until pass R+C+1");
+    defer_run(NEVER, 0, SPARES, 1'b1, PASS_LIMIT + 1, PASS_LIMIT - 1, 1'b0, 1'b1,
+              "pair fails in every pass");
+    defer_run(NEVER, 0, SPARES + 1, 1'b1, PASS_LIMIT + 1, PASS_LIMIT, 1'b0, 1'b1,
+              "pair fails in every pass, a spare left at pass R+C+2");
+    defer_run(0, NEVER, SPARES + 1, 1'b1, PASS_LIMIT, PASS_LIMIT, 1'b0, 1'b1,
+              "cell fails in every pass, a spare left at pass R+C+1");
+    defer_run(NEVER, NEVER, SPARES, 1'b1, PASS_LIMIT, PASS_LIMIT - 1, 1'b0, 1'b1,
+              "cell and pair fails in every pass");
+    defer_run(NEVER, 0, SPARES, 1'b0, 1, 1, 1'b0, 1'b0, "pair fails without REPAIR_EN");
+
     // A repair chain mismatch fails the run
     bira_mode = 1;
     fail_inject = mask_t'(1);
@@ -1623,6 +1737,7 @@ module tb_sched;
     check(req_drop_bad == 0, "requests drop only after the allocation and broadcast");
     check(bira_clr_bad == 0, "analysis cleared with every pass start");
     check(repair_busy_bad == 0, "repair busy covers every load and broadcast of the scheduler");
+    check(defer_bad == 0, "pair-read fails deferred in exactly the first analysed pass with repair");
     check(reset_bad == 0, "outputs idle in every reset cycle");
     check(transparent_bad == 0, "no transparent session outside the in-field client");
     $display(
