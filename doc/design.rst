@@ -283,17 +283,30 @@ Sessions with analysis
 
 A session of a run with ``BIRA_EN`` keeps its requests up from the window phase to its very
 end. ``session_q`` holds the session's memories, ``sched_lane_act`` the memories of the
-current pass, and ``pass_count_q`` counts the passes from 1. Every sequencer start also
-pulses ``sched_bira_clr_p``, so each lane starts a pass with an empty fail store.
+current pass, and ``pass_count_q`` in ``hb_sched_tally`` counts the passes from 1. Every
+sequencer start also pulses ``sched_bira_clr_p``, so each lane starts a pass with an empty
+fail store.
+
+In pass 1 of a session with ``REPAIR_EN`` the scheduler raises ``sched_bira_defer``, and the
+lanes keep the fails of pair reads out of the analysis (see Redundancy analysis, lane part).
+A lane that saw such a fail raises ``lane_bira_defer`` until the next pass starts. We do this
+because one fail of a pair's read cannot tell a port-interaction fault at the written row
+from a cell fault of the word it read, and the spares of pass 1 cure the cell faults before
+the pair reads are looked at again. The level is a decode of registers and every lane
+registers it once, so it adds nothing to the 32-lane paths. It is low in every later pass,
+in a session without ``REPAIR_EN`` and in spare-test passes, and the pair-read fails of those
+passes enter the analysis at the written row as before.
 
 When the sequencer reports a clean end of a pass (no abort, no program error), the
 scheduler waits in ``ST_SETTLE`` for at least four cycles and until the registered OR of
 every lane's ``lane_bira_busy`` is low. That covers the four cycles after a lane's last
 compare in which its analysis outputs may still change. It then starts the allocator on
-the memories of the pass. At ``alloc_done_p`` it takes ``alloc_new``, ``alloc_unrep`` and
-``lane_bira_fail`` of the pass into registers, reduces them to one bit each in the next
-cycle and decides in the cycle after that, so no 32-lane reduction meets a decision in one
-cycle.
+the memories of the pass. At ``alloc_done_p``, ``hb_sched_tally`` takes ``alloc_new``,
+``alloc_unrep``, ``lane_bira_fail`` and ``lane_bira_defer`` of the pass into per-memory
+registers (new entries, unrepairable, clean, retest). It reduces them to one bit each in the
+next cycle, and ``hb_sched_run`` decides in the cycle after that, so no 32-lane reduction
+meets a decision in one cycle. A pass in which some lane deferred a fail counts as failing,
+so it always goes through the allocator, even when no lane has a fail in its analysis.
 
 .. list-table::
    :header-rows: 1
@@ -316,24 +329,43 @@ cycle.
 
 From a pass's ``seq_done_p`` to the allocator start there are 5 cycles, and from
 ``alloc_done_p`` to the broadcast start 3 cycles. A session whose pass gave no new entry
-drops its requests 3 cycles after ``alloc_done_p``, and a retest starts, or the session's
-requests drop, 1 cycle after ``rchain_done_p``. A pass with new entries therefore costs
-9 cycles of the scheduler's own on top of the program, the allocation and the broadcast.
+drops its requests 3 cycles after ``alloc_done_p``. When that pass was pass 1 and a memory
+deferred a fail, the retest starts at that point instead. After a broadcast, a retest starts,
+or the session's requests drop, 1 cycle after ``rchain_done_p``. A pass with new entries
+therefore costs 9 cycles of the scheduler's own on top of the program, the allocation and
+the broadcast.
 
-The decision after each allocation works on the memories of the pass:
+The decision after each allocation works on the memories of the pass. A memory's last
+allowed pass is R+C+1, or R+C+2 when it deferred a fail in pass 1 (``mem_defer_q``).
 
-* A memory that got new entries is retested in the next pass, when ``REPAIR_EN`` is set and
-  the pass was not pass R+C+1.
-* A memory that the allocator found unrepairable, or that failed in pass R+C+1 of a run with
-  ``REPAIR_EN``, sets its ``MEM_UNREP`` bit and ``ERR.UNREP``.
-* A memory of a retest (pass 2 or later) whose pass found no fail sets its ``MEM_REPAIRED``
-  bit.
+* A memory that got new entries is retested in the next pass when ``REPAIR_EN`` is set,
+  unless it is unrepairable. After pass 1 a memory that deferred a fail is retested as well,
+  also without a new entry.
+* A memory that the allocator found unrepairable, or that failed in its last allowed pass
+  of a run with ``REPAIR_EN``, sets its ``MEM_UNREP`` bit and ``ERR.UNREP`` and is not
+  retested.
+* A memory whose pass found no fail sets its ``MEM_REPAIRED`` bit when it got an entry in an
+  earlier pass of the session (``mem_entry_q``).
+
+The broadcast follows only a pass that gave some memory a new entry. When pass 1 gave none
+but a memory deferred a fail, the retest starts straight from ``ST_TALLY``. The retest set
+leaves out every memory in its last allowed pass and takes a deferral from pass 1 only, so
+the count stays within R+C+2 whatever the lanes and the allocator report.
 
 For example, with two spare rows and two spare columns, a memory whose pass 1 fails and
 whose retest is clean takes two passes, one allocation with new entries, one broadcast and
 a second allocation that gives nothing. A memory whose new spares keep turning out faulty
 can take all five passes, and it ends unrepairable when pass 5 still fails, because that
-is the last pass allowed.
+is the last pass allowed. A memory with a wordline short that fails only pair reads takes
+nothing in pass 1, is retested without a broadcast, takes a spare row in pass 2 and is
+repaired after a clean pass 3. It may go on up to pass 6. A memory whose pass 1 failed only
+in pair reads and whose retest is clean got no entry, so it is neither repaired nor
+unrepairable, and it counts as failed.
+
+``hb_tally_chk`` is bound into ``hb_sched_tally``. It asserts that the pass count stays within
+R+C+2, that a lane defers only in pass 1 of a session with ``REPAIR_EN``, that only a memory
+with a deferred pass is retested after pass R+C+1, that no unrepairable memory is retested,
+and that a memory is repaired only after an entry in its session.
 
 An abort, an early release or the watchdog in ``ST_SETTLE``, ``ST_ALLOC``, ``ST_TALLY`` or
 the session's ``ST_CHAIN`` is only recorded. The allocation and the broadcast it started
@@ -708,7 +740,10 @@ of stage 1 and the column picks of stage 2 with one pick function.
      - a read issues, a read compares clean, a read is dropped at the port
    * - ``lane_cmp_fail_s1``, ``lane_cmp_bits_s1``, ``lane_cmp_addr_s1``
      - in
-     - the compare record
+     - the compare record, without the deferred fails
+   * - ``lane_cmp_defer_s1``
+     - in
+     - a fail of a pair's read in a deferred pass
    * - ``bira_hold``
      - out
      - no credit is left, so the address generator holds before its next read
@@ -718,12 +753,36 @@ of stage 1 and the column picks of stage 2 with one pick function.
    * - ``bira_fail``, ``bira_unrep``
      - out
      - the pass saw a fail, and the lane found that no cover exists
+   * - ``bira_defer``
+     - out
+     - the pass deferred a fail of a pair's read
    * - ``bira_new_valid``, ``bira_new_target``
      - out
      - spares taken by must-repair in this pass, rows first
    * - ``bira_store_valid``, ``bira_store_row``, ``bira_store_bit``
      - out
      - the fail store, E = 2RC entries (8 in the large build, none in the small)
+
+Deferred pair reads
+~~~~~~~~~~~~~~~~~~~
+
+``hb_lane`` registers ``sched_bira_defer`` beside ``seq_bc_bira_en``, and ``hb_lane_port``
+marks a failing compare with ``cmp_defer_s1`` when the level is set and the read tag says it
+is a pair read. ``hb_lane`` takes such a fail off ``lane_cmp_fail_s1`` before the analysis and
+passes it on ``lane_cmp_defer_s1``, which only sets ``bira_defer``. The log and the fail count
+still see it. A deferred read never reaches the queue, so it must give its credit back by
+itself. It does so at the same point as a clean read, which is the return registers on a lane
+with return stages and the compare otherwise. Both points see one read per cycle, so a
+deferred credit and a clean one never meet in a cycle, and the analysis gets its own
+``bira_credit_clean`` while the log credits keep using ``lane_credit_clean``. A deferred pass
+therefore never holds the lane, whatever its pair reads do.
+
+``hb_defer_chk`` is bound into every lane. It asserts that no pair-read fail of a deferred
+pass reaches the analysis while every other fail does, that ``lane_bira_defer`` follows the
+deferred fails, and that every read of an analysis pass has given its credit back exactly
+once when the lane is idle.
+The formal task ``fv_bira_lane`` feeds deferred fails the way ``hb_lane`` does and proves
+that they set ``bira_defer`` alone, with its credit and queue properties still holding.
 
 Word split
 ~~~~~~~~~~
