@@ -366,6 +366,9 @@ unrepairable, and it counts as failed.
 R+C+2, that a lane defers only in pass 1 of a session with ``REPAIR_EN``, that only a memory
 with a deferred pass is retested after pass R+C+1, that no unrepairable memory is retested,
 and that a memory is repaired only after an entry in its session.
+The formal task ``fv_sched`` proves, with free lanes and a free allocator, that the
+scheduler defers only in the first analysed pass of a session, runs at most R+C+2 analysed
+passes in it and repairs only a memory that got an entry in it.
 
 An abort, an early release or the watchdog in ``ST_SETTLE``, ``ST_ALLOC``, ``ST_TALLY`` or
 the session's ``ST_CHAIN`` is only recorded. The allocation and the broadcast it started

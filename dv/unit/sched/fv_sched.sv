@@ -1,4 +1,5 @@
-// Formal harness of hb_sched: one client, held sessions and the watchdog bound
+// Formal harness of hb_sched: one client, held sessions, the watchdog bound and the repair
+// passes
 module fv_sched (
     clk,
     rst_n,
@@ -37,6 +38,7 @@ module fv_sched (
     alloc_new,
     alloc_unrep,
     lane_bira_fail,
+    lane_bira_defer,
     lane_bira_busy,
     log_wait,
     lane_free_row,
@@ -44,6 +46,8 @@ module fv_sched (
 );
   `include "hb_defs.vh"
   `include "hb_cfg.vh"
+
+  localparam [2:0] PASS_LIMIT = HB_SPARE_ROWS + HB_SPARE_COLS + 1;
 
   input wire clk;
   input wire rst_n;
@@ -82,6 +86,7 @@ module fv_sched (
   input wire [HB_NMEM-1:0] alloc_new;
   input wire [HB_NMEM-1:0] alloc_unrep;
   input wire [HB_NMEM-1:0] lane_bira_fail;
+  input wire [HB_NMEM-1:0] lane_bira_defer;
   input wire [HB_NMEM-1:0] lane_bira_busy;
   input wire log_wait;
   input wire [HB_NMEM-1:0] lane_free_row;
@@ -94,6 +99,7 @@ module fv_sched (
   wire sched_seq_transparent;
   wire sched_log_en;
   wire sched_bira_en;
+  wire sched_bira_defer;
   wire [HB_NMEM-1:0] sched_lane_act;
   wire sched_por_tm;
   wire [HB_NMEM-1:0] sched_req;
@@ -162,6 +168,7 @@ module fv_sched (
       .alloc_new(alloc_new),
       .alloc_unrep(alloc_unrep),
       .lane_bira_fail(lane_bira_fail),
+      .lane_bira_defer(lane_bira_defer),
       .lane_bira_busy(lane_bira_busy),
       .log_wait(log_wait),
       .lane_free_row(lane_free_row),
@@ -173,6 +180,7 @@ module fv_sched (
       .sched_seq_transparent(sched_seq_transparent),
       .sched_log_en(sched_log_en),
       .sched_bira_en(sched_bira_en),
+      .sched_bira_defer(sched_bira_defer),
       .sched_lane_act(sched_lane_act),
       .sched_por_tm(sched_por_tm),
       .sched_req(sched_req),
@@ -303,8 +311,43 @@ module fv_sched (
     end
   end
 
+  // Analysed passes of the current session, the memories that got an entry in it, and last
+  // cycle's repaired set. A new session mask or a run start begins a session.
+  reg [HB_NMEM-1:0] fv_session_q;
+  reg [2:0] fv_passes_q;
+  reg [HB_NMEM-1:0] fv_entry_q;
+  reg [HB_NMEM-1:0] fv_repaired_q;
+  wire fv_new_session = sched_clr_p || sched_session != fv_session_q;
+  wire fv_pass_start = sched_seq_start_p && sched_spare_pass == 2'd0 &&
+      sched_owner != HB_OWN_SAFE;
+  wire [2:0] fv_passes_before = fv_new_session ? 3'd0 : fv_passes_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fv_session_q <= {HB_NMEM{1'b0}};
+      fv_passes_q <= 3'd0;
+      fv_entry_q <= {HB_NMEM{1'b0}};
+      fv_repaired_q <= {HB_NMEM{1'b0}};
+    end else begin
+      fv_session_q <= sched_session;
+      fv_repaired_q <= sched_mem_repaired;
+      if (fv_pass_start && fv_passes_before != 3'd7) fv_passes_q <= fv_passes_before + 3'd1;
+      else fv_passes_q <= fv_passes_before;
+      fv_entry_q <= (fv_new_session ? {HB_NMEM{1'b0}} : fv_entry_q) |
+          ({HB_NMEM{alloc_done_p}} & alloc_new & sched_alloc_mask);
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && !fv_first) begin
+      // Pair-read fails are deferred only in the first analysed pass of a session, a session
+      // has at most R+C+2 analysed passes, and a memory is repaired only after an entry in
+      // its session
+      if (sched_bira_defer) assert (sched_bira_en);
+      if (fv_pass_start && sched_bira_defer) assert (fv_passes_before == 3'd0);
+      if (fv_pass_start) assert (fv_passes_before <= PASS_LIMIT);
+      assert ((sched_mem_repaired & ~fv_repaired_q & ~fv_entry_q) == {HB_NMEM{1'b0}});
+
       // One client: the in-field claim is granted only to a free engine, never against a
       // run accepted in the same cycle, and a held claim sees no run of the scheduler
       if (sched_safe_grant_p)
