@@ -2416,9 +2416,12 @@ void defer_single_pass(hb_tb_env& env, int mem) {
   }
 }
 
-// One run of the wordline short of row 5 that an abort or the watchdog stops. The abort is
+// One run of the wordline short of row 5 that an abort or the watchdog may stop. The abort is
 // written in the middle of pass abort_pass, and the watchdog has limit wdog from the start.
-// Returns the analysis pass in which the run stopped, 0 for the spare test, -1 on an error.
+// Returns the analysis pass in which the run stopped, 0 before pass 1, run_complete when it
+// was not stopped and -1 on an error.
+constexpr int run_complete = 100;
+
 int stopped_run(hb_tb_env& env, int mem, int abort_pass, uint32_t wdog, const char* label) {
   if (!new_die(env, mem, {wordline_short(5, 5)}, label)) return -1;
   hb_run_cfg run_cfg = two_port_cfg(env, mem, true);
@@ -2438,11 +2441,13 @@ int stopped_run(hb_tb_env& env, int mem, int abort_pass, uint32_t wdog, const ch
     *write = env.apb->issue(true, hb_reg::cmd, hb_reg::cmd_abort);
   });
   auto requested = std::make_shared<bool>(false);
+  auto rose = std::make_shared<bool>(false);
   auto released = std::make_shared<bool>(false);
   auto released_bits = std::make_shared<uint64_t>(0);
   size_t after_hook = env.after_clk.size();
-  env.after_clk.push_back([&env, mem, requested, released, released_bits] {
+  env.after_clk.push_back([&env, mem, requested, rose, released, released_bits] {
     bool req = get_bit(env.top->own_req, mem);
+    *rose = *rose || req;
     if (*requested && !req && !*released) {
       *released_bits = env.srams[mem]->mem.repair_bits();
       *released = true;
@@ -2471,12 +2476,25 @@ int stopped_run(hb_tb_env& env, int mem, int abort_pass, uint32_t wdog, const ch
     env.check(*acted && *write && (*write)->done && !(*write)->slverr,
               "%s: the abort was not written or was refused", label);
 
+  // A limit that the run never meets leaves it as a run without the watchdog
+  uint32_t status = env.apb->read(hb_reg::status);
+  if (!abort_pass && !(status & hb_reg::st_aborted)) {
+    prediction p = predict(env, run_cfg, start, m, nullptr, true, label);
+    bool pass = p.pass && !p.unrep;
+    env.check((status & 0xF) == (hb_reg::st_done | (pass ? hb_reg::st_pass : 0)),
+              "%s: STATUS 0x%08x, DONE and PASS %d expected", label, status, pass);
+    uint32_t err = env.apb->read(hb_reg::err);
+    env.check(err == (p.unrep ? err_unrep : 0), "%s: ERR 0x%03x without a stop", label, err);
+    check_outcome(env, p, m, label);
+    env.info("%s: the run was not stopped and took %d passes", label, p.mems[mem].passes);
+    return run_complete;
+  }
+
   // The pass under way is not analyzed, one whose reads have all been done is
   uint64_t reads = env.srams[mem]->test_reads - m.reads[mem];
   int complete = static_cast<int>(reads / per_pass) - test_passes;
   bool inside = reads % per_pass != 0;
   int stopped = inside || complete < 0 ? complete + 1 : complete;
-  uint32_t status = env.apb->read(hb_reg::status);
   uint32_t err = env.apb->read(hb_reg::err);
   env.info("%s: stopped %s pass %d after %llu test reads, STATUS 0x%08x ERR 0x%03x", label,
            inside ? "inside" : "after", stopped, static_cast<unsigned long long>(reads), status, err);
@@ -2493,16 +2511,17 @@ int stopped_run(hb_tb_env& env, int mem, int abort_pass, uint32_t wdog, const ch
   table expected = start;
   if (complete > 0) expected = predict(env, run_cfg, start, m, nullptr, true, label, complete).final_table;
   check_table(env, expected, label);
-  env.check(*released && *released_bits == bits_of(env, mem, expected[mem]),
+  env.check(!*rose || (*released && *released_bits == bits_of(env, mem, expected[mem])),
             "%s: mem %d held %s when its request fell, the table gives %s", label, mem,
             describe(env, entries_of(env, mem, *released_bits)).c_str(),
             describe(env, expected[mem]).c_str());
   return stopped;
 }
 
-// An abort or a watchdog stop in the deferred pass 1 and in the pass after it. The watchdog
-// limit is written before the run, so the limits from 1 up are tried until the stops have
-// fallen into both passes.
+// An abort in the deferred pass 1 and in the pass after it. The watchdog limit cannot be
+// written during a run, and the wait for the window before the session is longer than any
+// idle time that the watchdog counts inside it, so the limits from 1 up are tried, each stop
+// or complete run is judged, and both kinds of outcome must occur.
 void defer_stops(hb_tb_env& env, int mem) {
   for (int pass = 1; pass <= 2; pass++) {
     char label[64];
@@ -2510,16 +2529,22 @@ void defer_stops(hb_tb_env& env, int mem) {
     int stopped = stopped_run(env, mem, pass, 0, label);
     env.check(stopped < 0 || stopped == pass, "%s: the abort stopped pass %d", label, stopped);
   }
-  bool hit[3] = {false, false, false};
-  for (uint32_t limit = 1; limit <= 16 && !(hit[1] && hit[2]); limit++) {
+  int stops = 0;
+  int in_session = 0;
+  uint32_t limit = 1;
+  for (; limit <= 32; limit++) {
     char label[64];
     std::snprintf(label, sizeof label, "watchdog limit %u", limit);
     int stopped = stopped_run(env, mem, 0, limit, label);
     if (stopped < 0) return;
-    if (stopped <= 2) hit[stopped] = true;
+    if (stopped == run_complete) break;
+    stops++;
+    if (stopped > 0) in_session++;
   }
-  env.check(hit[1] && hit[2], "no watchdog limit up to 16 stopped the run in pass 1%s%s",
-            hit[1] ? "" : " (missed)", hit[2] ? " and pass 2" : " and in pass 2 (missed)");
+  env.info("watchdog: limits 1 to %d stopped the run, %d of them inside the session, limit %u "
+           "let it finish", stops, in_session, limit);
+  env.check(stops > 0 && limit <= 32, "watchdog: %d limits stopped the run and none up to 32 let it "
+            "finish", stops);
 }
 
 // Power-on repair of a stuck cell in a register file
