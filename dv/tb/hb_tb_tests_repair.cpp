@@ -2197,6 +2197,8 @@ struct defer_run {
   entries start;
   hb_alloc_result verdict;
   std::vector<hb_fail_cell> single_pass;
+  size_t broadcasts = 0;
+  int test_passes = 0;
 };
 
 // One run with analysis on a new die, replayed pass by pass and then judged by the
@@ -2210,10 +2212,13 @@ defer_run defer_session(hb_tb_env& env, int mem, const std::vector<hb_fault>& fa
   hb_run_cfg run_cfg = two_port_cfg(env, mem, true);
   run_cfg.repair_en = repair_en;
   uint64_t conflicts = env.srams[mem]->port_conflicts;
+  size_t updates = env.srams[mem]->update_values.size();
   run.p = bira_run(env, run_cfg, late, label);
   if (!(run.p.tested >> mem & 1)) return run;
   run.done = true;
+  run.broadcasts = env.srams[mem]->update_values.size() - updates;
   const mem_outcome& out = run.p.mems[mem];
+  run.test_passes = out.test_passes;
 
   hb_ref_model model(env.build, env.mems, env.nmem);
   hb_repair_alloc alloc(model, mem, HB_ALG_TWOPORT);
@@ -2326,6 +2331,12 @@ void defer_wordline_short(hb_tb_env& env, int mem) {
   env.check(new_entries(run.start, held) == 1 && spare_row_on(env, held, row),
             "%s: one spare row on row %d expected, the block gives %s", label, row,
             describe(env, held).c_str());
+
+  // Pass 1 gives no entry, so the retest starts without a broadcast
+  size_t expected = run.test_passes + (run.test_passes ? 1 : 0) + 1;
+  env.check(run.broadcasts == expected, "%s: %zu broadcasts in the run, %zu expected (%d images, "
+            "the table after the spare test and the entry of pass 2)", label, run.broadcasts,
+            expected, run.test_passes);
 }
 
 // Only pair reads fail in pass 1, pass 2 gives the memory's last spare, and that spare row
