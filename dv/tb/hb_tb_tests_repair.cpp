@@ -2558,6 +2558,276 @@ void defer_stops(hb_tb_env& env, int mem) {
             "finish", stops);
 }
 
+// A watchdog stop at the end of the deferred pass 1 and of pass 2. The user program is the
+// two-port March followed by an idle tail, a loop of one-wordline reads whose count goes past
+// the rows of memory mem, so mem issues nothing for the last iterations and no other idle
+// stretch of the run comes near the limit. The loop count comes from PARAM. For pass 1 the
+// memory's spares are fused, so the session has no spare test. For pass 2 a memory with more
+// rows shares the session and the count is its rows, so the tail is idle only when mem runs
+// alone, in its retest. A count of 14 (the memory's rows) would not do, because the block
+// ends such a loop at the bound of the memories of the pass.
+constexpr int idle_inner = 8;
+constexpr int inner_entry = 1;
+constexpr int outer_entry = 2;
+
+struct idle_tail {
+  std::vector<uint64_t> program;
+  uint32_t outer = 0;
+  int idle_steps = 0;
+};
+
+idle_tail idle_tail_program(hb_tb_env& env, int mem, int longer) {
+  idle_tail tail;
+  const std::vector<uint64_t>& march = hb_ref_model::builtin(HB_ALG_TWOPORT);
+  tail.program = march;
+  hb_element last = hb_element::decode(tail.program.back());
+  last.end = 0;
+  tail.program.back() = last.encode();
+
+  hb_element read = hb_element::decode(tail.program.back());
+  read.amode = 1;
+  read.isel = 0;
+  int start = static_cast<int>(tail.program.size());
+  tail.program.push_back(read.encode());
+  hb_element inner = read;
+  inner.loop = 1;
+  inner.lvl = 1;
+  inner.lstart = start + 1;
+  inner.lcount = inner_entry;
+  tail.program.push_back(inner.encode());
+  hb_element outer = read;
+  outer.loop = 1;
+  outer.lvl = 0;
+  outer.lstart = start;
+  outer.lcount = outer_entry;
+  outer.end = 1;
+  tail.program.push_back(outer.encode());
+
+  int rows = env.mems[mem].rows;
+  tail.outer = longer < 0 ? rows + 40 : env.mems[longer].rows;
+  tail.idle_steps = static_cast<int>(tail.outer - rows) * (idle_inner + 2);
+  return tail;
+}
+
+void write_program(hb_tb_env& env, hb_ref_model& model, const idle_tail& tail) {
+  bool refused = false;
+  for (size_t e = 0; e < tail.program.size(); e++) {
+    uint64_t value = tail.program[e];
+    refused |= env.apb->write(hb_reg::prog + 8 * e, static_cast<uint32_t>(value));
+    refused |= env.apb->write(hb_reg::prog + 8 * e + 4, static_cast<uint32_t>(value >> 32));
+    model.prog_write(static_cast<int>(e), value);
+  }
+  refused |= env.apb->write(hb_reg::param + 4 * inner_entry, idle_inner);
+  refused |= env.apb->write(hb_reg::param + 4 * outer_entry, tail.outer);
+  model.param_write(inner_entry, idle_inner);
+  model.param_write(outer_entry, tail.outer);
+  env.check(!refused, "a PROG or PARAM write was refused");
+}
+
+// Stops the run by the watchdog in analysis pass stop_pass (1 or 2) of mem's session and
+// judges the stopped run, or with stop false leaves the watchdog off and lets it finish.
+void watchdog_tail_run(hb_tb_env& env, int mem, int stop_pass, bool stop) {
+  char label[96];
+  std::snprintf(label, sizeof label, "%s, pass %d", stop ? "watchdog in the idle tail" :
+                "the idle tail without the watchdog", stop_pass);
+  int longer = -1;
+  if (stop_pass == 2)
+    for (int i = 0; i < env.nmem; i++)
+      if (i != mem && env.mems[i].group == env.mems[mem].group &&
+          env.mems[i].rows > env.mems[mem].rows && env.mems[i].depth <= 2048 &&
+          (longer < 0 || env.mems[i].rows < env.mems[longer].rows))
+        longer = i;
+  if (stop_pass == 2 && longer < 0) {
+    env.error("%s: no memory with more rows shares mem %d's group", label, mem);
+    return;
+  }
+
+  clear_faults(env);
+  env.fuse->blank();
+  int fused_row = pin_row(env, mem, env.mems[mem].rows - 10);
+  if (stop_pass == 1)
+    for (int s = 0; s < spare_count(env); s++)
+      env.fuse->preload_record(s, mem, s, s < env.build.spare_rows ? fused_row - s : s);
+  if (!bring_up_loaded(env, label)) return;
+  env.srams[mem]->mem.inject(wordline_short(5, 5));
+
+  hb_ref_model model(env.build, env.mems, env.nmem);
+  idle_tail tail = idle_tail_program(env, mem, longer);
+  write_program(env, model, tail);
+  hb_run_cfg run_cfg = two_port_cfg(env, mem, true);
+  run_cfg.alg = HB_ALG_USER;
+  run_cfg.ustart = 0;
+  uint32_t session_mask = 1u << mem | (longer >= 0 ? 1u << longer : 0);
+  run_cfg.mem_en = session_mask;
+  uint32_t skip = 0;
+  std::vector<std::vector<int>> sessions = model.sessions(run_cfg, skip);
+  if (!env.check(sessions.size() == 1 && sessions[0].size() == (longer >= 0 ? 2u : 1u),
+                 "%s: the model packs %zu sessions", label, sessions.size()))
+    return;
+
+  // One pass of the program on a copy of each memory, with the repairs of the table
+  table start = read_table(env);
+  std::vector<hb_mem_model> copies;
+  for (int i = 0; i < env.nmem; i++) copies.push_back(env.srams[i]->mem);
+  std::vector<hb_mem_model*> pointers(env.nmem, nullptr);
+  for (int i : sessions[0]) pointers[i] = &copies[i];
+  hb_run_cfg plain = run_cfg;
+  plain.bira_en = false;
+  plain.repair_en = false;
+  plain.max_fails = 1u << 22;
+  hb_run_result one = model.run(plain, pointers);
+  const hb_mem_result& pass = one.mems[mem];
+  bool only_pairs = !pass.fails.empty();
+  for (const hb_fail& fail : pass.fails) only_pairs = only_pairs && fail.pair_read;
+  env.check(only_pairs && pass.count > 0, "%s: the model gives %u fails in one pass, pair reads "
+            "only expected", label, pass.count);
+  if (longer >= 0)
+    env.check(one.mems[longer].count == 0, "%s: the model fails mem %d", label, longer);
+  uint64_t per_pass = 0;
+  for (const hb_op& op : model.op_stream(mem, HB_ALG_USER, 0, model.bounds(sessions[0])))
+    if (op.reads()) per_pass++;
+
+  // The idle tail is the longest stretch without a lane operation by far
+  std::vector<hb_step> steps;
+  int error_element = 0;
+  model.schedule(HB_ALG_USER, 0, model.bounds(sessions[0]), steps, error_element);
+  int tail_steps = 0;
+  for (size_t n = steps.size(); n > 0 && model.step_slots(mem, steps[n - 1]) == 0; n--)
+    tail_steps++;
+  if (longer >= 0)
+    for (const hb_step& step : steps)
+      if (!env.check(model.step_slots(longer, step) > 0, "%s: mem %d idles in element %d",
+                     label, longer, step.element))
+        return;
+  uint32_t wdog = stop ? static_cast<uint32_t>(tail_steps / 2) : 0;
+  if (!env.check(tail_steps == tail.idle_steps && tail_steps >= 200,
+                 "%s: %d idle steps at the end of the program, %d planned", label, tail_steps,
+                 tail.idle_steps))
+    return;
+  uint64_t slots = 0;
+  for (const hb_step& step : steps) {
+    uint64_t longest = 0;
+    for (int i : sessions[0]) longest = std::max(longest, model.step_slots(i, step));
+    slots += longest + 64;
+  }
+  uint64_t bound = 4 * slots + 4ull * (2 * chain_length(env) + 200) + 20000;
+
+  marks m = mark(env);
+  auto requested = std::make_shared<uint32_t>(0);
+  auto fell = std::make_shared<std::vector<uint64_t>>(env.nmem, ~0ull);
+  auto last_read = std::make_shared<std::vector<uint64_t>>(env.nmem, 0);
+  auto seen_reads = std::make_shared<std::vector<uint64_t>>(env.nmem, 0);
+  auto fell_cycle = std::make_shared<std::vector<uint64_t>>(env.nmem, 0);
+  size_t after_hook = env.after_clk.size();
+  env.after_clk.push_back([&env, session_mask, requested, fell, last_read, seen_reads, fell_cycle] {
+    for (int i = 0; i < env.nmem; i++) {
+      if (!(session_mask >> i & 1)) continue;
+      if (env.srams[i]->test_reads != (*seen_reads)[i]) {
+        (*seen_reads)[i] = env.srams[i]->test_reads;
+        (*last_read)[i] = env.clk_cycles;
+      }
+      bool req = get_bit(env.top->own_req, i);
+      if ((*requested >> i & 1) && !req && (*fell)[i] == ~0ull) {
+        (*fell)[i] = env.srams[i]->mem.repair_bits();
+        (*fell_cycle)[i] = env.clk_cycles;
+      }
+      *requested = (*requested & ~(1u << i)) | (req ? 1u << i : 0);
+    }
+  });
+  std::vector<std::pair<int, int>> delays;
+  for (auto& master : env.masters) {
+    delays.push_back({master->grant_delay_min, master->grant_delay_max});
+    master->grant_delay_min = 0;
+    master->grant_delay_max = 0;
+  }
+  env.apb->write(hb_reg::wdog, wdog);
+  bool started = start_run(env, run_cfg, false);
+  bool ended = started && wait_run_done(env, bound);
+  env.after_clk[after_hook] = [] {};
+  env.apb->write(hb_reg::wdog, 0x10000);
+  for (size_t i = 0; i < delays.size(); i++) {
+    env.masters[i]->grant_delay_min = delays[i].first;
+    env.masters[i]->grant_delay_max = delays[i].second;
+  }
+  if (!started) env.error("%s: CMD.START refused", label);
+  if (!ended) return;
+
+  hb_spare_test spare_test(env.mems[mem], env.build.spare_rows, env.build.spare_cols, start[mem]);
+  int test_passes = spare_test.has_image(1) + spare_test.has_image(2);
+  env.check(test_passes == (stop_pass == 1 ? 0 : 1), "%s: %d spare-test passes on mem %d", label,
+            test_passes, mem);
+  uint32_t status = env.apb->read(hb_reg::status);
+  uint32_t err = env.apb->read(hb_reg::err);
+  uint32_t done = env.apb->read(hb_reg::mem_done);
+  uint32_t fail = env.apb->read(hb_reg::mem_fail);
+  uint32_t repaired = env.apb->read(hb_reg::mem_repaired);
+  uint32_t unrep = env.apb->read(hb_reg::mem_unrep);
+  uint64_t reads = env.srams[mem]->test_reads - m.reads[mem];
+  uint32_t stat = env.apb->read(hb_reg::mem_stat + 4 * mem);
+  env.info("%s: limit %u, STATUS 0x%08x ERR 0x%03x after %llu test reads of mem %d (%llu per pass), "
+           "MEM_STAT 0x%08x", label, wdog, status, err, static_cast<unsigned long long>(reads), mem,
+           static_cast<unsigned long long>(per_pass), stat);
+
+  for (int i : sessions[0])
+    env.info("%s: mem %d %llu test reads, last read in cycle %llu, request fell in cycle %llu",
+             label, i, static_cast<unsigned long long>(env.srams[i]->test_reads - m.reads[i]),
+             static_cast<unsigned long long>((*last_read)[i]),
+             static_cast<unsigned long long>((*fell_cycle)[i]));
+  if (!wdog) {
+    // Without the stop pass 2 takes a spare row on row 5 and pass 3 is clean
+    int row = pin_row(env, mem, 5);
+    table held = read_table(env);
+    env.check((status & 0xF) == (hb_reg::st_done | hb_reg::st_pass) && err == 0 &&
+                  (repaired >> mem & 1) &&
+                  !(unrep >> mem & 1) && done == session_mask,
+              "%s: STATUS 0x%08x ERR 0x%03x MEM_DONE 0x%08x MEM_REPAIRED 0x%08x, mem %d "
+              "repaired and PASS expected", label, status, err, done, repaired, mem);
+    env.check(new_entries(start[mem], held[mem]) == 1 && spare_row_on(env, held[mem], row),
+              "%s: one spare row on row %d expected, the table gives %s", label, row,
+              describe(env, held[mem]).c_str());
+    env.check(reads == per_pass * (test_passes + 3) && (stat & 0xFFFF) == 2 * pass.count,
+              "%s: %llu test reads and %u fails, three passes with %u fails in each of the "
+              "first two expected", label, static_cast<unsigned long long>(reads), stat & 0xFFFF,
+              pass.count);
+    check_table(env, held, label);
+    return;
+  }
+
+  // The stopped pass has done all its reads and is not analyzed
+  env.check((status & 0xF) == (hb_reg::st_done | hb_reg::st_aborted),
+            "%s: STATUS 0x%08x, DONE and ABORTED expected", label, status);
+  env.check(err == 1u << HB_ERR_WDOG, "%s: ERR 0x%03x, ERR.WDOG alone expected", label, err);
+  env.check(reads == per_pass * (test_passes + stop_pass),
+            "%s: %llu test reads of mem %d, %d spare-test passes and %d analysis passes give %llu",
+            label, static_cast<unsigned long long>(reads), mem, test_passes, stop_pass,
+            static_cast<unsigned long long>(per_pass * (test_passes + stop_pass)));
+  env.check(!(done & session_mask) && !(repaired & session_mask) && !(unrep & session_mask),
+            "%s: MEM_DONE 0x%08x MEM_REPAIRED 0x%08x MEM_UNREP 0x%08x, all clear expected", label,
+            done, repaired, unrep);
+  env.check((fail & session_mask) == 1u << mem && (stat & 0xFFFF) == stop_pass * pass.count,
+            "%s: MEM_FAIL 0x%08x and %u fails, mem %d alone with %u fails expected", label, fail,
+            stat & 0xFFFF, mem, stop_pass * pass.count);
+  check_table(env, start, label);
+  for (int i : sessions[0]) {
+    uint64_t want = bits_of(env, i, start[i]);
+    env.check((*fell)[i] == want, "%s: mem %d held 0x%llx when its request fell, the table gives "
+              "0x%llx", label, i, static_cast<unsigned long long>((*fell)[i]),
+              static_cast<unsigned long long>(want));
+    const auto& history = env.srams[i]->update_values;
+    size_t broadcasts = history.size() - m.updates[i];
+    env.check(broadcasts == (stop_pass == 1 ? 0u : 2u) &&
+                  (!broadcasts || history.back() == want),
+              "%s: mem %d saw %zu broadcasts, %s expected", label, i, broadcasts,
+              stop_pass == 1 ? "none" : "the image and then the table");
+  }
+}
+
+void defer_watchdog(hb_tb_env& env, int mem) {
+  watchdog_tail_run(env, mem, 2, false);
+  watchdog_tail_run(env, mem, 1, true);
+  watchdog_tail_run(env, mem, 2, true);
+}
+
 // Power-on repair of a stuck cell in a register file
 void defer_power_on(hb_tb_env& env, int mem) {
   const char* label = "power-on with a stuck cell in a register file";
@@ -2592,6 +2862,8 @@ HB_TB_TEST(defer_pairs) {
     defer_single_pass(env, mem);
   else if (part == "stops")
     defer_stops(env, mem);
+  else if (part == "watchdog")
+    defer_watchdog(env, mem);
   else if (part == "power_on")
     defer_power_on(env, mem);
   else
