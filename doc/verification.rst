@@ -340,7 +340,9 @@ everywhere else.
 ``tb_sched`` drives the scheduler with behavioral models of the sequencer, the lanes, the
 memory owners, the fuse controller, the repair chain and the spare allocator. In a run with
 analysis each memory follows a script: it fails its first k passes, and the allocator finds
-it unrepairable at a chosen pass or once its free spares are used up. From that script and
+it unrepairable at a chosen pass or once its free spares are used up. The script can also
+make a memory's pair reads fail in its first passes, and the model lane then defers them
+while the scheduler asks it to. From that script and
 its own session plan the testbench works out the passes, broadcasts and retests of every
 session and the resulting MEM_UNREP, MEM_REPAIRED and ERR.UNREP, and it also checks the
 order of fuse load, broadcast and first session at power-on, the requests held through
@@ -412,7 +414,8 @@ parameter. Each pass loads an old table, often with spares on the rows and bits 
 fail (faulty spares), and sends a fail stream at full rate with random gaps. The streams
 are single cells, whole rows and columns, clusters, repeated cells, multi-bit and dense
 words, maps built to be repairable, full stores that still have a cover, and store
-overflows, after 20 directed passes. The expected outcome comes from a complete search
+overflows, after 20 directed passes. Deferred pair-read words are mixed into the passes,
+and they must change neither the results nor the hold. The expected outcome comes from a complete search
 written in the testbench from the cover rules of the specification. It tries the row and
 the column of the first open cell, each with the lowest usable spare, at most R+C levels
 deep. For every pass the test checks that:
@@ -572,9 +575,12 @@ state the proof must cover stays small. The other tasks take a shipped build's
        START, while the manager holds the engine the scheduler starts nothing and its lanes
        are the manager's, requests only during a manufacturing run, a running session keeps
        its lanes and every one of its memories requested, ERR.WDOG within 3 cycles of the
-       idle count reaching WDOG
+       idle count reaching WDOG, pair-read fails deferred only with analysis on and only in
+       the first analysed pass of a session, at most R+C+2 analysed passes in a session, and
+       a memory repaired only after an entry in its session
      - ``hb_sched_chk``: GRANT_FREE, SAFE_QUIET, REQ_OWNER, SESSION_HELD,
-       SESSION_STABLE, WDOG_BOUND
+       SESSION_STABLE, WDOG_BOUND, and ``hb_tally_chk`` (see Deferred pair-read fails):
+       PASS_BOUND, DEFER_FIRST_ONLY, REPAIRED_ENTRY
    * - ``fv_port.direct``, ``fv_port.staged``, ``fv_port.twoport``
      - 3 address and 4 data bits, no stages and read latency 1 with active-high pins
        (direct), two stages each way and read latency 2 with the other polarities (staged),
@@ -607,9 +613,12 @@ state the proof must cover stays small. The other tasks take a shipped build's
        the reads in flight, the word in the filter, the filter drop and the queue, a hold
        only with a backlog, every accepted word is dropped or queued and every queued word
        reaches the step once, a word leaves the queue only into stage 1 or once the lane is
-       unrepairable, and a dropped word has a cover for each failing bit
+       unrepairable, a dropped word has a cover for each failing bit, and the lane's fail
+       flag is set exactly by a fail that entered the analysis and its deferral flag exactly
+       by a deferred one
      - ``hb_bira_lane_chk``: a_no_overflow, a_credit_sum, a_hold_backlog, a_word_once,
-       a_pop_to_step, a_drop_covered
+       a_pop_to_step, a_drop_covered, and for the deferral flag DEFER_FLAG of
+       ``hb_defer_chk``, which is bound into ``hb_lane`` (see Deferred pair-read fails)
    * - ``fv_release.rlat2``
      - 1 memory of 64 words (16 rows of 4 columns, read latency 2, two stages each way),
        SAFE_PERIOD below 4, SAFE_GNT_TO below 16
@@ -631,13 +640,14 @@ limits of the table:
 * ``fv_sched``: the register file accepts a command one cycle before its pulse, only while
   the engine is free, and shows it on ``acc_cmd_pend`` in both cycles. The sequencer ends
   only a session it was started on, a lane sets its window only over a request of the
-  cycle before, and WDOG holds still during a run.
+  cycle before, and WDOG holds still during a run. The lanes' deferral flags are free.
 * ``fv_port``: the scheduler's power-on flag is low in reset.
 * ``fv_safe``: the scheduler grants a raised claim once, and a lane sets its window in the
   cycle after it saw the grant high over the request and keeps it until the request falls.
 * ``fv_bira_lane``: a read reaches the compare a fixed number of cycles after it issues, a
   pass starts with no read in flight, the repair table holds still after the first cycle,
-  and a failing read has a failing bit.
+  and a failing read has a failing bit. Whether a failing read is a deferred pair read is
+  free, and such a read gives its credit back as a clean read, as in ``hb_lane``.
 
 * ``fv_release``: the harness holds ``hb_safe``, ``hb_seq`` and the lane of the one memory,
   so only the scheduler is assumed. It grants a raised claim once, only while the sequencer
@@ -3885,6 +3895,250 @@ On the same branch every other line of the log, repair, spare and in-field tests
 build and of large8 passed (the four ``repair_maps_first8_large8`` lines were not run), and so did the ``repair_maps`` lines of all three builds (the two
 large-build lines, the two small-build shards and ``repair_maps_large8``), which give every
 memory a map, the two-port memories included, and run March C- on them.
+
+Deferred pair-read fails
+------------------------
+
+In pass 1 of a session with ``REPAIR_EN`` the analysis leaves out every fail of a pair's
+read, and the memory is retested even when pass 1 gave it no entry. The ``defer_pairs`` test
+checks this on one register file per line. Each line builds a new die (blank fuses, the
+table loaded, only its own faults), runs the two-port March (ALG 12) with ``BIRA_EN`` and
+``REPAIR_EN`` on that memory alone, and judges the run in two ways. The repair replay of the
+other repair tests follows the run pass by pass, with the pair reads of pass 1 kept out of
+its fail cells. A fresh model of the same faults then goes to ``hb_repair_alloc`` for ALG 12,
+which searches every cover and says whether pass 1 defers, whether the memory is repairable
+and in how many passes, and how deep a failing memory goes. ``MEM_REPAIRED``, ``MEM_UNREP``,
+the pass count and the deferral must agree with it, the block's entries must leave no fail in
+the model, and a two-port March without analysis afterwards must pass exactly when the memory
+was repaired. The memory model flags every cycle that puts both ports on one word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - line
+     - stimulus
+     - judged by
+   * - ``defer_stuck_cell_small_5``, ``defer_stuck_cell_large_17``, ``defer_stuck_cell_large8_3``
+     - cell of row 33, bit 0, stuck at 1
+     - replay and allocator, one new entry that covers row 33 bit 0 (in the small build the
+       spare row on row 33), repaired in two passes with pass 1 deferred
+   * - ``defer_wordline_short_small_5``, ``defer_wordline_short_large_17``
+     - write and read wordlines of row 5 shorted, so only pair reads fail
+     - replay and allocator, one spare row on row 5 after three passes, and exactly the
+       broadcasts of the spare test and of pass 2 (pass 1 gives none)
+   * - ``defer_pass_limit_small_5``
+     - the wordline short of row 5, and a stuck bit placed in the spare row as soon as
+       pass 2 takes it
+     - replay and allocator, the memory still fails in pass R+C+2 = 3, is not retested after
+       it and ends unrepairable
+   * - ``defer_mixed_small_5``, ``defer_mixed_large8_3``
+     - a stuck cell in row 5 and the wordline short of row 5 (small build), or three stuck
+       cells on each of rows 33 and 40 and bitline shorts on bits 3 and 9 (large8)
+     - replay and allocator, repaired with every spare of the memory
+   * - ``defer_single_pass_small_5``, ``defer_single_pass_large8_3``
+     - the stuck cell of row 33 with ``BIRA_EN`` and without ``REPAIR_EN``
+     - one pass, which takes the pair reads at the written row. The model's fail cells lie
+       on more than one row, ``MEM_UNREP`` must match the model's cover search, and the
+       entries must cover the model's cells. In the small build the cells lie on rows 31, 33
+       and 35, so the memory is unrepairable.
+   * - ``defer_stops_small_5``
+     - ``CMD.ABORT`` in the middle of pass 1 and of pass 2 of the wordline short, then
+       ``WDOG`` limits from 1 up with a master that grants at once
+     - ``STATUS`` (``DONE`` and ``ABORTED``), ``ERR``, ``MEM_DONE``, ``MEM_REPAIRED`` and
+       ``MEM_UNREP`` clear, the table equal to the replay of the passes analysed before the
+       stop, and the repair register equal to the table when the request falls
+   * - ``defer_watchdog_small_5``
+     - the watchdog at the end of pass 1 and of pass 2, from a program with an idle tail
+       (see below)
+     - the model's fails and reads per pass, and the rules of a stopped run
+   * - ``defer_power_on_small_5``
+     - power-on with ``por_repair_en`` and the stuck cell of row 33
+     - power-on replay, memory 5 repaired and ``ready_pass`` high
+
+The model's own check is ``deferred_pairs`` in ``test_model``. On small memory 5 it checks
+that the stuck cell of row 33 gives the one fail cell (33, 0) in pass 1 and is repaired in
+two passes, that the single pass without ``REPAIR_EN`` spreads it over rows 31, 33 and 35
+with no cover, that the wordline short of row 5 gives pass 1 no fail cell and is repaired in
+three passes. With a spare row that goes bad after the spare test, the wordline short
+(pair reads only in pass 1) must end unrepairable in pass 3 (R+C+2), and the stuck cell,
+which pass 1 takes, in pass 2 under the two-port March and under March C- alike. The same faults are checked
+on the large build's memory 17, and a single-pass cover on large8 memory 3 must hide every
+fail of a second run.
+
+Watchdog stops
+~~~~~~~~~~~~~~
+
+``WDOG`` cannot be written during a run, and the wait for the window before a session is
+longer than any idle stretch inside a run of the two-port March. With the grant at once,
+``defer_stops_small_5`` saw limits 1 to 10 stop the run before its first test read and limit
+11 let it finish, so that March gives no watchdog stop inside pass 1 or pass 2.
+``defer_watchdog_small_5`` therefore runs a user program: the two-port March without its
+``END``, then a loop of one-wordline reads (``AMODE`` 1) with an inner loop of 8, whose outer
+count comes from ``PARAM`` and runs past the rows of memory 5. In the iterations beyond its
+rows memory 5 issues nothing, so the program ends with a stretch in which no lane has an
+operation in flight. The model gives the number of such element steps, and the limit is half
+of it, because every executed element takes at least one cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stop
+     - set-up
+     - idle steps, limit
+   * - in pass 1
+     - memory 5 alone, its spare row fused on another row, so the session has no spare test,
+       and an outer count of 140
+     - 400, 200
+   * - in pass 2
+     - memory 5 with memory 2 (125 rows) in one session, both spare rows free, and an outer
+       count of 125. Memory 2 issues in every step, so the tail is idle only in the retest,
+       which runs memory 5 alone.
+     - 250, 125
+
+Memory 5 carries the wordline short of row 5, so pass 1 fails only in pair reads and
+defers them, and pass 2 would take a spare row on row 5. The stopped run must end
+with ``STATUS.DONE`` and ``STATUS.ABORTED``, ``ERR.WDOG`` alone, ``MEM_DONE``,
+``MEM_REPAIRED`` and ``MEM_UNREP`` clear for both memories, ``MEM_FAIL`` and the fail count
+of memory 5 equal to the model's fails of the passes run, and exactly the test reads of the
+spare-test pass and of the passes up to the stopped one. Because the stopped pass is not
+analysed, the table must be the table of the start, and every memory of the session must
+hold it when its request falls. The pass-2 case must see the image and then the table as its
+only broadcasts, and the pass-1 case none. A third run of the pass-2 set-up without the
+watchdog must repair memory 5 with one spare row on row 5 after three passes, which shows
+that the stop is what keeps the table unchanged.
+
+A loop counted by the memory's rows (``LCOUNT`` 14) does not give this tail. In the retest of
+memory 5 alone the block ended such a loop at memory 5's own bound, and the request fell 7
+cycles after the last read, while the interface says that the loop runs to the largest bound
+among the session's memories. Only the cycle count and the watchdog can see the difference.
+The test therefore counts from ``PARAM``, and the wording of the interface is left for its
+owner to settle.
+
+Checkers
+~~~~~~~~
+
+Two bound checkers come with the feature. ``hb_defer_chk`` is bound into every ``hb_lane``
+and ``hb_tally_chk`` into ``hb_sched_tally``. Both are part of every top-level build, and of
+the unit testbenches ``tb_lane``, ``tb_sched`` and ``tb_sched_small``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - checker
+     - rule
+     - meaning
+   * - ``hb_defer_chk``
+     - DEFER_KEPT_OUT
+     - no fail of a pair's read enters the analysis in a deferred pass
+   * - ``hb_defer_chk``
+     - OTHER_FAILS_IN
+     - every other fail does
+   * - ``hb_defer_chk``
+     - DEFER_FLAG
+     - ``lane_bira_defer`` is high exactly when a pair read of the pass failed while the
+       pass deferred
+   * - ``hb_defer_chk``
+     - CREDITS_BACK, CREDIT_ONCE
+     - every read of an analysis pass gives its analysis credit back exactly once, so none
+       is open when the lane is idle
+   * - ``hb_tally_chk``
+     - PASS_BOUND
+     - the pass count stays between 1 and R+C+2
+   * - ``hb_tally_chk``
+     - DEFER_FIRST_ONLY, DEFER_NEEDS_REPAIR
+     - a lane defers only in pass 1 of a session with ``REPAIR_EN``
+   * - ``hb_tally_chk``
+     - LATE_RETEST_DEFERRED
+     - only a memory with a deferred pass is retested after pass R+C+1
+   * - ``hb_tally_chk``
+     - RETEST_REPAIRABLE
+     - an unrepairable memory is never retested
+   * - ``hb_tally_chk``
+     - REPAIRED_ENTRY
+     - a memory is repaired only after an entry in its session
+
+The formal tasks ``fv_sched.small`` and ``fv_bira_lane.tiny`` prove the same rules on their
+units (see Formal proofs). The scheduler proof takes the lanes' deferral flags as free
+inputs and shows that the scheduler defers only with analysis on and only in the first
+analysed pass of a session, runs at most R+C+2 analysed passes in a session and repairs
+only a memory that got an entry in it. The lane proof shows that the fail flag is set
+exactly by fails that entered the analysis and the deferral flag exactly by deferred ones.
+
+Results
+~~~~~~~
+
+Every line below passed on this branch. The CPU times are those of the run without its
+build, on a machine shared with other work.
+
+.. list-table::
+   :header-rows: 1
+
+   * - line
+     - result
+     - cycles
+     - CPU time
+   * - ``defer_stuck_cell_small_5``
+     - pass, spare row on row 33, repaired in 2 passes with pass 1 deferred, as the model
+     - 8,032
+     - 0.7 s
+   * - ``defer_stuck_cell_large_17``
+     - pass, spare row 0 on row 33, 2 passes, as the model
+     - 23,574
+     - 17.1 s
+   * - ``defer_stuck_cell_large8_3``
+     - pass, spare row 0 on row 33, 2 passes, as the model
+     - 24,900
+     - 3.5 s
+   * - ``defer_wordline_short_small_5``
+     - pass, pass 1 deferred with no fail cell, spare row on row 5 from 4 fail cells of pass
+       2, clean pass 3
+     - 9,672
+     - 0.8 s
+   * - ``defer_wordline_short_large_17``
+     - pass, spare row 0 on row 5 in 3 passes, as the model
+     - 25,233
+     - 13.7 s
+   * - ``defer_pass_limit_small_5``
+     - pass, unrepairable after pass 3, the model's deepest pass 3
+     - 7,732
+     - 0.7 s
+   * - ``defer_mixed_small_5``
+     - pass, spare row on row 5 in 2 passes
+     - 8,028
+     - 0.6 s
+   * - ``defer_mixed_large8_3``
+     - pass, spare rows on rows 33 and 40 in pass 1 (6 fail cells), spare columns on bits 3
+       and 9 in pass 2 (128 fail cells), clean pass 3, as the model
+     - 29,509
+     - 3.5 s
+   * - ``defer_single_pass_small_5``
+     - pass, 3 fail cells with no cover, unrepairable
+     - 4,305
+     - 0.3 s
+   * - ``defer_single_pass_large8_3``
+     - pass, spare column 0 on bit 0 covers the 2 fail cells, not reported repaired
+     - 16,319
+     - 1.8 s
+   * - ``defer_stops_small_5``
+     - pass, the abort stopped pass 1 after 1,504 test reads and pass 2 after 2,501, limits
+       1 to 10 stopped the run before its first test read and limit 11 let it finish in 3
+       passes
+     - 23,233
+     - 1.7 s
+   * - ``defer_watchdog_small_5``
+     - pass, stopped by ``ERR.WDOG`` after 1 pass (1,997 test reads, 2 fails) and after 2
+       passes and the spare test (5,991 test reads, 4 fails), the request falling 212 and 137
+       cycles after the last read, and the run without the watchdog repaired in 3 passes
+     - 157,164
+     - 10.2 s
+   * - ``defer_power_on_small_5``
+     - pass, memory 5 repaired with a spare row on row 33 at power-on, ``ready_pass`` high
+     - 165,846
+     - 10.4 s
+   * - ``test_model deferred_pairs``
+     - pass, 13 checks
+     -
+     - under 0.1 s
 
 Static neighborhood pattern test
 --------------------------------
