@@ -4063,6 +4063,8 @@ inputs and shows that the scheduler defers only with analysis on and only in the
 analysed pass of a session, runs at most R+C+2 analysed passes in a session and repairs
 only a memory that got an entry in it. The lane proof shows that the fail flag is set
 exactly by fails that entered the analysis and the deferral flag exactly by deferred ones.
+On this branch ``fv_sched.small`` was proved in 405 s and ``fv_bira_lane.tiny`` in 40 s, on
+the shared machine.
 
 Results
 ~~~~~~~
