@@ -4007,12 +4007,10 @@ only broadcasts, and the pass-1 case none. A third run of the pass-2 set-up with
 watchdog must repair memory 5 with one spare row on row 5 after three passes, which shows
 that the stop is what keeps the table unchanged.
 
-A loop counted by the memory's rows (``LCOUNT`` 14) does not give this tail. In the retest of
-memory 5 alone the block ended such a loop at memory 5's own bound, and the request fell 7
-cycles after the last read, while the interface says that the loop runs to the largest bound
-among the session's memories. Only the cycle count and the watchdog can see the difference.
-The test therefore counts from ``PARAM``, and the wording of the interface is left for its
-owner to settle.
+A loop counted by the memory's rows (``LCOUNT`` 14) does not give this tail, because such a
+loop runs to the largest bound of the memories in the pass, and in the retest memory 5 runs
+alone (the request fell 7 cycles after the last read). The test therefore counts from
+``PARAM``.
 
 Checkers
 ~~~~~~~~
