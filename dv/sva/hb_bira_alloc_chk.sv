@@ -138,6 +138,8 @@ module hb_bira_alloc_chk (
     return 1'b0;
   endfunction
 
+  // The records are searched only in the cycle of alloc_done_p, the one cycle the rule
+  // reads them
   logic records_hidden;
 
   always_comb begin
@@ -148,7 +150,7 @@ module hb_bira_alloc_chk (
     count = 0;
     position = '0;
     records_hidden = 1'b1;
-    for (int mem = 0; mem < NM; mem++) begin
+    for (int mem = 0; mem < NM && alloc_done_p; mem++) begin
       for (int spare = 0; spare < S; spare++) begin
         entry = S * mem + spare;
         count = lane_spare_tested[entry] ? int'(lane_spare_count[2*entry+:2]) : 0;

@@ -145,35 +145,50 @@ module hb_bira_lane_chk (
   end
 
   // Pairs of spares and stored cells
+  // The spares and the store change only at a step or a clear. We search the pairs only in
+  // a cycle whose results differ from the last cycle's and hold the flags found otherwise.
   logic target_shared;
   logic cell_shared;
   logic cell_covered;
+  logic [2:0] pairs_q;
+  logic pairs_known_q;
+
+  initial pairs_known_q = 1'b0;
+
+  always @(posedge clk) begin
+    pairs_q <= {target_shared, cell_shared, cell_covered};
+    pairs_known_q <= 1'b1;
+  end
 
   always_comb begin
-    target_shared = 1'b0;
-    cell_shared   = 1'b0;
-    cell_covered  = 1'b0;
-    for (int first = 0; first < S; first++) begin
-      for (int second = first + 1; second < S; second++) begin
-        if ((first < SR) == (second < SR) && bira_new_valid[first] && bira_new_valid[second] &&
-            bira_new_target[first*TW+:TW] == bira_new_target[second*TW+:TW])
-          target_shared = 1'b1;
+    if (pairs_known_q && results == results_q) begin
+      {target_shared, cell_shared, cell_covered} = pairs_q;
+    end else begin
+      target_shared = 1'b0;
+      cell_shared   = 1'b0;
+      cell_covered  = 1'b0;
+      for (int first = 0; first < S; first++) begin
+        for (int second = first + 1; second < S; second++) begin
+          if ((first < SR) == (second < SR) && bira_new_valid[first] && bira_new_valid[second] &&
+              bira_new_target[first*TW+:TW] == bira_new_target[second*TW+:TW])
+            target_shared = 1'b1;
+        end
       end
-    end
-    for (int first = 0; first < E; first++) begin
-      for (int second = first + 1; second < E; second++) begin
-        if (bira_store_valid[first] && bira_store_valid[second] &&
-            bira_store_row[first*TW+:TW] == bira_store_row[second*TW+:TW] &&
-            bira_store_bit[first*SBW+:SBW] == bira_store_bit[second*SBW+:SBW])
-          cell_shared = 1'b1;
+      for (int first = 0; first < E; first++) begin
+        for (int second = first + 1; second < E; second++) begin
+          if (bira_store_valid[first] && bira_store_valid[second] &&
+              bira_store_row[first*TW+:TW] == bira_store_row[second*TW+:TW] &&
+              bira_store_bit[first*SBW+:SBW] == bira_store_bit[second*SBW+:SBW])
+            cell_shared = 1'b1;
+        end
       end
-    end
-    for (int entry = 0; entry < E; entry++) begin
-      for (int spare = 0; spare < S; spare++) begin
-        if (bira_store_valid[entry] && bira_new_valid[spare] && ((spare < SR) ?
-            bira_new_target[spare*TW+:TW] == bira_store_row[entry*TW+:TW] :
-            bira_new_target[spare*TW+:TW] == TW'(bira_store_bit[entry*SBW+:SBW])))
-          cell_covered = 1'b1;
+      for (int entry = 0; entry < E; entry++) begin
+        for (int spare = 0; spare < S; spare++) begin
+          if (bira_store_valid[entry] && bira_new_valid[spare] && ((spare < SR) ?
+              bira_new_target[spare*TW+:TW] == bira_store_row[entry*TW+:TW] :
+              bira_new_target[spare*TW+:TW] == TW'(bira_store_bit[entry*SBW+:SBW])))
+            cell_covered = 1'b1;
+        end
       end
     end
   end
@@ -209,28 +224,31 @@ module hb_bira_lane_chk (
     end
   end
 
+  // Only a drop that the rule looks at builds the cover of the word. A shift past the word
+  // leaves a target beyond its bits out.
+  localparam logic [DW-1:0] BIT0 = 1;
+
   always_comb begin
-    for (int data_bit = 0; data_bit < DW; data_bit++) begin
-      logic under_old;
-      logic covered;
-      under_old = 1'b0;
-      covered   = 1'b0;
+    logic [DW-1:0] under_old;
+    logic [DW-1:0] covered;
+    logic [DW-1:0] in_row;
+    under_old = '0;
+    covered = '0;
+    in_row = '0;
+    word_open = '0;
+    if (filter_drop && !bira_unrep && !sched_bira_clr_p) begin
       for (int spare = SR; spare < S; spare++) begin
-        if (tab_valid[spare] && tab_target[spare*TW+:TW] == TW'(data_bit)) under_old = 1'b1;
-        if (bira_new_valid[spare] && bira_new_target[spare*TW+:TW] == TW'(data_bit)) covered = 1'b1;
+        if (tab_valid[spare]) under_old |= BIT0 << tab_target[spare*TW+:TW];
+        if (bira_new_valid[spare]) covered |= BIT0 << bira_new_target[spare*TW+:TW];
       end
-      if (!under_old) begin
-        for (int spare = 0; spare < SR; spare++) begin
-          if (bira_new_valid[spare] && bira_new_target[spare*TW+:TW] == TW'(word_row))
-            covered = 1'b1;
-        end
-        for (int entry = 0; entry < E; entry++) begin
-          if (bira_store_valid[entry] && bira_store_row[entry*TW+:TW] == TW'(word_row) &&
-              bira_store_bit[entry*SBW+:SBW] == SBW'(data_bit))
-            covered = 1'b1;
-        end
+      for (int spare = 0; spare < SR; spare++) begin
+        if (bira_new_valid[spare] && bira_new_target[spare*TW+:TW] == TW'(word_row)) in_row = '1;
       end
-      word_open[data_bit] = word_bits[data_bit] && !covered;
+      for (int entry = 0; entry < E; entry++) begin
+        if (bira_store_valid[entry] && bira_store_row[entry*TW+:TW] == TW'(word_row))
+          in_row |= BIT0 << bira_store_bit[entry*SBW+:SBW];
+      end
+      word_open = word_bits & ~(covered | (in_row & ~under_old));
     end
   end
 

@@ -54,78 +54,83 @@ module hb_bira_spare_chk #(
     return 0;
   endfunction
 
-  // Reference records
-  bit ref_tested_q[S];
-  int ref_count_q[S];
-  bit ref_more_q[S];
-  int ref_pos_q[S][2];
-  bit ref_tested[S];
-  int ref_count[S];
-  bit ref_more[S];
-  int ref_pos[S][2];
-  int quiet_q;
-  int row;
-  int position;
-  bit seen;
+  // Reference records, in the layout of the unit's outputs
+  // The records change only in a recording pass, so we step the reference in the clocked
+  // block alone and the compare below wakes only when a record moves.
+  logic [S-1:0] ref_tested_q;
+  logic [2*S-1:0] ref_count_q;
+  logic [S-1:0] ref_more_q;
+  logic [2*S*TW-1:0] ref_pos_q;
+  logic [3:0] quiet_q;
 
-  always_comb begin
-    row = int'(lane_cmp_row_s1);
-    position = 0;
-    seen = 0;
-    for (int spare = 0; spare < S; spare++) begin
-      ref_tested[spare] = ref_tested_q[spare];
-      ref_count[spare] = ref_count_q[spare];
-      ref_more[spare] = ref_more_q[spare];
-      ref_pos[spare] = ref_pos_q[spare];
-      if (!tab_valid[spare] && ((spare < SR && rec_rows) || (spare >= SR && rec_cols))) begin
-        ref_tested[spare] = 1;
-        for (int data_bit = 0; data_bit < DW; data_bit++) begin
-          if (spare < SR) begin
-            if (!lane_cmp_valid_s1 || row != test_target(
-                    spare
-                ) || !lane_cmp_bits_s1[data_bit] || held_by_column(
-                    data_bit
-                ))
-              continue;
-            position = data_bit;
-          end else begin
-            if (!lane_cmp_valid_s1 || data_bit != test_target(spare) || !lane_cmp_bits_s1[data_bit])
-              continue;
-            position = row;
-          end
-          seen = 0;
-          for (int item = 0; item < ref_count[spare]; item++) begin
-            if (ref_pos[spare][item] == position) seen = 1;
-          end
-          if (seen) continue;
-          if (ref_count[spare] < ((spare < SR) ? SC : SR)) begin
-            ref_pos[spare][ref_count[spare]] = position;
-            ref_count[spare]++;
-          end else begin
-            ref_more[spare] = 1;
-          end
-        end
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int spare = 0; spare < S; spare++) begin
-        ref_tested_q[spare] <= 0;
-        ref_count_q[spare] <= 0;
-        ref_more_q[spare] <= 0;
-        ref_pos_q[spare] <= '{0, 0};
-      end
-      quiet_q <= 0;
+      ref_tested_q <= '0;
+      ref_count_q <= '0;
+      ref_more_q <= '0;
+      ref_pos_q <= '0;
+      quiet_q <= '0;
     end else begin
-      for (int spare = 0; spare < S; spare++) begin
-        ref_tested_q[spare] <= (sched_clr_p || spare_clr_p) ? 0 : ref_tested[spare];
-        ref_count_q[spare] <= (sched_clr_p || spare_clr_p) ? 0 : ref_count[spare];
-        ref_more_q[spare] <= (sched_clr_p || spare_clr_p) ? 0 : ref_more[spare];
-        ref_pos_q[spare] <= (sched_clr_p || spare_clr_p) ? '{0, 0} : ref_pos[spare];
+      if (sched_clr_p || spare_clr_p) begin
+        ref_tested_q <= '0;
+        ref_count_q <= '0;
+        ref_more_q <= '0;
+        ref_pos_q <= '0;
+      end else if (rec_rows || rec_cols) begin
+        logic [S-1:0] tested;
+        logic [2*S-1:0] counts;
+        logic [S-1:0] more;
+        logic [2*S*TW-1:0] positions;
+        int row;
+        int target;
+        int count;
+        int capacity;
+        int position;
+        bit seen;
+
+        tested = ref_tested_q;
+        counts = ref_count_q;
+        more = ref_more_q;
+        positions = ref_pos_q;
+        row = int'(lane_cmp_row_s1);
+        for (int spare = 0; spare < S; spare++) begin
+          if (tab_valid[spare] || !((spare < SR) ? rec_rows : rec_cols)) continue;
+          tested[spare] = 1'b1;
+          if (!lane_cmp_valid_s1) continue;
+          target = test_target(spare);
+          if (spare < SR && row != target) continue;
+          count = int'(counts[2*spare+:2]);
+          capacity = (spare < SR) ? SC : SR;
+          for (int data_bit = 0; data_bit < DW; data_bit++) begin
+            if (!lane_cmp_bits_s1[data_bit]) continue;
+            if (spare < SR) begin
+              if (held_by_column(data_bit)) continue;
+              position = data_bit;
+            end else begin
+              if (data_bit != target) continue;
+              position = row;
+            end
+            seen = 0;
+            for (int item = 0; item < count; item++) begin
+              if (int'(positions[(2*spare+item)*TW+:TW]) == position) seen = 1;
+            end
+            if (seen) continue;
+            if (count < capacity) begin
+              positions[(2*spare+count)*TW+:TW] = TW'(position);
+              count++;
+            end else begin
+              more[spare] = 1'b1;
+            end
+          end
+          counts[2*spare+:2] = 2'(count);
+        end
+        ref_tested_q <= tested;
+        ref_count_q <= counts;
+        ref_more_q <= more;
+        ref_pos_q <= positions;
       end
-      quiet_q <= lane_cmp_valid_s1 ? 0 : (quiet_q < SETTLE ? quiet_q + 1 : quiet_q);
+      if (lane_cmp_valid_s1) quiet_q <= '0;
+      else if (int'(quiet_q) < SETTLE) quiet_q <= quiet_q + 1'b1;
     end
   end
 
@@ -136,18 +141,18 @@ module hb_bira_spare_chk #(
     record_bad = '0;
     for (int spare = 0; spare < S; spare++) begin
       if (spare_tested[spare] != ref_tested_q[spare] || spare_more[spare] != ref_more_q[spare] ||
-          int'(spare_count[2*spare+:2]) != ref_count_q[spare])
+          spare_count[2*spare+:2] != ref_count_q[2*spare+:2])
         record_bad[spare] = 1'b1;
       for (int item = 0; item < 2; item++) begin
-        if (item < ref_count_q[spare] &&
-            int'(spare_pos[(2*spare+item)*TW+:TW]) != ref_pos_q[spare][item])
+        if (item < int'(ref_count_q[2*spare+:2]) &&
+            spare_pos[(2*spare+item)*TW+:TW] != ref_pos_q[(2*spare+item)*TW+:TW])
           record_bad[spare] = 1'b1;
       end
     end
   end
 
   a_records :
-  assert property (@(posedge clk) disable iff (!rst_n) quiet_q >= SETTLE |-> record_bad == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) int'(quiet_q) >= SETTLE |-> record_bad == '0)
   else
     $error(
         "hb_bira_spare_chk: records of spares %b differ from the recording rules",
