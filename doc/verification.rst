@@ -29,6 +29,27 @@ reset of the unit it is bound into, so it sees the synchronized reset as the log
 step as ``rst_n``, rises only in that of a rising ``clk`` edge and exactly on the second
 edge after ``rst_n`` rises, and every unit's reset port carries it.
 
+The large build binds 32 copies of each lane checker, so we keep their cost low. Most
+checkers hold their rules in one vector under one assertion, whose message names the rules
+that broke. Work that a rule needs only in some cycles is done only in those cycles.
+``hb_bira_spare_chk`` steps its reference of the spare-test records in its clocked block
+while a pass records, ``hb_bira_lane_chk`` searches its spares and stored cells for shared
+targets and covered cells only in a cycle whose results differ from the last cycle's and
+builds the cover of a word only for a filter drop, and ``hb_bira_alloc_chk`` searches the
+records only in the cycle of ``alloc_done_p``. A rewrite must keep every rule's name,
+condition and cycle, which we check by planting faults in a copy of ``rtl/`` and running the
+unit test with the checker before and after the change. For these three checkers, 11 faults
+(4 in ``hb_bira_spare``, 2 in the lane analysis and 5 in the allocator, among them m109 to
+m113 of the mutation table) made ``tb_bira_spare``, ``tb_bira_lane`` and ``tb_bira_alloc``
+print the same checker messages at the same times with both versions. They broke the records
+rule, a_drop_covered, a_store_open, a_distinct_targets, WR_FREE_ENTRY, WR_ONCE, DONE_BUSY
+and RECORDS_HIDDEN among others. A twelfth fault took the bits left after the third pick out
+of ``MORE`` and was caught by neither version. It changes no record, because at a capacity
+of two the three lowest failing bits of a word already set ``MORE`` whenever a fourth bit
+fails. On the eight-core machine, loaded and idle, ``marchc_group_large`` took 125 to 145
+CPU seconds with the checkers before the change, 47 to 52 after it and 13 with no checker
+bound, and ``log_fill_large8`` took 176 and 41 to 42.
+
 Behind every memory port sits a pin model with the memory's polarities, read latency,
 holding read data, address range check and serial repair port, built on the faulty memory
 model below. A fuse macro model stands behind the fuse pins. Each memory has a functional
