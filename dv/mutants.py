@@ -40,6 +40,7 @@ SHARES = (
 # Shares of the rows drawn from one feature's changes: control and data rows
 FEATURE_SHARES = (
     ("two-port", 3, 3),
+    ("defer", 2, 2),
 )
 print_lock = threading.Lock()
 
