@@ -47,6 +47,12 @@ CASES = (
     ("m127", "rtl/seq/hb_seq.v",
      "wire seq_run_ok = (seq_state_q == SEQ_ST_RUN) & ~sched_seq_abort & seq_el_valid_s2;",
      "wire seq_run_ok = (seq_state_q == SEQ_ST_RUN) & ~sched_seq_abort;"),
+    ("m134", "rtl/lane/hb_dgen.v",
+     "assign subgroup_value = 4'd0;",
+     "assign subgroup_value = 4'hF;"),
+    ("m135", "rtl/sched/hb_sched_tally.v",
+     "tally_clean_q <= lane_act & ~lane_bira_fail & mem_entry_q;",
+     "tally_clean_q <= tally_clean_q;"),
 )
 
 print_lock = threading.Lock()
