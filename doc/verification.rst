@@ -1407,12 +1407,13 @@ capture, which ``chain_readback`` reaches on the small build only. These stay in
 Mutation table
 --------------
 
-``make mutants`` checks that the tests catch real faults. ``dv/mutants.txt`` holds 38
+``make mutants`` checks that the tests catch real faults. ``dv/mutants.txt`` holds 42
 one-line faults of the RTL. Thirty of them are drawn rows, shared among the units by size and
 split evenly between control logic (state, handshakes, flags, timers and counters of
 progress) and data logic (addresses, data, compares, fields and counts of results). Six more
 were drawn from the lines that the two-port register files changed (see Rows of the two-port
-feature). The other two are returned rows of an earlier table, described below, which count
+feature), and four from those of the deferred pair-read fails (see Rows of the deferred
+pair-read fails). The other two are returned rows of an earlier table, described below, which count
 in no share. A
 unit's size is the number of non-blank, non-comment lines of its files, without the
 generated ``hb_seq_rom.v``, and the shares of the 30 drawn rows are taken by largest
@@ -1648,6 +1649,32 @@ rests on the issue needing ``seq_el_valid_s2``, which only a fetch sets, and tha
 also loads the register. Against the copy of m106 the job stops at its structural check. The six rows took 460
 seconds through ``dv/mutants.py`` on two workers, with a load average of about 20.
 
+Rows of the deferred pair-read fails
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Four rows (m132 to m135) were drawn on commit ceda98a with the seed ``kestrel`` from the
+lines that the deferred pair-read fails added or changed since c6b56cc, including the data
+generator's parameter that leaves the neighborhood patterns out of the partner's word. The
+grep, the filter on added lines and the single ``shuf`` are those of the two-port rows, here
+over 72 lines, and the share is two control and two data rows.
+
+``tb_sched`` catches both control rows as they are. m132 lets the lanes defer in every
+analysed pass of a repair run, not only in pass 1, and m133 starts a retest only after a
+pass with new entries, so pair-read fails of pass 1 alone end the session at once.
+
+The two data rows are proved equivalent. ``dv/equiv/dgen_partner_miter.sby`` places a clean
+and a faulty ``hb_dgen`` with ``NPSF`` at 0 on the same free inputs, at the parameters of
+every two-port lane of the small, large and large8 builds, and proves the words equal from
+reset on. ``dv/equiv/sched_tally_miter.sby`` keeps one run state machine with its clean
+tally and places the faulty tally beside it, with each input tied to the same input of the
+clean one. The state machine's own inputs are free, and the job proves the outputs of the
+two tallies equal from reset on. The state machine reads nothing else of its tally, so the
+proof holds for any fault in ``hb_sched_tally.v``. ``dv/equiv/miter_fail.py`` shows that
+both jobs can fail. With the subgroup values set to all ones in both copies, the generator
+job finds a counterexample on a large lane at step 2. With the allocation step's load of
+``tally_clean_q`` taken out of both copies, so that the register keeps its reset value, the
+tally job finds one at step 12.
+
 A run of ``make mutants`` on four workers (``MUTANT_JOBS=4``) took 709 seconds of wall time,
 with a load average of about 6 to 22 from other jobs on the machine's eight cores. The four
 builds of the small top level, the TAP miter and the lane miter take most of it. That run
@@ -1725,6 +1752,16 @@ The equivalent and waived rows are these:
      - ``seq_el_pair_s2`` resets to all ones
      - it reaches the broadcast only at an issue, and an issue needs a fetched element,
        whose fetch also loads the register (proved by ``seq_pair_miter.sby``)
+   * - m134
+     - ``code_mirror`` of the data generator without neighborhood patterns is 7 instead of 0
+     - only the partner's word is built that way, and there the neighborhood code reaches
+       nothing, because the subgroup values are 0 and ``npsf`` is low
+       (proved by ``dgen_partner_miter.sby``)
+   * - m135
+     - ``tally_clean_q`` of ``hb_sched_tally`` resets to all ones
+     - it is read only at the reduce step of ``ST_TALLY``, and the one way into that state
+       comes from ``ST_ALLOC`` at the allocator's done pulse, which loads it
+       (proved by ``sched_tally_miter.sby``)
    * - m12
      - ``fuse_readback_q`` resets to 1
      - it is read only in ``ST_APP_CHK``, and ``ST_APP_CAP`` loads it on the one way into that
