@@ -1669,11 +1669,8 @@ reset on. ``dv/equiv/sched_tally_miter.sby`` keeps one run state machine with it
 tally and places the faulty tally beside it, with each input tied to the same input of the
 clean one. The state machine's own inputs are free, and the job proves the outputs of the
 two tallies equal from reset on. The state machine reads nothing else of its tally, so the
-proof holds for any fault in ``hb_sched_tally.v``. ``dv/equiv/miter_fail.py`` shows that
-both jobs can fail. With the subgroup values set to all ones in both copies, the generator
-job finds a counterexample on a large lane at step 2. With the allocation step's load of
-``tally_clean_q`` taken out of both copies, so that the register keeps its reset value, the
-tally job finds one at step 12.
+proof holds for any fault in ``hb_sched_tally.v``. Both jobs were seen to fail (see Miters
+seen to fail).
 
 A run of ``make mutants`` on four workers (``MUTANT_JOBS=4``) took 709 seconds of wall time,
 with a load average of about 6 to 22 from other jobs on the machine's eight cores. The four
@@ -1926,9 +1923,18 @@ and the time is the wall time of the job.
      - m127
      - the issue no longer waits for ``seq_el_valid_s2``
      - FAIL at step 3, 182 s
+   * - ``dgen_partner_miter``
+     - m134
+     - the subgroup values without neighborhood patterns are all ones
+     - FAIL at step 2 on a lane of the large build, 21 s
+   * - ``sched_tally_miter``
+     - m135
+     - the allocation step no longer loads ``tally_clean_q``
+     - FAIL at step 12, 11 s
 
-Every miter found its counterexample, so none of the nine rows is a survivor for want of a
-failing run. The partner's data generator on the two-port lanes has no neighborhood patterns
+The last two jobs came with the deferred pair-read fails and were run later on their own
+(``-k m134,m135``, two workers). Every miter found its counterexample, so none of the eleven
+rows is a survivor for want of a failing run. The partner's data generator on the two-port lanes has no neighborhood patterns
 now (``NPSF`` 0). It still holds the word register that ``lane_miter`` compares, and the job
 proved m122 again on that RTL through ``dv/mutants.py``, in 1,676 s on the loaded machine.
 
