@@ -162,7 +162,7 @@ plan, and the cases below changed the design. DR-22 is the case that led to the 
      - A clean 8,192-word memory, L = 2, two stages, analysis on. A read's queue credit comes back about 10 cycles after issue, so a queue of four words lets four reads through per 10 cycles and March C- takes about 13.5N cycles.
      - high
      - The queue is at least as deep as the lane's credit loop, with compact entries (row, up to four failing-bit indices, a flag for more), so a pass without fails never holds.
-     - ``ar1_clean_cycles_large_*`` and ``ar1_clean_cycles_small`` (the 8,192-word memory and the memory with the longest stages, each pass against the same pass without analysis), ``cycle_target_*``, ``log_cycles_*``, and the credit sum of ``fv_bira_lane``.
+     - ``ar1_clean_cycles_large8_8192_*``, ``ar1_clean_cycles_large_128`` and ``ar1_clean_cycles_small`` (the 8,192-word memory and the memory with the longest stages, each pass against the same pass without analysis), ``cycle_target_*``, ``log_cycles_*``, and the credit sum of ``fv_bira_lane``.
    * - DR-21
      - A hammer read of a word with one stuck cell. The words behind a state change also pass the filter, so about 21 times the queue depth of words reach the step instead of about 42, and a failing pass can hold for hundreds of cycles.
      - low
