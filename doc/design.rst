@@ -160,7 +160,10 @@ The read port takes the partner's address and word for a pair of form 1 with its
 access and the current word otherwise, and the write port does the same for form 0. The
 selects come from registers, so each path gains one AND-OR level before the port's stages.
 A second ``hb_dgen`` computes the partner's word from ``agen_prow_s0``, ``agen_pcol_s0`` and
-``SPOL`` in the issue cycle, beside the current word's. The read tag of a two-port lane also
+``SPOL`` in the issue cycle, beside the current word's. It is built with ``NPSF`` 0, which
+leaves out the neighborhood-pattern logic of backgrounds 5 and 6, because a pair on those
+backgrounds is a program error at fetch. There it gives the solid word, which no pair reads.
+The read tag of a two-port lane also
 carries a pair-read flag and the pin address that the write port took in the same cycle. The
 compare record keeps the address read for the log, ``hb_bira_lane`` gets the written address,
 whose row part is where the analysis places a pair-read fail, and ``hb_bira_spare`` never
