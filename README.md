@@ -10,8 +10,9 @@ AMBA APB4 slave, and both land on one register file in the 80 MHz BIST clock dom
 
 This is release 1.0 with two-port register files added: some memories have one read port
 and one write port, and a pair operation puts a read and a write of two different words in
-one slot to find port-interaction faults. The figures below were measured on the commit
-named under Measured results.
+one slot to find port-interaction faults. The analysis defers the fails of pair reads to the
+retest passes, so a cell fault that pairs also read is repaired where March C- repairs it.
+The figures below were measured on the commit named under Measured results.
 
 ```
       tck tms tdi trst_n                 APB4 (pclk, presetn)
@@ -84,8 +85,10 @@ is `doc/design.rst`, and the verification environment is described in
   access where the partner leaves the array or is the word itself. The built-in two-port
   March (ALG 12) adds pairs to March C- on the checkerboard and finds wordline shorts,
   bitline shorts, concurrent-read disturbs and the decoder faults of either port. A pair's
-  read is logged at the address read and analyzed at the row written in its cycle, and the
-  spare test leaves pair reads out.
+  read is logged at the address read. In a session with repair passes the analysis leaves
+  the pair-read fails of pass 1 out and retests the memory, and in the later passes (and in
+  the single pass of a session without repair passes) it takes them at the row written in
+  their cycle. The spare test leaves pair reads out.
 - Sticky fail flag and saturating fail count per memory.
 - Diagnosis log of 32 entries (8 in the small build) that takes every fail of a logged run
   in operation order. The logged lane holds credits for the free entries and stops before
@@ -96,8 +99,9 @@ is `doc/design.rst`, and the verification environment is described in
   holds its lane before a read only when the queue could not take it, a shared spare
   allocator with a complete search, one repair table loaded from the fuse macro, fuse append,
   and a repair chain broadcast with readback. A run with BIRA_EN and REPAIR_EN retests the
-  memories that got new spares until a pass gives none or R+C+1 passes have run, and the
-  power-on sequence does the same with `por_repair_en`.
+  memories that got new spares, and those whose pass 1 deferred pair-read fails, until no
+  memory is left to retest or a memory has run its R+C+1 passes (R+C+2 with a deferred
+  pass), and the power-on sequence does the same with `por_repair_en`.
 - Spare test: every session with analysis first broadcasts test images that put each free
   spare row and then each free spare column of its memories on unused targets, runs the
   program over them, and records where each spare fails (SPARE window). The allocator gives a
@@ -140,10 +144,10 @@ and `make pnr` on the same RTL (the later commits change documents only).
 | repair of port-interaction faults through the spare test, fuses, chain and retest (TP-4) | repaired exactly when the model's exhaustive allocator repairs, no false repair | equal to the model in every case (small 5 of 9 cases repairable and repaired, large8 7 of 9, large 4 cases), one spare row on row 5 for the shorted wordline of row 5 | `make test` (`repair_port_faults_*`) |
 | transparent March C- with self-check and early release on the register files while their masters use both ports | contents intact after every release | 20 of 20 windows (small, large8) and 50 of 50 (large, five register files) with `own_intact` high and the contents checked | `make test` (`safe_two_port_*`) |
 | static NPSF faults under Procedure II | every injection detected, counts equal to the model | 68 of 68, 31 of the 32 pattern and value pairs | `make test` (`npsf_faults_*`) |
-| analysis pass without fails, March C- with BIRA_EN, from the pass's first access to `irq` | 10N+64, and the cycles of the same pass without BIRA_EN | 81,952 cycles (10N+32) on the 8,192-word memories of both builds, 1,312 (N = 128, large build) and 20,512 (N = 2,048, small build), each equal to the run without BIRA_EN. The whole run with its spare test takes 251,332 cycles (large, N = 8,192) and 164,203 (small, N = 8,192) from START | `make test` (`ar1_clean_cycles_*`) |
-| analysis pass with fails, added cycles per pass against the same pass without BIRA_EN (a stuck bitline, two dead rows, a fail on every read, and a hammer of 32 on one stuck cell) | at most 21 per memory and pass (large build), 2 (small build) | 0 in every pass of the bitline, row and every-read cases and 1 in the first pass of the hammer case, on 1,024 words (large) and 1,000 words (small); the bound does not depend on the depth, and the 8,192-word lines of release 1.0 are no longer run | `make test` (`ar5_*`) |
+| analysis pass without fails, March C- with BIRA_EN, from the pass's first access to `irq` | 10N+64, and the cycles of the same pass without BIRA_EN | 81,952 cycles (10N+32) on the 8,192-word memories of large8 (the large build's table row) and the small build, 1,312 (N = 128, large build) and 20,512 (N = 2,048, small build), each equal to the run without BIRA_EN. The whole run with its spare test takes 247,264 cycles (large8, N = 8,192) and 164,203 (small, N = 8,192) from START | `make test` (`ar1_clean_cycles_*`) |
+| analysis pass with fails, added cycles per pass against the same pass without BIRA_EN (a stuck bitline, two dead rows, a fail on every read, and a hammer of 32 on one stuck cell) | at most 21 per memory and pass (large build), 2 (small build) | 0 in every pass of the bitline, row and every-read cases and 1 in the first pass of the hammer case, on 1,000 words by 16 bits of large8 (the large build's analysis with two spare rows and two spare columns) and 1,000 words of the small build; the bound does not depend on the depth or the width, and the 8,192-word lines of release 1.0 are no longer run | `make test` (`ar5_*`) |
 | repair target on the analysis lanes and the allocator, 2,000 seeded maps per build with faults in the spares, spare test and retest passes, the register files included | 99% of the maps that the exhaustive allocator repairs | 2,573 of 2,575 (99.9%): 1,268 of 1,270 (99.8%) on the large build and 1,305 of 1,305 on the small one, no false repair | `make test` (`bira_maps_*`) |
-| repair target end to end at the top level (spare test, fuses, chain, retest) | 99% of the maps that the exhaustive allocator repairs | 16 of 16 repairable maps of 32 (large build, one map per memory), 57 of 57 of 96 (the maps of memories 0 to 7 in twelve more runs, on large8), 14 of 14 (small build, 32 maps, through the fuses and a second power-on) and 5 of 5 (large8, its own seed), no false repair | `make test` (`repair_maps_*`) |
+| repair target end to end at the top level (spare test, fuses, chain, retest) | 99% of the maps that the exhaustive allocator repairs | 12 of 12 repairable maps of 24 (large build, one map for each of memories 8 to 31), 60 of 60 of 104 (the maps of memories 0 to 7 in the same first run and twelve more runs, on large8), 14 of 14 (small build, 32 maps, through the fuses and a second power-on) and 5 of 5 (large8, its own seed), no false repair | `make test` (`repair_maps_*`) |
 | power-on with `por_repair_en` on large8, rise of `rst_n` to `ready` | none given | 466,483 cycles (5.8 ms) on a clean memory set, 477,013 with one faulty spare row (the large build's own power-on is no longer measured) | `make test` (`spare_por_large8`) |
 | repair broadcast, start to done | at most 2 sum(LEN)+16 cycles | 1,814 cycles (large, sum(LEN) 904), 134 (small, sum(LEN) 64) | `make test` (`tb_rchain*`) and `make formal` (`fv_rchain`) |
 | line and branch coverage, small build (chosen top-level tests of the small build and unit tests of its tables, the two-port lanes included) | 90% | 93.5% of lines (3,085 of 3,298), 91.3% of branches (1,137 of 1,245), cover properties 3 of 3, from 21 tests | `make coverage` |
@@ -208,14 +212,6 @@ done:
 
 - The other later work of the requirements (ROM signature test, a reconfigurable access
   network, ECC-protected memories and TCAM march support) is not built.
-- The analysis takes a fail of a pair's read at the row that the write port wrote in the same
-  cycle, as the specification asks, so that one spare row cures a shorted write wordline. The
-  same rule moves the fails of ordinary cell faults that a pair's read sees onto the written
-  rows: a stuck cell in row 33 of small memory 5 gives fail cells in rows 31, 33 and 35 under
-  ALG 12 with BIRA_EN and leaves the memory unrepairable with its one spare row, which
-  March C- would repair, and a write-decoder fault of one row lands on rows 28 to 32. The
-  block, the model and `repair_port_faults_*` agree on this. A spare row does not cure a
-  bitline short (its cells sit on the same bitlines), so only a spare column repairs one.
 - A cycle that puts both ports of a register file on one word, and a BIST access dropped at
   the write port alone, cannot be caused from the pins. The lane checker's `PORTS_APART` rule
   and the testbench's memory model check the first in every simulation, and `tb_port` checks the
@@ -236,19 +232,22 @@ done:
   shorts and disturbs, and of the read-decoder faults the others find only part (MATS,
   March X, March A, March B and Procedure I one of three on the large build), which the
   campaign records without claiming them.
-- Most of the simulator's time on the large build goes to the bound checkers: March C- over
-  all groups (`marchc_group_large`) took about 115 CPU seconds with every checker and about
-  10 without, and about 84 once `hb_bira_lane_chk` held its rules in one assertion. Of what
-  is left, `hb_bira_spare_chk` (one per lane, already one assertion) is the largest part
-  when bound alone, and the checkers cost more together than the sum of their costs alone.
-  The control, crossing and in-field checkers also hold their rules in one assertion each,
-  which did not change that time measurably.
+- The bound checkers still take most of the simulator's time on the large build. March C- over
+  all groups (`marchc_group_large`) takes about 50 CPU seconds with every checker and 13
+  without, where it took 125 to 145 before the spare-test, lane-analysis and allocator
+  checkers were rewritten. The old checkers made the simulator build the large top in a
+  slower form, and removing any one of three of them avoided it, so a checker added later can
+  tip the large build back into that form and slow every large-build test about 2.5 times.
+  `hb_lane_chk` (about 15 s of that test) and `hb_sched_image_chk` are not rewritten.
 - Checks that need the whole large build stay on it (the 32-memory scheduling and budget
   tests, the memories that only it has, the registers and chain of 32 memories, and one run
   of each cycle and repair target), and the others run on large8. The top-level repair-map
-  test gives the large build's 32 memories one map each (`repair_maps_large_0_*`) and runs
-  twelve more maps of memories 0 to 7 on large8, so the three further maps of memories 8 to
-  31 that release 1.0 ran are no longer run. The power-on figure with `por_repair_en` is
+  test gives memories 8 to 31 of the large build one map each (`repair_maps_large_0_*`) and
+  runs the first-run maps of memories 0 to 7 and twelve more maps of them on large8, whose
+  memories 0 to 7 have the same table rows, so the three further maps of memories 8 to 31
+  that release 1.0 ran are no longer run. The analysis-cycle lines of the 8,192-word memory
+  (AR-1) and the added-cycle lines (AR-5, now on a 1,000-word memory by 16 bits instead of
+  the 1,024-word memory by 48 bits) run on large8, which has the large build's analysis. The power-on figure with `por_repair_en` is
   measured on large8 only.
 - Coverage of the small build is at 90.9% of branches, above its target by little. The
   branches it misses are mostly spare-column logic of the lane analysis, `hb_bira_word`,
@@ -277,8 +276,10 @@ done:
   large build's 461,883 cells (457,995 before the register files), which grew by about 145,000 in release 1.0 (the analysis
   queue, the update step's registers and precomputed column requests, the records and the
   allocator's rounds).
-- `hb_sched_run` (612 lines of logic), `hb_seq` (605), `hb_lane` (601) and `hb_regs` (651)
-  are at or just past the house limit of about 600 lines of logic per file. The two-port
+- `hb_sched_run` (612 lines of logic), `hb_seq` (605), `hb_lane` (616) and `hb_regs` (651)
+  are at or just past the house limit of about 600 lines of logic per file. The pass count
+  and pass results of the repair passes moved from `hb_sched_run` into `hb_sched_tally` with
+  the deferred pair-read fails, and the lane's deferral wiring added 15 lines to `hb_lane`. The two-port
   steering, the compare and the credit returns of a lane moved from `hb_lane` into
   `hb_lane_port` to keep `hb_lane` there. `hb_top` (576) now holds the
   access unit, the scheduler and the in-field manager, with the sequencer, lanes and log
