@@ -361,6 +361,14 @@ def main():
         test = find_test(base_runner, base_root, name)
         return test.target if test is not None and test.kind == "top" else None
 
+    # The proofs of the rows claimed equivalent need no build, and one of them takes longer
+    # than the rest of the table, so they start first and run beside everything else
+    proof_pool = concurrent.futures.ThreadPoolExecutor(max(1, options.jobs // 2))
+    proofs = {mutant.name: proof_pool.submit(prove_equivalent, copies[mutant.name][2], mutant,
+                                             base_root, copies[mutant.name][0],
+                                             options.timeout * 2, max(2, options.jobs // 2))
+              for mutant in mutants if mutant.equivalent and not copies[mutant.name][1]}
+
     base = {}
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
         clean_builds = {target: pool.submit(build_target, base_runner, base_root, target)
@@ -398,9 +406,7 @@ def main():
         if verdict != "pass":
             return mutant, "error", detail
         if mutant.equivalent:
-            verdict, detail = prove_equivalent(runner, mutant, base_root, copy_root,
-                                               options.timeout * 2, max(2, options.jobs // 2))
-            return mutant, verdict, detail
+            return (mutant,) + proofs[mutant.name].result()
         if mutant.waiver:
             return mutant, "waived", mutant.waiver
         return mutant, "survived", ""
@@ -412,6 +418,7 @@ def main():
             results.append((mutant, verdict, detail))
             say(f"{verdict.upper()} {mutant.name} ({mutant.kind}, {mutant.path}, {mutant.test})"
                 + (f": {detail}" if detail and verdict != "killed" else ""))
+    proof_pool.shutdown(wait=True)
 
     print()
     for line in summary_table(results):

@@ -104,7 +104,6 @@ module fv_release (
       .sched_log_en(1'b0),
       .sched_bira_en(1'b0),
       .sched_lane_act(lane_act),
-      .sched_bira_defer(1'b0),
       .acc_win_rd(1'b0),
       .acc_win_wr(1'b0),
       .acc_win_addr({HB_REG_AW{1'b0}}),
