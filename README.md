@@ -120,9 +120,10 @@ is `doc/design.rst`, and the verification environment is described in
 
 ## Measured results
 
-The test, coverage, formal and mutation figures come from a clean clone of commit 5a8fb77
-run by `.ci/run` with an empty HOME. The synthesis and layout figures come from `make synth`
-and `make pnr` on the same RTL (the later commits change documents only).
+The test, coverage, formal and mutation figures come from a clean clone of commit 7e5a336
+run by `.ci/run` with an empty HOME. The synthesis figures come from `make synth` on the same
+RTL. The layout figures come from `make pnr` on the RTL of commit 5a8fb77, before the
+deferred pair-read fails and the partner's data generator without neighborhood patterns.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -141,21 +142,22 @@ and `make pnr` on the same RTL (the later commits change documents only).
 | fault campaign of the two-port March on the register files: wordline shorts, bitline shorts, concurrent-read disturbs, read-only and write-only decoder faults and March C-'s classes, and every other algorithm against the new classes | every injection of a claimed class detected, every injection equal to the model in FAIL and count | no claimed fault missed and no disagreement on any build; ALG 12 alone finds the shorts and disturbs, and March C- finds the read-only and write-only decoder faults (classes and counts in `doc/verification.rst`) | `make test` (`campaign_two_port_*`, `campaign_*`) |
 | wordline shorts at the first and last rows of the 100-row column-mux-1 register files (TP-1), and bitline shorts and disturbs on the bit-group boundaries of the column-mux-4 register files of both layouts (TP-2), under ALG 12 | every injection detected and equal to the model | every injection detected and equal to the model on both builds | `make test` (`tp1_wordline_short_*`, `tp2_bitline_short_*`) |
 | logged pair programs whose partners leave the array at every row end, with the log filled and freed (TP-3) | every fail logged once, in order, no hang | 282, 147 and 176 entries equal to the model's fails (small, large8, large memory 13), and the same cycles with and without LOG_EN on a clean memory | `make test` (`log_pairs_*`) |
-| repair of port-interaction faults through the spare test, fuses, chain and retest (TP-4) | repaired exactly when the model's exhaustive allocator repairs, no false repair | equal to the model in every case (small 5 of 9 cases repairable and repaired, large8 7 of 9, large 4 cases), one spare row on row 5 for the shorted wordline of row 5 | `make test` (`repair_port_faults_*`) |
+| repair of port-interaction faults through the spare test, fuses, chain and retest (TP-4) | repaired exactly when the model's exhaustive allocator repairs, no false repair | equal to the model in every case (small 8 of 9 cases repaired and the bitline short unrepairable with its one spare row, large8 9 of 9, large 4 of 4), one spare row on row 5 for the shorted wordline of row 5, in three passes with pass 1 deferred | `make test` (`repair_port_faults_*`) |
+| pair-read fails deferred to the retest passes under ALG 12: a stuck cell that pairs also read, a wordline short, the pass limit, a cell and a port fault together, a session without repair passes, abort and watchdog stops in pass 1 and pass 2, and power-on with `por_repair_en` | repaired exactly when the model's allocator repairs under the same rule, no false repair, at most R+C+2 passes | the stuck cell of row 33 repaired with one spare row on small memory 5, large memory 17 and large8 memory 3 (two passes), the row-5 wordline short with one spare row in three passes, small memory 5 unrepairable after pass 3, both kinds of spare used for two faults on large8, and every result equal to the model (`doc/verification.rst`, Deferred pair-read fails) | `make test` (`defer_*`) |
 | transparent March C- with self-check and early release on the register files while their masters use both ports | contents intact after every release | 20 of 20 windows (small, large8) and 50 of 50 (large, five register files) with `own_intact` high and the contents checked | `make test` (`safe_two_port_*`) |
 | static NPSF faults under Procedure II | every injection detected, counts equal to the model | 68 of 68, 31 of the 32 pattern and value pairs | `make test` (`npsf_faults_*`) |
 | analysis pass without fails, March C- with BIRA_EN, from the pass's first access to `irq` | 10N+64, and the cycles of the same pass without BIRA_EN | 81,952 cycles (10N+32) on the 8,192-word memories of large8 (the large build's table row) and the small build, 1,312 (N = 128, large build) and 20,512 (N = 2,048, small build), each equal to the run without BIRA_EN. The whole run with its spare test takes 247,264 cycles (large8, N = 8,192) and 164,203 (small, N = 8,192) from START | `make test` (`ar1_clean_cycles_*`) |
 | analysis pass with fails, added cycles per pass against the same pass without BIRA_EN (a stuck bitline, two dead rows, a fail on every read, and a hammer of 32 on one stuck cell) | at most 21 per memory and pass (large build), 2 (small build) | 0 in every pass of the bitline, row and every-read cases and 1 in the first pass of the hammer case, on 1,000 words by 16 bits of large8 (the large build's analysis with two spare rows and two spare columns) and 1,000 words of the small build; the bound does not depend on the depth or the width, and the 8,192-word lines of release 1.0 are no longer run | `make test` (`ar5_*`) |
 | repair target on the analysis lanes and the allocator, 2,000 seeded maps per build with faults in the spares, spare test and retest passes, the register files included | 99% of the maps that the exhaustive allocator repairs | 2,573 of 2,575 (99.9%): 1,268 of 1,270 (99.8%) on the large build and 1,305 of 1,305 on the small one, no false repair | `make test` (`bira_maps_*`) |
-| repair target end to end at the top level (spare test, fuses, chain, retest) | 99% of the maps that the exhaustive allocator repairs | 12 of 12 repairable maps of 24 (large build, one map for each of memories 8 to 31), 60 of 60 of 104 (the maps of memories 0 to 7 in the same first run and twelve more runs, on large8), 14 of 14 (small build, 32 maps, through the fuses and a second power-on) and 5 of 5 (large8, its own seed), no false repair | `make test` (`repair_maps_*`) |
+| repair target end to end at the top level (spare test, fuses, chain, retest) | 99% of the maps that the exhaustive allocator repairs | 12 of 12 repairable maps of 24 (large build, one map for each of memories 8 to 31), 60 of 60 of 104 (the maps of memories 0 to 7 in the same first run and twelve more runs, on large8), 13 of 13 (small build, 32 maps, through the fuses and a second power-on) and 5 of 5 (large8, its own seed), no false repair | `make test` (`repair_maps_*`) |
 | power-on with `por_repair_en` on large8, rise of `rst_n` to `ready` | none given | 466,483 cycles (5.8 ms) on a clean memory set, 477,013 with one faulty spare row (the large build's own power-on is no longer measured) | `make test` (`spare_por_large8`) |
 | repair broadcast, start to done | at most 2 sum(LEN)+16 cycles | 1,814 cycles (large, sum(LEN) 904), 134 (small, sum(LEN) 64) | `make test` (`tb_rchain*`) and `make formal` (`fv_rchain`) |
-| line and branch coverage, small build (chosen top-level tests of the small build and unit tests of its tables, the two-port lanes included) | 90% | 93.5% of lines (3,085 of 3,298), 91.3% of branches (1,137 of 1,245), cover properties 3 of 3, from 21 tests | `make coverage` |
-| line and branch coverage, large configuration (chosen top-level tests of large8 and unit tests of the large tables) | 90% | 97.5% of lines (3,231 of 3,313), 93.1% of branches (1,167 of 1,253), cover properties 3 of 3, from 10 tests | `make coverage` |
-| mutation table, 38 one-line faults: 30 shared among the units by size, 2 returned from the first draw and 6 drawn over the lines of the two-port work (three control, three data) | every fault killed or proved equivalent, at most two waived | 27 killed, 9 proved equivalent, 2 waived, 0 survived, 0 errors; of the two-port rows 3 killed and 3 proved | `make mutants` |
+| line and branch coverage, small build (chosen top-level tests of the small build and unit tests of its tables, the two-port lanes included) | 90% | 93.6% of lines (3,110 of 3,323), 91.4% of branches (1,151 of 1,259), cover properties 3 of 3, from 23 tests | `make coverage` |
+| line and branch coverage, large configuration (chosen top-level tests of large8 and unit tests of the large tables) | 90% | 97.6% of lines (3,259 of 3,338), 93.7% of branches (1,187 of 1,267), cover properties 3 of 3, from 11 tests | `make coverage` |
+| mutation table, 42 one-line faults: 30 shared among the units by size, 2 returned from the first draw, 6 drawn over the lines of the two-port work (three control, three data) and 4 over the lines of the deferred pair-read fails (two control, two data) | every fault killed or proved equivalent by a miter that was seen to fail on a non-equivalent change, at most two waived | 29 killed, 11 proved equivalent, 2 waived, 0 survived, 0 errors; of the deferral rows 2 killed and 2 proved; each of the 11 miters reports a counterexample on its non-equivalent change (`dv/equiv/miter_fail.py`, run outside CI) | `make mutants` |
 | formal proofs | every task proved | all 18 tasks proved unbounded (the fuse controller with its wait before a pulse, the repair chain with its shift counts and cycle bound, the log, the crossing with steady, held and free resets, the scheduler, the in-field window and release bound, the port mode mux with both ports of a register file, and the lane analysis) | `make formal` |
-| worst setup slack at 80 MHz, slow corner, small build | 0 or more | +1.78 ns, 69,567 cells (in the watchdog counter) | `make synth` |
-| worst setup slack at 80 MHz, slow corner, large build | 0 or more | +0.76 ns, 461,883 cells (from the spare-test image registers to the analysis queue); the worst path through the two-port logic has +1.14 ns | `make synth` |
+| worst setup slack at 80 MHz, slow corner, small build | 0 or more | +2.04 ns, 69,547 cells (in the watchdog counter) | `make synth` |
+| worst setup slack at 80 MHz, slow corner, large build | 0 or more | +0.86 ns, 462,624 cells (into the analysis queue's `bira_many_s2`) | `make synth` |
 | small build laid out whole: unrouted nets, router DRC violations, ports without delay | 0 | 0, 0 and 0 (94,104 cells, 1,521,603 um2 of cells on a 1,603 um square die) | `make pnr` (`pnr-small`) |
 | the same, worst setup and hold slack, slow and fast corners, every clock | 0 or more | setup +2.43 ns (slow) and +2.69 ns (fast) on `clk`, hold +0.72 ns (slow) and +0.14 ns (fast) on `clk` | `make pnr` (`pnr-small`) |
 | large build reduced to eight memories (large8, register files 3 and 6): unrouted nets, router DRC violations, ports without delay | 0 | 0, 0 and 0 (213,894 cells, 3,119,589 um2 of cells on a 2,318 um square die) | `make pnr` (`pnr-large8`) |
@@ -195,11 +197,18 @@ lines give each step's result with its wall and CPU seconds. The simulations, bu
 equivalence jobs of every step take one of a pool of run slots, one per core, before they
 start, so the 900-second limit of a test and the limits of builds and equivalence jobs
 count the run itself.
-The last CI run on record, `.ci/run` on a clean clone of commit 5a8fb77 with an empty HOME
-on eight cores, passed in about 1,080 seconds of wall time and 7,728 CPU seconds (builds
-included): mutants 1,076 s (1,048 CPU seconds), test 918 s (5,297, 284 of 284 passed),
-coverage 898 s (885), lint 576 s (218), formal 482 s (273) and elab 56 s (7). The test runner prints
-its total CPU seconds at the end. The step times overlap, because the steps run side by side.
+The last CI run on record, `.ci/run` on a clean clone of commit 7e5a336 with an empty HOME
+on an eight-core machine, passed in 1,134 seconds of wall time and 8,710 CPU seconds (builds
+included): mutants 1,134 s (1,766 CPU seconds, 42 rows), test 1,084 s (4,432, 298 of 298
+passed), formal 1,054 s (786, 18 tasks), coverage 1,018 s (1,398), lint 715 s (315) and elab
+121 s (13). On the same machine the same run of commit 45a2939, before the cheaper checkers,
+the compiler cache and the lines moved to large8, took 2,897 s and 15,741 CPU seconds (test
+10,899, mutants 2,303, coverage 1,709, formal 430, lint 388, elab 12), so this machine is
+about twice as slow per CPU second as the one that measured 7,728 CPU seconds for commit
+5a8fb77. The test runner prints its total CPU seconds at the end. The step times overlap,
+because the steps run side by side. The builds of the test, coverage and mutation steps go
+through a compiler cache in `build/ccache`, keyed on the preprocessed source, so the faulty
+copies of the mutation table compile only their changed module.
 `make ci CI_STEPS="lint elab"` runs a chosen set of steps.
 `make test TEST_ARGS="-k marchc"` runs a subset, and `TEST_ARGS=--verilator` runs the same
 tests under Verilator. The tools, their versions and the step each one runs are listed in
@@ -212,6 +221,20 @@ done:
 
 - The other later work of the requirements (ROM signature test, a reconfigurable access
   network, ECC-protected memories and TCAM march support) is not built.
+- The deferred pair-read fails are tested on the small build's two-pass limit only: a memory
+  that defers pass 1 and uses its spares reaches pass R+C+2 = 3 and ends unrepairable
+  (`defer_pass_limit_small_5`), and the large build's six-pass case, which needs a spare to
+  fail at every step, is not built. A watchdog stop in pass 1 is tested on a session without
+  a spare test (`defer_watchdog_small_5`), because a spare-test pass runs the same program
+  first and would stop there; with a spare test only `CMD.ABORT` stops pass 1
+  (`defer_stops_small_5`). A memory whose pass 1 fails only in pair reads and whose retest
+  is clean (neither repaired nor unrepairable) needs a fault that does not repeat, which the
+  memory model has not, so no test reaches it. The fail predictions of the analysis-cycle and
+  spare tests (`ar1_*`, `ar5_*`, `spare_*`) do not model the deferral, which is safe for the
+  programs they run (March C- and the disturb test, no pairs).
+- `fv_sched.small` is the longest proof since it gained the properties of the repair
+  passes: 1,003 s of wall time in the CI run above, and 665 CPU seconds in one run on a
+  heavily loaded machine, against the formal step's limit of 900 CPU seconds per process.
 - A cycle that puts both ports of a register file on one word, and a BIST access dropped at
   the write port alone, cannot be caused from the pins. The lane checker's `PORTS_APART` rule
   and the testbench's memory model check the first in every simulation, and `tb_port` checks the
