@@ -121,9 +121,8 @@ is `doc/design.rst`, and the verification environment is described in
 ## Measured results
 
 The test, coverage, formal and mutation figures come from a clean clone of commit 7e5a336
-run by `.ci/run` with an empty HOME. The synthesis figures come from `make synth` on the same
-RTL. The layout figures come from `make pnr` on the RTL of commit 5a8fb77, before the
-deferred pair-read fails and the partner's data generator without neighborhood patterns.
+run by `.ci/run` with an empty HOME. The synthesis and layout figures come from `make synth` and
+`make pnr` on the same RTL (the later commits change documents only).
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -158,10 +157,10 @@ deferred pair-read fails and the partner's data generator without neighborhood p
 | formal proofs | every task proved | all 18 tasks proved unbounded (the fuse controller with its wait before a pulse, the repair chain with its shift counts and cycle bound, the log, the crossing with steady, held and free resets, the scheduler, the in-field window and release bound, the port mode mux with both ports of a register file, and the lane analysis) | `make formal` |
 | worst setup slack at 80 MHz, slow corner, small build | 0 or more | +2.04 ns, 69,547 cells (in the watchdog counter) | `make synth` |
 | worst setup slack at 80 MHz, slow corner, large build | 0 or more | +0.86 ns, 462,624 cells (into the analysis queue's `bira_many_s2`) | `make synth` |
-| small build laid out whole: unrouted nets, router DRC violations, ports without delay | 0 | 0, 0 and 0 (94,104 cells, 1,521,603 um2 of cells on a 1,603 um square die) | `make pnr` (`pnr-small`) |
+| small build laid out whole: unrouted nets, router DRC violations, ports without delay | 0 | 0, 0 and 0 (94,019 cells, 1,522,839 um2 of cells on a 1,604 um square die) | `make pnr` (`pnr-small`) |
 | the same, worst setup and hold slack, slow and fast corners, every clock | 0 or more | setup +2.43 ns (slow) and +2.69 ns (fast) on `clk`, hold +0.72 ns (slow) and +0.14 ns (fast) on `clk` | `make pnr` (`pnr-small`) |
-| large build reduced to eight memories (large8, register files 3 and 6): unrouted nets, router DRC violations, ports without delay | 0 | 0, 0 and 0 (213,894 cells, 3,119,589 um2 of cells on a 2,318 um square die) | `make pnr` (`pnr-large8`) |
-| the same, worst setup and hold slack, slow and fast corners, every clock | 0 or more | setup +2.34 ns (slow) and +2.65 ns (fast) on `clk`, hold +0.65 ns (slow) and +0.12 ns (fast) on `clk` | `make pnr` (`pnr-large8`) |
+| large build reduced to eight memories (large8, register files 3 and 6): unrouted nets, router DRC violations, ports without delay | 0 | 0, 0 and 0 (211,031 cells, 3,106,928 um2 of cells on a 2,319 um square die) | `make pnr` (`pnr-large8`) |
+| the same, worst setup and hold slack, slow and fast corners, every clock | 0 or more | setup +2.28 ns (slow) and +2.63 ns (fast) on `clk`, hold +0.73 ns (slow) and +0.15 ns (fast) on `clk` | `make pnr` (`pnr-large8`) |
 | routed netlist against the RTL, both builds | proved equal | proved for both | `make pnr` |
 | synthesized netlists, one top-level test each | pass | `regs_reset_small` passes on the small netlist, `regs_reset_large8` on the large8 netlist | `make pnr` (`gate-*`) |
 | synthesized netlists from unknown state, control outputs after reset | every one known | all 46 known on every cycle from the fourth cycle of reset on, and `mem_waddr` equal to `fn_waddr` in reset and after `ready`, with `por_en` low (to 200 cycles after reset) and with `por_en` high (through the power-on sequence to `ready`, 82,107 cycles on the small build and 153,977 on large8) | `make pnr` (`gate-*`) |
@@ -171,11 +170,12 @@ against `clk`, because the write crosses into the BIST domain. Five seeds of
 
 The synthesis figures are the synthesis tool's own estimate with the technology LEF. The
 layout figures are the router's, on parasitics extracted from the routed wires. In the
-layout the TCK and PCLK domains have more than 6 ns of setup slack and 0.2 ns or more of
+layout the TCK and PCLK domains have more than 6 ns of setup slack and 0.19 ns or more of
 hold slack in both builds. Per-corner figures of every clock are in
-`build/pnr/<build>/summary.txt` after a run. On a machine that other runs were loading
-lightly, the whole call (synthesis, layout, checks, equivalence, gate-level and reset runs)
-took 195 seconds for the small build and 380 seconds for large8.
+`build/pnr/<build>/summary.txt` after a run. With `PNR_CORES=8` on the eight-core machine of
+the CI run above, with nothing else running, the whole call (synthesis, layout, checks,
+equivalence, gate-level and reset runs) took 302 seconds for the small build and 723 seconds
+for large8.
 
 ## Running the checks
 
