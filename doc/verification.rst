@@ -1916,7 +1916,7 @@ It is not part of CI, and ``-k`` takes a list of rows::
 
    python3 dv/equiv/miter_fail.py -j 5
 
-One run with five workers, on the shared machine under a load average of about 30, gave
+One run with five workers, on a machine shared with other runs, under a load average of about 30, gave
 these results. The step is where the counterexample fails, with reset asserted in step 0,
 and the time is the wall time of the job.
 
@@ -4125,13 +4125,13 @@ inputs and shows that the scheduler defers only with analysis on and only in the
 analysed pass of a session, runs at most R+C+2 analysed passes in a session and repairs
 only a memory that got an entry in it. The lane proof shows that the fail flag is set
 exactly by fails that entered the analysis and the deferral flag exactly by deferred ones.
-On this branch ``fv_sched.small`` was proved in 405 s and ``fv_bira_lane.tiny`` in 40 s, on
-the shared machine.
+On the integrated RTL ``fv_sched.small`` was proved in 405 s and ``fv_bira_lane.tiny`` in 40 s, on
+a machine shared with other runs.
 
 Results
 ~~~~~~~
 
-Every line below passed on this branch. The CPU times are those of the run without its
+Every line below passed on the integrated RTL. The CPU times are those of the run without its
 build, on a machine shared with other work.
 
 .. list-table::
