@@ -147,7 +147,7 @@ run by `.ci/run` with an empty HOME. The synthesis and layout figures come from 
 | static NPSF faults under Procedure II | every injection detected, counts equal to the model | 68 of 68, 31 of the 32 pattern and value pairs | `make test` (`npsf_faults_*`) |
 | analysis pass without fails, March C- with BIRA_EN, from the pass's first access to `irq` | 10N+64, and the cycles of the same pass without BIRA_EN | 81,952 cycles (10N+32) on the 8,192-word memories of large8 (the large build's table row) and the small build, 1,312 (N = 128, large build) and 20,512 (N = 2,048, small build), each equal to the run without BIRA_EN. The whole run with its spare test takes 247,264 cycles (large8, N = 8,192) and 164,203 (small, N = 8,192) from START | `make test` (`ar1_clean_cycles_*`) |
 | analysis pass with fails, added cycles per pass against the same pass without BIRA_EN (a stuck bitline, two dead rows, a fail on every read, and a hammer of 32 on one stuck cell) | at most 21 per memory and pass (large build), 2 (small build) | 0 in every pass of the bitline, row and every-read cases and 1 in the first pass of the hammer case, on 1,000 words by 16 bits of large8 (the large build's analysis with two spare rows and two spare columns) and 1,000 words of the small build; the bound does not depend on the depth or the width, and the 8,192-word lines of release 1.0 are no longer run | `make test` (`ar5_*`) |
-| repair target on the analysis lanes and the allocator, 2,000 seeded maps per build with faults in the spares, spare test and retest passes, the register files included | 99% of the maps that the exhaustive allocator repairs | 2,573 of 2,575 (99.9%): 1,268 of 1,270 (99.8%) on the large build and 1,305 of 1,305 on the small one, no false repair | `make test` (`bira_maps_*`) |
+| repair target on the analysis lanes and the allocator, 2,000 seeded maps per build with faults in the spares, spare test and retest passes, the register files included | 99% of the maps that the exhaustive allocator repairs. A map is repairable when some assignment of the free spares, their own faulty cells included, leaves no access on a faulty cell. | 2,573 of 2,575 (99.9%): 1,268 of 1,270 (99.8%) on the large build and 1,305 of 1,305 on the small one, no false repair | `make test` (`bira_maps_*`) |
 | repair target end to end at the top level (spare test, fuses, chain, retest) | 99% of the maps that the exhaustive allocator repairs | 12 of 12 repairable maps of 24 (large build, one map for each of memories 8 to 31), 60 of 60 of 104 (the maps of memories 0 to 7 in the same first run and twelve more runs, on large8), 13 of 13 (small build, 32 maps, through the fuses and a second power-on) and 5 of 5 (large8, its own seed), no false repair | `make test` (`repair_maps_*`) |
 | power-on with `por_repair_en` on large8, rise of `rst_n` to `ready` | none given | 466,483 cycles (5.8 ms) on a clean memory set, 477,013 with one faulty spare row (the large build's own power-on is no longer measured) | `make test` (`spare_por_large8`) |
 | repair broadcast, start to done | at most 2 sum(LEN)+16 cycles | 1,814 cycles (large, sum(LEN) 904), 134 (small, sum(LEN) 64) | `make test` (`tb_rchain*`) and `make formal` (`fv_rchain`) |
@@ -272,7 +272,7 @@ done:
   (AR-1) and the added-cycle lines (AR-5, now on a 1,000-word memory by 16 bits instead of
   the 1,024-word memory by 48 bits) run on large8, which has the large build's analysis. The power-on figure with `por_repair_en` is
   measured on large8 only.
-- Coverage of the small build is at 90.9% of branches, above its target by little. The
+- Coverage of the small build is at 91.4% of branches, above its target by little. The
   branches it misses are mostly spare-column logic of the lane analysis, `hb_bira_word`,
   `hb_bira_spare` and the allocator, which the small build's table (no spare columns) cannot
   reach, and no exclusion is taken for them. The coverage step runs the tests that its
@@ -286,7 +286,7 @@ done:
   spare rows are not in image 2), and a spare wordline that also opens its own test row. The
   three harness maps that the block misses (heron.r13.m25, heron.r26.m17 and heron.r60.m9 of
   the large build) are of these kinds or need more passes than the retests allow.
-- The large build meets 80 MHz by +0.76 ns in the synthesis estimate (`make synth`). The
+- The large build meets 80 MHz by +0.86 ns in the synthesis estimate (`make synth`). The
   estimate moves by about 0.2 ns either way with any change of the source text, because the
   synthesis tool draws its cells in a different order, and two other synthesis seeds gave
   +1.01 and +0.29 ns. The worst path left runs from the spare-test image registers
@@ -296,7 +296,7 @@ done:
   for every set of rows the row picks can leave, which added about 27,000 cells. The large
   build is not laid out whole, and the large8 layout carries eight of its 32 lanes.
 - The lane analysis, the spare-test recorders and the allocator's records take most of the
-  large build's 461,883 cells (457,995 before the register files), which grew by about 145,000 in release 1.0 (the analysis
+  large build's 462,624 cells (457,995 before the register files), which grew by about 145,000 in release 1.0 (the analysis
   queue, the update step's registers and precomputed column requests, the records and the
   allocator's rounds).
 - `hb_sched_run` (612 lines of logic), `hb_seq` (605), `hb_lane` (616) and `hb_regs` (651)
