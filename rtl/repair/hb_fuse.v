@@ -401,10 +401,8 @@ module hb_fuse (
         ST_APP_BIT: begin
           if (fuse_append_word[fuse_bit_q]) begin
             // The macro ignores a pulse while busy, which can be left over from a time-out,
-            // so the pulse waits for busy low under the same time-out. USED takes the record
-            // with its first pulse, so a record stopped before any pulse stays blank and free.
+            // so the pulse waits for busy low under the same time-out
             if (!fuse_busy) begin
-              fuse_used_q <= {{(CNT_W - RECORD_W) {1'b0}}, fuse_record_q} + 1'b1;
               fuse_pgm_q <= 1'b1;
               fuse_addr_q <= {fuse_record_q, fuse_phase_q != PH_PAYLOAD};
               fuse_pgm_bit_q <= fuse_bit_q;
@@ -452,6 +450,12 @@ module hb_fuse (
           fuse_state_q <= ST_APP_CHK;
         end
         ST_APP_CHK: begin
+          // USED takes the record only once a read-back shows one of its bits blown, right or
+          // wrong. A record whose pulses all failed, or that timed out before its first
+          // read-back, stays free, so no blank record is ever left in front of a used one.
+          if (|fuse_readback_q) begin
+            fuse_used_q <= {{(CNT_W - RECORD_W) {1'b0}}, fuse_record_q} + 1'b1;
+          end
           if (fuse_readback_q != fuse_expect) begin
             fuse_err_q   <= 1'b1;
             fuse_state_q <= ST_IDLE;
