@@ -18,7 +18,9 @@ module hb_fuse_chk (
     fuse_tab_fused,
     acc_win_rd,
     fuse_win_rdata,
+    fuse_addr,
     fuse_rd,
+    fuse_rdata,
     fuse_pgm,
     fuse_busy,
     fuse_state_q,
@@ -32,6 +34,7 @@ module hb_fuse_chk (
   localparam int NE = HB_NMEM * S;
   localparam int TW = HB_TARGET_W;
   localparam int NREC = HB_FUSE_WORDS / 2;
+  localparam int RECORD_W = HB_FUSE_AW - 1;
 
   input wire clk;
   input wire rst_n;
@@ -51,7 +54,9 @@ module hb_fuse_chk (
   input wire [NE-1:0] fuse_tab_fused;
   input wire acc_win_rd;
   input wire [31:0] fuse_win_rdata;
+  input wire [HB_FUSE_AW-1:1] fuse_addr;
   input wire fuse_rd;
+  input wire [31:0] fuse_rdata;
   input wire fuse_pgm;
   input wire fuse_busy;
   input wire [4:0] fuse_state_q;
@@ -142,8 +147,36 @@ module hb_fuse_chk (
     end
   end
 
+  // Whether a read of record USED returned a 1 bit since USED last moved. The word of a read
+  // is fuse_rdata in the cycle after fuse_rd.
+  logic [7:0] used;
+  logic [7:0] used_q;
+  logic [7:0] pin_record;
+  logic read_q;
+  logic [RECORD_W-1:0] read_record_q;
+  logic shows;
+  logic shown_q;
+
+  assign used = fuse_status[HB_FS_USED_LSB+:8];
+  assign pin_record = 8'(fuse_addr[HB_FUSE_AW-1:1]);
+  assign shows = fuse_loaded && read_q && 8'(read_record_q) == used && fuse_rdata != '0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used_q <= '0;
+      read_q <= 1'b0;
+      read_record_q <= '0;
+      shown_q <= 1'b0;
+    end else begin
+      used_q <= used;
+      read_q <= fuse_rd;
+      read_record_q <= fuse_addr[HB_FUSE_AW-1:1];
+      shown_q <= (used != used_q) ? shows : (shown_q || shows);
+    end
+  end
+
   // Rules
-  localparam int RULES = 23;
+  localparam int RULES = 26;
   localparam int RULE_W = $clog2(RULES);
 
   typedef enum logic [RULE_W-1:0] {
@@ -169,7 +202,10 @@ module hb_fuse_chk (
     PGM_TIMEOUT,
     ERR_AT_TIMEOUT,
     DUE_TIMEOUT,
-    DUE_ENDS
+    DUE_ENDS,
+    USED_STEP,
+    USED_COUNTS,
+    PINS_RECORD
   } rule_e;
 
   logic [RULES-1:0] broken;
@@ -215,6 +251,15 @@ module hb_fuse_chk (
     broken[LOADED_STAYS] = loaded_q && !fuse_loaded;
     broken[DONE_LOADED] = fuse_load_done_p && !fuse_loaded;
     broken[ERR_FROM_WORK] = fuse_err_p && !busy_past;
+
+    // With the table loaded, USED moves by one and only after a read of record USED returned
+    // a 1 bit, so no blank record stands in front of a used one. Such a read is counted
+    // before the next pin operation and before the controller goes idle, and pins reach
+    // only record USED or the one below it.
+    broken[USED_STEP] = loaded_q && fuse_loaded && used != used_q && !(used == used_q + 1 && shown_q);
+    broken[USED_COUNTS] = shown_q && used == used_q && (fuse_rd || fuse_pgm || !fuse_ctl_busy);
+    broken[PINS_RECORD] = fuse_loaded && (fuse_rd || fuse_pgm) &&
+        pin_record != used && pin_record + 1 != used;
 
     // Window data only in the cycle after a read
     broken[WIN_QUIET] = !win_rd_past && fuse_win_rdata != '0;

@@ -1,6 +1,6 @@
 # Proof of the fuse controller's table and pin rules on both builds, of its busy-wait rules on
-# the small build, and of its counts on the small build and alone on the large build by
-# 4-induction. The wait before a pulse is proved on both builds by 3-induction.
+# the small build, and of its counts and USED rules on the small build and alone on the large
+# build by 4-induction. The wait before a pulse is proved on both builds by 3-induction.
 
 [tasks]
 small

@@ -20,6 +20,7 @@ module fv_fuse (
   localparam integer NE = HB_NMEM * (HB_SPARE_ROWS + HB_SPARE_COLS);
   localparam integer TW = HB_TARGET_W;
   localparam integer RECORDS = HB_FUSE_WORDS / 2;
+  localparam integer RECORD_W = HB_FUSE_AW - 1;
 
   input wire clk;
   input wire rst_n;
@@ -203,10 +204,59 @@ module fv_fuse (
 
   // USED and BAD. The load counts a record in the step that also moves to the next one,
   // so before the table is loaded USED equals the record index, which bounds it by the
-  // record count. During an append USED is the record index, or one more once the record
-  // has had its first pulse. These lemmas are stated with the counts so the solver need not
-  // find them.
+  // record count. During an append USED is the record index, or one more once a read-back
+  // of the record has shown a 1 bit. These lemmas are stated with the counts so the solver
+  // need not find them.
+  //
+  // A read's word is fuse_rdata in the cycle after fuse_rd, as the macro gives it. We keep
+  // whether a read of record USED has returned a 1 bit since USED last moved. With the table
+  // loaded, USED moves only by one and only after such a read, so every record below USED
+  // holds a blown bit and no blank record stands in front of a used one. Such a read is
+  // counted before the next pin operation and before the controller goes idle, and pins
+  // reach only record USED, or the one below it once USED has moved past it.
 `ifdef FV_COUNTS
+  wire [7:0] fv_used = fuse_status[HB_FS_USED_LSB+:8];
+  reg fv_loaded_q;
+  reg [7:0] fv_used_q;
+  reg fv_rd_q;
+  reg [RECORD_W-1:0] fv_rd_record_q;
+  reg fv_shown_q;
+  wire [7:0] fv_pin_record = {{(8 - RECORD_W) {1'b0}}, fuse_addr[HB_FUSE_AW-1:1]};
+  wire fv_shows = fuse_loaded && fv_rd_q && fuse_rdata != 32'd0 &&
+      {{(8 - RECORD_W) {1'b0}}, fv_rd_record_q} == fv_used;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fv_loaded_q <= 1'b0;
+      fv_used_q <= 8'd0;
+      fv_rd_q <= 1'b0;
+      fv_rd_record_q <= {RECORD_W{1'b0}};
+      fv_shown_q <= 1'b0;
+    end else begin
+      fv_loaded_q <= fuse_loaded;
+      fv_used_q <= fv_used;
+      fv_rd_q <= fuse_rd;
+      fv_rd_record_q <= fuse_addr[HB_FUSE_AW-1:1];
+      fv_shown_q <= (fv_used != fv_used_q) ? fv_shows : (fv_shown_q || fv_shows);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !fv_first) begin
+      if (fv_loaded_q && fuse_loaded && fv_used != fv_used_q)
+        assert (fv_used == fv_used_q + 8'd1 && fv_shown_q);
+      if (fv_shown_q && fv_used == fv_used_q) assert (!fuse_rd && !fuse_pgm && fuse_ctl_busy);
+      if (fuse_loaded && (fuse_rd || fuse_pgm))
+        assert (fv_pin_record == fv_used || fv_pin_record + 8'd1 == fv_used);
+
+      // Lemmas: a read-back is counted in its check step
+      if (!fuse_loaded) assert (!fv_shown_q);
+      if (fuse_loaded && dut.fuse_state_q == 5'd15)
+        assert (fv_shown_q ==
+                (fv_used == {1'b0, dut.fuse_record_q} && dut.fuse_readback_q != 32'd0));
+      if (fuse_loaded && dut.fuse_state_q != 5'd15 && fv_used == fv_used_q) assert (!fv_shown_q);
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && !fv_first) begin
       assert (fuse_status[HB_FS_USED_LSB+:8] <= RECORDS);
