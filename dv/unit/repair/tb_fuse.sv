@@ -118,6 +118,7 @@ module tb_fuse;
   int busy_max = 200;
   int stuck_pulse = -1;
   int weak_pulse = -1;
+  int weak_count = 1;
   int long_pulse = -1;
   int long_length = 0;
   int release_cycle = -1;
@@ -141,7 +142,8 @@ module tb_fuse;
         macro_busy  <= 1'b1;
         macro_addr  <= int'(fuse_addr);
         macro_bit   <= int'(fuse_pgm_bit);
-        macro_weak  <= (pulse_count == weak_pulse);
+        macro_weak  <= weak_pulse >= 0 && pulse_count >= weak_pulse &&
+            pulse_count < weak_pulse + weak_count;
         macro_stuck <= (pulse_count == stuck_pulse);
         macro_left  <= (pulse_count == long_pulse) ? long_length :
             $urandom_range(busy_max, busy_min);
@@ -450,7 +452,7 @@ module tb_fuse;
   // copy of the array and stops where a time-out or a read-back mismatch would.
   op_t expect_ops[$];
   int expect_done[$];
-  int expect_started;
+  int expect_used;
   bit expect_failure;
 
   typedef struct {
@@ -458,13 +460,14 @@ module tb_fuse;
     int long_at;
     int long_length;
     int weak_at;
+    int weak_count;
     bit blocked;
     int release_after;
   } fault_t;
 
   // A busy left over from an earlier append that drops release_after cycles after the
   // command. The model takes it as no fault, so it is only used below the time-out.
-  localparam fault_t NO_FAULT = '{-1, -1, 0, -1, 1'b0, -1};
+  localparam fault_t NO_FAULT = '{-1, -1, 0, -1, 1, 1'b0, -1};
 
   // Leaves the macro busy after an append whose pulse got stuck
   bit keep_stuck = 1'b0;
@@ -474,11 +477,16 @@ module tb_fuse;
     logic [31:0] predicted[FW];
     int record = model_used;
     int pulses = 0;
-    bit started;
+    bit used;
     for (int word = 0; word < FW; word++) predicted[word] = fuse_array[word];
+
+    // A bit still blowing from an earlier time-out lands before the next pulse
+    if (macro_busy && !macro_weak && (!macro_stuck || fault.release_after >= 0)) begin
+      predicted[macro_addr][macro_bit] = 1'b1;
+    end
     expect_ops.delete();
     expect_done.delete();
-    expect_started = 0;
+    expect_used = 0;
     expect_failure = 1'b0;
     for (int entry = 0; entry < NE; entry++) begin
       logic [31:0] words[2];
@@ -489,7 +497,7 @@ module tb_fuse;
       end
       words[0] = payload_of(entry / S, entry % S, model_target[entry]);
       words[1] = complement_of(words[0]);
-      started = 1'b0;
+      used = 1'b0;
 
       // Word 2k, word 2k+1 below the commit field, then the commit field
       for (int phase = 0; phase < 3; phase++) begin
@@ -504,18 +512,22 @@ module tb_fuse;
             return;
           end
           expect_ops.push_back('{1'b1, 2 * record + word, index});
-          if (!started) expect_started++;
-          started = 1'b1;
           if (pulses == fault.stuck_at ||
               (pulses == fault.long_at && fault.long_length >= HB_FUSE_PGM_TIMEOUT)) begin
             expect_failure = 1'b1;
             return;
           end
-          if (pulses != fault.weak_at) predicted[2*record+word][index] = 1'b1;
+          if (fault.weak_at < 0 || pulses < fault.weak_at ||
+              pulses >= fault.weak_at + fault.weak_count) begin
+            predicted[2*record+word][index] = 1'b1;
+          end
           pulses++;
         end
+        // The record is used from its first read-back with a 1 bit, right or wrong
         if (phase < 2) begin
           expect_ops.push_back('{1'b0, 2 * record + word, 0});
+          if (!used && predicted[2*record+word] != 0) expect_used++;
+          used = used || predicted[2*record+word] != 0;
           if (predicted[2*record+word] != wanted) begin
             expect_failure = 1'b1;
             return;
@@ -523,6 +535,8 @@ module tb_fuse;
         end else begin
           for (int back = 0; back < 2; back++) begin
             expect_ops.push_back('{1'b0, 2 * record + back, 0});
+            if (!used && predicted[2*record+back] != 0) expect_used++;
+            used = used || predicted[2*record+back] != 0;
             if (predicted[2*record+back] != words[back]) begin
               expect_failure = 1'b1;
               return;
@@ -564,14 +578,31 @@ module tb_fuse;
     return where == "";
   endfunction
 
+  // Payload of the first soft entry, which the next append programs first
+  function automatic bit first_payload_zero();
+    for (int entry = 0; entry < NE; entry++) begin
+      if (model_valid[entry] && !model_fused[entry]) begin
+        return payload_of(entry / S, entry % S, model_target[entry]) == 0;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   task automatic append(input string name, input fault_t fault);
-    int base = pulse_count;
+    int base;
     string where;
+
+    // A payload of 0 reads word 2k back without a pulse, so without a wait for busy. A bit
+    // still blowing there from an earlier time-out could land after that read, where the
+    // model cannot place it, so we let it land first.
+    if (macro_busy && !macro_stuck && first_payload_zero()) wait_macro();
+    base = pulse_count;
     expect_append(fault);
     stuck_pulse = (fault.stuck_at >= 0) ? base + fault.stuck_at : -1;
     long_pulse = (fault.long_at >= 0) ? base + fault.long_at : -1;
     long_length = fault.long_length;
     weak_pulse = (fault.weak_at >= 0) ? base + fault.weak_at : -1;
+    weak_count = fault.weak_count;
     seen_ops.delete();
     pgm_cycles.delete();
     err_cycles.delete();
@@ -602,15 +633,50 @@ module tb_fuse;
             "%s: time-out %0d cycles after the command", name, gap));
     end
 
-    // A record counts as used from its first pulse, and only completed ones are fused
+    // Only completed records are fused
     foreach (expect_done[index]) model_fused[expect_done[index]] = 1'b1;
-    model_used += expect_started;
+    model_used += expect_used;
     check_state(name);
     stuck_pulse = -1;
     long_pulse  = -1;
     weak_pulse = -1;
+    weak_count = 1;
     release_cycle = -1;
     if (!keep_stuck) macro_stuck = 1'b0;
+  endtask
+
+  // Reset and load again. Every entry fused before the reset must come back with its target,
+  // and USED grows only by the free record at USED, when some bit of it has blown.
+  task automatic reload_keeps(input string name);
+    bit fused_before[NE];
+    int target_before[NE];
+    int used_before = int'(fuse_status[HB_FS_USED_LSB+:8]);
+    int used_after;
+    int grown = 0;
+    bit lost = 1'b0;
+    for (int entry = 0; entry < NE; entry++) begin
+      fused_before[entry] = fuse_tab_fused[entry];
+      target_before[entry] = int'(fuse_tab_target[entry*TW+:TW]);
+    end
+    do_reset();
+    wait_macro();
+    if (used_before < NREC &&
+        (fuse_array[2*used_before] != 0 || fuse_array[2*used_before+1] != 0)) begin
+      grown = 1;
+    end
+    load(name);
+    for (int entry = 0; entry < NE; entry++) begin
+      if (fused_before[entry] &&
+          !(fuse_tab_valid[entry] && fuse_tab_fused[entry] &&
+            int'(fuse_tab_target[entry*TW+:TW]) == target_before[entry])) begin
+        lost = 1'b1;
+      end
+    end
+    used_after = int'(fuse_status[HB_FS_USED_LSB+:8]);
+    check(!lost, {name, ": every entry fused before the reset is fused again"});
+    check(used_after == used_before + grown,
+          $sformatf("%s: USED %0d after the load, expected %0d", name, used_after,
+                    used_before + grown));
   endtask
 
   function automatic fault_t stuck_fault(input int at);
@@ -635,6 +701,13 @@ module tb_fuse;
   function automatic fault_t weak_fault(input int at);
     fault_t fault = NO_FAULT;
     fault.weak_at = at;
+    return fault;
+  endfunction
+
+  function automatic fault_t weak_run(input int at, input int count);
+    fault_t fault = NO_FAULT;
+    fault.weak_at = at;
+    fault.weak_count = count;
     return fault;
   endfunction
 
@@ -983,6 +1056,81 @@ module tb_fuse;
     append("append onto a stray record", NO_FAULT);
     check(err_cycles.size() == 1, "stray record: read-back mismatch");
 
+    // A one-bit payload whose only bit does not blow leaves its record blank, so the record
+    // stays free and the next append starts on it again. Memory 1, spare 0, target 0 has
+    // payload 1.
+    do_reset();
+    wait_macro();
+    array_blank();
+    load("before the one-bit payload");
+    alloc(S, 0);
+    append("one-bit payload whose bit stays blank", weak_fault(0));
+    check(err_cycles.size() == 1 && fuse_status[HB_FS_USED_LSB+:8] == 0 && !fuse_tab_fused[S] &&
+          fuse_array[0] == 0 && fuse_array[1] == 0,
+          $sformatf("one-bit payload: %0d fuse errors, USED %0d, expected 1, 0 and record 0 blank",
+                    err_cycles.size(), fuse_status[HB_FS_USED_LSB+:8]));
+    alloc(2 * S, target_limit(2, 0) - 1);
+    append("two entries after the blank record", NO_FAULT);
+    check(err_cycles.size() == 0 && fuse_status[HB_FS_USED_LSB+:8] == 2 && fuse_tab_fused[S] &&
+          fuse_tab_fused[2*S] && fuse_array[0] == 32'd1 &&
+          fuse_array[2] == payload_of(2, 0, target_limit(2, 0) - 1),
+          $sformatf("one-bit payload: USED %0d, expected 2 with both entries at records 0 and 1",
+                    fuse_status[HB_FS_USED_LSB+:8]));
+    reload_keeps("one-bit payload: reload");
+    check(fuse_status[HB_FS_USED_LSB+:8] == 2 && fuse_status[HB_FS_BAD_LSB+:8] == 0 &&
+          fuse_tab_fused[S] && fuse_tab_target[S*TW+:TW] == 0 && fuse_tab_fused[2*S] &&
+          int'(fuse_tab_target[2*S*TW+:TW]) == target_limit(2, 0) - 1,
+          "one-bit payload: both entries fused after the reload, USED 2, BAD 0");
+
+    // A payload of 0 pulses nothing in word 2k, so its first 1 bit can only show in the
+    // read-back of word 2k+1. With all 20 bits of that word blank the record stays free.
+    do_reset();
+    wait_macro();
+    array_blank();
+    load("before the zero payload");
+    alloc(0, 0);
+    append("zero payload whose word 2k+1 stays blank", weak_run(0, HB_FR_PAYLOAD_W));
+    check(err_cycles.size() == 1 && fuse_status[HB_FS_USED_LSB+:8] == 0 && !fuse_tab_fused[0] &&
+          fuse_array[0] == 0 && fuse_array[1] == 0,
+          $sformatf("zero payload: %0d fuse errors, USED %0d, expected 1, 0 and record 0 blank",
+                    err_cycles.size(), fuse_status[HB_FS_USED_LSB+:8]));
+    append("zero payload again", NO_FAULT);
+    check(err_cycles.size() == 0 && fuse_status[HB_FS_USED_LSB+:8] == 1 && fuse_tab_fused[0] &&
+          fuse_array[0] == 0 && fuse_array[1] == complement_of(32'd0),
+          "zero payload: fused at record 0, USED 1");
+    reload_keeps("zero payload: reload");
+    check(fuse_status[HB_FS_USED_LSB+:8] == 1 && fuse_status[HB_FS_BAD_LSB+:8] == 0 &&
+          fuse_tab_fused[0] && fuse_tab_target[TW-1:0] == 0,
+          "zero payload: entry fused after the reload, USED 1, BAD 0");
+
+    // A time-out on the only pulse of a one-bit payload leaves the record free, and the bit
+    // blows after the time-out. The next append over it, for another payload, reads back
+    // wrong and takes the record, and the append after that goes behind it.
+    do_reset();
+    wait_macro();
+    array_blank();
+    load("before the late bit");
+    alloc(S, 0);
+    append("time-out on a one-bit payload", stuck_fault(0));
+    check(err_cycles.size() == 1 && fuse_status[HB_FS_USED_LSB+:8] == 0 && !fuse_tab_fused[S],
+          $sformatf("late bit: %0d fuse errors, USED %0d, expected 1 and 0", err_cycles.size(),
+                    fuse_status[HB_FS_USED_LSB+:8]));
+    wait_macro();
+    check(fuse_array[0] == 32'd1 && fuse_array[1] == 0, "late bit: blown after the time-out");
+    alloc(0, 1);
+    append("append over the late bit", NO_FAULT);
+    check(err_cycles.size() == 1 && fuse_status[HB_FS_USED_LSB+:8] == 1 && !fuse_tab_fused[0] &&
+          !fuse_tab_fused[S],
+          $sformatf("late bit: %0d fuse errors, USED %0d, expected 1 and 1", err_cycles.size(),
+                    fuse_status[HB_FS_USED_LSB+:8]));
+    append("append behind the late bit", NO_FAULT);
+    check(err_cycles.size() == 0 && fuse_status[HB_FS_USED_LSB+:8] == 3 && fuse_tab_fused[0] &&
+          fuse_tab_fused[S], "late bit: both entries fused at records 1 and 2, USED 3");
+    reload_keeps("late bit: reload");
+    check(fuse_status[HB_FS_USED_LSB+:8] == 3 && fuse_status[HB_FS_BAD_LSB+:8] == 1 &&
+          model_bad_records.size() == 1 && model_bad_records[0] == 0 && fuse_tab_fused[0] &&
+          fuse_tab_fused[S], "late bit: record 0 bad, both entries fused, USED 3");
+
     // Reset at every bit of an append, then a new load (DR-7)
     for (int cut = 0; cut < PULSES_PER_RECORD; cut++) begin
       automatic bit earlier_ok = 1'b1;
@@ -1050,9 +1198,7 @@ module tb_fuse;
         append(name, fault);
         if ($urandom_range(2, 0) == 0) window_reads(name, 30);
       end
-      do_reset();
-      wait_macro();
-      load($sformatf("round %0d: reload", round));
+      reload_keeps($sformatf("round %0d: reload", round));
     end
 
     // Status busy follows the chain too
