@@ -597,14 +597,10 @@ Append
 ~~~~~~
 
 An append walks the table in memory and then spare order, one entry per cycle, and stops at
-each soft entry. It takes record k = USED for it and counts the record as used with its
-first pulse, so a record cut short by a time-out or a read-back mismatch stays counted, while
-one stopped by a busy macro before any pulse stays blank and is taken again by the next
-append. Counting it would leave a blank record among the used ones, and the next load stops
-at the first blank record, so every later record would be lost at power-up. No free record left
-ends the append with ERR.FUSE before any pin moves. The record's words are then programmed
-in three phases (word 2k, word 2k+1 below bit 30, bits 30 and 31), each followed by a read
-back, and the last phase reads both words back. A bit counter walks each phase in ascending
+each soft entry. It takes record k = USED for it. No free record left ends the append with
+ERR.FUSE before any pin moves. The record's words are then programmed in three phases
+(word 2k, word 2k+1 below bit 30, bits 30 and 31), each followed by a read back, and the
+last phase reads both words back. A bit counter walks each phase in ascending
 order and spends one cycle on each 0 bit. For a 1 bit it pulses ``fuse_pgm`` and waits for
 ``fuse_busy`` to fall. Only after the final read-back of both words matches is the entry's
 fused bit set.
@@ -616,6 +612,24 @@ word 2k+1 below bit 30 and reads it back, pulses bits 30 and 31, and reads word 
 word 2k+1. Every record takes exactly 22 pulses, because the payload and its complement
 together hold 20 ones.
 
+USED steps to k+1 in the check cycle of the first read-back of the record that shows a 1
+bit, whether the word matches or not, so the step is an OR over the registered read-back
+word. A record whose pulsed bits all stayed blank, or that a time-out stopped before its
+first read-back, is therefore still free, and the next append starts on it again. Counting
+it would leave a blank record among the used ones, and the next load stops at the first
+blank record, so every record behind it would be lost at power-up. For example, memory 1,
+spare 0 with target 0 has the payload 0x00001. When its one pulse does not blow, word 2k
+reads back 0, the append stops with ERR.FUSE and USED stays at k. A payload of 0 (memory 0,
+spare 0, target 0) pulses nothing in word 2k, so it is counted at the read-back of word
+2k+1. A record that is counted and then stopped holds a blown bit, so the next load reads
+it as bad and goes on to the records behind it.
+
+A bit that blows only after its time-out leaves a free record that is not blank. When the
+next append programs the same entry, the stray bit is one of its own and the record
+completes. An append of another entry reads back wrong on it and stops. The record counts
+as used from its first read-back that shows a 1 bit, as any other does, and the next load
+reads it as bad.
+
 The wait counts from the cycle in which ``fuse_pgm`` is high. The macro raises busy only in
 the next cycle, so busy is not looked at in the pulse cycle itself, and a macro that never
 raises busy lets the read-back decide. When busy is still high in the 256th cycle after the
@@ -625,7 +639,7 @@ without waiting for busy to fall. Busy can therefore still be high when the next
 reaches its first bit, and because the macro ignores a pulse while busy, each pulse waits
 for busy low under the same 256-cycle limit. Neither an abort nor the watchdog reaches
 ``hb_fuse``, so only ``rst_n`` can cut a record short, and the commit field, blown last,
-makes such a record bad at the next load.
+makes such a record bad at the next load (or blank, when none of its bits has blown).
 
 Window and timing
 ~~~~~~~~~~~~~~~~~

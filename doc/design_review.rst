@@ -114,8 +114,9 @@ held for the plan as written. They are numbered on from the first review.
 Cases found while building
 --------------------------
 
-Three more cases came up from proofs and tests written after the reviews. They changed the
-design, so they are kept here with the same columns.
+Four more cases came up after the reviews, three from proofs and tests and DR-26 from a
+later reading of the fuse append. They changed the design, so they are kept here with the
+same columns.
 
 .. list-table::
    :header-rows: 1
@@ -139,8 +140,13 @@ design, so they are kept here with the same columns.
    * - DR-19
      - A fuse append meets a macro still busy from an earlier time-out and stops before its first pulse. The record was counted as used but stays blank, a later append writes behind it, and the next power-on load stops at the blank record, so the later fused repair is lost.
      - high
-     - A record counts as used from its first pulse. One stopped before any pulse stays blank and free, and the next append starts there again.
+     - A record counts as used from its first read-back that shows a 1 bit (see DR-26). One stopped before any read-back, a time-out included, is still free, and the next append starts there again.
      - ``tb_fuse`` (append while the macro stays busy, the next append, and a reload that finds every fused entry), ``fv_fuse``.
+   * - DR-26
+     - A one-bit payload whose only bit does not blow (small build: memory 1, spare row 0 on row 0, payload 0x00001; large build: memory 0, spare row 0 on row 1, payload 0x80). USED steps at the pulse, word 2k reads back 0 and the append stops with ERR.FUSE, so record 0 stays blank among the used ones. The next append fuses two entries at records 1 and 2, and after a reset the load stops at record 0, so both fused repairs are lost and a later append programs over used records.
+     - high
+     - USED steps at the first read-back of a record that shows a 1 bit, in either word and whether it matches or not. A record whose pulsed bits all stayed blank, or that timed out before its first read-back, is still free, so every record in front of a used one holds a blown bit. A zero payload pulses nothing in word 2k and is counted at the read-back of word 2k+1.
+     - ``tb_fuse`` (the one-bit payload with its bit blank, an append of two entries and a reload that finds both with USED 2, a zero payload whose word 2k+1 stays blank, and a time-out whose bit blows later and is read back wrong by the next append), rules USED_STEP, USED_COUNTS and PINS_RECORD of ``hb_fuse_chk``, ``fv_fuse.small`` and ``fv_fuse.large_counts``.
 
 Review of the analysis step and the spare test
 ----------------------------------------------

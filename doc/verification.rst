@@ -401,11 +401,15 @@ slots over the window bus, checks every word of an entry against that list, and 
      - a logged run outside test mode drops every operation and still ends, with nothing logged
 
 ``tb_fuse`` places a fuse macro model behind the pins, with a busy time of 16 to 200 cycles
-drawn per bit and knobs for a busy that never falls or lasts a chosen time and for a bit
-that does not blow. The model ignores ``rst_n``, so a bit whose pulse was issued is still
-blown after a reset. Its table model loads the same array by the rules of the
-specification, and its append model issues the specified pulses and reads against its own
-copy of the array, so it stops exactly where a time-out or a mismatch must stop the block.
+drawn per bit and knobs for a busy that never falls or lasts a chosen time and for a run of
+bits that do not blow. The model ignores ``rst_n``, so a bit whose pulse was issued is still
+blown after a reset, also when its busy outlasted the time-out. Its table model loads the
+same array by the rules of the specification, and its append model issues the specified
+pulses and reads against its own copy of the array, so it stops exactly where a time-out or
+a mismatch must stop the block, and it counts a record as used at its first read-back with
+a 1 bit. After a time-out the copy takes the bit still blowing as blown. A payload of 0
+reads word 2k back without a pulse, so without waiting for busy, and the testbench lets such
+a bit land before it appends one.
 ``tb_rchain`` chains one serial repair port model per memory and can flip or force any
 bit that a memory captures.
 
@@ -415,7 +419,7 @@ bit that a memory captures.
    * - test
      - what it checks
    * - ``tb_fuse``, ``tb_fuse_small``
-     - blank fuses, good records, every kind of bad record the build can hold, duplicates, a full array, a second load request, allocator writes, appends with the exact pulse and read order, busy at 255 and 256 cycles and stuck, an append that meets a macro still busy from a time-out (its time-out counted from the command, the record left blank and not counted, and every fused entry found again by the next load), a left-over busy that holds the first pulse of an append for 224 cycles, a weak bit in each word and in the commit field, a weak bit 0 in each word, a stray record behind the blank one, no free record, a reset during each of the 22 pulses of a record followed by a new load, twelve random rounds of loads, allocations and appends with faults, each checked by a reload, REPAIR window reads and FUSE_STATUS
+     - blank fuses, good records, every kind of bad record the build can hold, duplicates, a full array, a second load request, allocator writes, appends with the exact pulse and read order, busy at 255 and 256 cycles and stuck, an append that meets a macro still busy from a time-out (its time-out counted from the command, the record left blank and not counted, and every fused entry found again by the next load), a left-over busy that holds the first pulse of an append for 224 cycles, a weak bit in each word and in the commit field, a weak bit 0 in each word, a stray record behind the blank one, no free record, a reset during each of the 22 pulses of a record followed by a new load, a one-bit payload (memory 1, spare 0, target 0) whose bit does not blow followed by an append of two entries at records 0 and 1 and a reload that finds both with USED 2, a zero payload whose 20 bits of word 2k+1 all stay blank (record still blank and free, USED unchanged, then fused there), a time-out on a one-bit payload whose bit blows later, so that the next append of another entry reads back wrong and takes the record and the reload reads it as bad, twelve random rounds of loads, allocations and appends with faults, each checked by a reload that must find every fused entry again with USED grown only by a non-blank free record, REPAIR window reads and FUSE_STATUS
    * - ``tb_rchain``, ``tb_rchain_small``
      - the bit stream of both shifts against the specified order, one update then one capture, every repair register after the update, a clean readback, a flipped or stuck bit in one memory and faults in two memories against the memory of the first mismatching bit, a reset inside a broadcast, back-to-back broadcasts and the cycle bound
 
@@ -536,18 +540,26 @@ state the proof must cover stays small. The other tasks take a shipped build's
        busy, FUSE_STATUS.BUSY, done only when loaded, window data only after a read, a
        program pulse only over a low ``fuse_busy``, a ``fuse_busy`` still high in the 256th
        cycle after its pulse ends the append with ERR.FUSE in the next cycle, and the wait
-       after a pulse raises ERR.FUSE at no other time, USED at most the record count, BAD at most USED
+       after a pulse raises ERR.FUSE at no other time, USED at most the record count, BAD at most USED,
+       and the USED rules of ``fv_fuse.large_counts``
      - ``hb_fuse_chk``: VALID_STAYS, FUSED_STAYS, FUSED_VALID, TARGET_STAYS,
        PINS_EXCLUSIVE, PGM_SINGLE, PINS_BUSY, STATUS_BUSY, DONE_LOADED, WIN_QUIET,
-       PGM_OVER_IDLE, PGM_TIMEOUT, ERR_AT_TIMEOUT, STATUS_USED, STATUS_BAD
+       PGM_OVER_IDLE, PGM_TIMEOUT, ERR_AT_TIMEOUT, STATUS_USED, STATUS_BAD, USED_STEP,
+       USED_COUNTS, PINS_RECORD
    * - ``fv_fuse.large``
      - large build (32 memories, 128 entries, 128 records)
      - the rules of ``fv_fuse.small`` without the busy-wait and the counts
-     - as above
+     - as above, without PGM_OVER_IDLE, PGM_TIMEOUT, ERR_AT_TIMEOUT, STATUS_USED,
+       STATUS_BAD, USED_STEP, USED_COUNTS and PINS_RECORD
    * - ``fv_fuse.large_counts``
      - large build
-     - USED at most the record count, BAD at most USED
-     - ``hb_fuse_chk``: STATUS_USED, STATUS_BAD
+     - USED at most the record count, BAD at most USED. With the table loaded, USED moves
+       only by one and only after a read of record USED returned a word with a 1 bit (the
+       word is ``fuse_rdata`` in the cycle after ``fuse_rd``), so every record below USED
+       holds a blown bit and no blank record stands in front of a used one. Such a read is
+       counted before the next pin operation and before the controller goes idle, and
+       pulses and reads reach only record USED or the one below it
+     - ``hb_fuse_chk``: STATUS_USED, STATUS_BAD, USED_STEP, USED_COUNTS, PINS_RECORD
    * - ``fv_fuse.small_due``, ``fv_fuse.large_due``
      - small and large builds
      - a bit that is due (the controller holds a 1 bit of the record it has not pulsed)
@@ -682,8 +694,11 @@ not find on the large table within several minutes, so the harness states them a
 proves them with the counts: before the table is loaded USED equals the index of the
 record being read, and it is zero while the controller is idle, the load states occur
 only before the table is loaded and the append states only after, and during an append it
-is the record index plus one once the record has had its first pulse. These lemmas name
-internal registers and have no checker rule. With them 4-induction closes the large build
+is the record index, or the record index plus one once a read-back of the record has shown
+a 1 bit. The harness's flag for a read of record USED that returned a 1 bit is clear before
+the table is loaded, is clear outside the check state unless USED has just moved, and in
+the check state equals the registered read-back word being non-zero for record USED. These
+lemmas name internal registers and have no checker rule. With them 4-induction closes the large build
 in under a minute, and the table rules of the large build are proved by
 ``fv_fuse.large`` on their own.
 
@@ -860,6 +875,18 @@ copy. Every run below ended FAIL with a counterexample on the property named.
    * - ``fv_fuse.small``
      - BAD steps by 2
      - BAD at most USED
+   * - ``fv_fuse.small``
+     - USED steps at the first pulse of a record
+     - USED moves only after a read of record USED returned a 1 bit
+   * - ``fv_fuse.small``
+     - USED steps at every read-back, blank or not
+     - USED moves only after a read of record USED returned a 1 bit
+   * - ``fv_fuse.small``
+     - USED never steps in an append
+     - a read with a 1 bit is counted before the next pin operation
+   * - ``fv_fuse.small``
+     - read-backs go to the next record
+     - pins reach only record USED or the one below
    * - ``fv_fuse.small_due``
      - the wait before a pulse times out one cycle later
      - a due bit waits at most 256 cycles
