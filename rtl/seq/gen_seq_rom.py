@@ -123,9 +123,9 @@ ALGORITHMS = [
         [
             ("U", "ALL", "w0"),
             ("U", "ALL", "w0", {"bg": BG_NPSF_A}),
-            ("U", "ALL", "r0,w1,r1,w0", {"bg": BG_NPSF_A, "loop": 1, "lstart": 1, "lcount": 1}),
+            ("U", "ALL", "r0,w1,r1,w0,r0", {"bg": BG_NPSF_A, "loop": 1, "lstart": 1, "lcount": 1}),
             ("U", "ALL", "w0", {"bg": BG_NPSF_B}),
-            ("U", "ALL", "r0,w1,r1,w0", {"bg": BG_NPSF_B, "loop": 1, "lstart": 3, "lcount": 1}),
+            ("U", "ALL", "r0,w1,r1,w0,r0", {"bg": BG_NPSF_B, "loop": 1, "lstart": 3, "lcount": 1}),
         ],
     ),
     # Elements 2 to 5 run once per wordline t of the largest memory in the session.

@@ -158,12 +158,12 @@ module hb_seq_rom (
         6'd0: rom_elem = 64'h0000000000000000;
         // up ALL(w0) BG 5
         6'd1: rom_elem = 64'h0000000500000000;
-        // up ALL(r0,w1,r1,w0) BG 5 loop to 1, PARAM[1] times
-        6'd2: rom_elem = 64'h800020A5030000CA;
+        // up ALL(r0,w1,r1,w0,r0) BG 5 loop to 1, PARAM[1] times
+        6'd2: rom_elem = 64'h800020A5040020CA;
         // up ALL(w0) BG 6
         6'd3: rom_elem = 64'h0000000600000000;
-        // up ALL(r0,w1,r1,w0) BG 6 loop to 3, PARAM[1] times
-        6'd4: rom_elem = 64'h800021A6830000CA;
+        // up ALL(r0,w1,r1,w0,r0) BG 6 loop to 3, PARAM[1] times
+        6'd4: rom_elem = 64'h800021A6840020CA;
         default: rom_elem = 64'h8000000000000000;
       endcase
       // wordline disturb

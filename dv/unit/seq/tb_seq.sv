@@ -548,8 +548,8 @@ module tb_seq;
     want.push_back(single(6, "r1", 0, 0, 0, 1));
   endfunction
 
-  // Procedure II: w0 over everything, then PARAM[1] pattern steps of w0 and r0,w1,r1,w0 on
-  // the set A background, then the same on the set B background
+  // Procedure II: w0 over everything, then PARAM[1] pattern steps of w0 and r0,w1,r1,w0,r0
+  // on the set A background, then the same on the set B background
   function automatic elem_t npsf_item(int elem, logic [23:0] ops, int nops, int bg, int iter);
     elem_t item;
     item = single(elem, "w0", 0, iter, 0, 1);
@@ -562,14 +562,14 @@ module tb_seq;
   function automatic void npsf_list(ref elem_t want[$]);
     logic [23:0] base_ops;
     int steps;
-    base_ops = {12'd0, 3'b000, 3'b011, 3'b001, 3'b010};
+    base_ops = {9'd0, 3'b010, 3'b000, 3'b011, 3'b001, 3'b010};
     steps = (param[1][15:0] == 16'd0) ? 1 : int'(param[1][15:0]);
     want.delete();
     want.push_back(single(0, "w0", 0, 0, 0, 1));
     for (int set = 0; set < 2; set++) begin
       for (int step = 0; step < steps; step++) begin
         want.push_back(npsf_item(1 + 2 * set, 24'd0, 0, 5 + set, step));
-        want.push_back(npsf_item(2 + 2 * set, base_ops, 3, 5 + set, step));
+        want.push_back(npsf_item(2 + 2 * set, base_ops, 4, 5 + set, step));
       end
     end
   endfunction
