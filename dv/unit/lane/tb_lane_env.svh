@@ -44,7 +44,10 @@ endpackage
 // range_errors without it. With RECORD set, every read also notes which of the 32 values of
 // the cell and its four neighbors (bit 0 north, 1 east, 2 south, 3 west) each bit saw. A
 // stuck-at cell is applied at reads, and a static NPSF forces its victim after every write
-// while the neighbors inside the array hold its pattern. A two-port register file reads at
+// while the neighbors inside the array hold its pattern. With fault_blocked set, the NPSF
+// instead keeps a victim that held fault_value at that value through such a write, so the
+// victim cannot fall from 1 (fault_value 1) or rise from 0 (fault_value 0) under the
+// pattern. A two-port register file reads at
 // mem_addr with mem_ce and writes at mem_waddr with mem_we, the read seeing the array from
 // before the write, and both ports on one word in one cycle is a failed check.
 module tb_lane_sram #(
@@ -97,6 +100,7 @@ module tb_lane_sram #(
   int fault_col;
   int fault_pattern;
   bit fault_value;
+  bit fault_blocked = 0;
 
   bit [31:0] seen[RECORD ? ROWS : 1][RECORD ? COLS : 1];
 
@@ -221,13 +225,16 @@ module tb_lane_sram #(
       if (r >= ROWS) begin
         range_errors++;
       end else begin
+        bit held;
+        held = cells[fault_row][fault_col];
         writes++;
         for (int b = 0; b < DW; b++) begin
           if (mem_bmask[b] == MASK_POL[0]) begin
             cells[r][phys_col(b, c)] = mem_wdata[b] ^ twist(r, phys_col(b, c));
           end
         end
-        if (fault_on && fault_sensitized()) cells[fault_row][fault_col] = fault_value;
+        if (fault_on && fault_sensitized() && (!fault_blocked || held == fault_value))
+          cells[fault_row][fault_col] = fault_value;
       end
     end
   end
@@ -349,8 +356,8 @@ module tb_lane_sram #(
           complete,
           inner
           ));
-    check(reads == 64 * depth && writes == 97 * depth && range_errors == 0, $sformatf(
-          "lane %0d: %0d reads, %0d writes, %0d out of range, 64N and 97N expected",
+    check(reads == 96 * depth && writes == 97 * depth && range_errors == 0, $sformatf(
+          "lane %0d: %0d reads, %0d writes, %0d out of range, 96N and 97N expected",
           LANE,
           reads,
           writes,

@@ -156,22 +156,68 @@ module tb_lane_npsf;
     g_lane[3].u_sram.check_array(HB_BG_NPSF_A + set, iter, 0);
   endtask
 
-  // Procedure II: clear, then 16 steps of the pattern write and the base cell element per set
+  // Procedure II: clear, then 16 steps of the pattern write and r0,w1,r1,w0,r0 per set
   task automatic procedure_two(bit check_steps);
     logic [23:0] w0;
     logic [23:0] base;
-    w0   = {21'd0, op(HB_OPK_W, 0)};
-    base = {12'd0, op(HB_OPK_W, 0), op(HB_OPK_R, 1), op(HB_OPK_W, 1), op(HB_OPK_R, 0)};
+    w0 = {21'd0, op(HB_OPK_W, 0)};
+    base = {
+      9'd0, op(HB_OPK_R, 0), op(HB_OPK_W, 0), op(HB_OPK_R, 1), op(HB_OPK_W, 1), op(HB_OPK_R, 0)
+    };
     element(w0, 0, HB_BG_SOLID, 0, 0);
     for (int set = 0; set < 2; set++) begin
       for (int iter = 0; iter < 16; iter++) begin
         element(w0, 0, HB_BG_NPSF_A + set, iter, 1 + 2 * set);
         if (check_steps) check_patterns(set, iter);
-        element(base, 3, HB_BG_NPSF_A + set, iter, 2 + 2 * set);
+        element(base, 4, HB_BG_NPSF_A + set, iter, 2 + 2 * set);
         if (check_steps) check_patterns(set, iter);
       end
     end
     repeat (12) @(negedge clk);
+  endtask
+
+  // One NPSF per memory, then Procedure II, which every lane must fail
+  task automatic fault_pass(string kind, bit blocked, bit value[4], int row[4], int col[4],
+                            int pattern[4]);
+    sequencer.clear_results();
+    g_lane[0].u_sram.clear_record();
+    g_lane[1].u_sram.clear_record();
+    g_lane[2].u_sram.clear_record();
+    g_lane[3].u_sram.clear_record();
+    g_lane[0].u_sram.fault_on = 1;
+    g_lane[0].u_sram.fault_blocked = blocked;
+    g_lane[0].u_sram.fault_value = value[0];
+    g_lane[0].u_sram.fault_row = row[0];
+    g_lane[0].u_sram.fault_col = col[0];
+    g_lane[0].u_sram.fault_pattern = pattern[0];
+    g_lane[1].u_sram.fault_on = 1;
+    g_lane[1].u_sram.fault_blocked = blocked;
+    g_lane[1].u_sram.fault_value = value[1];
+    g_lane[1].u_sram.fault_row = row[1];
+    g_lane[1].u_sram.fault_col = col[1];
+    g_lane[1].u_sram.fault_pattern = pattern[1];
+    g_lane[2].u_sram.fault_on = 1;
+    g_lane[2].u_sram.fault_blocked = blocked;
+    g_lane[2].u_sram.fault_value = value[2];
+    g_lane[2].u_sram.fault_row = row[2];
+    g_lane[2].u_sram.fault_col = col[2];
+    g_lane[2].u_sram.fault_pattern = pattern[2];
+    g_lane[3].u_sram.fault_on = 1;
+    g_lane[3].u_sram.fault_blocked = blocked;
+    g_lane[3].u_sram.fault_value = value[3];
+    g_lane[3].u_sram.fault_row = row[3];
+    g_lane[3].u_sram.fault_col = col[3];
+    g_lane[3].u_sram.fault_pattern = pattern[3];
+    procedure_two(0);
+    for (int lane = 0; lane < NM; lane++)
+      check(lane_fail[lane] && lane_fail_count[HB_MS_COUNT_W*lane+:HB_MS_COUNT_W] != 0, $sformatf(
+            "lane %0d misses its %s at row %0d, column %0d, pattern %b",
+            lane,
+            kind,
+            row[lane],
+            col[lane],
+            pattern[lane][3:0]
+            ));
   endtask
 
   initial begin
@@ -196,35 +242,18 @@ module tb_lane_npsf;
     // One static NPSF per memory, a different cell and pattern each, all found. The patterns
     // put the east and west neighbors at different values, which word writes on the word
     // grid never apply with column mux 1 or 2.
-    sequencer.clear_results();
-    g_lane[0].u_sram.clear_record();
-    g_lane[1].u_sram.clear_record();
-    g_lane[2].u_sram.clear_record();
-    g_lane[3].u_sram.clear_record();
-    g_lane[0].u_sram.fault_on = 1;
-    g_lane[0].u_sram.fault_row = 40;
-    g_lane[0].u_sram.fault_col = 9;
-    g_lane[0].u_sram.fault_pattern = 4'b1000;
-    g_lane[0].u_sram.fault_value = 1;
-    g_lane[1].u_sram.fault_on = 1;
-    g_lane[1].u_sram.fault_row = 131;
-    g_lane[1].u_sram.fault_col = 6;
-    g_lane[1].u_sram.fault_pattern = 4'b0010;
-    g_lane[1].u_sram.fault_value = 0;
-    g_lane[2].u_sram.fault_on = 1;
-    g_lane[2].u_sram.fault_row = 77;
-    g_lane[2].u_sram.fault_col = 20;
-    g_lane[2].u_sram.fault_pattern = 4'b1101;
-    g_lane[2].u_sram.fault_value = 1;
-    g_lane[3].u_sram.fault_on = 1;
-    g_lane[3].u_sram.fault_row = 200;
-    g_lane[3].u_sram.fault_col = 11;
-    g_lane[3].u_sram.fault_pattern = 4'b0111;
-    g_lane[3].u_sram.fault_value = 0;
-    procedure_two(0);
-    for (int lane = 0; lane < NM; lane++)
-    check(lane_fail[lane] && lane_fail_count[HB_MS_COUNT_W*lane+:HB_MS_COUNT_W] != 0, $sformatf(
-          "lane %0d misses its static NPSF", lane));
+    fault_pass("forced NPSF", 0, '{1, 0, 1, 0}, '{40, 131, 77, 200}, '{9, 6, 20, 11},
+               '{4'b1000, 4'b0010, 4'b1101, 4'b0111});
+
+    // A base cell that cannot fall from 1 under one pattern, in set A on memories 0 and 2
+    // and in set B on 1 and 3. The pattern write of the next step clears each of these
+    // cells before any other read, so only the last read of the step finds them.
+    fault_pass("blocked fall", 1, '{1, 1, 1, 1}, '{98, 42, 102, 200}, '{27, 14, 29, 14},
+               '{4'b1011, 4'b1111, 4'b1100, 4'b1010});
+
+    // A base cell that cannot rise from 0 under one pattern
+    fault_pass("blocked rise", 1, '{0, 0, 0, 0}, '{40, 131, 77, 200}, '{9, 6, 20, 11},
+               '{4'b0110, 4'b1011, 4'b0001, 4'b1100});
 
     check(port_error_cycles == 0, $sformatf("%0d cycles with a port error", port_error_cycles));
     $display("tb_lane_npsf: %0d passed, %0d failed", passed, failed);
