@@ -524,11 +524,13 @@ read, set, read and clear the base cells of every word without touching the patt
 them.
 
 Procedure II (ALG 9) is five ROM elements: a clearing write, then for each set a loop of a
-pattern write and the base element ``(r0,w1,r1,w0)``, with the iteration feeding the pattern
-step. Both loops take their count from ``PARAM[1]``, whose reset value is 16, because the
-element format has no constant loop count. Note that software can rewrite that entry before a
-run and so shorten the test. A 16-step run issues 161N operations and crosses 64 element
-boundaries, each costing the barrier latency.
+pattern write and the base element ``(r0,w1,r1,w0,r0)``, with the iteration feeding the
+pattern step. The last read is there for a base cell that the pattern keeps at 1. Without it
+the pattern write of the next step would clear that cell before anything read it. Both loops
+take their count from ``PARAM[1]``, whose reset value is 16, because the element format has
+no constant loop count. Note that software can rewrite that entry before a run and so shorten
+the test. A 16-step run issues 193N operations (96N reads and 97N writes) and crosses 64
+element boundaries, each costing the barrier latency.
 
 Fuse controller
 ---------------
