@@ -637,9 +637,15 @@ module hb_seq (
       // in-field self-check and restore run with the sequencer stopped.
       if (!seq_busy) seq_bc_transparent_q <= sched_seq_transparent;
 
+      // The log and analysis enables hold only from the start to the end of a run. The
+      // in-field self-check and restore drive the lanes with the sequencer idle, and a lane
+      // analysis left on would count their reads.
       if (seq_start) begin
         seq_bc_log_en_q  <= sched_log_en;
         seq_bc_bira_en_q <= sched_bira_en;
+      end else if (seq_finish) begin
+        seq_bc_log_en_q  <= 1'b0;
+        seq_bc_bira_en_q <= 1'b0;
       end
 
       if (seq_issue) begin

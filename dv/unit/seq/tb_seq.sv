@@ -42,6 +42,8 @@ module tb_seq;
     int hammer;
     int iter;
     logic [NM-1:0] skip;
+    bit log_en;
+    bit bira_en;
     int cycle;
     int match_cycle;
     int drain_cycle;
@@ -256,6 +258,7 @@ module tb_seq;
   int abort_cycle;
   bit monitor_on = 1'b0;
   bit bc_while_idle = 1'b0;
+  int enables_while_idle = 0;
   bit abort_lost = 1'b0;
   int aborts_landed = 0;
 
@@ -274,6 +277,7 @@ module tb_seq;
       monitor_on = 1'b1;
     end
     if (seq_bc_start && !seq_busy) bc_while_idle = 1'b1;
+    if (!seq_busy && (seq_bc_log_en || seq_bc_bira_en)) enables_while_idle++;
     if (seq_bc_start) begin
       seen_t item;
       item.elem = seq_bc_elem;
@@ -287,6 +291,8 @@ module tb_seq;
       item.hammer = seq_bc_hammer;
       item.iter = seq_bc_iter;
       item.skip = seq_bc_skip;
+      item.log_en = seq_bc_log_en;
+      item.bira_en = seq_bc_bira_en;
       item.cycle = cycle;
       item.match_cycle = match_cycle;
       item.drain_cycle = drain_cycle;
@@ -1103,20 +1109,59 @@ module tb_seq;
     lane_len_max = LANE_LEN_MAX;
   endtask
 
-  // Run flags travel with the broadcast
+  // Log and analysis enables of every element broadcast in the last run
+  function automatic bit run_enables(bit log_en, bit bira_en);
+    if (seen.size() == 0) return 0;
+    foreach (seen[k]) if (seen[k].log_en != log_en || seen[k].bira_en != bira_en) return 0;
+    return 1;
+  endfunction
+
+  // Run flags travel with the broadcast, and the transparent flag follows the client while
+  // the sequencer is idle. The scheduler never offers the log or the analysis to an in-field
+  // run, so the transparent run has both off.
   task automatic test_flags();
     elem_t want[$];
     table_list("A(w0);U(r0,w1);D(r1,w0)", want);
     sched_seq_transparent = 1'b1;
-    sched_log_en = 1'b1;
+    sched_log_en = 1'b0;
     sched_bira_en = 1'b0;
     run_check("run flags", HB_ALG_MATSP, 0, '1, want);
-    check(seq_bc_transparent && seq_bc_log_en && !seq_bc_bira_en, "run flags broadcast");
+    check(run_enables(0, 0), "run flags broadcast");
+    check(seq_bc_transparent, "transparent flag held after the run");
     sched_seq_transparent = 1'b0;
-    sched_log_en = 1'b0;
     sched_bira_en = 1'b1;
     run_check("run flags again", HB_ALG_MATSP, 0, '1, want);
-    check(!seq_bc_transparent && !seq_bc_log_en && seq_bc_bira_en, "run flags follow the run");
+    check(run_enables(0, 1), "run flags follow the run");
+    check(!seq_bc_transparent, "transparent flag follows the client");
+    sched_log_en  = 1'b1;
+    sched_bira_en = 1'b0;
+    run_check("log flag", HB_ALG_MATSP, 0, '1, want);
+    check(run_enables(1, 0), "log flag broadcast");
+    sched_log_en = 1'b0;
+  endtask
+
+  // The in-field self-check and restore drive the lanes with the sequencer idle, so the log
+  // and analysis enables of a run with both must be low from its end on, even while the
+  // scheduler still offers them.
+  task automatic test_idle_enables();
+    elem_t want[$];
+    int high_cycles = 0;
+    table_list("A(w0);U(r0,w1);D(r1,w0)", want);
+    sched_log_en  = 1'b1;
+    sched_bira_en = 1'b1;
+    run_check("log and analysis run", HB_ALG_MATSP, 0, '1, want);
+    check(run_enables(1, 1), "log and analysis enables broadcast in the run");
+    sched_seq_transparent = 1'b1;
+    repeat (64) begin
+      if (seq_bc_log_en || seq_bc_bira_en) high_cycles++;
+      @(negedge clk);
+    end
+    check(high_cycles == 0, $sformatf(
+          "log or analysis enable in %0d of 64 idle cycles after a run with both", high_cycles));
+    sched_seq_transparent = 1'b0;
+    run_check("log and analysis run again", HB_ALG_MATSP, 0, '1, want);
+    check(run_enables(1, 1), "log and analysis enables broadcast in the next run");
+    sched_log_en  = 1'b0;
     sched_bira_en = 1'b0;
   endtask
 
@@ -1139,9 +1184,12 @@ module tb_seq;
     test_errors();
     test_aborts();
     test_flags();
+    test_idle_enables();
     test_twoport();
     test_pairs();
     check(!bc_while_idle, "no broadcast outside a run");
+    check(enables_while_idle == 0, $sformatf(
+          "log or analysis enable broadcast in %0d idle cycles", enables_while_idle));
     check(!win_idle_nonzero, "window read data zero without a read");
 
     $display("tb_seq: %0d passed, %0d failed", passed, failed);
