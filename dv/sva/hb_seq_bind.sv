@@ -16,6 +16,9 @@ bind hb_seq hb_seq_chk u_seq_chk (
     .seq_bc_nops(seq_bc_nops),
     .seq_bc_bg(seq_bc_bg),
     .seq_bc_prow(seq_bc_pair[HB_PAIR_PROW_LSB+:HB_EL_PROW_W]),
+    .seq_bc_transparent(seq_bc_transparent),
+    .seq_bc_log_en(seq_bc_log_en),
+    .seq_bc_bira_en(seq_bc_bira_en),
     .seq_fetch_valid_s1(seq_fetch_valid_s1),
     .seq_elem_s1(seq_elem_s1)
 );

@@ -16,6 +16,9 @@ module hb_seq_chk (
     seq_bc_nops,
     seq_bc_bg,
     seq_bc_prow,
+    seq_bc_transparent,
+    seq_bc_log_en,
+    seq_bc_bira_en,
     seq_fetch_valid_s1,
     seq_elem_s1
 );
@@ -38,6 +41,9 @@ module hb_seq_chk (
   input logic [HB_EL_NOPS_W-1:0] seq_bc_nops;
   input logic [HB_EL_BG_W-1:0] seq_bc_bg;
   input logic [HB_EL_PROW_W-1:0] seq_bc_prow;
+  input logic seq_bc_transparent;
+  input logic seq_bc_log_en;
+  input logic seq_bc_bira_en;
   input logic seq_fetch_valid_s1;
   input logic [HB_EL_W-1:0] seq_elem_s1;
 
@@ -105,7 +111,7 @@ module hb_seq_chk (
   end
 
   // Rules
-  localparam int RULES = 13;
+  localparam int RULES = 14;
   localparam int RULE_W = $clog2(RULES);
 
   typedef enum logic [RULE_W-1:0] {
@@ -121,7 +127,8 @@ module hb_seq_chk (
     NO_START_AFTER_PARITY,
     PARITY_REPORTED,
     PAIR_ROW_DEFINED,
-    NO_PAIR_ON_NPSF
+    NO_PAIR_ON_NPSF,
+    ENABLES_IN_RUN
   } rule_e;
 
   logic [RULES-1:0] broken;
@@ -152,6 +159,10 @@ module hb_seq_chk (
     broken[PAIR_ROW_DEFINED] = seq_bc_start && seq_bc_prow == HB_PROW_RSVD;
     broken[NO_PAIR_ON_NPSF] = seq_bc_start && chk_pair_listed &&
         (seq_bc_bg == HB_BG_NPSF_A || seq_bc_bg == HB_BG_NPSF_B);
+
+    // Log and analysis enables only inside a run that is not an in-field one, so no lane
+    // counts the reads of the in-field self-check or restore
+    broken[ENABLES_IN_RUN] = (!seq_busy || seq_bc_transparent) && (seq_bc_log_en || seq_bc_bira_en);
   end
 
   function automatic string rule_names(logic [RULES-1:0] rules);
