@@ -111,6 +111,19 @@ iteration value that ``ISEL`` selects, which is 0 when the element is not inside
 from the first element to the end of the run, and ``seq_bc_abort`` is high from an abort
 request to the end of the run.
 
+The run flags load differently. ``seq_bc_log_en`` and ``seq_bc_bira_en`` take the
+scheduler's ``sched_log_en`` and ``sched_bira_en`` at the start of a run and clear when the
+run finishes, so both are low whenever the sequencer is idle. ``seq_bc_transparent``
+instead follows ``sched_seq_transparent`` whenever the sequencer is idle and holds during a
+run. The in-field self-check and the restore after an early release drive the lanes with the
+sequencer idle, and they need the transparent flag but must not reach the log or the
+analysis. The scheduler never offers either enable to an in-field run, so the two enables
+are low in every cycle of an in-field test. Nothing in the lanes needs the analysis enable
+after the run's last operation. A lane accepts its last failing read into the analysis at
+the compare, while it still reports busy, and the filter, the queue and the update step
+drain without the enable. The ``ENABLES_IN_RUN`` rule of ``hb_seq_chk`` checks that neither
+enable is high while the sequencer is idle or while the transparent flag is set.
+
 We compare the loop counters against the memory bounds in the sequencer rather than in the
 lanes. Each loop level (outer and inner) keeps its current iteration and the kind of
 per-memory bound it runs to (rows, word-oriented backgrounds or none). The kind is set when
