@@ -156,6 +156,8 @@ const char* hb_fault_kind_name(hb_fault_kind kind) {
       return "coupling_idempotent";
     case hb_fault_kind::npsf_static:
       return "npsf_static";
+    case hb_fault_kind::npsf_blocked:
+      return "npsf_blocked";
     case hb_fault_kind::disturb:
       return "disturb";
     case hb_fault_kind::retention:
@@ -339,6 +341,9 @@ void hb_mem_model::store(int row, int col, int value) {
     if (fault.kind == hb_fault_kind::transition && old_value != (fault.value & 1) &&
         new_value == (fault.value & 1))
       new_value = old_value;
+    if (fault.kind == hb_fault_kind::npsf_blocked && blocked_now_[f] &&
+        old_value != (fault.value & 1) && new_value == (fault.value & 1))
+      new_value = old_value;
     if (fault.kind == hb_fault_kind::disturb) activations_[f] = 0;
   }
   cells_[i] = static_cast<uint8_t>(new_value);
@@ -378,22 +383,24 @@ bool hb_mem_model::neighbor_of(const hb_cell& base, int row, int col) const {
   return !in_main(base.row, base.col) || in_main(row, col);
 }
 
-void hb_mem_model::check_npsf(int row, int col) {
+bool hb_mem_model::pattern_holds(const hb_fault& fault) const {
   static const int offsets[4][2] = {{-1, 0}, {0, 1}, {1, 0}, {0, -1}};
+  for (int n = 0; n < 4; ++n) {
+    int nr = fault.victim.row + offsets[n][0];
+    int nc = fault.victim.col + offsets[n][1];
+    if (!neighbor_of(fault.victim, nr, nc)) continue;
+    if (cells_[index(nr, nc)] != ((fault.pattern >> n) & 1)) return false;
+  }
+  return true;
+}
+
+void hb_mem_model::check_npsf(int row, int col) {
   for (const hb_fault& fault : faults_) {
     if (fault.kind != hb_fault_kind::npsf_static) continue;
     int dr = row - fault.victim.row;
     int dc = col - fault.victim.col;
     if ((dr < -1 || dr > 1 || dc < -1 || dc > 1) || (dr != 0 && dc != 0)) continue;
-
-    bool match = true;
-    for (int n = 0; n < 4 && match; ++n) {
-      int nr = fault.victim.row + offsets[n][0];
-      int nc = fault.victim.col + offsets[n][1];
-      if (!neighbor_of(fault.victim, nr, nc)) continue;
-      match = cells_[index(nr, nc)] == ((fault.pattern >> n) & 1);
-    }
-    if (match) force(fault.victim.row, fault.victim.col, fault.value);
+    if (pattern_holds(fault)) force(fault.victim.row, fault.victim.col, fault.value);
   }
 }
 
@@ -424,6 +431,10 @@ void hb_mem_model::activate(int wordline) {
 void hb_mem_model::store_slots(const std::vector<slot>& slots, const hb_word& data,
                                const hb_word& mask) {
   for (const slot& target : slots) activate(target.row);
+
+  // Blocked transitions see the neighbors before the write, so a neighbor in the victim's
+  // own word (column mux 1) counts with its old value whatever the bit order
+  for (size_t f : blocked_faults_) blocked_now_[f] = pattern_holds(faults_[f]);
   for (const slot& target : slots) {
     const int* cols = &columns_[target.position * cfg_.width];
     int twisted = cfg_.twist == 1 || (cfg_.twist == 2 && (target.row & 2)) ? 1 : 0;
@@ -713,11 +724,15 @@ void hb_mem_model::inject(const hb_fault& fault) {
     throw std::invalid_argument("hb_mem_model: disturb count outside 1 to 65535");
   if (fault.kind == hb_fault_kind::retention && fault.count < 1)
     throw std::invalid_argument("hb_mem_model: retention time of zero cycles");
-  if (fault.kind == hb_fault_kind::npsf_static && (fault.pattern < 0 || fault.pattern > 15))
+  bool pattern = fault.kind == hb_fault_kind::npsf_static ||
+                 fault.kind == hb_fault_kind::npsf_blocked;
+  if (pattern && (fault.pattern < 0 || fault.pattern > 15))
     throw std::invalid_argument("hb_mem_model: pattern outside 0 to 15");
 
+  if (fault.kind == hb_fault_kind::npsf_blocked) blocked_faults_.push_back(faults_.size());
   faults_.push_back(fault);
   activations_.push_back(0);
+  blocked_now_.resize(faults_.size(), 0);
   mark(fault.victim.row, fault.victim.col);
   if (coupling) mark(fault.aggressor.row, fault.aggressor.col);
   if (fault.kind == hb_fault_kind::npsf_static) {
@@ -736,6 +751,8 @@ void hb_mem_model::clear_faults() {
   faults_.clear();
   port_faults_.clear();
   activations_.clear();
+  blocked_faults_.clear();
+  blocked_now_.clear();
   std::fill(watched_.begin(), watched_.end(), 0);
   std::fill(row_has_decoder_.begin(), row_has_decoder_.end(), 0);
   std::fill(row_is_aggressor_.begin(), row_is_aggressor_.end(), 0);
@@ -976,6 +993,8 @@ const char* hb_fault_class_name(hb_fault_class fault_class) {
       return "decoder_read";
     case hb_fault_class::decoder_write:
       return "decoder_write";
+    case hb_fault_class::npsf_blocked:
+      return "npsf_blocked";
   }
   return "unknown";
 }
@@ -1221,6 +1240,13 @@ std::vector<hb_fault> hb_class_faults(const hb_mem_cfg& cfg, hb_fault_class faul
         fault.value = variant;
         std::snprintf(text, sizeof text, "npsf p%x v%d r%d c%d", fault.pattern, fault.value,
                       victim.row, victim.col);
+        break;
+      case hb_fault_class::npsf_blocked:
+        fault.kind = hb_fault_kind::npsf_blocked;
+        fault.pattern = pick(16);
+        fault.value = variant;
+        std::snprintf(text, sizeof text, "npsf_blocked p%x to%d r%d c%d", fault.pattern,
+                      fault.value, victim.row, victim.col);
         break;
       case hb_fault_class::disturb: {
         if (rows == 1) {

@@ -48,6 +48,7 @@ enum class hb_fault_kind {
   coupling_inversion,
   coupling_idempotent,
   npsf_static,
+  npsf_blocked,
   disturb,
   retention,
   decoder_no_access,
@@ -97,15 +98,16 @@ struct hb_fault {
   hb_cell aggressor;
 
   // stuck_at: the stuck value. transition: the value the cell cannot reach by a write
-  // (1 is a rising transition fault). coupling_idempotent, npsf_static, retention: the
+  // (1 is a rising transition fault). npsf_blocked: the same, but only while the neighbors
+  // hold pattern as the write begins. coupling_idempotent, npsf_static, retention: the
   // value forced into the victim. A disturb victim flips and ignores it.
   int value = 0;
 
   // Coupling faults: aggressor transition that triggers, 1 rising and 0 falling
   int trigger = 1;
 
-  // npsf_static: required stored values of the neighbors, bit 0 north (row-1),
-  // bit 1 east (col+1), bit 2 south (row+1), bit 3 west (col-1)
+  // npsf_static, npsf_blocked: required stored values of the neighbors, bit 0 north
+  // (row-1), bit 1 east (col+1), bit 2 south (row+1), bit 3 west (col-1)
   int pattern = 0;
 
   // disturb: activations of the aggressor wordline (aggressor.row, next to the victim's
@@ -212,6 +214,7 @@ class hb_mem_model {
   int sense(int row, int col);
   bool in_main(int row, int col) const;
   bool neighbor_of(const hb_cell& base, int row, int col) const;
+  bool pattern_holds(const hb_fault& fault) const;
   void check_npsf(int row, int col);
   void mark(int row, int col);
 
@@ -238,6 +241,8 @@ class hb_mem_model {
   std::vector<hb_fault> faults_;
   std::vector<size_t> port_faults_;
   std::vector<uint64_t> activations_;
+  std::vector<size_t> blocked_faults_;
+  std::vector<uint8_t> blocked_now_;
   uint64_t now_ = 0;
   int address_errors_ = 0;
   uint64_t same_word_cycles_ = 0;
@@ -278,9 +283,10 @@ enum class hb_fault_class {
   read_disturb,
   decoder_read,
   decoder_write,
+  npsf_blocked,
 };
 
-constexpr int HB_FAULT_CLASSES = 15;
+constexpr int HB_FAULT_CLASSES = 16;
 
 // The port-interaction classes and the one-port decoder classes, which only a two-port
 // memory can show

@@ -76,7 +76,8 @@ std::vector<uint64_t> disturb_program() {
   return program;
 }
 
-// Procedure II: clear, then per set a loop of one pattern write and the base cell element
+// Procedure II: clear, then per set a loop of one pattern write and the base cell element.
+// The last r0 finds a fall that the pattern blocks before the next step rewrites the cell.
 std::vector<uint64_t> npsf_program() {
   std::vector<uint64_t> program;
   program.push_back(march({W0}, UP));
@@ -86,7 +87,7 @@ std::vector<uint64_t> npsf_program() {
     int start = static_cast<int>(program.size());
     program.push_back(write.encode());
 
-    hb_element base = hb_element::decode(march({R0, W1, R1, W0}, UP));
+    hb_element base = hb_element::decode(march({R0, W1, R1, W0, R0}, UP));
     base.bg = bg;
     base.loop = 1;
     base.lvl = 0;

@@ -573,6 +573,7 @@ struct pass_runner {
         case hb_fault_kind::retention:
           break;
         case hb_fault_kind::npsf_static:
+        case hb_fault_kind::npsf_blocked:
           add_physical(fault.victim.row - 1);
           add_physical(fault.victim.row + 1);
           break;

@@ -155,7 +155,7 @@ static void test_builtins() {
   const std::map<int, int> ops_per_address = {
       {HB_ALG_MATS, 4},   {HB_ALG_MATSP, 5},  {HB_ALG_MATSPP, 6}, {HB_ALG_MARCHX, 6},
       {HB_ALG_MARCHCM, 10}, {HB_ALG_MARCHC, 11}, {HB_ALG_MARCHA, 15}, {HB_ALG_MARCHB, 17},
-      {HB_ALG_PROC1, 19}, {HB_ALG_PROC2, 161}, {HB_ALG_TWOPORT, 16}};
+      {HB_ALG_PROC1, 19}, {HB_ALG_PROC2, 193}, {HB_ALG_TWOPORT, 16}};
   const std::map<int, int> element_count = {
       {HB_ALG_MATS, 3},   {HB_ALG_MATSP, 3},  {HB_ALG_MATSPP, 3}, {HB_ALG_MARCHX, 4},
       {HB_ALG_MARCHCM, 6}, {HB_ALG_MARCHC, 7}, {HB_ALG_MARCHA, 5}, {HB_ALG_MARCHB, 5},
@@ -838,11 +838,11 @@ static void test_npsf_program() {
              element.amode == 0 && element.isel == 0 && element.pause == 0 &&
              element.hammer == 0 && element.loop == base && element.end == (e == 4);
     if (base) {
-      const int kinds[4] = {1, 0, 1, 0};
-      const int invs[4] = {0, 1, 1, 0};
-      fields = fields && element.nops == 4 && element.lvl == 0 && element.lstart == e - 1 &&
+      const int kinds[5] = {1, 0, 1, 0, 1};
+      const int invs[5] = {0, 1, 1, 0, 0};
+      fields = fields && element.nops == 5 && element.lvl == 0 && element.lstart == e - 1 &&
                element.lcount == 1;
-      for (int k = 0; k < 4; ++k)
+      for (int k = 0; k < 5; ++k)
         fields = fields && element.op_kind[k] == kinds[k] && element.op_inv[k] == invs[k];
     } else {
       fields = fields && element.nops == 1 && element.op_kind[0] == 0 && element.op_inv[0] == 0;
@@ -864,8 +864,8 @@ static void test_npsf_program() {
   }
   check(error == hb_element_error::none && iterations, "Procedure II executes 65 elements");
 
-  // No RWC, so 161N issue slots at any L on every memory of the three builds (the 161N
-  // operation count is checked with the other built-ins)
+  // No RWC, so 193N issue slots at any L on every memory of the three builds (the 193N
+  // operation count is checked with the other built-ins), 96N of them reads
   bool no_rwc = true;
   for (uint64_t value : rom) {
     hb_element element = hb_element::decode(value);
@@ -875,21 +875,30 @@ static void test_npsf_program() {
   for (const build_entry& entry : builds()) {
     hb_ref_model model(entry.build, entry.mems);
     bool slots = true;
+    bool split = true;
     for (int m = 0; m < model.memories(); ++m) {
       uint64_t sum = 0;
       for (uint64_t value : model.element_slots(m, HB_ALG_PROC2, 0, model.bounds(m))) sum += value;
-      slots = slots && sum == 161u * entry.mems[m].depth;
+      slots = slots && sum == 193u * entry.mems[m].depth;
+      uint64_t reads = 0;
+      uint64_t writes = 0;
+      for (const hb_op& op : model.op_stream(m, HB_ALG_PROC2)) {
+        reads += op.kind == hb_op_kind::read;
+        writes += op.kind == hb_op_kind::write;
+      }
+      split = split && reads == 96u * entry.mems[m].depth && writes == 97u * entry.mems[m].depth;
     }
-    check(slots, std::string(entry.name) + " Procedure II takes 161N issue slots");
+    check(slots, std::string(entry.name) + " Procedure II takes 193N issue slots");
+    check(split, std::string(entry.name) + " Procedure II issues 96N reads and 97N writes");
   }
 
   // Another loop count runs that many steps, and a count of 1 runs step 0 only
   hb_ref_model short_run(hb_cfg_small::build, table(hb_cfg_small::mems));
   short_run.param_write(1, 1);
-  check(short_run.op_stream(1, HB_ALG_PROC2).size() == 11u * 64, "PARAM[1] of 1 runs one step per set");
+  check(short_run.op_stream(1, HB_ALG_PROC2).size() == 13u * 64, "PARAM[1] of 1 runs one step per set");
   short_run.param_write(1, 20);
   std::vector<hb_op> long_ops = short_run.op_stream(1, HB_ALG_PROC2);
-  bool wraps = long_ops.size() == 201u * 64;
+  bool wraps = long_ops.size() == 241u * 64;
   for (const hb_op& op : long_ops)
     if (op.element == 1 && op.iteration == 17) {
       wraps = wraps && op.data == short_run.data_word(1, 5, op.row, op.position, 1, false);
@@ -1010,8 +1019,8 @@ static void test_npsf_coverage() {
                 shape_name(cfg).c_str(), complete, cells,
                 static_cast<unsigned long long>(outcome.reads),
                 static_cast<unsigned long long>(outcome.fails));
-    check(outcome.fails == 0 && outcome.reads == 64u * cfg.depth,
-          "fault-free " + shape_name(cfg) + " passes Procedure II with 64N reads");
+    check(outcome.fails == 0 && outcome.reads == 96u * cfg.depth,
+          "fault-free " + shape_name(cfg) + " passes Procedure II with 96N reads");
     check(cells == (cfg.rows - 2) * (cfg.width * cfg.cmux - 2) && complete == cells,
           "DR-3: all 32 combinations at every cell with four neighbors, " + shape_name(cfg));
   }
@@ -1115,6 +1124,146 @@ static void test_npsf_detection() {
     same = same && fails > 0 && result.mems[29].count == fails && result.mems[29].fail;
   }
   check(same, "run() counts the same Procedure II fails as the plain stream on large mem 29");
+}
+
+// Procedure II with the four-operation base element of its first issue, loaded as a user
+// program. It only shows which blocked falls the last r0 is needed for.
+static std::vector<uint64_t> npsf_four_op_program() {
+  std::vector<uint64_t> program = hb_ref_model::builtin(HB_ALG_PROC2);
+  for (int e : {2, 4}) {
+    hb_element element = hb_element::decode(program[e]);
+    element.nops = 4;
+    element.op_kind[4] = 0;
+    element.op_inv[4] = 0;
+    program[e] = element.encode();
+  }
+  return program;
+}
+
+static hb_fault blocked_fault(const hb_cell& victim, int pattern, int value) {
+  hb_fault fault;
+  fault.kind = hb_fault_kind::npsf_blocked;
+  fault.victim = victim;
+  fault.pattern = pattern;
+  fault.value = value;
+  return fault;
+}
+
+// Blocked transitions under a pattern: every one is found by Procedure II, and the
+// four-operation list misses some of the blocked falls but no blocked rise
+static void test_npsf_blocked() {
+  std::vector<hb_mem_cfg> shapes = {npsf_shape(256, 16, 2, 0, 0, false),
+                                    npsf_shape(256, 16, 1, 0, 0, false)};
+  for (const hb_mem_cfg& cfg : shapes) {
+    hb_ref_model model(npsf_build(), {cfg});
+    hb_ref_model four(npsf_build(), {cfg});
+    std::vector<uint64_t> program = npsf_four_op_program();
+    for (size_t k = 0; k < program.size(); ++k) four.prog_write(static_cast<int>(k), program[k]);
+    std::vector<hb_op> ops = model.op_stream(0, HB_ALG_PROC2);
+    std::vector<hb_op> four_ops = four.op_stream(0, HB_ALG_USER);
+    int rows = cfg.rows;
+    int cols = cfg.width * cfg.cmux;
+    hb_mem_model memory(cfg, 0, 0);
+    auto fails = [&](const std::vector<hb_op>& stream, const hb_fault& fault, uint64_t seed) {
+      memory.clear_faults();
+      memory.randomize(seed);
+      memory.inject(fault);
+      return apply_stream(stream, memory, nullptr).fails;
+    };
+
+    // The victims of the forced-value faults, every pattern and direction
+    const hb_cell victims[10] = {{1, 1},        {rows - 2, cols - 2}, {1, cols - 2},
+                                 {rows - 2, 1}, {rows / 2, cols / 2}, {rows / 2, cols / 2 + 1},
+                                 {0, 0},        {rows - 1, cols - 1}, {0, cols / 2},
+                                 {rows / 2, cols - 1}};
+    int missed = 0;
+    int tried = 0;
+    int four_falls = 0;
+    int four_rises = 0;
+    for (const hb_cell& victim : victims)
+      for (int pair = 0; pair < 32; ++pair) {
+        hb_fault fault = blocked_fault(victim, pair & 15, pair >> 4);
+        ++tried;
+        if (!fails(ops, fault, 300 + pair)) ++missed;
+        if (!fails(four_ops, fault, 300 + pair)) ++(fault.value ? four_rises : four_falls);
+      }
+    std::printf("INFO  %s: blocked transitions at the ten victims, %d of %d found, the "
+                "four-operation list misses %d of %d falls and %d of %d rises\n",
+                shape_name(cfg).c_str(), tried - missed, tried, four_falls, tried / 2, four_rises,
+                tried / 2);
+    check(missed == 0, "Procedure II finds all 32 blocked transitions at corners, edges and both "
+                       "sets, " + shape_name(cfg) + " (" + std::to_string(tried) + " faults)");
+    check(four_falls > 0 && four_rises == 0,
+          "without the last r0 some blocked falls and no blocked rise escape, " +
+              shape_name(cfg));
+
+    // Every sixth inner cell with the pattern stepping through all 16, both directions
+    missed = 0;
+    tried = 0;
+    four_falls = 0;
+    for (int r = 1; r + 1 < rows; ++r)
+      for (int c = 1; c + 1 < cols; ++c) {
+        if ((r * cols + c) % 6) continue;
+        int pattern = (r * 7 + c * 3) % 16;
+        for (int value = 0; value < 2; ++value) {
+          hb_fault fault = blocked_fault({r, c}, pattern, value);
+          uint64_t seed = static_cast<uint64_t>(r * cols + c);
+          ++tried;
+          if (!fails(ops, fault, seed)) ++missed;
+          if (!value && !fails(four_ops, fault, seed)) ++four_falls;
+        }
+      }
+    std::printf("INFO  %s: every sixth inner cell, %d of %d blocked transitions found, the "
+                "four-operation list misses %d of %d falls\n",
+                shape_name(cfg).c_str(), tried - missed, tried, four_falls, tried / 2);
+    check(missed == 0, "Procedure II finds a blocked transition at every sixth inner cell, " +
+                           shape_name(cfg) + " (" + std::to_string(tried) + " faults)");
+  }
+
+  // The cells of the top-level cases, with the build's spares: the patterns whose blocked
+  // fall the four-operation list misses
+  struct top_case {
+    const char* name;
+    hb_build_cfg build;
+    std::vector<hb_mem_cfg> mems;
+    int mem;
+    int bit;
+    int row;
+    int position;
+  };
+  const std::vector<top_case> cases = {
+      {"small mem 7", hb_cfg_small::build, table(hb_cfg_small::mems), 7, 11, 24, 1},
+      {"large mem 9", hb_cfg_large::build, table(hb_cfg_large::mems), 9, 10, 2, 5},
+  };
+  for (const top_case& item : cases) {
+    hb_ref_model model(item.build, item.mems);
+    hb_ref_model four(item.build, item.mems);
+    std::vector<uint64_t> program = npsf_four_op_program();
+    for (size_t k = 0; k < program.size(); ++k) four.prog_write(static_cast<int>(k), program[k]);
+    const hb_mem_cfg& cfg = item.mems[item.mem];
+    hb_mem_model memory(cfg, item.build.spare_rows, item.build.spare_cols);
+    hb_cell victim = {item.row, hb_bitline(cfg, item.bit, item.position)};
+    std::string escaped;
+    bool all = true;
+    for (int pair = 0; pair < 32; ++pair) {
+      hb_fault fault = blocked_fault(victim, pair & 15, pair >> 4);
+      all = all && detects(model, item.mem, HB_ALG_PROC2, memory, fault, 500 + pair);
+      if (!detects(four, item.mem, HB_ALG_USER, memory, fault, 500 + pair)) {
+        char text[16];
+        std::snprintf(text, sizeof text, " %s%x", fault.value ? "rise " : "", fault.pattern);
+        escaped += text;
+      }
+    }
+    std::printf("INFO  %s bit %d row %d position %d (cell %d, %d, set %c): the four-operation "
+                "list misses the blocked falls of patterns%s\n",
+                item.name, item.bit, item.row, item.position, victim.row, victim.col,
+                hb_npsf_role_of(victim.row, victim.col, 0) == HB_NPSF_BASE ? 'A' : 'B',
+                escaped.c_str());
+    check(all, std::string(item.name) + ": Procedure II finds all 32 blocked transitions at bit " +
+                   std::to_string(item.bit) + ", row " + std::to_string(item.row));
+    check(!escaped.empty() && escaped.find("rise") == std::string::npos,
+          std::string(item.name) + ": the four-operation list misses some blocked falls there");
+  }
 }
 
 // Exact fault definitions on physical cells and stored values
@@ -1289,6 +1438,60 @@ static void test_fault_definitions() {
           return fault;
         }()),
         "pattern above 15 is rejected");
+
+  // Blocked transition: the write to the blocked value fails only under the pattern, and
+  // the write the other way always works
+  {
+    hb_mem_model memory(cfg, 2, 2);
+    hb_cell base = {30, hb_bitline(cfg, 12, 1)};
+    const int offsets[4][2] = {{-1, 0}, {0, 1}, {1, 0}, {0, -1}};
+    int bit;
+    int position;
+    word_of(base, bit, position);
+    hb_word mask;
+    mask.set_bit(bit, true);
+    uint32_t pin = memory.pin_address(base.row, position);
+    int twisted = memory.twist(base.row, base.col);
+    for (int value = 0; value < 2; ++value) {
+      memory.clear_faults();
+      memory.inject(blocked_fault(base, 0x6, value));
+      bool blocked_only = true;
+      bool other_way = true;
+      for (int pattern = 0; pattern < 16; ++pattern) {
+        memory.fill(0);
+        for (int n = 0; n < 4; ++n)
+          memory.poke({base.row + offsets[n][0], base.col + offsets[n][1]}, (pattern >> n) & 1);
+        memory.poke(base, !value);
+        memory.write(pin, (value ^ twisted) ? ones : hb_word(), mask);
+        blocked_only = blocked_only && memory.stored(base) == (pattern == 0x6 ? !value : value);
+        memory.poke(base, value);
+        memory.write(pin, (!value ^ twisted) ? ones : hb_word(), mask);
+        other_way = other_way && memory.stored(base) == !value;
+      }
+      check(blocked_only, std::string("blocked ") + (value ? "rise" : "fall") +
+                              " fails under its own pattern and no other");
+      check(other_way, std::string("blocked ") + (value ? "rise" : "fall") +
+                           ": the write the other way always works");
+    }
+
+    // Column mux 1: the east neighbor is in the base cell's word, and the pattern as the
+    // write begins decides
+    hb_mem_cfg narrow = npsf_shape(256, 16, 1, 0, 0, false);
+    hb_mem_model word(narrow, 0, 0);
+    hb_cell cell = {5, 6};
+    word.inject(blocked_fault(cell, 0x0, 0));
+    word.fill(0);
+    word.poke(cell, 1);
+    hb_word east;
+    east.set_bit(7, true);
+    word.write(5, east);
+    bool before = word.stored(cell) == 1 && word.stored({5, 7}) == 1;
+    word.poke(cell, 1);
+    word.write(5, hb_word());
+    bool after = word.stored(cell) == 0 && word.stored({5, 7}) == 0;
+    check(before && after, "a neighbor written with the base cell counts with its old value");
+  }
+  check(rejects(cfg, blocked_fault({30, 5}, 16, 0)), "blocked pattern above 15 is rejected");
 
   // Disturb: flips on exactly the K-th activation since the victim's last write
   const uint64_t counts[4] = {1, 2, 37, 65535};
@@ -3802,6 +4005,7 @@ int main(int argc, char** argv) {
   run("npsf_steps", test_npsf_steps);
   run("npsf_coverage", test_npsf_coverage);
   run("npsf_detection", test_npsf_detection);
+  run("npsf_blocked", test_npsf_blocked);
   run("fault_definitions", test_fault_definitions);
   run("class_claims", test_class_claims);
   run("repair", test_repair);
