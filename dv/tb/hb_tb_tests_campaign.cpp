@@ -41,6 +41,9 @@ const uint32_t port_classes = bit(hb_fault_class::wordline_short) |
 
 bool port_class(int fault_class) { return hb_port_class(static_cast<hb_fault_class>(fault_class)); }
 
+// Classes that only the rows claiming them inject, so the other rows keep their runs
+const uint32_t claimed_only = bit(hb_fault_class::npsf_blocked);
+
 // One row of the campaign: a built-in algorithm or a user program, and the classes that
 // the reference documents assign it
 struct campaign_row {
@@ -63,7 +66,8 @@ const campaign_row rows[] = {
     {"march_a", HB_ALG_MARCHA, saf | adf | cfin | cfid, no_program},
     {"march_b", HB_ALG_MARCHB, saf | tf | adf | cfin | cfid, no_program},
     {"procedure_1", HB_ALG_PROC1, saf | tf | adf | cfin | cfid, no_program},
-    {"procedure_2", HB_ALG_PROC2, bit(hb_fault_class::npsf_static), no_program},
+    {"procedure_2", HB_ALG_PROC2,
+     bit(hb_fault_class::npsf_static) | bit(hb_fault_class::npsf_blocked), no_program},
     {"disturb", HB_ALG_DISTURB, bit(hb_fault_class::disturb), no_program},
     {"march_c_minus_column", HB_ALG_USER,
      saf | tf | adf | cfin | cfid | read_decoder | write_decoder, column_march},
@@ -342,7 +346,7 @@ HB_TB_TEST(alg_campaign) {
     if (env.mems[i].ports == 2) two_port |= 1u << i;
   std::vector<int> slots;
   for (int c = 0; c < HB_FAULT_CLASSES; c++)
-    if (!(row->claimed >> c & 1) && (!port_class(c) || two_port))
+    if (!(row->claimed >> c & 1) && !(claimed_only >> c & 1) && (!port_class(c) || two_port))
       for (int k = 0; k < (port_class(c) ? port_spread : spread) * rounds; k++) slots.push_back(c);
   std::vector<bool> placed(slots.size(), false);
   size_t open_slots = slots.size();
@@ -461,6 +465,7 @@ HB_TB_TEST(alg_campaign) {
   for (int c = 0; c < HB_FAULT_CLASSES; c++) {
     const tally& sum = totals[c];
     injections += sum.injections;
+    if ((claimed_only >> c & 1) && !(row->claimed >> c & 1)) continue;
     std::printf("INFO  campaign %s ALG %d class %-24s %-9s %4d injections ran, %4d detected, "
                 "%d claimed missed, %d disagreements, %d timing dependent\n",
                 row->name, row->alg, hb_fault_class_name(static_cast<hb_fault_class>(c)),

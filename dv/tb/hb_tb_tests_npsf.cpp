@@ -130,13 +130,14 @@ int nearest(hb_tb_env& env, int cmux) {
 }
 
 // Victims of the fault runs: the corners of the inner cells, cells of the first row and
-// column, then random inner cells. The pattern and the forced value step through all 32
-// pairs over the picks, with an offset per memory.
-hb_fault npsf_fault(const hb_mem_cfg& cfg, std::mt19937_64& rng, int pick, int mem) {
+// column, then random inner cells. The pattern and the forced (or blocked) value step
+// through all 32 pairs over the picks, with an offset per memory.
+hb_fault npsf_fault(const hb_mem_cfg& cfg, std::mt19937_64& rng, int pick, int mem,
+                    hb_fault_kind kind) {
   int rows = cfg.rows;
   int cols = cfg.width * cfg.cmux;
   hb_fault fault;
-  fault.kind = hb_fault_kind::npsf_static;
+  fault.kind = kind;
   // The last row and column can border a spare, which Procedure II never writes
   const hb_cell corners[7] = {{1, 1},        {rows - 2, cols - 2}, {1, cols - 2}, {rows - 2, 1},
                               {0, cols / 2}, {rows / 2, 0},        {0, 0}};
@@ -150,15 +151,53 @@ hb_fault npsf_fault(const hb_mem_cfg& cfg, std::mt19937_64& rng, int pick, int m
   fault.pattern = pair & 15;
   fault.value = pair >> 4;
   char text[64];
-  std::snprintf(text, sizeof text, "npsf p%x v%d r%d c%d", fault.pattern, fault.value,
-                fault.victim.row, fault.victim.col);
+  if (kind == hb_fault_kind::npsf_blocked)
+    std::snprintf(text, sizeof text, "npsf_blocked p%x to%d r%d c%d", fault.pattern, fault.value,
+                  fault.victim.row, fault.victim.col);
+  else
+    std::snprintf(text, sizeof text, "npsf p%x v%d r%d c%d", fault.pattern, fault.value,
+                  fault.victim.row, fault.victim.col);
   fault.label = text;
   return fault;
 }
 
-// The specification's bound for a run of one memory: the issue slots of the stream (161N
+// Procedure II with the four-operation base element (r0, w1, r1, w0) of its first issue,
+// for the model only: it shows that a blocked fall needs the last r0
+std::vector<uint64_t> four_op_program() {
+  std::vector<uint64_t> program = hb_ref_model::builtin(HB_ALG_PROC2);
+  for (int e : {2, 4}) {
+    hb_element element = hb_element::decode(program[e]);
+    element.nops = 4;
+    element.op_kind[4] = 0;
+    element.op_inv[4] = 0;
+    program[e] = element.encode();
+  }
+  return program;
+}
+
+// The model's result for the memories as the last run's windows found them, under the
+// four-operation list
+hb_run_result predict_four_op(hb_tb_env& env, const hb_run_cfg& run_cfg) {
+  hb_ref_model model(env.build, env.mems, env.nmem);
+  std::vector<uint64_t> program = four_op_program();
+  for (size_t k = 0; k < program.size(); k++) model.prog_write(static_cast<int>(k), program[k]);
+  std::vector<hb_mem_model> copies;
+  copies.reserve(env.nmem);
+  for (int i = 0; i < env.nmem; i++) {
+    const hb_mem_model* snapshot = env.srams[i]->snapshot();
+    copies.push_back(snapshot ? *snapshot : env.srams[i]->mem);
+  }
+  std::vector<hb_mem_model*> pointers;
+  for (auto& copy : copies) pointers.push_back(&copy);
+  hb_run_cfg four = run_cfg;
+  four.alg = HB_ALG_USER;
+  four.ustart = 0;
+  return model.run(four, pointers);
+}
+
+// The specification's bound for a run of one memory: the issue slots of the stream (193N
 // with 16 steps), at most 5 cycles per element boundary and 64 for the start and the end
-const char* const npsf_cycle_formula = "161N + 5(E - 1) + 64";
+const char* const npsf_cycle_formula = "193N + 5(E - 1) + 64";
 
 uint64_t npsf_cycle_bound(hb_tb_env& env, int mem, uint64_t& slots, uint64_t& elements) {
   hb_ref_model model(env.build, env.mems, env.nmem);
@@ -186,37 +225,49 @@ HB_TB_TEST(npsf_clean) {
   env.info("clean: memories 0x%08x, %zu sessions", mask, expected.sessions.size());
 }
 
-// One static NPSF per memory and run, every injection detected with the model's counts
+// One static NPSF per memory and run, every injection detected with the model's counts.
+// The memories of +mems take a forced-value fault and those of +blocked_mems a blocked
+// transition in every run, and the +blocked_runs runs after them give every memory of
+// +mems a blocked transition.
 HB_TB_TEST(npsf_faults) {
   env.watchdog_cycles = env.plusarg_int("watchdog", 40000000);
   if (!env.power_up(false)) return;
-  uint32_t mask = parse_mask(env, "mems", hb_reg::mem_mask(env.nmem));
+  uint32_t forced = parse_mask(env, "mems", hb_reg::mem_mask(env.nmem));
+  uint32_t blocked = parse_mask(env, "blocked_mems", 0) & ~forced;
   int runs = static_cast<int>(env.plusarg_int("runs", 2));
+  int blocked_runs = static_cast<int>(env.plusarg_int("blocked_runs", 0));
   int first = static_cast<int>(env.plusarg_int("first", 0));
 
-  int injected = 0;
-  int detected = 0;
-  for (int run = 0; run < runs; run++) {
+  int injected[2] = {0, 0};
+  int detected[2] = {0, 0};
+  for (int run = 0; run < runs + blocked_runs; run++) {
     // Each run draws from its own number, so a run gives the same faults in any shard
-    std::mt19937_64 rng(env.seed * 1000003u + static_cast<uint64_t>(first + run));
+    bool blocked_run = run >= runs;
+    int number = blocked_run ? 1000 + first + run - runs : first + run;
+    std::mt19937_64 rng(env.seed * 1000003u + static_cast<uint64_t>(number));
     clear_faults(env);
+    uint32_t mask = forced | blocked;
     std::vector<hb_fault> faults(env.nmem);
     for (int i = 0; i < env.nmem; i++) {
       if (!(mask >> i & 1)) continue;
-      faults[i] = npsf_fault(env.mems[i], rng, first + run, i);
+      bool block = blocked_run || (blocked >> i & 1);
+      faults[i] = npsf_fault(env.mems[i], rng, blocked_run ? number - 1000 : number, i,
+                             block ? hb_fault_kind::npsf_blocked : hb_fault_kind::npsf_static);
       env.srams[i]->mem.inject(faults[i]);
     }
     char label[48];
-    std::snprintf(label, sizeof label, "fault run %d", first + run);
+    std::snprintf(label, sizeof label, "%sfault run %d", blocked_run ? "blocked " : "",
+                  blocked_run ? number - 1000 : number);
     bool ran = false;
     hb_run_result expected = run_npsf(env, mask, label, ran);
     if (!ran) continue;
     uint32_t fail = env.apb->read(hb_reg::mem_fail);
     for (int i = 0; i < env.nmem; i++) {
       if (!(mask >> i & 1)) continue;
-      injected++;
+      int kind = faults[i].kind == hb_fault_kind::npsf_blocked;
+      injected[kind]++;
       bool seen = fail >> i & 1;
-      detected += seen;
+      detected[kind] += seen;
       env.check(expected.mems[i].fail, "%s: the model misses %s on mem %d", label,
                 faults[i].label.c_str(), i);
       env.check(seen, "%s: %s on mem %d is not detected (MEM_FAIL 0x%08x)", label,
@@ -226,7 +277,64 @@ HB_TB_TEST(npsf_faults) {
     }
   }
   clear_faults(env);
-  env.info("npsf faults: %d injected, %d detected", injected, detected);
+  env.info("npsf faults: %d injected, %d detected (forced value %d of %d, blocked transition %d "
+           "of %d)", injected[0] + injected[1], detected[0] + detected[1], detected[0],
+           injected[0], detected[1], injected[1]);
+  env.check(injected[0] + injected[1] > 0, "no fault was injected");
+}
+
+// Blocked transitions on one cell of one memory (+mem, +bit, +row for the physical row and
+// +position for the column position): a blocked fall under +fall that the four-operation
+// list misses, and a blocked rise under +rise, each in a run of that memory alone
+HB_TB_TEST(npsf_blocked) {
+  env.watchdog_cycles = env.plusarg_int("watchdog", 40000000);
+  if (!env.power_up(false)) return;
+  int mem = static_cast<int>(env.plusarg_int("mem", 1000));
+  if (mem >= env.nmem) {
+    env.error("+mem=%d names no memory of this build", mem);
+    return;
+  }
+  const hb_mem_cfg& cfg = env.mems[mem];
+  int bit = static_cast<int>(env.plusarg_int("bit", 0));
+  int row = static_cast<int>(env.plusarg_int("row", 0));
+  int position = static_cast<int>(env.plusarg_int("position", 0));
+  if (bit >= cfg.width || row >= cfg.rows || position >= cfg.cmux) {
+    env.error("mem %d has no bit %d, physical row %d or column position %d", mem, bit, row,
+              position);
+    return;
+  }
+  hb_cell victim = {row, hb_bitline(cfg, bit, position)};
+  const int patterns[2] = {static_cast<int>(env.plusarg_int("fall", 0)) & 15,
+                           static_cast<int>(env.plusarg_int("rise", 0)) & 15};
+
+  for (int value = 0; value < 2; value++) {
+    hb_fault fault;
+    fault.kind = hb_fault_kind::npsf_blocked;
+    fault.victim = victim;
+    fault.pattern = patterns[value];
+    fault.value = value;
+    char label[80];
+    std::snprintf(label, sizeof label, "blocked %s p%x mem %d bit %d row %d position %d",
+                  value ? "rise" : "fall", fault.pattern, mem, bit, row, position);
+    clear_faults(env);
+    env.srams[mem]->mem.inject(fault);
+    bool ran = false;
+    hb_run_result expected = run_npsf(env, 1u << mem, label, ran);
+    if (!ran) continue;
+    uint32_t fail = env.apb->read(hb_reg::mem_fail);
+    uint32_t count = env.apb->read(hb_reg::mem_stat + 4 * mem) & 0xFFFF;
+    env.check(expected.mems[mem].fail, "%s: the model misses it", label);
+    env.check(fail >> mem & 1, "%s: MEM_FAIL 0x%08x, bit %d set expected (MEM_STAT.COUNT %u, "
+              "model %u)", label, fail, mem, count, expected.mems[mem].count);
+    hb_run_result four = predict_four_op(env, npsf_cfg(env, 1u << mem));
+    if (!value)
+      env.check(!four.mems[mem].fail, "%s: the four-operation list finds it too, so the case "
+                "does not need the last r0", label);
+    std::printf("INFO  %s (cell %d, %d): MEM_FAIL %d, MEM_STAT.COUNT %u, model %u, %u fails "
+                "under the four-operation list\n", label, victim.row, victim.col, fail >> mem & 1,
+                count, expected.mems[mem].count, four.mems[mem].count);
+  }
+  clear_faults(env);
 }
 
 // DR-3 on the memories of the build nearest to 256 by 16 with column mux 2 and 1
@@ -327,9 +435,16 @@ HB_TB_TEST(npsf_cycles) {
   uint64_t slots = 0;
   uint64_t elements = 0;
   uint64_t bound = npsf_cycle_bound(env, mem, slots, elements);
-  env.check(slots == 161ull * cfg.depth && elements == 65,
-            "the model's Procedure II has %llu slots and %llu elements, 161N and 65 expected",
-            static_cast<unsigned long long>(slots), static_cast<unsigned long long>(elements));
+  uint64_t want_reads = 0;
+  uint64_t want_writes = 0;
+  model_op_counts(env, mem, want_reads, want_writes);
+  env.check(slots == 193ull * cfg.depth && elements == 65 && want_reads == 96ull * cfg.depth &&
+                want_writes == 97ull * cfg.depth,
+            "the model's Procedure II has %llu slots, %llu elements, %llu reads and %llu writes, "
+            "193N, 65, 96N and 97N expected",
+            static_cast<unsigned long long>(slots), static_cast<unsigned long long>(elements),
+            static_cast<unsigned long long>(want_reads),
+            static_cast<unsigned long long>(want_writes));
   if (refused) {
     env.error("CMD.START with ALG 9 was refused");
   } else {
