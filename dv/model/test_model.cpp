@@ -1126,7 +1126,7 @@ static void test_npsf_detection() {
   check(same, "run() counts the same Procedure II fails as the plain stream on large mem 29");
 }
 
-// Procedure II with the four-operation base element of its first issue, loaded as a user
+// Procedure II with the four-operation base element (r0, w1, r1, w0), loaded as a user
 // program. It only shows which blocked falls the last r0 is needed for.
 static std::vector<uint64_t> npsf_four_op_program() {
   std::vector<uint64_t> program = hb_ref_model::builtin(HB_ALG_PROC2);

@@ -161,8 +161,8 @@ hb_fault npsf_fault(const hb_mem_cfg& cfg, std::mt19937_64& rng, int pick, int m
   return fault;
 }
 
-// Procedure II with the four-operation base element (r0, w1, r1, w0) of its first issue,
-// for the model only: it shows that a blocked fall needs the last r0
+// Procedure II with the four-operation base element (r0, w1, r1, w0), for the model only.
+// It shows that a blocked fall needs the last r0.
 std::vector<uint64_t> four_op_program() {
   std::vector<uint64_t> program = hb_ref_model::builtin(HB_ALG_PROC2);
   for (int e : {2, 4}) {
