@@ -2045,6 +2045,8 @@ wordline (a read-then-write-complement activates it twice).
      - the same trigger sets the victim to ``value``, which does nothing when the victim already holds it
    * - ``npsf_static``
      - after every write that touches the base cell or one of its four neighbors, the base cell is set to ``value`` when the neighbors hold ``pattern`` (bit 0 north at row-1, bit 1 east at col+1, bit 2 south at row+1, bit 3 west at col-1). While the pattern holds, the base cell keeps ``value`` whatever is written to it
+   * - ``npsf_blocked``
+     - while the four neighbors hold ``pattern`` (bits as for ``npsf_static``), a write cannot take the base cell from the other value to ``value`` (``value`` 0 is a blocked fall, 1 a blocked rise), and a write the other way works. With the neighbors off the pattern the cell takes every write. The neighbors count as they are when the write begins, so a neighbor in the base cell's own word (column mux 1) counts with its old value
    * - ``disturb``
      - the victim flips on exactly the ``count``-th activation of wordline ``aggressor.row`` since the victim's last write, and only once until it is written again. The aggressor wordline must be next to the victim's row, and ``count`` is 1 to 65,535
    * - ``retention``
@@ -2069,7 +2071,12 @@ their victims, so the coupling wins over the victim's own write whatever the bit
 example, with an idempotent fault ``<rising; 0>`` from bit 9 onto bit 5 of one word, writing
 all ones leaves bit 5 at 0. Faults that act on a cell (coupling, pattern, disturb and
 retention) set its stored value directly, past a transition fault, and only a stuck-at cell
-ignores them.
+ignores them. A blocked transition acts on writes only, as a transition fault does.
+
+The two pattern kinds are the two halves of Definition 4 of "Fault Detection of
+Semiconductor Random Access Memories Using Built-In Testing Techniques": a neighbor pattern
+that changes the base cell (``npsf_static``) and one under which the base cell cannot make
+a transition (``npsf_blocked``).
 
 The neighbors of a main cell are main cells. A base cell on the edge of the main array
 ignores the pattern bit of a neighbor that does not exist, so the spare row below the last
@@ -2126,6 +2133,8 @@ variant of its class in turn.
      - the same triggers and values with the aggressor on another bit of the victim's word
    * - ``npsf_static``
      - a random pattern, forced value 0 and 1
+   * - ``npsf_blocked``
+     - a random pattern, blocked fall and blocked rise
    * - ``disturb``
      - the wordline below and above as aggressor, and a count of 1, ``limits.disturb_limit`` or one drawn between them
    * - ``retention``
@@ -2309,12 +2318,14 @@ test fails.
      - hand-computed cases
    * - disturb and retention faults escape March C- and are found by the disturb test and by a pause
      - large memory 9
-   * - neighborhood roles, pattern order, Procedure II elements and its stream, DR-3 coverage and static NPSF detection
+   * - neighborhood roles, pattern order, Procedure II elements and its stream, DR-3 coverage and the detection of both kinds of static NPSF
      - see Static neighborhood pattern test
    * - coupling of both kinds, both triggers and both forced values with the aggressor in the same word, the same row, the next row and far away, and a same-word write where the coupling wins whichever bit comes first
      - large memory 3 (twisted and scrambled)
    * - a pattern fault forces its base cell in its own pattern of the 16 and in no other, lets go when the pattern breaks, and ignores the spare row below the last main row
      - large memory 3
+   * - a blocked transition of either direction fails in its own pattern of the 16 and in no other, the write the other way always works, a neighbor written in the base cell's word counts with its value from before the write, and a pattern above 15 is rejected
+     - large memory 3, and 256 by 16 with column mux 1
    * - a disturb victim flips on exactly activation K (1, 2, 37 and 65,535), once, restarts its count at a write, ignores the other neighbor wordline, and the injection rejects K of 0 and 65,536 and a victim two wordlines away
      - large memory 3
    * - a retention victim holds its value for T-1 cycles, decays to 0 or 1 at T whether read or not, and a write restarts the time
@@ -2430,8 +2441,8 @@ The claimed classes are those that the reference documents assign each algorithm
      - "Fault Detection of Semiconductor Random Access Memories Using Built-In Testing Techniques", section III.1
    * - ``procedure_2``
      - 9
-     - static neighborhood pattern
-     - same, section III.2
+     - static neighborhood pattern, forced value and blocked transition
+     - same, section III.2 and Definition 4
    * - ``disturb``
      - 10
      - disturb, with a count of at most the hammer count
@@ -2456,6 +2467,8 @@ classes, because they read every word after both an up and a down element, and t
 rows run them unclaimed (see Results). A single-port memory cannot show a
 port-interaction fault, because it never reads and writes in one cycle, so no row but
 ``two_port`` claims those three classes.
+Only ``procedure_2`` claims the blocked transitions (``npsf_blocked``), and the other rows
+leave that class out of their unclaimed runs to keep their run time.
 March A and March B are given "linked CF", which we read as covering the unlinked inversion
 and idempotent faults. None of the tables assigns retention faults, so only the two pause
 programs claim them, with a pause at least as long as the retention time. The documents
@@ -2680,11 +2693,11 @@ build comes from memories 13, 17 and 27, and the row marked large8 from memories
      - 3/3
      - 3/3
      - 3/3
-     - 3/3
-     - 3/3
      - 2/3
-     - **5/5**
      - 3/3
+     - 3/3
+     - **5/5**
+     - 2/3
      - 0/3
      - 0/1
      - 0/1
@@ -2942,7 +2955,7 @@ build comes from memories 13, 17 and 27, and the row marked large8 from memories
      - 6/6
      - 2/6
      - 6/6
-     - 4/6
+     - 5/6
      - **8/8**
      - 4/6
      - 0/6
@@ -3098,14 +3111,19 @@ the rows bound neither skips rows of the large memory nor adds any to the small 
      - 288
      - 5
 
+The blocked transitions (``npsf_blocked``), which only ``procedure_2`` injects, were all
+found, 5 of 5 on the large build and 8 of 8 on the small build, each with the model's FAIL
+bit and count.
+
 The campaign lines, the ``two_port`` lines included, simulate about 1.59 million cycles on
 the large build, 377,000 on large8 and 6.4 million on the small build, and took about 505, 23
 and 159 CPU-seconds on this machine. The port classes add runs that hold only memories 17
 and 27 (or 4 and 5), because no other campaign memory can take them. Procedure II on those
-two memories alone takes about 37,000 cycles a run, so ``campaign_procedure_2_large`` places
-one injection of each unclaimed port class (``+port_spread=1``) instead of three. It is still
-the longest line, at 198 CPU-seconds on a heavily loaded machine, and
-``campaign_two_port_large`` takes 50.
+two memories alone takes about 45,000 cycles a run, so ``campaign_procedure_2_large`` places
+one injection of each unclaimed port class (``+port_spread=1``) instead of three. It takes 7
+runs, 810,161 cycles and 154 CPU-seconds (measured at a load average of about 12 on the
+8-core machine), and ``campaign_two_port_large`` takes 50. ``campaign_procedure_2_small``
+takes 27 runs, 3.81 million cycles and 81 CPU-seconds.
 The lines run with::
 
    make test TEST_ARGS="-k 'campaign_*'"
@@ -4208,11 +4226,19 @@ Static neighborhood pattern test
 --------------------------------
 
 Procedure II (ALG 9) writes a neighborhood pattern into every word, then reads, sets,
-reads and clears the base cells with the neighbors held, 16 steps for set A (BG 5) and 16
-for set B (BG 6). The model computes each bit's role from its physical row and column
-with ``hb_npsf_role_of`` and its value with ``hb_npsf_value``, as the specification's
-Neighborhood patterns section defines them, and ``data_word`` uses them for BG 5 and 6.
-The ROM copy of ALG 9 is the specification's five-element list.
+reads, clears and reads again the base cells with the neighbors held, 16 steps for set A
+(BG 5) and 16 for set B (BG 6). The model computes each bit's role from its physical row
+and column with ``hb_npsf_role_of`` and its value with ``hb_npsf_value``, as the
+specification's Neighborhood patterns section defines them, and ``data_word`` uses them
+for BG 5 and 6. The ROM copy of ALG 9 is the specification's five-element list, with
+(r0,w1,r1,w0,r0) in elements 2 and 4.
+
+We check both kinds of static NPSF: the forced value (``npsf_static``) and the blocked
+transition (``npsf_blocked``). The final r0 is there for the blocked fall. Without it a
+base cell that the pattern keeps at 1 is rewritten by the next step's pattern write before
+any read sees it, and the model shows that the four-operation element (r0,w1,r1,w0) then
+misses a blocked fall for about one cell and pattern in four. A blocked rise is always
+found by the r1.
 
 Pattern recording
 ~~~~~~~~~~~~~~~~~
@@ -4245,16 +4271,18 @@ DR-3 is checked on the model, at the lane and at the top level:
      - four 256 by 16 memories in a memory table of the test's own (``dv/tests/cases/npsf_lane/hb_cfg.vh``): column mux 2 and 1 plain, column mux 2 with layout 1, twist 2 and a scrambled address, column mux 1 with twist 1, a scrambled address and active-low pins, with read latencies 1 and 2
      - the RTL lanes (``hb_lane``) driven with the 65 elements of Procedure II as the sequencer broadcasts them, and an SRAM model that records the combinations
    * - ``npsf_patterns``
-     - the memories whose physical arrays are nearest to those of 256 by 16 (rows plus columns apart): large memories 29 (160 by 24, column mux 2) and 17 (128 by 8, column mux 1), small memories 7 (96 by 12, column mux 2) and 5 (128 by 8, column mux 1)
+     - the memories whose physical arrays are nearest to those of 256 by 16 (rows plus columns apart): large memories 29 (160 by 24, column mux 2) and 27 (128 by 40, column mux 1), small memories 7 (96 by 12, column mux 2) and 5 (100 by 8, column mux 1)
      - the block at the top level, with the observer on the pin model's reads in the window
 
 Neither build has a 256 by 16 memory, so the whole block is run on the nearest memories
 and the exact shape is run at the lane. ``tb_lane_npsf`` stands in for the sequencer, so
 the ROM and the loop are covered by the top-level tests only. After every element of the
 first pass it checks that every cell holds its pattern value, at the end that no lane
-failed, that every inner cell saw all 32 combinations and that each memory took 64N reads
-and 97N writes. A second pass places one static NPSF in each memory, each with the east and
-west neighbors at different values, and every lane must fail.
+failed, that every inner cell saw all 32 combinations and that each memory took 96N reads
+and 97N writes. Three more passes place one fault in each memory, a forced value with the
+east and west neighbors at different values, a base cell that cannot fall from 1 and one
+that cannot rise from 0, and every lane must fail in each. The blocked falls are on cells
+that the four-operation element misses on all four memories.
 
 Self-test
 ~~~~~~~~~
@@ -4272,7 +4300,7 @@ Self-test
      - all steps
    * - the specification's example (column mux 2, row 1, position 1, iteration 5)
      - bits 0 and 3
-   * - the five elements and their fields, 65 executed elements, 161N operations and slots, no RWC, PARAM[1] of 1 and 20
+   * - the five elements and their fields, 65 executed elements, 193N operations and slots with 96N reads and 97N writes, no RWC, PARAM[1] of 1 and 20
      - every memory of the three builds
    * - after each pattern write every cell holds its value, exactly the cells of one subgroup changed, base cells are back at 0 after each step, step 0 of set B clears the T cells of set A, and every read passes
      - large memories 0, 9 and 23, small memory 7, and 256 by 16 with column mux 2, layout 1, twist 2 and a scrambled address
@@ -4280,6 +4308,12 @@ Self-test
      - see the table above
    * - every one of the 32 faults (pattern and forced value) at ten victims (corners of the inner cells, two cells of the middle row, one of each set, and cells of the first and last rows and columns) is found, and one fault at every sixth inner cell with the pattern and value stepping through all 32
      - 256 by 16 with column mux 2 and 1, 1,863 faults in all
+   * - every one of the 32 blocked transitions (pattern and direction) at the same ten victims is found, and both directions at every sixth inner cell with the pattern stepping through all 16
+     - 256 by 16 with column mux 2 and 1, 3,086 faults in all
+   * - the four-operation element, loaded as a user program, misses some blocked falls and no blocked rise: 54 and 26 of the 160 falls at the ten victims, and 159 of 630 and 151 of 593 falls at every sixth inner cell
+     - 256 by 16 with column mux 2 and 1
+   * - the same at the cells of ``npsf_blocked``, where all 32 blocked transitions are found: the four-operation element misses the falls under patterns 1, 3, 4, 5, 6, 9, A, C and F at small memory 7 (bit 11, row 24, position 1, physical column 22, set B) and 3, 4, 5, 6, 7, 9, A, C and F at large memory 9 (bit 10, row 2, position 5, physical column 165, set A)
+     - with the build's spares
    * - ``run()`` gives the same fail count as the plain stream
      - seven faults on large memory 29
 
@@ -4291,7 +4325,7 @@ Top-level tests
 
 Every top-level test compares STATUS, ERR, MEM_DONE, MEM_FAIL, MEM_SKIP and every
 MEM_STAT with the model's prediction, and the number of test reads and writes at each
-memory's pins with the model's stream (64N reads and 97N writes).
+memory's pins with the model's stream (96N reads and 97N writes).
 
 .. list-table::
    :header-rows: 1
@@ -4303,21 +4337,25 @@ memory's pins with the model's stream (64N reads and 97N writes).
      - large: 0, 3, 5, 8 and 9 in two sessions, and 17, 19, 21, 23, 27, 29 and 31 in two more (every memory of up to 256 words). Small: memories 1 to 7 in one session, and memory 0 in ``npsf_cycles``
      - no fault, PASS and the results of the model
    * - ``npsf_faults``
-     - large: 0, 5, 8, 17 and 23 in four runs. Small: 1, 3, 5 and 7 in twelve runs
-     - one ``npsf_static`` fault per memory and run, on a corner of the inner cells, a cell of the first row or column, or a random inner cell, with the pattern and value stepping through the 32 pairs. Every fault must be found by the model and by the block, and MEM_FAIL and every MEM_STAT count must equal the model's
+     - large: 0, 5, 8, 17 and 23 with forced values and 9 with blocked transitions (``+blocked_mems``) in four runs. Small: 1, 3, 5 and 7 in twelve runs with forced values and six with blocked transitions (``+blocked_runs``)
+     - one fault per memory and run, on a corner of the inner cells, a cell of the first row or column, or a random inner cell, with the pattern and the value stepping through the 32 pairs. Every fault must be found by the model and by the block, and MEM_FAIL and every MEM_STAT count must equal the model's
+   * - ``npsf_blocked``
+     - small memory 7, bit 11, physical row 24, column position 1, and large memory 9, bit 10, physical row 2, column position 5, each alone
+     - a blocked fall under a pattern whose fall the four-operation element misses in the model (5 on the small build, 9 on the large), then a blocked rise (A and 6), each in a run of its own. MEM_FAIL must be set, and every result must equal the model's
    * - ``npsf_patterns``
      - see the DR-3 table
      - DR-3 at the pins, and the results of the model
    * - ``npsf_cycles``
      - the smallest memory with L = 2 and two stages: large memory 8 (128 words), small memory 6 (2,048 words), and small memory 0 (8,192 words, L = 2, two stages) with ``+mem=0``
-     - no fault and no functional traffic, cycles from the first access cycle of the START write to ``irq`` against ``161N + 5(E - 1) + 64`` with E = 65, that is 161N + 384, and the results of the model
+     - no fault and no functional traffic, cycles from the first access cycle of the START write to ``irq`` against ``193N + 5(E - 1) + 64`` with E = 65, that is 193N + 384, the model's 193N slots, 96N reads and 97N writes, and the results of the model
 
 The fault victims avoid the last row and column, whose neighbors can be spare cells that
 Procedure II never writes, so a fault there may never see its pattern. Such a victim would
 give a count equal to the model's and no fail, which says nothing about the test.
 
 Not run: every memory of the large build, because Procedure II on the 8,192-word memory
-alone is about 1.3 million cycles, over 20 minutes at the large build's simulation speed.
+alone is about 1.6 million cycles, some five CPU minutes at the large build's simulation
+speed.
 User programs with BG 5 or 6 (other orders, directions, RWC and hammer) are not run at the
 top level, because ``user_programs`` draws backgrounds 0 to 4 only.
 The tests run with::
@@ -4327,9 +4365,9 @@ The tests run with::
 Results
 ~~~~~~~
 
-These figures were taken when the tests were written, with each line run one by one
-outside the runner against the Procedure II RTL (CPU time of one core). Every line now runs
-in the test step:
+These figures come from one run of every line through the runner with ``-j 2`` on the RTL
+with the five-operation base element, on the shared 8-core machine at a load average of 6
+to 15 (CPU time of one core):
 
 .. list-table::
    :header-rows: 1
@@ -4338,54 +4376,65 @@ in the test step:
      - result
      - cycles
      - CPU time
+   * - ``test_model``
+     - pass, 1,263 checks, 62 of them in the Procedure II groups (``npsf_program`` to ``npsf_blocked``)
+     -
+     - 113 s, of which ``npsf_blocked`` takes 23 s
    * - ``tb_lane_npsf``
-     - pass, 3,780 of 3,780 and 3,556 of 3,556 inner cells complete on column mux 2 and 1, all four faults found
-     - two passes of 161N, N = 256
-     - 4 s
+     - pass, 281 checks, 3,780 of 3,780 and 3,556 of 3,556 inner cells complete on column mux 2 and 1 in 96N reads, every lane failing in each of the three fault passes
+     - four passes of 193N, N = 256
+     - 2.2 s
    * - ``npsf_patterns_large``
-     - pass, memory 29 3,588 of 3,588 cells, memory 17 756 of 756
-     - 47,570
-     - 73 s
+     - pass, memory 29 3,588 of 3,588 cells, memory 27 4,788 of 4,788
+     - 31,807
+     - 6.5 s
    * - ``npsf_patterns_small``
-     - pass, memory 7 1,012 of 1,012 cells, memory 5 756 of 756
-     - 21,191
-     - 5 s
+     - pass, memory 7 1,012 of 1,012 cells, memory 5 588 of 588
+     - 19,884
+     - 0.5 s
    * - ``npsf_clean_large_0``, ``_1``
      - pass
-     - 63,028 and 83,631
-     - 96 s and 124 s
+     - 75,325 and 100,022
+     - 15.5 s and 21.2 s
    * - ``npsf_clean_small``
      - pass
-     - 330,315
-     - 63 s
+     - 395,854
+     - 7.4 s
    * - ``npsf_faults_large_0``, ``_1``
-     - pass, 20 faults, all found, every count equal to the model's
-     - 116,328 each
-     - 203 s and 192 s
+     - pass, 12 faults each (10 forced values, 2 blocked transitions on memory 9), all found, every count equal to the model's
+     - 128,056 each
+     - 26.7 s and 26.2 s
    * - ``npsf_faults_small_0``, ``_1``
-     - pass, 48 faults, all found, every count equal to the model's
-     - 250,857 each
-     - 52 s each
+     - pass, 36 faults each (24 forced values, 12 blocked transitions), all found, every count equal to the model's
+     - 450,015 each
+     - 10.1 s and 10.4 s
+   * - ``npsf_blocked_large``
+     - pass, the blocked fall under pattern 9 and the blocked rise under 6 at physical cell (2, 165) of memory 9, MEM_FAIL set and COUNT 1 in each, as the model. The model finds no fail for the fall under the four-operation element
+     - 26,589
+     - 5.5 s
+   * - ``npsf_blocked_small``
+     - pass, the blocked fall under pattern 5 and the blocked rise under A at physical cell (24, 22) of memory 7, MEM_FAIL set and COUNT 1 in each, as the model. The model finds no fail for the fall under the four-operation element
+     - 38,268
+     - 0.9 s
    * - ``npsf_cycles_large``
-     - pass, memory 8 (N = 128) took 20,897 cycles against 20,992
-     - 20,897
-     - 36 s
+     - pass, memory 8 (N = 128) took 24,997 cycles against 25,088
+     - 25,632
+     - 5.2 s
    * - ``npsf_cycles_small``
-     - pass, memory 6 (N = 2,048) took 330,017 cycles against 330,112
-     - 330,017
-     - 70 s
+     - pass, memory 6 (N = 2,048) took 395,555 cycles against 395,648
+     - 395,854
+     - 8.6 s
    * - ``npsf_cycles_mem0_small``
-     - pass, memory 0 (N = 8,192) took 1,319,202 cycles against 1,319,296
-     - 1,319,202
-     - 266 s
+     - pass, memory 0 (N = 8,192) took 1,581,346 cycles against 1,581,440
+     - 1,581,643
+     - 31.6 s
 
-The 68 faults covered 31 of the 32 pairs of pattern and forced value, and the model gave
-them 1 to 18 fails each. A run took 161N + 289 cycles at N = 128 and 2,048 and 161N + 290 at
-N = 8,192, so 94 to 95 cycles inside the bound. The top-level lines add up to about 21 CPU
-minutes, and the longest is ``npsf_cycles_mem0_small`` at four and a half minutes. The
-machine was heavily loaded during these runs, so the wall times were five to eight times
-the CPU times, and under such a load the large-build lines run longer than the runner's
-15-minute limit.
+The 68 forced-value faults covered 29 of the 32 pairs of pattern and value, and the 28
+blocked transitions of ``npsf_faults`` covered 23 pairs of pattern and direction. The model
+gave the forced values 1 to 27 fails each and the blocked transitions 1 to 28. A run took
+193N + 293 cycles at N = 128, 193N + 291 at N = 2,048 and 193N + 290 at N = 8,192, so 91
+to 94 cycles inside the bound. The top-level lines add up to about 2.9 CPU minutes, and
+the longest is ``npsf_cycles_mem0_small`` at half a minute.
 
 In-field tests
 --------------
