@@ -204,6 +204,78 @@ void hb_repair_table::apply_append(const hb_fuse_append& plan, long pulses_done)
   }
 }
 
+hb_fuse_append hb_repair_table::append(std::vector<uint32_t>& fuse, int used,
+                                       const hb_fuse_macro& macro) {
+  hb_fuse_append run;
+  run.first_record = used;
+  run.used_after = used;
+  std::vector<std::pair<int, int>> soft;
+  for (int m = 0; m < memories(); ++m)
+    for (int s = 0; s < spares(); ++s)
+      if (entry(m, s).valid && !entry(m, s).fused) soft.push_back({m, s});
+
+  for (const auto& item : soft) {
+    int record = run.used_after;
+    if (record >= records()) {
+      run.err = true;
+      return run;
+    }
+    hb_fuse_record fields;
+    fields.mem = item.first;
+    fields.spare = item.second;
+    fields.target = entry(item.first, item.second).target;
+    run.records.push_back(fields);
+    uint32_t word0;
+    uint32_t word1;
+    hb_fuse_encode(fields, word0, word1);
+
+    // A pulse that times out ends the append before its word is read back
+    auto pulse = [&](int word, int bit) {
+      hb_fuse_pulse step;
+      step.record = record;
+      step.word = word;
+      step.bit = bit;
+      step.mem = fields.mem;
+      step.spare = fields.spare;
+      hb_fuse_answer answer = macro(run.pulses.size(), word, bit);
+      run.pulses.push_back(step);
+      switch (answer.effect) {
+        case hb_fuse_effect::blow: fuse.at(word) |= 1u << bit; return true;
+        case hb_fuse_effect::stay_blank: return true;
+        case hb_fuse_effect::wrong_bit: fuse.at(word) |= 1u << (answer.bit & 31); return true;
+        case hb_fuse_effect::blow_late: fuse.at(word) |= 1u << bit; return false;
+        case hb_fuse_effect::time_out: return false;
+      }
+      return false;
+    };
+
+    // The record is used from the first read-back that shows a 1 bit
+    auto read_back = [&](int word, uint32_t want) {
+      run.reads.push_back(word);
+      if (fuse.at(word) != 0) run.used_after = record + 1;
+      return fuse.at(word) == want;
+    };
+    auto stop = [&] {
+      run.err = true;
+      return run;
+    };
+
+    for (int bit = 0; bit < 32; ++bit)
+      if (((word0 >> bit) & 1) && !pulse(2 * record, bit)) return stop();
+    if (!read_back(2 * record, word0)) return stop();
+    for (int bit = 0; bit < 30; ++bit)
+      if (((word1 >> bit) & 1) && !pulse(2 * record + 1, bit)) return stop();
+    if (!read_back(2 * record + 1, word1 & 0x3FFFFFFFu)) return stop();
+    if (!pulse(2 * record + 1, 30) || !pulse(2 * record + 1, 31)) return stop();
+    bool whole = read_back(2 * record, word0);
+    whole = read_back(2 * record + 1, word1) && whole;
+    if (!whole) return stop();
+    entry(fields.mem, fields.spare).fused = true;
+    run.fused++;
+  }
+  return run;
+}
+
 int hb_repair_table::repair_length(int mem) const {
   const hb_mem_cfg& cfg = mems_.at(mem);
   return spare_rows() * (1 + cfg.raw) + spare_cols() * (1 + cfg.bw);

@@ -60,13 +60,29 @@ struct hb_fuse_pulse {
   int spare = 0;
 };
 
+// reads lists the words read back, in order, and fused the records that read back whole
 struct hb_fuse_append {
   int first_record = 0;
   int used_after = 0;
   bool err = false;
   std::vector<hb_fuse_record> records;
   std::vector<hb_fuse_pulse> pulses;
+  std::vector<int> reads;
+  int fused = 0;
 };
+
+// What the macro does with one pulse. A stay_blank bit drops fuse_busy in time without
+// blowing, wrong_bit blows bit instead, and a time-out holds fuse_busy past the append's
+// limit, with the bit blowing afterwards only for blow_late.
+enum class hb_fuse_effect { blow, stay_blank, wrong_bit, time_out, blow_late };
+
+struct hb_fuse_answer {
+  hb_fuse_effect effect = hb_fuse_effect::blow;
+  int bit = 0;
+};
+
+// Pulses are numbered from 0 within the append
+using hb_fuse_macro = std::function<hb_fuse_answer(size_t pulse, int word, int bit)>;
 
 // The table of one build, entry (mem, spare) with spare rows first
 class hb_repair_table {
@@ -100,6 +116,11 @@ class hb_repair_table {
   static std::vector<uint32_t> append_image(const std::vector<uint32_t>& fuse,
                                             const hb_fuse_append& plan, long pulses_done = -1);
   void apply_append(const hb_fuse_append& plan, long pulses_done = -1);
+
+  // Append of every soft entry from record used on over the fuse array as it is, with the
+  // macro's answer to every pulse. The array is left as the macro leaves it, and the entries
+  // whose records read back whole become fused.
+  hb_fuse_append append(std::vector<uint32_t>& fuse, int used, const hb_fuse_macro& macro);
 
   // Repair register of one memory and the chain of every memory
   int repair_length(int mem) const;

@@ -1733,6 +1733,88 @@ static void test_repair_table() {
             last.used_after == 128,
         "an append with no record left stops with ERR.FUSE");
 
+  // Append walk against the macro's answers
+  auto blow_all = [](size_t, int, int) { return hb_fuse_answer(); };
+  hb_repair_table walk(hb_cfg_large::build, hb_cfg_large::mems, hb_cfg_large::build.nmem);
+  walk.entry(0, 1) = {true, 40, false};
+  walk.entry(3, 0) = {true, 0, false};
+  walk.entry(3, 2) = {true, 11, false};
+  std::vector<uint32_t> walked(fuse.size(), 0);
+  std::copy(fuse.begin(), fuse.begin() + 4, walked.begin());
+  hb_fuse_append ideal = walk.append(walked, 2, blow_all);
+  bool alike = ideal.pulses.size() == plan.pulses.size() && ideal.used_after == 5 && !ideal.err &&
+               ideal.fused == 3 && walk.soft_count() == 0 && walked == image;
+  for (size_t k = 0; k < ideal.pulses.size() && alike; ++k)
+    alike = ideal.pulses[k].word == plan.pulses[k].word &&
+            ideal.pulses[k].bit == plan.pulses[k].bit;
+  check(alike, "an append over a sound macro programs the planned pulses and fuses every entry");
+
+  // Record 0 of the small build: mem 1, spare row 0 on row 0, word 0 bit 0 stays blank
+  hb_repair_table weak(hb_cfg_small::build, hb_cfg_small::mems, hb_cfg_small::build.nmem);
+  std::vector<uint32_t> weak_fuse(hb_cfg_small::build.fuse_words, 0);
+  weak.entry(1, 0) = {true, 0, false};
+  auto bit0_blank = [](size_t, int word, int bit) {
+    hb_fuse_answer answer;
+    if (word == 0 && bit == 0) answer.effect = hb_fuse_effect::stay_blank;
+    return answer;
+  };
+  hb_fuse_append blank_run = weak.append(weak_fuse, 0, bit0_blank);
+  check(blank_run.err && blank_run.used_after == 0 && blank_run.pulses.size() == 1 &&
+            blank_run.reads == std::vector<int>({0}) && weak.soft_count() == 1 &&
+            weak_fuse == std::vector<uint32_t>(weak_fuse.size(), 0),
+        "a record whose only pulsed bit stayed blank stays free");
+  weak.entry(3, 0) = {true, 5, false};
+  hb_fuse_append retry = weak.append(weak_fuse, 0, blow_all);
+  hb_repair_table weak_reload(hb_cfg_small::build, hb_cfg_small::mems, hb_cfg_small::build.nmem);
+  hb_fuse_load weak_load = weak_reload.load(weak_fuse);
+  check(!retry.err && retry.used_after == 2 && retry.fused == 2 && weak_load.used == 2 &&
+            weak_load.bad == 0 && weak_reload.entry(1, 0).fused && weak_reload.entry(3, 0).fused,
+        "the next append starts again at the free record and both entries reload");
+
+  // Zero payload: word 2k has no pulse and reads back 0, and word 2k+1 decides
+  hb_repair_table zero(hb_cfg_large::build, hb_cfg_large::mems, hb_cfg_large::build.nmem);
+  std::vector<uint32_t> zero_fuse(hb_cfg_large::build.fuse_words, 0);
+  zero.entry(0, 0) = {true, 0, false};
+  auto odd_blank = [](size_t, int word, int bit) {
+    hb_fuse_answer answer;
+    if (word == 1 && bit < 30) answer.effect = hb_fuse_effect::stay_blank;
+    return answer;
+  };
+  hb_fuse_append zero_run = zero.append(zero_fuse, 0, odd_blank);
+  check(zero_run.err && zero_run.used_after == 0 && zero_run.pulses.size() == 20 &&
+            zero_run.pulses[0].word == 1 && zero_run.reads == std::vector<int>({0, 1}) &&
+            zero.soft_count() == 1,
+        "a zero payload whose word 2k+1 bits all stay blank leaves the record free");
+  hb_fuse_append zero_ok = zero.append(zero_fuse, 0, blow_all);
+  check(!zero_ok.err && zero_ok.used_after == 1 && zero_ok.pulses.size() == 22 &&
+            zero_fuse[0] == 0 && zero_fuse[1] == 0xC00FFFFFu && zero.soft_count() == 0,
+        "a zero payload programs word 2k+1 only");
+
+  // Time-out before any read-back, then a late bit that leaves the free record non-blank
+  hb_repair_table slow(hb_cfg_large::build, hb_cfg_large::mems, hb_cfg_large::build.nmem);
+  std::vector<uint32_t> slow_fuse(hb_cfg_large::build.fuse_words, 0);
+  slow.entry(5, 0) = {true, 0x1F, false};
+  auto third = [](hb_fuse_effect effect) {
+    return [effect](size_t pulse, int, int) {
+      hb_fuse_answer answer;
+      if (pulse == 2) answer.effect = effect;
+      return answer;
+    };
+  };
+  hb_fuse_append stuck = slow.append(slow_fuse, 3, third(hb_fuse_effect::time_out));
+  check(stuck.err && stuck.used_after == 3 && stuck.pulses.size() == 3 && stuck.reads.empty() &&
+            slow_fuse[6] == 0x5u && slow.soft_count() == 1,
+        "a time-out before any read-back leaves the record free");
+  std::fill(slow_fuse.begin(), slow_fuse.end(), 0);
+  slow.entry(2, 0) = {true, 7, false};
+  hb_fuse_append late = slow.append(slow_fuse, 3, third(hb_fuse_effect::blow_late));
+  bool late_ok = late.err && late.used_after == 3 && slow_fuse[6] == 0x182u;
+  slow.entry(2, 0) = {false, 0, false};
+  hb_fuse_append over = slow.append(slow_fuse, 3, blow_all);
+  check(late_ok && over.err && over.used_after == 4 && over.reads == std::vector<int>({6}) &&
+            slow.entry(5, 0).valid && !slow.entry(5, 0).fused,
+        "a late bit leaves a free record non-blank, and the next append over it stops used");
+
   // Chain: sum of LEN over the small build is 64 bits
   hb_repair_table chain(hb_cfg_small::build, hb_cfg_small::mems, hb_cfg_small::build.nmem);
   check(chain.chain_length() == 64 && chain.repair_length(7) == 7, "small build chain length");

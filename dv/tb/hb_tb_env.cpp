@@ -113,16 +113,20 @@ std::string hb_tb_env::stamp() const {
 }
 
 void hb_tb_env::error(const char* format, ...) {
-  errors++;
-  // A repeating check prints its first few hits only, so other failures stay visible
-  int& seen = error_kinds_[format];
-  if (++seen > 4 || printed_errors_ >= error_limit) return;
-  printed_errors_++;
   char text[1024];
   va_list args;
   va_start(args, format);
   std::vsnprintf(text, sizeof text, format, args);
   va_end(args);
+  report(format, text);
+}
+
+// A repeating check prints its first few hits only, so other failures stay visible
+void hb_tb_env::report(const char* kind, const char* text) {
+  errors++;
+  int& seen = error_kinds_[kind];
+  if (++seen > 4 || printed_errors_ >= error_limit) return;
+  printed_errors_++;
   std::printf("ERROR %s %s\n", stamp().c_str(), text);
   if (seen == 4) std::printf("ERROR the check above fails again and is counted, not printed\n");
   std::fflush(stdout);
@@ -145,7 +149,7 @@ bool hb_tb_env::check(bool condition, const char* format, ...) {
   va_start(args, format);
   std::vsnprintf(text, sizeof text, format, args);
   va_end(args);
-  error("%s", text);
+  report(format, text);
   return false;
 }
 

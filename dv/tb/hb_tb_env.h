@@ -129,6 +129,7 @@ class hb_tb_env {
   void tck_rise();
   void tck_fall();
   std::vector<std::string> args_;
+  void report(const char* kind, const char* text);
   std::map<const char*, int> error_kinds_;
   int printed_errors_ = 0;
 };

@@ -4,7 +4,11 @@
 #include "hb_tb_bits.h"
 
 hb_tb_fuse::hb_tb_fuse(hb_tb_env& env_ref)
-    : env(env_ref), words(env_ref.build.fuse_words), array(env_ref.build.fuse_words, 0) {}
+    : env(env_ref),
+      words(env_ref.build.fuse_words),
+      array(env_ref.build.fuse_words, 0),
+      blank_mask(env_ref.build.fuse_words, 0),
+      late_mask(env_ref.build.fuse_words, 0) {}
 
 uint32_t hb_tb_fuse::payload(int mem, int spare, int target) {
   return (mem & 0x1F) | ((spare & 0x3) << 5) | ((target & 0x1FFF) << 7);
@@ -22,6 +26,11 @@ void hb_tb_fuse::preload_words(int record, uint32_t even, uint32_t odd) {
 
 void hb_tb_fuse::blank() {
   for (auto& word : array) word = 0;
+}
+
+void hb_tb_fuse::clear_cells() {
+  for (auto& mask : blank_mask) mask = 0;
+  for (auto& mask : late_mask) mask = 0;
 }
 
 void hb_tb_fuse::finish_stuck(bool blow) {
@@ -63,7 +72,7 @@ void hb_tb_fuse::sample() {
   }
 
   if (busy_ && !stuck_ && --busy_left_ <= 0) {
-    array[pgm_addr_] |= 1u << pgm_bit_;
+    if (blow_) array[pgm_addr_] |= 1u << pgm_bit_;
     busy_ = false;
   }
 }
@@ -75,6 +84,9 @@ void hb_tb_fuse::drive() {
     stuck_ = programs == stuck_program;
     int span = busy_max > busy_min ? busy_max - busy_min + 1 : 1;
     busy_left_ = busy_min + static_cast<int>(env.rng() % span);
+    uint32_t cell = 1u << pgm_bit_;
+    blow_ = !(blank_mask[pgm_addr_] & cell);
+    if (late_mask[pgm_addr_] & cell) busy_left_ = late_cycles;
   }
   top.fuse_busy = busy_;
   top.fuse_rdata = rdata_;

@@ -24,6 +24,12 @@ class hb_tb_fuse {
   void finish_stuck(bool blow);
   bool busy() const { return busy_; }
 
+  // Weak cells of the array. A blank cell takes its pulse and drops fuse_busy in time but
+  // does not blow. A late cell holds fuse_busy for late_cycles and blows when it drops.
+  void blank_cell(int word, int bit) { blank_mask.at(word) |= 1u << bit; }
+  void late_cell(int word, int bit) { late_mask.at(word) |= 1u << bit; }
+  void clear_cells();
+
   struct program {
     int addr;
     int bit;
@@ -47,6 +53,9 @@ class hb_tb_fuse {
   uint64_t stuck_program = 0;
   uint64_t wrong_program = 0;
   int wrong_bit = 31;
+  std::vector<uint32_t> blank_mask;
+  std::vector<uint32_t> late_mask;
+  int late_cycles = 300;
 
   uint64_t reads = 0;
   uint64_t programs = 0;
@@ -63,6 +72,7 @@ class hb_tb_fuse {
   int pgm_addr_ = 0;
   int pgm_bit_ = 0;
   bool start_busy_ = false;
+  bool blow_ = true;
 };
 
 #endif
