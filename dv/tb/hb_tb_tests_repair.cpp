@@ -1192,6 +1192,205 @@ HB_TB_TEST(bira_many_fails) {
   env.check(got, "mem %d got no spare in a run without REPAIR_EN", single);
 }
 
+namespace {
+
+// The macro's answer to each pulse of the next append, from its weak cells and faults
+hb_fuse_macro macro_of(hb_tb_env& env) {
+  hb_tb_fuse& fuse = *env.fuse;
+  uint64_t base = fuse.programs;
+  return [&fuse, base](size_t pulse, int word, int bit) {
+    uint64_t number = base + pulse + 1;
+    hb_fuse_answer answer;
+    int blown = bit;
+    if (number == fuse.wrong_program) {
+      answer.effect = hb_fuse_effect::wrong_bit;
+      answer.bit = fuse.wrong_bit & 31;
+      blown = answer.bit;
+    }
+    uint32_t cell = 1u << blown;
+    if (fuse.blank_mask.at(word) & cell) answer.effect = hb_fuse_effect::stay_blank;
+    if (fuse.late_mask.at(word) & cell)
+      answer.effect = fuse.late_cycles >= 256 ? hb_fuse_effect::blow_late : hb_fuse_effect::blow;
+    if (number == fuse.stuck_program) answer.effect = hb_fuse_effect::time_out;
+    return answer;
+  };
+}
+
+// Fuse array, USED and BAD as the model has them
+struct fuse_books {
+  std::vector<uint32_t> image;
+  int used = 0;
+  int bad = 0;
+};
+
+uint32_t fuse_status_of(const fuse_books& books) {
+  return fs_loaded | (static_cast<uint32_t>(books.used & 0xFF) << 8) |
+         (static_cast<uint32_t>(books.bad & 0xFF) << 16);
+}
+
+// CMD.FUSE_APPEND against the model's append over its own fuse array
+hb_fuse_append append_against_model(hb_tb_env& env, table& current, fuse_books& books,
+                                    const char* label) {
+  hb_repair_table model = model_table(env, current);
+  std::vector<uint32_t> after = books.image;
+  hb_fuse_append run = model.append(after, books.used, macro_of(env));
+  size_t pulse_from = env.fuse->program_log.size();
+  env.fuse->ignored_programs = 0;
+  env.apb->write(hb_reg::err, err_fuse);
+  if (env.apb->write(hb_reg::cmd, hb_reg::cmd_fuse_append)) {
+    env.error("%s: CMD.FUSE_APPEND refused", label);
+    return run;
+  }
+  uint64_t bound = 2000 + (run.records.size() + 1) * 24ull * (env.fuse->busy_max + 40) +
+                   static_cast<uint64_t>(env.fuse->late_cycles);
+  uint32_t status = wait_fuse_idle(env, bound, label);
+
+  // Pulses exactly as the model gives them, none on a record in front of USED
+  const auto& log = env.fuse->program_log;
+  size_t seen = log.size() - pulse_from;
+  env.check(seen == run.pulses.size(), "%s: %zu fuse_pgm pulses, the model gives %zu", label, seen,
+            run.pulses.size());
+  for (size_t n = 0; n < seen; n++) {
+    const auto& pulse = log[pulse_from + n];
+    if (!env.check(pulse.addr >= 2 * books.used, "%s: pulse %zu programs word %d of a used record "
+                   "(USED %d)", label, n, pulse.addr, books.used))
+      break;
+    if (n < run.pulses.size() &&
+        !env.check(pulse.addr == run.pulses[n].word && pulse.bit == run.pulses[n].bit,
+                   "%s: pulse %zu programs word %d bit %d, the model gives word %d bit %d", label,
+                   n, pulse.addr, pulse.bit, run.pulses[n].word, run.pulses[n].bit))
+      break;
+  }
+  env.check(env.fuse->ignored_programs == 0, "%s: %llu pulses came while fuse_busy was high",
+            label, static_cast<unsigned long long>(env.fuse->ignored_programs));
+
+  // A late cell blows after the append has stopped
+  if (env.fuse->busy()) env.wait_for([&] { return !env.fuse->busy(); }, env.fuse->late_cycles + 50);
+  for (size_t w = 0; w < after.size(); w++)
+    env.check(env.fuse->array[w] == after[w], "%s: fuse word %zu is 0x%08x, the model gives 0x%08x",
+              label, w, env.fuse->array[w], after[w]);
+  books.image = after;
+  books.used = run.used_after;
+  env.check(status == fuse_status_of(books), "%s: FUSE_STATUS 0x%08x after the append, the model "
+            "gives 0x%08x", label, status, fuse_status_of(books));
+  bool fuse_err = env.apb->read(hb_reg::err) & err_fuse;
+  env.check(fuse_err == run.err, "%s: ERR.FUSE %d after the append, the model gives %d", label,
+            fuse_err, run.err);
+  for (int i = 0; i < env.nmem; i++) current[i] = model.entries(i);
+  check_table(env, current, label);
+  env.info("%s: %zu pulses, %d of %zu records fused, USED %d, ERR.FUSE %d", label, seen, run.fused,
+           run.records.size(), books.used, run.err);
+  return run;
+}
+
+// rst_n, a release with por_en low and CMD.REPAIR_APPLY, against the model's load of its array
+table reload_against_model(hb_tb_env& env, const table& before, fuse_books& books,
+                           const char* label) {
+  if (!bring_up_loaded(env, label)) return empty_table(env);
+  fuse_load load = expect_load(env, books.image);
+  books.used = load.used;
+  books.bad = load.bad;
+  uint32_t status = env.apb->read(hb_reg::fuse_status);
+  env.check(status == fuse_status_of(load), "%s: FUSE_STATUS 0x%08x, the model's load gives 0x%08x",
+            label, status, fuse_status_of(load));
+  check_table(env, load.entries, label);
+  for (int i = 0; i < env.nmem; i++)
+    for (int s = 0; s < spare_count(env); s++)
+      if (before[i][s].fused)
+        env.check(load.entries[i][s].valid && load.entries[i][s].fused &&
+                      load.entries[i][s].target == before[i][s].target,
+                  "%s: the fused entry of mem %d spare %d is not valid after the load", label, i,
+                  s);
+  return load.entries;
+}
+
+// A soft entry on spare row 0 of the memory, on the row asked for, from a run with analysis
+bool soft_row_entry(hb_tb_env& env, std::shared_ptr<late_faults> late, table& current, int mem,
+                    int row, const char* label) {
+  if (env.build.spare_cols > 0)
+    fault_row(env, mem, row, 3);
+  else
+    fault_cell(env, mem, row, env.mems[mem].width / 2);
+  prediction p = bira_run(env, bira_cfg(env, 1u << mem), late, label);
+  current = p.final_table;
+  const entry& got = current[mem][0];
+  return env.check(got.valid && !got.fused && got.target == row,
+                   "%s: mem %d spare row 0 reads %s, a soft entry on row %d expected", label, mem,
+                   describe(env, current[mem]).c_str(), row);
+}
+
+uint32_t payload_of(int mem, int spare, int target) {
+  hb_fuse_record record;
+  record.mem = mem;
+  record.spare = spare;
+  record.target = target;
+  return hb_fuse_payload(record);
+}
+
+}  // namespace
+
+// A record whose pulsed bits all stayed blank stays free, so the next append starts there
+// and the reload finds every fused entry
+HB_TB_TEST(fuse_blank_record) {
+  env.watchdog_cycles = 40000000;
+  bool large = env.build.spare_cols > 0;
+  auto late = new_late(env);
+  env.fuse->blank();
+  env.fuse->clear_cells();
+  if (!bring_up_loaded(env, "load of blank fuses")) return;
+  fuse_books books;
+  books.image.assign(env.fuse->words, 0);
+  table current = empty_table(env);
+  env.check(env.apb->read(hb_reg::fuse_status) == fuse_status_of(books),
+            "FUSE_STATUS 0x%08x after the load of blank fuses, LOADED and USED 0 expected",
+            env.apb->read(hb_reg::fuse_status));
+
+  // The only 1 bit of word 0 does not blow
+  int first = large ? 0 : 1;
+  int first_row = large ? 1 : 0;
+  if (!soft_row_entry(env, late, current, first, first_row, "run on the first memory")) return;
+  uint32_t payload = payload_of(first, 0, first_row);
+  env.check(__builtin_popcount(payload) == 1, "payload 0x%05x of the first record has more than "
+            "one 1 bit", payload);
+  env.fuse->blank_cell(0, __builtin_ctz(payload));
+  hb_fuse_append weak = append_against_model(env, current, books, "append with a blank bit");
+  env.check(weak.err && weak.used_after == 0 && weak.pulses.size() == 1,
+            "the model's append with a blank bit does not stop at record 0 before use");
+  env.fuse->clear_cells();
+
+  // A second memory's entry, and both appended from record 0
+  int second = large ? 5 : 7;
+  if (!soft_row_entry(env, late, current, second, 2, "run on the second memory")) return;
+  append_against_model(env, current, books, "append of both entries");
+  table fused = current;
+  table loaded = reload_against_model(env, fused, books, "reload after the appends");
+  current = loaded;
+
+  // A third entry goes behind the used records
+  int third = large ? 3 : 5;
+  if (!soft_row_entry(env, late, current, third, 4, "run after the reload")) return;
+  append_against_model(env, current, books, "append after the reload");
+  reload_against_model(env, current, books, "reload after the third append");
+
+  // Zero payload on a new die: word 2k has no pulse, and every bit of word 2k+1 stays blank
+  clear_faults(env);
+  env.fuse->blank();
+  books = fuse_books();
+  books.image.assign(env.fuse->words, 0);
+  if (!bring_up_loaded(env, "load of blank fuses for the zero payload")) return;
+  current = empty_table(env);
+  check_table(env, current, "table after the new die's load");
+  if (!soft_row_entry(env, late, current, 0, 0, "run for the zero payload")) return;
+  env.check(payload_of(0, 0, 0) == 0, "mem 0, spare 0, target 0 has a payload");
+  for (int bit = 0; bit < 20; bit++) env.fuse->blank_cell(1, bit);
+  hb_fuse_append zero = append_against_model(env, current, books, "zero payload, word 1 blank");
+  env.check(zero.err && zero.used_after == 0 && zero.pulses.size() == 20,
+            "the model's zero-payload append does not stop at word 1 before use");
+  env.fuse->clear_cells();
+  append_against_model(env, current, books, "zero payload appended");
+  reload_against_model(env, current, books, "reload of the zero payload");
+}
+
 // Appended words, the busy time-out, the read-back mismatch and a full fuse array
 HB_TB_TEST(fuse_append) {
   env.watchdog_cycles = 60000000;
@@ -1236,6 +1435,8 @@ HB_TB_TEST(fuse_append) {
   int used = (status >> 8) & 0xFF;
   size_t pulses_before = env.fuse->program_log.size();
   env.fuse->stuck_program = env.fuse->programs + 3;
+  std::vector<uint32_t> stuck_image = env.fuse->array;
+  hb_fuse_append stuck_walk = model_table(env, current).append(stuck_image, used, macro_of(env));
   env.apb->write(hb_reg::err, 0x7FF);
   env.check(!env.apb->write(hb_reg::cmd, hb_reg::cmd_fuse_append), "FUSE_APPEND refused");
   if (env.wait_for([&] { return env.fuse->programs == env.fuse->stuck_program; }, 20000)) {
@@ -1250,10 +1451,12 @@ HB_TB_TEST(fuse_append) {
     uint32_t late_err = env.apb->read(hb_reg::err);
     status = env.apb->read(hb_reg::fuse_status);
     env.check(late_err & err_fuse, "ERR 0x%03x 150 cycles after the time-out, FUSE expected", late_err);
-    env.check(!(status & fs_busy) && ((status >> 8) & 0xFF) == static_cast<uint32_t>(used + 1),
+    env.check(!(status & fs_busy) &&
+                  ((status >> 8) & 0xFF) == static_cast<uint32_t>(stuck_walk.used_after),
               "FUSE_STATUS 0x%08x after the time-out, BUSY clear and USED %d expected", status,
-              used + 1);
-    env.check(env.fuse->program_log.size() == pulses_before + 3,
+              stuck_walk.used_after);
+    env.check(stuck_walk.err && stuck_walk.pulses.size() == 3 &&
+                  env.fuse->program_log.size() == pulses_before + 3,
               "the append went on after the time-out (%zu pulses)",
               env.fuse->program_log.size() - pulses_before);
   } else {
@@ -1279,13 +1482,17 @@ HB_TB_TEST(fuse_append) {
   int word_pulses = __builtin_popcount(payload);
   env.fuse->wrong_program = env.fuse->programs + 1;
   env.fuse->wrong_bit = 31;
+  std::vector<uint32_t> wrong_image = env.fuse->array;
+  hb_fuse_append wrong_walk = model_table(env, current).append(wrong_image, used, macro_of(env));
   env.apb->write(hb_reg::err, 0x7FF);
   env.check(!env.apb->write(hb_reg::cmd, hb_reg::cmd_fuse_append), "FUSE_APPEND refused");
   status = wait_fuse_idle(env, 40 * (env.fuse->busy_max + 40), "append with a wrong bit");
   env.check(env.apb->read(hb_reg::err) & err_fuse, "no ERR.FUSE after a read-back mismatch");
-  env.check(((status >> 8) & 0xFF) == static_cast<uint32_t>(used + 1),
-            "FUSE_STATUS 0x%08x after the mismatch, USED %d expected", status, used + 1);
-  env.check(env.fuse->program_log.size() == pulses_before + word_pulses,
+  env.check(((status >> 8) & 0xFF) == static_cast<uint32_t>(wrong_walk.used_after),
+            "FUSE_STATUS 0x%08x after the mismatch, USED %d expected", status,
+            wrong_walk.used_after);
+  env.check(wrong_walk.err && wrong_walk.pulses.size() == static_cast<size_t>(word_pulses) &&
+                env.fuse->program_log.size() == pulses_before + word_pulses,
             "%zu pulses after a mismatch in word 2k, %d expected (the append must stop)",
             env.fuse->program_log.size() - pulses_before, word_pulses);
   env.fuse->wrong_program = 0;
@@ -2869,3 +3076,4 @@ HB_TB_TEST(defer_pairs) {
   else
     env.error("+part=%s is not a part of defer_pairs", part.c_str());
 }
+

@@ -12,6 +12,7 @@
 #include "hb_tb_apb.h"
 #include "hb_tb_bits.h"
 #include "hb_tb_flow.h"
+#include "hb_tb_fuse.h"
 #include "hb_tb_master.h"
 #include "hb_tb_regs.h"
 #include "hb_tb_sram.h"
@@ -1707,4 +1708,107 @@ HB_TB_TEST(safe_two_port) {
   env.check(gaps_with_dual == gaps, "the owner used both ports in one cycle in only %d of %d gaps "
             "between windows", gaps_with_dual, gaps);
   env.info("two-port in-field: %d of %d windows intact on memories 0x%08x", intact, windows, mask);
+}
+
+namespace {
+
+// A run with BIRA_EN on one clean memory: the model's results and no repair
+bool analysis_run(hb_tb_env& env, safe_watch& watch, int mem, int alg, bool repair_en,
+                  const char* label) {
+  hb_run_cfg run_cfg = march_cfg(env, 1u << env.mems[mem].group, 1u << mem);
+  run_cfg.alg = alg;
+  run_cfg.bira_en = true;
+  run_cfg.repair_en = repair_en;
+  watch.run_allowed = true;
+  bool started = start_run(env, run_cfg, false);
+  bool done = started && wait_run_done(env, 4 * run_cycle_bound(env, run_cfg));
+  watch.run_allowed = false;
+  if (!started) env.error("%s: CMD.START with BIRA_EN refused", label);
+  if (!done) return false;
+  compare_results(env, predict_run(env, run_cfg), false, label);
+  env.check(env.apb->read(hb_reg::mem_repaired) == 0 && env.apb->read(hb_reg::mem_unrep) == 0,
+            "%s: MEM_REPAIRED or MEM_UNREP set after a clean run", label);
+  int spares = env.build.spare_rows + env.build.spare_cols;
+  for (int s = 0; s < spares; s++) {
+    uint32_t entry = env.apb->read(hb_reg::repair + 16 * mem + 4 * s);
+    env.check(entry == 0, "%s: REPAIR[%d][%d] 0x%08x after a clean run, invalid expected", label,
+              mem, s, entry);
+  }
+  for (auto& window : watch.windows) {
+    window.before.reset();
+    window.after.reset();
+  }
+  watch.forget_ops();
+  return true;
+}
+
+}  // namespace
+
+// In-field tests right after a run with BIRA_EN on every memory without pipeline stages, a
+// whole window and one cut by an early release, then a run with analysis and repair passes
+HB_TB_TEST(safe_after_bira) {
+  env.watchdog_cycles = 8000000;
+  env.fuse->blank();
+  if (!env.power_up(false)) return;
+  if (env.apb->write(hb_reg::cmd, hb_reg::cmd_repair_apply)) {
+    env.error("CMD.REPAIR_APPLY refused after ready");
+    return;
+  }
+  if (!env.wait_for([&] { return !(env.apb->read(hb_reg::fuse_status) & 1u); }, 200000)) {
+    env.error("FUSE_STATUS.BUSY still set after REPAIR_APPLY");
+    return;
+  }
+  std::vector<int> bare;
+  for (int i = 0; i < env.nmem; i++)
+    if (env.mems[i].stages == 0) bare.push_back(i);
+  if (!env.check(!bare.empty(), "no memory without pipeline stages in this build")) return;
+
+  safe_watch watch(env, 0);
+  safe_expect expect;
+  for (int mem : bare) {
+    const hb_mem_cfg& cfg = env.mems[mem];
+    char label[128];
+    window_plan plan;
+    plan.selfcheck = true;
+    plan.bit = static_cast<int>(env.rng() % cfg.width);
+
+    // Whole window
+    std::snprintf(label, sizeof label, "mem %d, MATS with BIRA_EN", mem);
+    if (!analysis_run(env, watch, mem, HB_ALG_MATS, false, label)) return;
+    run_state state = read_run_state(env);
+    setup_safe(env, watch, 1u << mem, 300, 0x1000);
+    std::snprintf(label, sizeof label, "mem %d, in-field test after BIRA_EN", mem);
+    int index = one_test(env, watch, mem, plan, label);
+    if (index < 0) return;
+    window_check whole = check_window(env, watch.windows[index], plan, label);
+    expect.take(whole, mem);
+    env.check(whole.ran && !whole.released && watch.windows[index].intact,
+              "%s: the window did not run whole with own_intact high", label);
+    compare_safe(env, expect, label);
+    compare_run_state(env, state, label);
+
+    // Early release in element 1, so the restore runs
+    std::snprintf(label, sizeof label, "mem %d, MATS with BIRA_EN and REPAIR_EN", mem);
+    if (!analysis_run(env, watch, mem, HB_ALG_MATS, true, label)) return;
+    state = read_run_state(env);
+    window_plan release = plan;
+    hb_safe_stop stop = stop_of(1, static_cast<uint32_t>(cfg.depth / 2));
+    release.release_op = ops_before(env, mem, true, stop);
+    std::snprintf(label, sizeof label, "mem %d, in-field test released after BIRA_EN", mem);
+    index = one_test(env, watch, mem, release, label);
+    if (index < 0) return;
+    window_check cut = check_window(env, watch.windows[index], release, label);
+    expect.take(cut, mem);
+    env.check(cut.released && cut.stop.element == 1 && cut.restored > 0,
+              "%s: the release did not stop element 1 with addresses to restore", label);
+    env.check(watch.windows[index].intact, "%s: own_intact low after the release", label);
+    compare_safe(env, expect, label);
+    compare_run_state(env, state, label);
+
+    // Manufacturing run with analysis afterwards
+    std::snprintf(label, sizeof label, "mem %d, March C- with BIRA_EN after the in-field tests",
+                  mem);
+    if (!analysis_run(env, watch, mem, HB_ALG_MARCHCM, true, label)) return;
+  }
+  compare_safe(env, expect, "after the in-field tests");
 }
