@@ -1388,7 +1388,28 @@ HB_TB_TEST(fuse_blank_record) {
             "the model's zero-payload append does not stop at word 1 before use");
   env.fuse->clear_cells();
   append_against_model(env, current, books, "zero payload appended");
-  reload_against_model(env, current, books, "reload of the zero payload");
+  current = reload_against_model(env, current, books, "reload of the zero payload");
+
+  // A bit that blows after its time-out leaves the free record non-blank. The next append
+  // puts another entry there first, which reads back wrong and leaves the record used.
+  int slow = large ? 5 : 7;
+  int lower = 3;
+  if (!soft_row_entry(env, late, current, slow, 3, "run for the late bit")) return;
+  uint32_t slow_payload = payload_of(slow, 0, 3);
+  int late_bit = 31 - __builtin_clz(slow_payload);
+  env.check(!(payload_of(lower, 0, 5) >> late_bit & 1), "bit %d of the late cell is in the next "
+            "record's payload", late_bit);
+  env.fuse->late_cell(2 * books.used, late_bit);
+  hb_fuse_append timed = append_against_model(env, current, books, "append with a late bit");
+  env.check(timed.err && timed.reads.empty() && timed.used_after == 1,
+            "the model's append with a late bit does not time out before any read-back");
+  env.fuse->clear_cells();
+  if (!soft_row_entry(env, late, current, lower, 5, "run for the entry in front")) return;
+  hb_fuse_append over = append_against_model(env, current, books, "append over the late bit");
+  env.check(over.err && over.used_after == 2, "the model's append over the late bit does not stop "
+            "with the record used");
+  append_against_model(env, current, books, "append after the spoiled record");
+  reload_against_model(env, current, books, "reload with the spoiled record");
 }
 
 // Appended words, the busy time-out, the read-back mismatch and a full fuse array

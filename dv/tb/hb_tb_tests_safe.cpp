@@ -1804,6 +1804,11 @@ HB_TB_TEST(safe_after_bira) {
     env.check(watch.windows[index].intact, "%s: own_intact low after the release", label);
     compare_safe(env, expect, label);
     compare_run_state(env, state, label);
+    env.info("mem %d: whole window of %llu cycles, release in element %d after %u addresses "
+             "with %llu restored in %llu cycles", mem,
+             static_cast<unsigned long long>(whole.window_cycles), cut.stop.element, cut.stop.done,
+             static_cast<unsigned long long>(cut.restored),
+             static_cast<unsigned long long>(cut.release_cycles));
 
     // Manufacturing run with analysis afterwards
     std::snprintf(label, sizeof label, "mem %d, March C- with BIRA_EN after the in-field tests",
