@@ -52,7 +52,11 @@ bound, and ``log_fill_large8`` took 176 and 41 to 42.
 
 Behind every memory port sits a pin model with the memory's polarities, read latency,
 holding read data, address range check and serial repair port, built on the faulty memory
-model below. A fuse macro model stands behind the fuse pins. Each memory has a functional
+model below. A fuse macro model stands behind the fuse pins. A test can give it weak cells:
+a blank cell takes its pulse and drops ``fuse_busy`` in time but stays 0, and a late cell
+holds ``fuse_busy`` for 300 cycles, past the append's time-out, and blows when it drops. It
+can also make one pulse blow another bit or hold ``fuse_busy`` until the test ends it.
+Each memory has a functional
 master that sends random traffic while the memory is its own, follows the request and grant
 protocol, checks its own data against a shadow copy, and flags any access that reaches the
 memory outside a window. A master can also keep its grant up for a chosen number of cycles
@@ -134,7 +138,9 @@ counts.
    * - ``bira_many_fails``
      - fails on one row or one bit far past the fail store while spares remain, and a run without ``REPAIR_EN``
    * - ``fuse_append``
-     - appended words and pulse order, the busy time-out, a read-back mismatch and an append into a full array
+     - appended words and pulse order, the busy time-out, a read-back mismatch and an append into a full array, with USED after the time-out and the mismatch from the model's append
+   * - ``fuse_blank_record``
+     - a record whose only pulsed bit stays blank (small memory 1 with spare row 0 on row 0, payload 0x00001, and large8 memory 0 on row 1, payload 0x80): the append stops with ERR.FUSE, USED 0 and the entry soft, and the next append programs both entries from record 0. After ``rst_n``, a release with ``por_en`` low and CMD.REPAIR_APPLY, FUSE_STATUS, every REPAIR entry and every repair register equal the model's load, with every fused entry valid. A third append then writes behind the used records only. On a new die a zero payload (memory 0, spare row 0 on row 0) whose word 2k+1 bits all stay blank leaves record 0 free, and the next append and a reload fuse it. Last, the highest word-0 bit of a record blows only after the append's time-out, and the next append puts an entry of a lower memory there, which reads back wrong and leaves the record used, so the reload counts it in BAD and still finds every fused entry. Every append is checked pulse by pulse, word by word and in FUSE_STATUS and ERR.FUSE against the model's append over its own copy of the array
    * - ``chain_readback``
      - the broadcast bit stream and its steps, a repeated ``CMD.REPAIR_APPLY``, a repair port that spoils a bit (``ERR.REPAIR`` and ``ERR_INFO``), and the same at power-on with both repair commands refused while it runs
    * - ``dr7_append_cut``
@@ -209,6 +215,13 @@ counts.
      - CMD.ABORT while a retention pause counts: no read of the paused element, ABORTED well before the pause would end, ``MEM_DONE`` clear, then the whole program again against the model
    * - ``cover_early_aborts``
      - CMD.ABORT while the window waits for a held-back grant, and while image 1 of a session with analysis is shifting: no test access, the table back in the memory before its request falls, then a March C- against the model
+
+``fuse_blank_record_small`` and ``fuse_blank_record_large8`` pass in 6.4 and 2.5 CPU
+seconds. On both builds the blank bit takes one pulse and leaves USED at 0, the two entries
+then take 44 pulses from record 0, the append after the reload starts at record 2, and the
+zero payload's blank word 2k+1 takes 20 pulses and leaves USED at 0. The late bit stops its
+append before any read-back with USED at 1, and the append over it stops after the first
+word with USED at 2.
 
 Most tests have a line on the small build and one on large8, whose eight memories are the
 first eight of the large build, table rows included, in the same four groups. The large
@@ -2216,6 +2229,13 @@ and the ``REPAIR[i][s]`` value of each. It encodes and decodes fuse records, loa
 fuse array (filling the entries and returning USED, BAD and ERR.FUSE), and plans an append:
 the exact list of ``fuse_pgm`` pulses (word and bit) for every soft entry, the fuse array
 after all of them or after any number of them, and which entries are fused at that point.
+``append`` runs an append over a given array with the macro's answer to every pulse (blown,
+left blank, another bit blown, timed out, or blown after its time-out). It stops where a
+time-out or a read-back mismatch stops the block, counts a record as used at its first
+read-back that shows a 1 bit, and returns the pulses, the words read back, USED, ERR.FUSE,
+the array as the macro leaves it and the entries that became fused. The self-test runs it
+over a sound macro against the plan, and over a blank bit 0, a zero payload whose word 2k+1
+stays blank, a time-out before any read-back and a late bit that the next append meets.
 It also gives each memory's repair register and the chain's bit stream for a broadcast, in
 the order the bits are shifted in.
 
@@ -2325,7 +2345,7 @@ test fails.
      - large memory 13
    * - repair register layout and round trip, spare selection and priority
      - hand-computed cases
-   * - REPAIR values, fuse record coding, load with good, bad and duplicate records, append order, cut appends, no free record
+   * - REPAIR values, fuse record coding, load with good, bad and duplicate records, append order, cut appends, no free record, appends over blank, late and timed-out bits
      - hand-computed cases
    * - the chain stream lands in every memory's repair register through the serial ports
      - every memory of the three builds
@@ -4449,6 +4469,8 @@ elements after the grant fell are counted as restored addresses for the release 
      - ``presetn`` and ``trst_n`` alone a third of the way into a window, after which the window goes on to a full match with ``own_intact`` high and SAFE_CTRL unchanged, and ``rst_n`` alone, which drops ``own_req`` and ``own_intact`` at once, resets SAFE_CTRL and SAFE_STATUS and starts no further test
    * - ``safe_claim``
      - START, FUSE_APPEND and REPAIR_APPLY refused in a window with OWNER 3 and BUSY clear, an in-field test that falls due during a logged run with a fail, waits for its end, takes its memory from a SAFE_MASK written while it waited, and leaves the run's results and log alone, a waiting test dropped by clearing EN, no test with SAFE_PERIOD zero, and CMD.START written at 37 offsets of one cycle around the calibrated claim: an accepted START keeps the in-field request back until the run is done and its results equal the model's, a refused one finds the claim made, and both outcomes must occur
+   * - ``safe_after_bira``
+     - every memory without pipeline stages (small memories 1 and 4, large8 memories 0 and 6), one at a time: MATS with BIRA_EN, then an in-field test with the self-check and the memory alone in SAFE_MASK, MATS with BIRA_EN and REPAIR_EN, then an in-field test released in the middle of element 1 so that the restore runs, and last March C- with BIRA_EN and REPAIR_EN. Each run's results equal the model's with no repair and no table entry, each window equals the model's with ``own_intact`` high, the in-field tests leave the run registers and the table alone, and no bound checker fires
    * - ``safe_two_port``
      - the two-port memories of at most 1,024 words in turn (all five of the large build, memories 3 and 6 of large8, 4 and 5 of the small build), each with a whole window and releases in the self-check, in the middle of every element and at the ends of elements 1 and 3, while the owner drives both ports in one cycle between the windows: each window against the model, the contents word by word, ``own_intact`` high, no cycle of the window with both ports active, MEM_PORTS, and the masters' own data checks
 
@@ -4487,6 +4509,11 @@ about 4 minutes. The 8,192-word memory is now measured by ``safe_targets_large8`
 of large8, the same memory), which gave the same four 8,192-word figures, and the large
 build's line (``safe_targets_large``) measures its 1,024-word memory alone, in 17 CPU
 seconds.
+
+``safe_after_bira_small`` and ``safe_after_bira_large8`` pass in 0.9 and 2.0 CPU seconds.
+The whole windows took 684 cycles on the 64-word memories (small 1, large8 0) and 7,214 on
+the 512-word ones (small 4, large8 6), and the releases in element 1 restored 35 and 258
+addresses in 87 and 533 cycles.
 
 Every test watches the requests of all memories: a request outside SAFE_MASK (while no run
 may hold the engine), two in-field requests at once, or a request that rises after an edge
