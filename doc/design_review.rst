@@ -2,8 +2,8 @@ Design review
 =============
 
 The plan was reviewed before design work began. Each finding below came with a concrete
-failing case, and the plan was changed to remove it. The findings from DR-26 on came from a
-review of the built design, and the design was changed for each. The last column names the test or run
+failing case, and the plan was changed to remove it. DR-26 to DR-28 came from a later
+reading of the built design, and the design was changed for each. The last column names the test or run
 that covers the finding in this repository. A finding whose test has not landed says so.
 
 .. list-table::
@@ -115,8 +115,8 @@ held for the plan as written. They are numbered on from the first review.
 Cases found while building
 --------------------------
 
-Four more cases came up after the reviews, three from proofs and tests and DR-26 from a
-later reading of the fuse append. They changed the design, so they are kept here with the
+Six more cases came up after the reviews, three from proofs and tests and DR-26 to DR-28
+from a later reading of the built design. They changed the design, so they are kept here with the
 same columns.
 
 .. list-table::
@@ -148,6 +148,16 @@ same columns.
      - high
      - USED steps at the first read-back of a record that shows a 1 bit, in either word and whether it matches or not. A record whose pulsed bits all stayed blank, or that timed out before its first read-back, is still free, so every record in front of a used one holds a blown bit. A zero payload pulses nothing in word 2k and is counted at the read-back of word 2k+1.
      - ``tb_fuse`` (the one-bit payload with its bit blank, an append of two entries and a reload that finds both with USED 2, a zero payload whose word 2k+1 stays blank, and a time-out whose bit blows later and is read back wrong by the next append), rules USED_STEP, USED_COUNTS and PINS_RECORD of ``hb_fuse_chk``, ``fv_fuse.small`` and ``fv_fuse.large_counts``.
+   * - DR-27
+     - Small memory 7 (96 by 12, column mux 2) under ALG 9, with a base cell at bit 11, physical row 24 and column position 1 that cannot fall from 1 to 0 while its neighbors hold one of the 16 patterns. In that step the base element reads 0, writes 1, reads 1 and writes 0, the cell stays at 1, and the pattern write of the next step clears it before any read, so the memory passes. About half of the cells and patterns of this kind passed on every memory tried.
+     - high
+     - The base elements of both sets end with a read, ``⇑(r0,w1,r1,w0,r0)``, so every base cell is read after it is cleared, at every step. A blocked rise was already found by the read after the write of 1. Procedure II now issues 193N operations.
+     - ``npsf_blocked_*`` (base cells with a blocked transition at the top level, against the model), ``tb_lane_npsf`` (on each of its four memories a base cell that cannot fall from 1 under one pattern, in set A or set B, and one that cannot rise from 0, all of which every lane must fail, the falling cells chosen among those that the four-operation element missed), ``tb_seq`` (the ROM's element stream) and ``npsf_faults_*``.
+   * - DR-28
+     - ``CMD.REPAIR_APPLY``, MATS with ``BIRA_EN`` on small memory 1 alone (no pipeline stages), clean, then ``SAFE_CTRL`` with ``EN`` and ``SELFCHECK_EN`` on that memory and a short period. The sequencer kept the run's analysis enable while idle, so the lane analysis counted the reads of the self-check. Without stages a clean compare returns a credit that no address-generator read took, the credit count passed the queue depth, and ``a_credit_sum`` of ``hb_bira_lane_chk`` and ``CREDIT_ONCE`` of ``hb_defer_chk`` fired.
+     - medium
+     - The sequencer clears its log and analysis enables when a run finishes, so both are low whenever it is idle. The self-check and the restore after an early release, which run with the sequencer idle, and every other path that drives the lanes between runs, see them low.
+     - ``safe_after_bira_*`` (in-field tests with the self-check after a run with ``BIRA_EN``, at the top level), ``tb_seq`` (a run with both enables, then idle cycles under the in-field client), and the ``ENABLES_IN_RUN`` rule of ``hb_seq_chk``, which fails any simulation in which either enable is high while the sequencer is idle or the transparent flag is set.
 
 Review of the analysis step and the spare test
 ----------------------------------------------
@@ -195,16 +205,6 @@ plan, and the cases below changed the design. DR-22 is the case that led to the 
      - medium
      - No change to the reset rule. The power-on sequence broadcasts the table before ``ready``, and the specification says that with ``por_en`` low the memories keep their last image until software applies the repairs.
      - ``spare_resets_*`` (a reset of the BIST domain in each image with ``por_en`` high, then every repair register against the fused table after ``ready``).
-   * - DR-27
-     - Small memory 7 (96 by 12, column mux 2) under ALG 9, with a base cell at bit 11, physical row 24 and column position 1 that cannot fall from 1 to 0 while its neighbors hold one of the 16 patterns. In that step the base element reads 0, writes 1, reads 1 and writes 0, the cell stays at 1, and the pattern write of the next step clears it before any read, so the memory passes. About half of the cells and patterns of this kind passed on every memory tried.
-     - high
-     - The base elements of both sets end with a read, ``⇑(r0,w1,r1,w0,r0)``, so every base cell is read after it is cleared, at every step. A blocked rise was already found by the read after the write of 1. Procedure II now issues 193N operations.
-     - ``npsf_blocked_*`` (base cells with a blocked transition at the top level, against the model), ``tb_lane_npsf`` (on each of its four memories a base cell that cannot fall from 1 under one pattern, in set A or set B, and one that cannot rise from 0, all of which every lane must fail, the falling cells chosen among those that the four-operation element missed), ``tb_seq`` (the ROM's element stream) and ``npsf_faults_*``.
-   * - DR-28
-     - ``CMD.REPAIR_APPLY``, MATS with ``BIRA_EN`` on small memory 1 alone (no pipeline stages), clean, then ``SAFE_CTRL`` with ``EN`` and ``SELFCHECK_EN`` on that memory and a short period. The sequencer kept the run's analysis enable while idle, so the lane analysis counted the reads of the self-check. Without stages a clean compare returns a credit that no address-generator read took, the credit count passed the queue depth, and ``a_credit_sum`` of ``hb_bira_lane_chk`` and ``CREDIT_ONCE`` of ``hb_defer_chk`` fired.
-     - medium
-     - The sequencer clears its log and analysis enables when a run finishes, so both are low whenever it is idle. The self-check and the restore after an early release, which run with the sequencer idle, and every other path that drives the lanes between runs, see them low.
-     - ``safe_after_bira_*`` (in-field tests with the self-check after a run with ``BIRA_EN``, at the top level), ``tb_seq`` (a run with both enables, then idle cycles under the in-field client), and the ``ENABLES_IN_RUN`` rule of ``hb_seq_chk``, which fails any simulation in which either enable is high while the sequencer is idle or the transparent flag is set.
 
 Review of two-port register files
 ---------------------------------
