@@ -226,6 +226,43 @@ sender cycle later than the echo alone would allow, and no later when the BIST c
 slower one. An access started right after the release takes that as extra wait states or
 polls, as the specification allows.
 
+The handshake is only safe if each bus has settled before its control bit is read on the
+other side. The receiver latches the payload about two ``clk`` cycles after the request
+reaches its synchronizer, and the sender uses the response about one of its own cycles
+after the synchronized acknowledge. ``syn/hb_top.sdc`` therefore bounds every path from a
+sender's payload flops to the receiver's payload flops, and from the receiver's response
+flops into the TAP or APB front end, to one period of the capturing clock, with the clock
+latencies left out:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bus
+     - from
+     - to
+     - bound
+   * - TAP payload (``tap_xing_payload``)
+     - ``u_tap_tx.tx_payload_q`` on ``tck``
+     - ``u_tap_rx.rx_payload_q`` on ``clk``
+     - 12.5 ns
+   * - APB payload (``apb_xing_payload``)
+     - ``u_apb_tx.tx_payload_q`` on ``pclk``
+     - ``u_apb_rx.rx_payload_q`` on ``clk``
+     - 12.5 ns
+   * - TAP response (``tap_xing_response``)
+     - ``u_tap_rx.rx_response_q`` on ``clk``
+     - flops of ``hb_tap`` on ``tck``
+     - 50 ns
+   * - APB response (``apb_xing_response``)
+     - ``u_apb_rx.rx_response_q`` on ``clk``
+     - flops of ``hb_apb`` on ``pclk``
+     - 12.5 ns
+
+The request, acknowledge, link and echo bits and the far reset enter their synchronizers
+untimed, and no hold check is made between the domains. The SDC sets no clock groups,
+because a group would also lift these bounds. Synthesis and the layout sign-off both report
+the four crossings and fail when one misses its bound or has no timed path.
+
 Sessions
 --------
 
@@ -1440,14 +1477,59 @@ Corners and clocks
 Timing is signed off at two corners: slow (1.08 V, 125 C) and fast (1.32 V, -40 C), with
 the parasitics extracted from the routed wires. Setup counts at both and so does hold,
 which the flow repairs with a margin of 0.2 ns. The clocks and port delays are those of
-``syn/hb_top.sdc``, the one constraint file of the block, and layout adds nothing to it:
-``clk`` and ``pclk`` at 80 MHz, ``tck`` at 20 MHz, and a quarter period on every port
-(half a period on ``mem_rdata``). The domains are asynchronous, so no path between them is
-timed.
+``syn/hb_top.sdc``, the one constraint file of the block, and layout adds nothing to it.
+``clk`` and ``pclk`` run at 80 MHz and ``tck`` at 20 MHz. Paths between the domains are
+timed only by the crossing bounds (see Clock crossings).
+
+Every port has a late delay for setup and an early one for hold. The late delay leaves
+the block a quarter of the period, or half of it on ``mem_rdata``, whose data leave the
+macros late. The early delays come from the PDK's SRAM and flop Liberty at the fast
+corner, or are zero where we know nothing of the other side:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - late
+     - early
+     - reason for the early value
+   * - ``mem_rdata``
+     - 6.25 ns
+     - 1.75 ns
+     - the fastest macro (RM_IHPSG13_1P_512x8_c3_bm_bist) gives read data 1.78 ns after its clock
+   * - other ``clk`` inputs (``rst_n``, straps, ``fn_*``, ``own_gnt``, ``rep_sdo``, ``fuse_*``)
+     - 3.125 ns
+     - 0 ns
+     - the masters', chain's and fuse macro's clock-to-output is not known
+   * - ``trst_n``, ``tms``, ``tdi``
+     - 12.5 ns
+     - 0 ns
+     - the test controller's timing is not known
+   * - APB inputs
+     - 3.125 ns
+     - 0 ns
+     - the bus master's timing is not known
+   * - ``mem_ce``, ``mem_we``, ``mem_addr``, ``mem_waddr``, ``mem_wdata``, ``mem_bmask``
+     - 3.125 ns
+     - -0.65 ns
+     - the largest hold time of any macro input is 0.64 ns
+   * - other outputs of every domain
+     - a quarter period
+     - -0.2 ns
+     - the receivers are flops, whose largest hold time is 0.16 ns
+
+A negative early output delay is a hold time that the receiver asks for, so with the clock
+uncertainty of 0.25 ns a path from ``fn_wdata`` to ``mem_wdata`` through the functional
+pass-through must take at least 0.9 ns at the fast corner. The flow's hold repair adds the
+delay cells for that. Note that the SRAM hold times are about twice as long at the slow
+corner (1.38 ns), while one SDC serves both corners, so the slow corner is checked against
+the fast corner's hold time.
 
 The sign-off checks fail a build on an unrouted net, on any violation in the router's
 design rule report or in a second design rule check of the final design, on a port without
-a delay, and on negative setup or hold slack for any clock at either corner. The routed
+a delay, on negative setup or hold slack for any clock at either corner, in its paths from
+the inputs to registers and from registers to the outputs as well, and on a crossing that
+misses its bound or has no timed path. The routed
 netlist must then be proved equal to the RTL. The small build's netlist also runs
 ``regs_reset_small`` of the C++ testbench, and both builds' netlists come out of reset from
 an unknown state with every control output known (``dv/gate/hb_gate_xreset_tb.sv``). The
