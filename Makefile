@@ -23,6 +23,10 @@ LEF_FILES := $(STDCELL_DIR)/lef/sg13g2_tech.lef $(STDCELL_DIR)/lef/sg13g2_stdcel
 DONT_USE_CELLS := sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2
 SDC := syn/hb_top.sdc
 
+# Clocks of the SDC, and the pairs (launch:capture) whose crossing paths it bounds
+CLOCKS := clk tck pclk
+CROSSINGS := tck:clk pclk:clk clk:tck clk:pclk
+
 # Bound checkers are linted with the RTL
 SVA_FILES := $(sort $(wildcard dv/sva/*.sv))
 
@@ -132,7 +136,6 @@ PNR_DIR := $(BUILD_DIR)/pnr
 PNR_CONFIG := syn/pnr/config.mk
 PNR_CORES ?= 4
 PNR_CORNERS := slow fast
-PNR_CLOCKS := clk tck pclk
 
 pnr:
 	@status=0; \
@@ -156,18 +159,24 @@ $(PNR_DIR)/%/synth/hb_top.v: $(PNR_SOURCES)
 	@echo "pnr $*: synthesis of rtl/$*.f"
 	@$(call pnr_synth,$*,$(PNR_DIR)/$*/synth)
 
-$(PNR_DIR)/%/routed: $(PNR_DIR)/%/synth/hb_top.v $(PNR_CONFIG) syn/pnr/report.tcl
+$(PNR_DIR)/%/routed: $(PNR_DIR)/%/synth/hb_top.v $(PNR_CONFIG)
 	@rm -rf $(PNR_DIR)/$*/flow $(PNR_DIR)/$*/signoff $@
-	@mkdir -p $(PNR_DIR)/$*/flow $(PNR_DIR)/$*/signoff
+	@mkdir -p $(PNR_DIR)/$*/flow
 	@echo "pnr $*: layout, log in $(PNR_DIR)/$*/flow.log"
 	@start=$$(date +%s); \
 	( $(call pnr_flow,$*,$(PNR_DIR)/$*/flow,finish) ) > $(PNR_DIR)/$*/flow.log 2>&1 \
 	  || { tail -n 20 $(PNR_DIR)/$*/flow.log; exit 1; }; \
 	echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/$*/flow.seconds
+	@touch $@
+
+# The sign-off reports of a routed design, written again when report.tcl changes
+.PRECIOUS: $(PNR_DIR)/%/routed $(PNR_DIR)/%/synth/hb_top.v
+$(PNR_DIR)/%/signoff/signoff.txt: $(PNR_DIR)/%/routed syn/pnr/report.tcl
+	@rm -rf $(PNR_DIR)/$*/signoff
+	@mkdir -p $(PNR_DIR)/$*/signoff
 	@( $(call pnr_flow,$*,$(PNR_DIR)/$*/flow,run RUN_SCRIPT=$(CURDIR)/syn/pnr/report.tcl \
 	  PNR_REPORT_DIR=$(CURDIR)/$(PNR_DIR)/$*/signoff) ) > $(PNR_DIR)/$*/signoff.log 2>&1 \
-	  || { tail -n 20 $(PNR_DIR)/$*/signoff.log; exit 1; }
-	@touch $@
+	  || { rm -f $@; tail -n 20 $(PNR_DIR)/$*/signoff.log; exit 1; }
 
 $(addprefix pnr-,$(PNR_BUILDS)): pnr-%:
 	@dir=$(PNR_DIR)/$*; \
@@ -183,8 +192,11 @@ $(addprefix pnr-,$(PNR_BUILDS)): pnr-%:
 	if $(MAKE) --no-print-directory $$dir/routed; then \
 	  result "layout routed in $$(cat $$dir/flow.seconds) s on $(PNR_CORES) cores"; \
 	else result "layout failed"; status=1; fi; \
+	$(MAKE) --no-print-directory $$dir/signoff/signoff.txt \
+	  || { result "sign-off reports failed"; status=1; }; \
 	python3 syn/pnr/check.py --signoff $$dir/signoff --route-drc $$reports/5_route_drc.rpt \
-	  --corners "$(PNR_CORNERS)" --clocks "$(PNR_CLOCKS)" --summary $$summary \
+	  --corners "$(PNR_CORNERS)" --clocks "$(CLOCKS)" --crossings "$(CROSSINGS)" \
+	  --summary $$summary \
 	  || { result "sign-off checks failed"; status=1; }; \
 	echo "pnr $*: equivalence of the routed netlist with the RTL"; \
 	if ( $(call pnr_equiv,$*,$$results/6_final.v,$$dir/equiv,$$dir/synth/stages) ); then \

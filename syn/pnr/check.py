@@ -6,6 +6,8 @@ import os
 import re
 import sys
 
+PORT_DELAY = re.compile(r"^set_(input|output)_delay\s.*?(?:-(min|max)\s.*)?"
+                        r"\[get_ports (?:\{([^}]+)\}|(\S+))\]\s*$")
 SLACK_LINE = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)\s*$", re.M)
 
 
@@ -37,6 +39,7 @@ def main():
     parser.add_argument("--route-drc", required=True, help="the router's report after routing")
     parser.add_argument("--corners", required=True)
     parser.add_argument("--clocks", required=True)
+    parser.add_argument("--crossings", required=True, help="bounded clock pairs, as launch:capture")
     parser.add_argument("--summary", required=True, help="file that the figures are written to")
     options = parser.parse_args()
 
@@ -93,26 +96,56 @@ def main():
     except OSError as error:
         failures.append(f"port constraint report: {error}")
 
-    # Slack at every corner for every clock
+    # Early and late delay on every port that has one
+    sdc_path = os.path.join(options.signoff, "constraints.sdc")
+    try:
+        kinds = {}
+        for line in read(sdc_path).replace("\\\n", " ").splitlines():
+            match = PORT_DELAY.match(line)
+            if match:
+                sides = {match.group(2)} if match.group(2) else {"min", "max"}
+                kinds.setdefault(match.group(3) or match.group(4), set()).update(sides)
+        one_sided = sorted(port for port, sides in kinds.items() if len(sides) < 2)
+        figures.append(f"ports with an early and a late delay {len(kinds) - len(one_sided)} "
+                       f"of {len(kinds)}")
+        if not kinds:
+            failures.append(f"{sdc_path} sets no port delay")
+        if one_sided:
+            failures.append("ports with one delay only: " + ", ".join(one_sided[:5]))
+    except OSError as error:
+        failures.append(f"written constraints: {error}")
+
+    # Slack at every corner for every clock, its port paths and the crossings
+    def slack_line(title, label, names, kind, corner, where=""):
+        parts = []
+        for name in names:
+            path = os.path.join(options.signoff, f"{kind}_{corner}_{name}.txt")
+            shown = name.replace("_", " to ") if kind == "crossing" else name.split("_")[0]
+            try:
+                slack = worst_slack(path)
+            except (OSError, ValueError) as error:
+                failures.append(str(error))
+                parts.append(f"{shown} unread")
+                continue
+            if slack is None:
+                failures.append(f"no {label} path of {shown} at the {corner} corner")
+                parts.append(f"{shown} no path")
+                continue
+            parts.append(f"{shown} {slack:+.3f}")
+            if slack < 0:
+                failures.append(f"{label} slack {slack:+.3f} ns of {shown} at the {corner} corner")
+        figures.append(f"{title} {corner}{where}, ns: " + ", ".join(parts))
+
+    clocks = options.clocks.split()
+    crossings = [pair.replace(":", "_") for pair in options.crossings.split()]
     for corner in options.corners.split():
         for kind in ("setup", "hold"):
-            parts = []
-            for clock in options.clocks.split():
-                path = os.path.join(options.signoff, f"{kind}_{corner}_{clock}.txt")
-                try:
-                    slack = worst_slack(path)
-                except (OSError, ValueError) as error:
-                    failures.append(str(error))
-                    parts.append(f"{clock} unread")
-                    continue
-                if slack is None:
-                    failures.append(f"no {kind} path of {clock} at the {corner} corner")
-                    parts.append(f"{clock} no path")
-                    continue
-                parts.append(f"{clock} {slack:+.3f}")
-                if slack < 0:
-                    failures.append(f"{kind} slack {slack:+.3f} ns on {clock} at the {corner} corner")
-            figures.append(f"worst {kind} slack {corner}, ns: " + ", ".join(parts))
+            slack_line(f"worst {kind} slack", kind, clocks, kind, corner)
+            slack_line(f"worst {kind} slack", f"{kind} input",
+                       [f"{clock}_in" for clock in clocks], kind, corner, ", inputs to registers")
+            slack_line(f"worst {kind} slack", f"{kind} output",
+                       [f"{clock}_out" for clock in clocks], kind, corner, ", registers to outputs")
+        slack_line("worst crossing bound slack", "crossing", crossings, "crossing", corner)
 
     with open(options.summary, "a") as handle:
         for line in figures:

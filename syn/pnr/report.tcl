@@ -11,6 +11,7 @@ set summary [open $out_dir/signoff.txt w]
 # Port constraints
 check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints \
   > $out_dir/check_setup.txt
+write_sdc $out_dir/constraints.sdc
 
 # Worst slack per corner and clock
 foreach corner $::env(CORNERS) {
@@ -21,6 +22,41 @@ foreach corner $::env(CORNERS) {
       report_checks -path_delay $delay -corner $corner -to $clock -group_path_count 10 \
         -format full_clock_expanded -fields {slew cap fanout} > $report
       puts $summary "report $kind $corner $name $report"
+    }
+  }
+}
+
+# Port paths per corner and clock, inputs to registers and registers to outputs
+set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
+foreach corner $::env(CORNERS) {
+  foreach clock [all_clocks] {
+    set name [get_name $clock]
+    foreach {kind delay} {setup max hold min} {
+      set report $out_dir/${kind}_${corner}_${name}_in.txt
+      report_checks -path_delay $delay -corner $corner -from $inputs -to $clock \
+        -group_path_count 10 -fields {slew cap fanout} > $report
+      puts $summary "report $kind $corner ${name}_in $report"
+      set report $out_dir/${kind}_${corner}_${name}_out.txt
+      report_checks -path_delay $delay -corner $corner -from $clock -to $outputs \
+        -group_path_count 10 -fields {slew cap fanout} > $report
+      puts $summary "report $kind $corner ${name}_out $report"
+    }
+  }
+}
+
+# Crossing bounds per corner, between every pair of clocks
+foreach corner $::env(CORNERS) {
+  foreach launch [all_clocks] {
+    foreach capture [all_clocks] {
+      if {$launch eq $capture} {
+        continue
+      }
+      set name [get_name $launch]_[get_name $capture]
+      set report $out_dir/crossing_${corner}_$name.txt
+      report_checks -path_delay max -corner $corner -from $launch -to $capture \
+        -group_path_count 10 -fields {slew cap fanout} > $report
+      puts $summary "report crossing $corner $name $report"
     }
   }
 }
