@@ -72,6 +72,16 @@ foreach clock [all_clocks] {
   lappend clock_names $clock_name
   report_checks -to $clock -path_count 10 > $out_dir/setup_$clock_name.txt
 }
+
+# Paths from one clock to another, which only the crossing bounds of the SDC time
+foreach launch $clock_names {
+  foreach capture $clock_names {
+    if {$launch ne $capture} {
+      report_checks -from [get_clocks $launch] -to [get_clocks $capture] -path_count 10 \
+        > $out_dir/crossing_${launch}_$capture.txt
+    }
+  }
+}
 write_netlist $out_dir/$top.v
 
 # Summary
@@ -96,6 +106,20 @@ foreach clock_name $clock_names {
   } else {
     puts stderr "synth: cannot read the worst path of $clock_name"
     exit 1
+  }
+}
+foreach launch $clock_names {
+  foreach capture $clock_names {
+    if {$launch eq $capture} {
+      continue
+    }
+    set text [read_text $out_dir/crossing_${launch}_$capture.txt]
+    if {[regexp -line {^Endpoint (\S+), slack (-?[0-9.]+)} $text -> endpoint slack]} {
+      lappend summary "worst crossing slack $launch $capture $slack ns at $endpoint"
+    } elseif {![string match "*no path is found*" $text]} {
+      puts stderr "synth: cannot read the worst crossing path from $launch to $capture"
+      exit 1
+    }
   }
 }
 set handle [open $out_dir/summary.txt w]
