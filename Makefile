@@ -116,7 +116,8 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@$(foreach unit,$(UNIT_TOPS),$(call elab_unit,$*,$(unit));)
 	@echo "elab $*: none found"
 
-# Synthesis at 80 MHz, slow corner
+# Synthesis at 80 MHz, slow corner. A build fails on a negative or missing setup slack of
+# any clock or of any crossing bound.
 synth: $(addprefix synth-,$(SYNTH_BUILDS))
 
 $(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
@@ -124,12 +125,26 @@ $(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
 	@mkdir -p $(SYNTH_DIR)/$*
 	@echo "synth $*: rtl/$*.f with $(SDC)"
 	@start=$$(date +%s); \
+	slack_check() { \
+	  slack=$$(sed -n "s/^$$1 \(-\?[0-9.]*\) ns.*/\1/p" $(SYNTH_DIR)/$*/summary.txt); \
+	  if [ -z "$$slack" ]; then echo "synth $*: FAIL no slack for the $$2"; return 1; fi; \
+	  if awk -v slack=$$slack 'BEGIN { exit !(slack < 0) }'; then \
+	    echo "synth $*: FAIL the $$2 misses by $$slack ns"; return 1; fi; \
+	}; \
 	$(call synth_build,$*); \
-	for report in summary results setup_clk setup_tck setup_pclk; do \
+	for report in summary results $(addprefix setup_,$(CLOCKS)); do \
 	  test -s $(SYNTH_DIR)/$*/$$report.txt || { echo "synth $*: $$report.txt is missing"; exit 1; }; \
 	done; \
 	sed 's/^/synth $*: /' $(SYNTH_DIR)/$*/summary.txt; \
-	echo "synth $*: $$(( $$(date +%s) - start )) s, reports in $(SYNTH_DIR)/$*"
+	echo "synth $*: $$(( $$(date +%s) - start )) s, reports in $(SYNTH_DIR)/$*"; \
+	status=0; \
+	for clock in $(CLOCKS); do \
+	  slack_check "worst setup slack $$clock" "setup of $$clock" || status=1; \
+	done; \
+	for pair in $(CROSSINGS); do \
+	  slack_check "worst crossing slack $${pair/:/ }" "crossing bound from $${pair/:/ to }" || status=1; \
+	done; \
+	exit $$status
 
 # Layout of the small build whole and the large build cut to eight memories, from one config
 PNR_DIR := $(BUILD_DIR)/pnr
