@@ -1527,7 +1527,7 @@ the fast corner's hold time.
 
 The sign-off checks fail a build on an unrouted net, on any violation in the router's
 design rule report or in a second design rule check of the final design, on a port without
-a delay, on negative setup or hold slack for any clock at either corner, in its paths from
+both an early and a late delay, on negative setup or hold slack for any clock at either corner, in its paths from
 the inputs to registers and from registers to the outputs as well, and on a crossing that
 misses its bound or has no timed path. The routed
 netlist must then be proved equal to the RTL. The small build's netlist also runs
