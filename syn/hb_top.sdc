@@ -24,11 +24,14 @@ set mem_rdata_delay [expr {$clk_period * 0.5}]
 
 # Early arrival and receiver hold
 # The fastest SRAM macro of the kit at the fast corner (RM_IHPSG13_1P_512x8_c3_bm_bist)
-# gives read data 1.78 ns after its clock at the earliest, and the largest hold of any
-# macro input there is 0.64 ns. Receivers outside the memories are taken as the kit's
-# flops, whose largest D hold at the fast corner is 0.16 ns.
+# gives read data 1.78 ns after its clock at the earliest. The macros' largest hold there
+# is 0.64 ns on the address and 0.49 ns on the enables, data and mask. Receivers outside
+# the memories are taken as the kit's flops, whose largest D hold at the fast corner is
+# 0.16 ns. The sign-off report checks the memory pins at the slow corner again with the
+# macros' slow-corner hold, because one constraint file serves both corners.
 set mem_rdata_min 1.75
-set mem_hold 0.65
+set mem_addr_hold 0.65
+set mem_data_hold 0.5
 set flop_hold 0.2
 
 # Drive and load
@@ -48,9 +51,12 @@ set_input_delay -min $mem_rdata_min -clock clk [get_ports mem_rdata*]
 
 # BIST domain outputs
 # The memory pins must hold past the macros' hold time
-set mem_outputs [get_ports {mem_ce* mem_we* mem_addr* mem_waddr* mem_wdata* mem_bmask*}]
-set_output_delay -max $clk_io -clock clk $mem_outputs
-set_output_delay -min [expr {-$mem_hold}] -clock clk $mem_outputs
+set mem_addr_outputs [get_ports {mem_addr* mem_waddr*}]
+set mem_data_outputs [get_ports {mem_ce* mem_we* mem_wdata* mem_bmask*}]
+set_output_delay -max $clk_io -clock clk $mem_addr_outputs
+set_output_delay -max $clk_io -clock clk $mem_data_outputs
+set_output_delay -min [expr {-$mem_addr_hold}] -clock clk $mem_addr_outputs
+set_output_delay -min [expr {-$mem_data_hold}] -clock clk $mem_data_outputs
 # Masters, the repair chain and the fuse macro capture in flops
 set flop_outputs [get_ports {ready ready_pass irq alarm fn_rdata* own_req* own_intact* \
   rep_shift rep_update rep_capture rep_sdi* fuse_addr* fuse_rd fuse_pgm fuse_pgm_bit*}]

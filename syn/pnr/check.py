@@ -146,6 +146,8 @@ def main():
             slack_line(f"worst {kind} slack", f"{kind} output",
                        [f"{clock}_out" for clock in clocks], kind, corner, ", registers to outputs")
         slack_line("worst crossing bound slack", "crossing", crossings, "crossing", corner)
+    slack_line("worst hold slack", "hold memory pin", ["clk_mem"], "hold", "slow",
+               ", memory pins against the macros' slow-corner hold")
 
     with open(options.summary, "a") as handle:
         for line in figures:

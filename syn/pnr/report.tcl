@@ -61,6 +61,16 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Memory pins at the slow corner with the macros' own hold there, the largest of the kit's
+# SRAMs: 1.38 ns on the address and 1.25 ns on the enables, data and mask. The constraint
+# file holds the fast corner's values, which are the ones that hold repair must meet.
+set_output_delay -min -1.4 -clock clk [get_ports {mem_addr* mem_waddr*}]
+set_output_delay -min -1.25 -clock clk [get_ports {mem_ce* mem_we* mem_wdata* mem_bmask*}]
+set report $out_dir/hold_slow_clk_mem.txt
+report_checks -path_delay min -corner slow -to [get_ports {mem_ce* mem_we* mem_addr* mem_waddr* \
+  mem_wdata* mem_bmask*}] -group_path_count 10 -fields {slew cap fanout} > $report
+puts $summary "report hold slow clk_mem $report"
+
 # Area and cells
 set block [ord::get_db_block]
 set cell_count 0
