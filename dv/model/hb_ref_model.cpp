@@ -346,6 +346,18 @@ const std::vector<uint64_t>& hb_ref_model::builtin(int alg) {
   return rom[alg & 31];
 }
 
+std::vector<uint64_t> hb_ref_model::procedure_2_four_op() {
+  std::vector<uint64_t> program = builtin(HB_ALG_PROC2);
+  for (int e : {2, 4}) {
+    hb_element element = hb_element::decode(program[e]);
+    element.nops = 4;
+    element.op_kind[4] = 0;
+    element.op_inv[4] = 0;
+    program[e] = element.encode();
+  }
+  return program;
+}
+
 bool hb_ref_model::runnable(int alg) { return alg == HB_ALG_USER || !builtin(alg).empty(); }
 
 bool hb_ref_model::parity_ok(uint64_t value) { return (__builtin_popcountll(value) & 1) == 0; }

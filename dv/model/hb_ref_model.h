@@ -227,6 +227,9 @@ class hb_ref_model {
 
   // Built-in ROM, empty for an algorithm that has no program
   static const std::vector<uint64_t>& builtin(int alg);
+  // Procedure II with the four-operation base element (r0, w1, r1, w0), as a user program.
+  // Only the checks use it, to show which blocked falls need the last r0.
+  static std::vector<uint64_t> procedure_2_four_op();
   static bool runnable(int alg);
   static bool parity_ok(uint64_t value);
   static hb_element_error check(uint64_t value, int index);

@@ -1126,20 +1126,6 @@ static void test_npsf_detection() {
   check(same, "run() counts the same Procedure II fails as the plain stream on large mem 29");
 }
 
-// Procedure II with the four-operation base element (r0, w1, r1, w0), loaded as a user
-// program. It only shows which blocked falls the last r0 is needed for.
-static std::vector<uint64_t> npsf_four_op_program() {
-  std::vector<uint64_t> program = hb_ref_model::builtin(HB_ALG_PROC2);
-  for (int e : {2, 4}) {
-    hb_element element = hb_element::decode(program[e]);
-    element.nops = 4;
-    element.op_kind[4] = 0;
-    element.op_inv[4] = 0;
-    program[e] = element.encode();
-  }
-  return program;
-}
-
 static hb_fault blocked_fault(const hb_cell& victim, int pattern, int value) {
   hb_fault fault;
   fault.kind = hb_fault_kind::npsf_blocked;
@@ -1157,7 +1143,7 @@ static void test_npsf_blocked() {
   for (const hb_mem_cfg& cfg : shapes) {
     hb_ref_model model(npsf_build(), {cfg});
     hb_ref_model four(npsf_build(), {cfg});
-    std::vector<uint64_t> program = npsf_four_op_program();
+    std::vector<uint64_t> program = hb_ref_model::procedure_2_four_op();
     for (size_t k = 0; k < program.size(); ++k) four.prog_write(static_cast<int>(k), program[k]);
     std::vector<hb_op> ops = model.op_stream(0, HB_ALG_PROC2);
     std::vector<hb_op> four_ops = four.op_stream(0, HB_ALG_USER);
@@ -1238,7 +1224,7 @@ static void test_npsf_blocked() {
   for (const top_case& item : cases) {
     hb_ref_model model(item.build, item.mems);
     hb_ref_model four(item.build, item.mems);
-    std::vector<uint64_t> program = npsf_four_op_program();
+    std::vector<uint64_t> program = hb_ref_model::procedure_2_four_op();
     for (size_t k = 0; k < program.size(); ++k) four.prog_write(static_cast<int>(k), program[k]);
     const hb_mem_cfg& cfg = item.mems[item.mem];
     hb_mem_model memory(cfg, item.build.spare_rows, item.build.spare_cols);

@@ -161,25 +161,11 @@ hb_fault npsf_fault(const hb_mem_cfg& cfg, std::mt19937_64& rng, int pick, int m
   return fault;
 }
 
-// Procedure II with the four-operation base element (r0, w1, r1, w0), for the model only.
-// It shows that a blocked fall needs the last r0.
-std::vector<uint64_t> four_op_program() {
-  std::vector<uint64_t> program = hb_ref_model::builtin(HB_ALG_PROC2);
-  for (int e : {2, 4}) {
-    hb_element element = hb_element::decode(program[e]);
-    element.nops = 4;
-    element.op_kind[4] = 0;
-    element.op_inv[4] = 0;
-    program[e] = element.encode();
-  }
-  return program;
-}
-
 // The model's result for the memories as the last run's windows found them, under the
 // four-operation list
 hb_run_result predict_four_op(hb_tb_env& env, const hb_run_cfg& run_cfg) {
   hb_ref_model model(env.build, env.mems, env.nmem);
-  std::vector<uint64_t> program = four_op_program();
+  std::vector<uint64_t> program = hb_ref_model::procedure_2_four_op();
   for (size_t k = 0; k < program.size(); k++) model.prog_write(static_cast<int>(k), program[k]);
   std::vector<hb_mem_model> copies;
   copies.reserve(env.nmem);
