@@ -1538,10 +1538,14 @@ corner, or are zero where we know nothing of the other side:
      - 3.125 ns
      - 0 ns
      - the bus master's timing is not known
-   * - ``mem_ce``, ``mem_we``, ``mem_addr``, ``mem_waddr``, ``mem_wdata``, ``mem_bmask``
+   * - ``mem_addr``, ``mem_waddr``
      - 3.125 ns
      - -0.65 ns
-     - the largest hold time of any macro input is 0.64 ns
+     - the largest hold time of a macro's address is 0.64 ns
+   * - ``mem_ce``, ``mem_we``, ``mem_wdata``, ``mem_bmask``
+     - 3.125 ns
+     - -0.5 ns
+     - the largest hold time of a macro's enables, data and mask is 0.49 ns
    * - other outputs of every domain
      - a quarter period
      - -0.2 ns
@@ -1549,16 +1553,21 @@ corner, or are zero where we know nothing of the other side:
 
 A negative early output delay is a hold time that the receiver asks for, so with the clock
 uncertainty of 0.25 ns a path from ``fn_wdata`` to ``mem_wdata`` through the functional
-pass-through must take at least 0.9 ns at the fast corner. The flow's hold repair adds the
-delay cells for that. Note that the SRAM hold times are about twice as long at the slow
-corner (1.38 ns), while one SDC serves both corners, so the slow corner is checked against
-the fast corner's hold time.
+pass-through must take at least 0.75 ns at the fast corner. The flow's hold repair adds the
+delay cells for that. The split by pin group matters because those cells sit on the shared
+``mem_wdata`` output, which also carries the complement write of an RWC from ``mem_rdata``
+in the same cycle, so every hold cell there comes off that path's slow-corner setup slack.
+The SRAM hold times are about twice as long at the slow corner (1.38 ns on the address and
+1.25 ns on the rest), while one SDC serves both corners. The sign-off report therefore sets
+the memory pins' early delays to those values once more and checks their hold at the slow
+corner alone.
 
 The sign-off checks fail a build on an unrouted net, on any violation in the router's
 design rule report or in a second design rule check of the final design, on a port without
-both an early and a late delay, on negative setup or hold slack for any clock at either corner, in its paths from
-the inputs to registers and from registers to the outputs as well, and on a crossing that
-misses its bound or has no timed path. The routed
+both an early and a late delay, on negative setup or hold slack for any clock at either
+corner, in its paths from the inputs to registers and from registers to the outputs as
+well, on negative hold slack of the memory pins against the slow corner's macro hold, and on
+a crossing that misses its bound or has no timed path. The routed
 netlist must then be proved equal to the RTL. The small build's netlist also runs
 ``regs_reset_small`` of the C++ testbench, and both builds' netlists come out of reset from
 an unknown state with every control output known (``dv/gate/hb_gate_xreset_tb.sv``). The

@@ -97,7 +97,8 @@ is `doc/design.rst`, and the verification environment is described in
 - Redundancy analysis and repair: online must-repair and a fail store in every lane, built
   as a filter, a queue and a two-stage update step that takes one failing read per cycle and
   holds its lane before a read only when the queue could not take it, a shared spare
-  allocator with a complete search, one repair table loaded from the fuse macro, fuse append,
+  allocator with a complete search, one repair table loaded from the fuse macro, fuse append
+  that counts a record as used only once a read-back shows one of its bits blown,
   and a repair chain broadcast with readback. A run with BIRA_EN and REPAIR_EN retests the
   memories that got new spares, and those whose pass 1 deferred pair-read fails, until no
   memory is left to retest or a memory has run its R+C+1 passes (R+C+2 with a deferred
@@ -120,9 +121,11 @@ is `doc/design.rst`, and the verification environment is described in
 
 ## Measured results
 
-The test, coverage, formal and mutation figures come from a clean clone of commit 7e5a336
+The test, coverage, formal and mutation figures come from a clean clone of commit 3bbc773
 run by `.ci/run` with an empty HOME. The synthesis and layout figures come from `make synth` and
-`make pnr` on the same RTL (the later commits change documents only).
+`make pnr` on a clean clone of the same commit. The later commits change documents, and one
+of them moves a helper of the model's Procedure II check into the model, after which
+`test_model` and `npsf_blocked_*` were run again and passed.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -133,9 +136,9 @@ run by `.ci/run` with an empty HOME. The synthesis and layout figures come from 
 | the same at L = 1 (no 8,192-word memory has L = 1, so the large build's 1,024-word and the small build's 256-word memories) | 16N+256 | 10,292 cycles (N = 1,024, bound 16,640), 2,612 (N = 256, bound 4,352) | `make test` (`safe_targets_*`) |
 | early release, grant falling to request falling, 8,192 words, L = 2, at the element 1 to 2 boundary (every word restored) | 2N+64 = 16,448 | 16,407 cycles | `make test` (`safe_targets_large8`, `safe_targets_small`) |
 | the same at address 3,000 of element 2 (5,192 words restored) | 2R+64 = 10,448 | 10,405 cycles | `make test` (`safe_targets_large8`, `safe_targets_small`) |
-| Procedure II cycles on one memory, START write to `irq` | 161N+384 | 161N+292 (N = 128), 161N+291 (N = 2,048), 161N+292 (N = 8,192) | `make test` (`npsf_cycles_*`) |
+| Procedure II cycles on one memory, START write to `irq` | 193N+384 | 193N+293 (N = 128), 193N+291 (N = 2,048), 193N+290 (N = 8,192) | `make test` (`npsf_cycles_*`) |
 | fault campaign, stuck-at, transition and decoder faults on every memory with March C- | every injection detected, counts equal to the model | 2,142 of 2,142 (large: 1,624 on memories 8 to 31 of the large build and 518 on memories 0 to 7, run on large8, whose memories 0 to 7 have the same table rows and get the same faults), 520 of 520 (small) | `make test` (`fault_campaign_large_*`, `fault_campaign_first8_large8_*`, `fault_campaign_small_*`) |
-| fault campaigns per algorithm (ALG 0 to 10, March C- column-fast, pause programs) against the fault classes (ten, and five more on the register files) | every injection of a claimed class detected, every injection equal to the model in FAIL and count | no claimed fault missed and no disagreement on either build (classes and counts in `doc/verification.rst`) | `make test` (`campaign_*`) |
+| fault campaigns per algorithm (ALG 0 to 10, March C- column-fast, pause programs) against the fault classes (ten, the blocked-transition NPSF on Procedure II, and five more on the register files) | every injection of a claimed class detected, every injection equal to the model in FAIL and count | no claimed fault missed and no disagreement on either build (classes and counts in `doc/verification.rst`) | `make test` (`campaign_*`) |
 | two-port March (ALG 12) on each register file alone, L = 2 and two stages or less, from the START write's first access cycle to `irq` | 16N+64 (16 operations per address) | 16N+50 to 16N+57 on the five register files of the large build (N = 100 to 512, 16N+57 on memory 13, L = 2, two stages), 16N+52 and 16N+54 on the small build's two, exactly 16N operations each | `make test` (`twoport_targets_large`, `twoport_targets_small`) |
 | March C- on each register file alone | 10N+64 | 10N+50 to 10N+56 (large), 10N+51 and 10N+52 (small), reads on the read port and writes on the write port | `make test` (`twoport_targets_*`) |
 | fault campaign of the two-port March on the register files: wordline shorts, bitline shorts, concurrent-read disturbs, read-only and write-only decoder faults and March C-'s classes, and every other algorithm against the new classes | every injection of a claimed class detected, every injection equal to the model in FAIL and count | no claimed fault missed and no disagreement on any build; ALG 12 alone finds the shorts and disturbs, and March C- finds the read-only and write-only decoder faults (classes and counts in `doc/verification.rst`) | `make test` (`campaign_two_port_*`, `campaign_*`) |
@@ -144,38 +147,41 @@ run by `.ci/run` with an empty HOME. The synthesis and layout figures come from 
 | repair of port-interaction faults through the spare test, fuses, chain and retest (TP-4) | repaired exactly when the model's exhaustive allocator repairs, no false repair | equal to the model in every case (small 8 of 9 cases repaired and the bitline short unrepairable with its one spare row, large8 9 of 9, large 4 of 4), one spare row on row 5 for the shorted wordline of row 5, in three passes with pass 1 deferred | `make test` (`repair_port_faults_*`) |
 | pair-read fails deferred to the retest passes under ALG 12: a stuck cell that pairs also read, a wordline short, the pass limit, a cell and a port fault together, a session without repair passes, abort and watchdog stops in pass 1 and pass 2, and power-on with `por_repair_en` | repaired exactly when the model's allocator repairs under the same rule, no false repair, at most R+C+2 passes | the stuck cell of row 33 repaired with one spare row on small memory 5, large memory 17 and large8 memory 3 (two passes), the row-5 wordline short with one spare row in three passes, small memory 5 unrepairable after pass 3, both kinds of spare used for two faults on large8, and every result equal to the model (`doc/verification.rst`, Deferred pair-read fails) | `make test` (`defer_*`) |
 | transparent March C- with self-check and early release on the register files while their masters use both ports | contents intact after every release | 20 of 20 windows (small, large8) and 50 of 50 (large, five register files) with `own_intact` high and the contents checked | `make test` (`safe_two_port_*`) |
-| static NPSF faults under Procedure II | every injection detected, counts equal to the model | 68 of 68, 31 of the 32 pattern and value pairs | `make test` (`npsf_faults_*`) |
+| static NPSF faults under Procedure II, forced values and blocked transitions | every injection detected, counts equal to the model | 96 of 96 (68 forced values and 28 blocked transitions), and on small memory 7 and large memory 9 a blocked fall that the earlier four-operation base element misses and a blocked rise, each found with the model's count | `make test` (`npsf_faults_*`, `npsf_blocked_*`) |
 | analysis pass without fails, March C- with BIRA_EN, from the pass's first access to `irq` | 10N+64, and the cycles of the same pass without BIRA_EN | 81,952 cycles (10N+32) on the 8,192-word memories of large8 (the large build's table row) and the small build, 1,312 (N = 128, large build) and 20,512 (N = 2,048, small build), each equal to the run without BIRA_EN. The whole run with its spare test takes 247,264 cycles (large8, N = 8,192) and 164,203 (small, N = 8,192) from START | `make test` (`ar1_clean_cycles_*`) |
 | analysis pass with fails, added cycles per pass against the same pass without BIRA_EN (a stuck bitline, two dead rows, a fail on every read, and a hammer of 32 on one stuck cell) | at most 21 per memory and pass (large build), 2 (small build) | 0 in every pass of the bitline, row and every-read cases and 1 in the first pass of the hammer case, on 1,000 words by 16 bits of large8 (the large build's analysis with two spare rows and two spare columns) and 1,000 words of the small build; the bound does not depend on the depth or the width, and the 8,192-word lines of release 1.0 are no longer run | `make test` (`ar5_*`) |
 | repair target on the analysis lanes and the allocator, 2,000 seeded maps per build with faults in the spares, spare test and retest passes, the register files included | 99% of the maps that the exhaustive allocator repairs. A map is repairable when some assignment of the free spares, their own faulty cells included, leaves no access on a faulty cell. | 2,573 of 2,575 (99.9%): 1,268 of 1,270 (99.8%) on the large build and 1,305 of 1,305 on the small one, no false repair | `make test` (`bira_maps_*`) |
 | repair target end to end at the top level (spare test, fuses, chain, retest) | 99% of the maps that the exhaustive allocator repairs | 12 of 12 repairable maps of 24 (large build, one map for each of memories 8 to 31), 60 of 60 of 104 (the maps of memories 0 to 7 in the same first run and twelve more runs, on large8), 13 of 13 (small build, 32 maps, through the fuses and a second power-on) and 5 of 5 (large8, its own seed), no false repair | `make test` (`repair_maps_*`) |
 | power-on with `por_repair_en` on large8, rise of `rst_n` to `ready` | none given | 466,483 cycles (5.8 ms) on a clean memory set, 477,013 with one faulty spare row (the large build's own power-on is no longer measured) | `make test` (`spare_por_large8`) |
 | repair broadcast, start to done | at most 2 sum(LEN)+16 cycles | 1,814 cycles (large, sum(LEN) 904), 134 (small, sum(LEN) 64) | `make test` (`tb_rchain*`) and `make formal` (`fv_rchain`) |
-| line and branch coverage, small build (chosen top-level tests of the small build and unit tests of its tables, the two-port lanes included) | 90% | 93.6% of lines (3,110 of 3,323), 91.4% of branches (1,151 of 1,259), cover properties 3 of 3, from 23 tests | `make coverage` |
-| line and branch coverage, large configuration (chosen top-level tests of large8 and unit tests of the large tables) | 90% | 97.6% of lines (3,259 of 3,338), 93.7% of branches (1,187 of 1,267), cover properties 3 of 3, from 11 tests | `make coverage` |
+| line and branch coverage, small build (chosen top-level tests of the small build and unit tests of its tables, the two-port lanes included) | 90% | 93.6% of lines (3,114 of 3,327), 91.4% of branches (1,152 of 1,261), cover properties 3 of 3, from 23 tests | `make coverage` |
+| line and branch coverage, large configuration (chosen top-level tests of large8 and unit tests of the large tables) | 90% | 97.6% of lines (3,263 of 3,342), 93.6% of branches (1,188 of 1,269), cover properties 3 of 3, from 11 tests | `make coverage` |
 | mutation table, 42 one-line faults: 30 shared among the units by size, 2 returned from the first draw, 6 drawn over the lines of the two-port work (three control, three data) and 4 over the lines of the deferred pair-read fails (two control, two data) | every fault killed or proved equivalent by a miter that was seen to fail on a non-equivalent change, at most two waived | 29 killed, 11 proved equivalent, 2 waived, 0 survived, 0 errors; of the deferral rows 2 killed and 2 proved; each of the 11 miters reports a counterexample on its non-equivalent change (`dv/equiv/miter_fail.py`, run outside CI) | `make mutants` |
 | formal proofs | every task proved | all 18 tasks proved unbounded (the fuse controller with its wait before a pulse, the repair chain with its shift counts and cycle bound, the log, the crossing with steady, held and free resets, the scheduler, the in-field window and release bound, the port mode mux with both ports of a register file, and the lane analysis) | `make formal` |
-| worst setup slack at 80 MHz, slow corner, small build | 0 or more | +2.04 ns, 69,547 cells (in the watchdog counter) | `make synth` |
-| worst setup slack at 80 MHz, slow corner, large build | 0 or more | +0.86 ns, 462,624 cells (into the analysis queue's `bira_many_s2`) | `make synth` |
-| small build laid out whole: unrouted nets, router DRC violations, ports without delay | 0 | 0, 0 and 0 (94,019 cells, 1,522,839 um2 of cells on a 1,604 um square die) | `make pnr` (`pnr-small`) |
-| the same, worst setup and hold slack, slow and fast corners, every clock | 0 or more | setup +2.43 ns (slow) and +2.69 ns (fast) on `clk`, hold +0.72 ns (slow) and +0.14 ns (fast) on `clk` | `make pnr` (`pnr-small`) |
-| large build reduced to eight memories (large8, register files 3 and 6): unrouted nets, router DRC violations, ports without delay | 0 | 0, 0 and 0 (211,031 cells, 3,106,928 um2 of cells on a 2,319 um square die) | `make pnr` (`pnr-large8`) |
-| the same, worst setup and hold slack, slow and fast corners, every clock | 0 or more | setup +2.28 ns (slow) and +2.63 ns (fast) on `clk`, hold +0.73 ns (slow) and +0.15 ns (fast) on `clk` | `make pnr` (`pnr-large8`) |
+| worst setup slack at 80 MHz, slow corner, small build, and every crossing bound | 0 or more | +2.14 ns, 69,446 cells (in the watchdog counter), crossing bounds +10.5 ns or more | `make synth` |
+| worst setup slack at 80 MHz, slow corner, large build, and every crossing bound | 0 or more | +0.32 ns, 462,386 cells (into the analysis queue's `bira_cell_bit_s2`), crossing bounds +10.4 ns or more | `make synth` |
+| small build laid out whole: unrouted nets, router DRC violations, ports without an early and a late delay | 0 | 0, 0 and 0 (98,213 cells, 1,562,942 um2 of cells on a 1,604 um square die) | `make pnr` (`pnr-small`) |
+| the same, worst setup and hold slack, slow and fast corners, every clock, the port paths and the crossing bounds | 0 or more | setup +0.34 ns (slow) and +1.82 ns (fast) on `clk`, hold +0.72 ns (slow) and +0.13 ns (fast) on `clk`, port paths at the fast corner hold +0.22 ns (inputs) and +0.13 ns (outputs), memory pins at the slow corner against the macros' slow-corner hold +0.51 ns, crossing bounds +11.12 ns or more | `make pnr` (`pnr-small`) |
+| large build reduced to eight memories (large8, register files 3 and 6): unrouted nets, router DRC violations, ports without an early and a late delay | 0 | 0, 0 and 0 (214,030 cells, 3,155,312 um2 of cells on a 2,320 um square die) | `make pnr` (`pnr-large8`) |
+| the same, worst setup and hold slack, slow and fast corners, every clock, the port paths and the crossing bounds | 0 or more | setup +0.14 ns (slow) and +1.73 ns (fast) on `clk`, hold +0.50 ns (slow) and +0.12 ns (fast) on `clk`, port paths at the fast corner hold +0.22 ns (inputs) and +0.18 ns (outputs), memory pins at the slow corner against the macros' slow-corner hold +0.60 ns, crossing bounds +11.16 ns or more | `make pnr` (`pnr-large8`) |
 | routed netlist against the RTL, both builds | proved equal | proved for both | `make pnr` |
 | synthesized netlists, one top-level test each | pass | `regs_reset_small` passes on the small netlist, `regs_reset_large8` on the large8 netlist | `make pnr` (`gate-*`) |
 | synthesized netlists from unknown state, control outputs after reset | every one known | all 46 known on every cycle from the fourth cycle of reset on, and `mem_waddr` equal to `fn_waddr` in reset and after `ready`, with `por_en` low (to 200 cycles after reset) and with `por_en` high (through the power-on sequence to `ready`, 82,107 cycles on the small build and 153,977 on large8) | `make pnr` (`gate-*`) |
+
 Counts that start at a register write move by a few cycles with the phase of `pclk`
 against `clk`, because the write crosses into the BIST domain. Five seeds of
-`npsf_cycles_small` gave 161N+290 to 161N+292 (N = 2,048).
+`npsf_cycles_small` gave 193N+290 to 193N+292 (N = 2,048).
 
 The synthesis figures are the synthesis tool's own estimate with the technology LEF. The
-layout figures are the router's, on parasitics extracted from the routed wires. In the
-layout the TCK and PCLK domains have more than 6 ns of setup slack and 0.19 ns or more of
-hold slack in both builds. Per-corner figures of every clock are in
-`build/pnr/<build>/summary.txt` after a run. With `PNR_CORES=8` on the eight-core machine of
-the CI run above, with nothing else running, the whole call (synthesis, layout, checks,
-equivalence, gate-level and reset runs) took 302 seconds for the small build and 723 seconds
-for large8.
+layout figures are the router's, on parasitics extracted from the routed wires. Every port
+has an early and a late delay, and the sign-off reports the port paths and the crossing
+bounds of each corner beside the worst slack of each clock. In the layout the TCK and PCLK
+domains have more than 4.9 ns of setup slack and 0.19 ns or more of hold slack in both
+builds. The worst slow-corner setup paths of `clk` are recovery checks of the reset tree.
+Per-corner figures of every clock are in `build/pnr/<build>/summary.txt` after a run. With
+`PNR_CORES=4` on the eight-core machine of the CI run above, while the test step ran four
+jobs beside it, the whole call (synthesis, layout, checks, equivalence, gate-level and reset
+runs) took 278 seconds for the small build and 536 seconds for large8.
 
 ## Running the checks
 
@@ -197,11 +203,12 @@ lines give each step's result with its wall and CPU seconds. The simulations, bu
 equivalence jobs of every step take one of a pool of run slots, one per core, before they
 start, so the 900-second limit of a test and the limits of builds and equivalence jobs
 count the run itself.
-The last CI run on record, `.ci/run` on a clean clone of commit 7e5a336 with an empty HOME
-on an eight-core machine, passed in 1,134 seconds of wall time and 8,710 CPU seconds (builds
-included): mutants 1,134 s (1,766 CPU seconds, 42 rows), test 1,084 s (4,432, 298 of 298
-passed), formal 1,054 s (786, 18 tasks), coverage 1,018 s (1,398), lint 715 s (315) and elab
-121 s (13). On the same machine the same run of commit 45a2939, before the cheaper checkers,
+The last CI run on record, `.ci/run` on a clean clone of commit 3bbc773 with an empty HOME
+on an eight-core machine with nothing else running, passed in 1,014 seconds of wall time and
+7,376 CPU seconds (builds included): mutants 1,009 s (1,219 CPU seconds, 42 rows), test
+977 s (4,177, 304 of 304 passed), coverage 820 s (1,159), lint 758 s (291), formal 678 s
+(516, 18 tasks) and elab 80 s (9). The run before it, of commit 7e5a336 on an eight-core
+machine, took 1,134 s and 8,710 CPU seconds. On that machine the same run of commit 45a2939, before the cheaper checkers,
 the compiler cache and the lines moved to large8, took 2,897 s and 15,741 CPU seconds (test
 10,899, mutants 2,303, coverage 1,709, formal 430, lint 388, elab 12), so this machine is
 about twice as slow per CPU second as the one that measured 7,728 CPU seconds for commit
@@ -286,20 +293,23 @@ done:
   spare rows are not in image 2), and a spare wordline that also opens its own test row. The
   three harness maps that the block misses (heron.r13.m25, heron.r26.m17 and heron.r60.m9 of
   the large build) are of these kinds or need more passes than the retests allow.
-- The large build meets 80 MHz by +0.86 ns in the synthesis estimate (`make synth`). The
-  estimate moves by about 0.2 ns either way with any change of the source text, because the
-  synthesis tool draws its cells in a different order, and two other synthesis seeds gave
-  +1.01 and +0.29 ns. The worst path left runs from the spare-test image registers
-  (`hb_bira_spare`) through the word split (`hb_bira_word`) to the queue's `bira_many_s2`,
-  and gave -0.23 to +1.56 ns over the builds of this release's timing work, so a later text
-  change can draw it negative. The update step's stage 1 now precomputes the column requests
+- The large build meets 80 MHz by +0.32 ns in the synthesis estimate (`make synth`), which
+  now fails on a negative slack. It met it by +0.86 ns before the crossing buses were bounded:
+  the bounds replace the asynchronous clock groups, which would cut them, and the same
+  constraints with the groups gave +0.86 ns again in a trial synthesis of the RTL before the
+  fuse and sequencer changes. The estimate moves by
+  about 0.2 ns either way with any change of the source text, because the synthesis tool
+  draws its cells in a different order. The worst paths run through the lane analysis queue
+  (now into `bira_cell_bit_s2`, before into `bira_many_s2` from the spare-test image
+  registers), and gave -0.23 to +1.56 ns over the builds of this release's timing work, so a
+  later text change can draw them negative. The update step's stage 1 now precomputes the column requests
   for every set of rows the row picks can leave, which added about 27,000 cells. The large
   build is not laid out whole, and the large8 layout carries eight of its 32 lanes.
 - The lane analysis, the spare-test recorders and the allocator's records take most of the
-  large build's 462,624 cells (457,995 before the register files), which grew by about 145,000 in release 1.0 (the analysis
+  large build's 462,386 cells (457,995 before the register files), which grew by about 145,000 in release 1.0 (the analysis
   queue, the update step's registers and precomputed column requests, the records and the
   allocator's rounds).
-- `hb_sched_run` (612 lines of logic), `hb_seq` (605), `hb_lane` (616) and `hb_regs` (651)
+- `hb_sched_run` (612 lines of logic), `hb_seq` (608), `hb_lane` (616) and `hb_regs` (651)
   are at or just past the house limit of about 600 lines of logic per file. The pass count
   and pass results of the repair passes moved from `hb_sched_run` into `hb_sched_tally` with
   the deferred pair-read fails, and the lane's deferral wiring added 15 lines to `hb_lane`. The two-port
@@ -354,7 +364,23 @@ done:
   (`rtl/large8.f`). The full large build is synthesized and timed by `make synth` alone.
 - Hold repair at the fast corner adds many delay cells against a hold margin of 0.2 ns that
   the flow repairs to, and the routed hold slack at the fast corner has stayed under that
-  margin though positive (figures above).
+  margin though positive (figures above). With the early port delays the repair inserts
+  about 18,500 hold buffers on the small build and 30,200 on large8. The pass-through from
+  `fn_wdata` to `mem_wdata` needs its hold delay at the shared output, which also carries the
+  complement write of an RWC from `mem_rdata`, so that path's slow-corner setup slack falls
+  with every hold buffer there.
+- One constraint file serves both corners, so the memory pins' early output delays take the
+  SRAM macros' fast-corner hold (0.64 ns on the address, 0.49 ns on the rest). The sign-off
+  checks the memory pins once more at the slow corner against the macros' slow-corner hold
+  (1.38 and 1.25 ns), which the flow does not repair to (+0.51 ns small, +0.60 ns large8).
+  The early input delays of the functional masters, grants, straps, fuse macro, chain, TAP
+  and APB are 0 ns, because their clock-to-output is not known.
+- The late delay of `mem_rdata` (6.25 ns, half the period) is shorter than the slow-corner
+  clock-to-output of the kit's SRAM macros of 512 words by 16 bits and more (about 6.1 to
+  9.7 ns in their Liberty files), and the complement write of an RWC runs from `mem_rdata` to
+  `mem_wdata` in the same cycle. Memories built from those macros and placed at the pins
+  would not meet 80 MHz at the slow corner. The memories are testbench models here, and the
+  constraint is kept as it was.
 - The routed netlists are checked by the equivalence proof only and not simulated. That
   proof runs with all three clocks and its control rule off, so glitches on clocks and
   resets and the clock crossings are not checked there. The gate-level test and the reset
