@@ -3162,15 +3162,16 @@ The blocked transitions (``npsf_blocked``), which only ``procedure_2`` injects, 
 found, 5 of 5 on the large build and 8 of 8 on the small build, each with the model's FAIL
 bit and count.
 
-The campaign lines, the ``two_port`` lines included, simulate about 1.59 million cycles on
-the large build, 377,000 on large8 and 6.4 million on the small build, and took about 505, 23
-and 159 CPU-seconds on this machine. The port classes add runs that hold only memories 17
-and 27 (or 4 and 5), because no other campaign memory can take them. Procedure II on those
-two memories alone takes about 45,000 cycles a run, so ``campaign_procedure_2_large`` places
-one injection of each unclaimed port class (``+port_spread=1``) instead of three. It takes 7
-runs, 810,161 cycles and 154 CPU-seconds (measured at a load average of about 12 on the
-8-core machine), and ``campaign_two_port_large`` takes 50. ``campaign_procedure_2_small``
-takes 27 runs, 3.81 million cycles and 81 CPU-seconds.
+The campaign lines, the ``two_port`` lines included, simulate about 1.81 million cycles on
+the large build, 377,000 on large8 and 7.2 million on the small build, and took about 313,
+11 and 147 CPU-seconds in the CI run of commit 3bbc773 on an eight-core machine. The port
+classes add runs that hold only memories 17 and 27 (or 4 and 5), because no other campaign
+memory can take them. Procedure II on those two memories alone takes about 45,000 cycles a
+run, so ``campaign_procedure_2_large`` places one injection of each unclaimed port class
+(``+port_spread=1``) instead of three. It takes 7 runs, 810,161 cycles and 154 CPU-seconds
+(measured at a load average of about 12 on the 8-core machine, and 138 in that CI run), and
+``campaign_two_port_large`` takes 21 in that run. ``campaign_procedure_2_small`` takes 27
+runs, 3.81 million cycles and 81 CPU-seconds.
 The lines run with::
 
    make test TEST_ARGS="-k 'campaign_*'"
