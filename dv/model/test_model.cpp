@@ -1052,6 +1052,15 @@ static void test_npsf_coverage() {
 }
 
 // Every static NPSF with four neighbors, and at the edges with two or three, is found
+// Victims of the NPSF detection checks: the corners of the inner cells, two cells of the
+// middle row (one of each set), and cells of the first and last rows and columns
+static std::vector<hb_cell> npsf_victims(int rows, int cols) {
+  return {{1, 1},          {rows - 2, cols - 2},     {1, cols - 2},
+          {rows - 2, 1},   {rows / 2, cols / 2},     {rows / 2, cols / 2 + 1},
+          {0, 0},          {rows - 1, cols - 1},     {0, cols / 2},
+          {rows / 2, cols - 1}};
+}
+
 static void test_npsf_detection() {
   std::vector<hb_mem_cfg> shapes = {npsf_shape(256, 16, 2, 0, 0, false),
                                     npsf_shape(256, 16, 1, 0, 0, false)};
@@ -1074,10 +1083,7 @@ static void test_npsf_detection() {
     };
 
     // All 32 pairs at the corners, the edges and both kinds of base cell
-    const hb_cell victims[10] = {{1, 1},        {rows - 2, cols - 2}, {1, cols - 2},
-                                 {rows - 2, 1}, {rows / 2, cols / 2}, {rows / 2, cols / 2 + 1},
-                                 {0, 0},        {rows - 1, cols - 1}, {0, cols / 2},
-                                 {rows / 2, cols - 1}};
+    const std::vector<hb_cell> victims = npsf_victims(rows, cols);
     int missed = 0;
     int tried = 0;
     for (const hb_cell& victim : victims)
@@ -1158,10 +1164,7 @@ static void test_npsf_blocked() {
     };
 
     // The victims of the forced-value faults, every pattern and direction
-    const hb_cell victims[10] = {{1, 1},        {rows - 2, cols - 2}, {1, cols - 2},
-                                 {rows - 2, 1}, {rows / 2, cols / 2}, {rows / 2, cols / 2 + 1},
-                                 {0, 0},        {rows - 1, cols - 1}, {0, cols / 2},
-                                 {rows / 2, cols - 1}};
+    const std::vector<hb_cell> victims = npsf_victims(rows, cols);
     int missed = 0;
     int tried = 0;
     int four_falls = 0;
