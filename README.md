@@ -240,8 +240,10 @@ done:
   spare tests (`ar1_*`, `ar5_*`, `spare_*`) do not model the deferral, which is safe for the
   programs they run (March C- and the disturb test, no pairs).
 - `fv_sched.small` is the longest proof since it gained the properties of the repair
-  passes: 1,003 s of wall time in the CI run above, and 665 CPU seconds in one run on a
-  heavily loaded machine, against the formal step's limit of 900 CPU seconds per process.
+  passes: 601 s of wall time in the CI run above (1,003 s in the run of 7e5a336), and 665 CPU
+  seconds in one run on a heavily loaded machine, against the formal step's limit of 900 CPU
+  seconds per process. `fv_fuse.small`, with the rules of the used-record count, took 553 s
+  of wall time in the same CI run and 95 s alone.
 - A cycle that puts both ports of a register file on one word, and a BIST access dropped at
   the write port alone, cannot be caused from the pins. The lane checker's `PORTS_APART` rule
   and the testbench's memory model check the first in every simulation, and `tb_port` checks the
