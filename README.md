@@ -123,9 +123,9 @@ is `doc/design.rst`, and the verification environment is described in
 
 The test, coverage, formal and mutation figures come from a clean clone of commit 3bbc773
 run by `.ci/run` with an empty HOME. The synthesis and layout figures come from `make synth` and
-`make pnr` on a clean clone of the same commit. The later commits change documents, and one
-of them moves a helper of the model's Procedure II check into the model, after which
-`test_model` and `npsf_blocked_*` were run again and passed.
+`make pnr` on a clean clone of the same commit. The later commits change documents and two
+helpers of the model's checks, and `.ci/run` passed again on commit ca9b940 with the same
+results.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -205,17 +205,19 @@ start, so the 900-second limit of a test and the limits of builds and equivalenc
 count the run itself.
 The last CI run on record, `.ci/run` on a clean clone of commit 3bbc773 with an empty HOME
 on an eight-core machine with nothing else running, passed in 1,014 seconds of wall time and
-7,376 CPU seconds (builds included): mutants 1,009 s (1,219 CPU seconds, 42 rows), test
-977 s (4,177, 304 of 304 passed), coverage 820 s (1,159), lint 758 s (291), formal 678 s
-(516, 18 tasks) and elab 80 s (9). The run before it, of commit 7e5a336 on an eight-core
-machine, took 1,134 s and 8,710 CPU seconds. On that machine the same run of commit 45a2939, before the cheaper checkers,
-the compiler cache and the lines moved to large8, took 2,897 s and 15,741 CPU seconds (test
-10,899, mutants 2,303, coverage 1,709, formal 430, lint 388, elab 12), so this machine is
-about twice as slow per CPU second as the one that measured 7,728 CPU seconds for commit
-5a8fb77. The test runner prints its total CPU seconds at the end. The step times overlap,
-because the steps run side by side. The builds of the test, coverage and mutation steps go
-through a compiler cache in `build/ccache`, keyed on the preprocessed source, so the faulty
-copies of the mutation table compile only their changed module.
+7,376 CPU seconds (builds included): mutants 1,009 s (1,219 CPU seconds, 42 rows), test 977
+s (4,177, 304 of 304 passed), coverage 820 s (1,159), lint 758 s (291), formal 678 s (516,
+18 tasks) and elab 80 s (9). The same run of commit ca9b940, which adds two model helpers
+and documents, passed with the same results in 1,154 s and 8,563 CPU seconds. The run before
+these, of commit 7e5a336 on an eight-core machine, took 1,134 s and 8,710 CPU seconds. On
+that machine the same run of commit 45a2939, before the cheaper checkers, the compiler cache
+and the lines moved to large8, took 2,897 s and 15,741 CPU seconds (test 10,899, mutants
+2,303, coverage 1,709, formal 430, lint 388, elab 12), so that machine is about twice as
+slow per CPU second as the one that measured 7,728 CPU seconds for commit 5a8fb77. The test
+runner prints its total CPU seconds at the end. The step times overlap, because the steps
+run side by side. The builds of the test, coverage and mutation steps go through a compiler
+cache in `build/ccache`, keyed on the preprocessed source, so the faulty copies of the
+mutation table compile only their changed module.
 `make ci CI_STEPS="lint elab"` runs a chosen set of steps.
 `make test TEST_ARGS="-k marchc"` runs a subset, and `TEST_ARGS=--verilator` runs the same
 tests under Verilator. The tools, their versions and the step each one runs are listed in
