@@ -102,6 +102,15 @@ module tb_lane_sram #(
   bit fault_value;
   bit fault_blocked = 0;
 
+  function automatic void set_fault(bit blocked, bit value, int row, int col, int pattern);
+    fault_on = 1;
+    fault_blocked = blocked;
+    fault_value = value;
+    fault_row = row;
+    fault_col = col;
+    fault_pattern = pattern;
+  endfunction
+
   bit [31:0] seen[RECORD ? ROWS : 1][RECORD ? COLS : 1];
 
   function automatic int phys_col(int b, int c);
