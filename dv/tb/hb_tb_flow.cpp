@@ -38,8 +38,10 @@ void arm_snapshots(hb_tb_env& env) {
 namespace {
 
 hb_run_result predict_from(hb_tb_env& env, const hb_run_cfg& run_cfg,
-                           std::vector<hb_mem_model>& copies) {
+                           std::vector<hb_mem_model>& copies,
+                           const std::vector<uint64_t>& program = {}) {
   hb_ref_model model(env.build, env.mems, env.nmem);
+  for (size_t k = 0; k < program.size(); k++) model.prog_write(static_cast<int>(k), program[k]);
   std::vector<hb_mem_model*> pointers;
   for (auto& copy : copies) pointers.push_back(&copy);
   hb_run_result result = model.run(run_cfg, pointers);
@@ -50,7 +52,8 @@ hb_run_result predict_from(hb_tb_env& env, const hb_run_cfg& run_cfg,
 
 }  // namespace
 
-hb_run_result predict_run(hb_tb_env& env, const hb_run_cfg& run_cfg) {
+hb_run_result predict_run(hb_tb_env& env, const hb_run_cfg& run_cfg,
+                          const std::vector<uint64_t>& program) {
   std::vector<hb_mem_model> copies;
   copies.reserve(env.nmem);
   std::vector<int> missing;
@@ -59,7 +62,7 @@ hb_run_result predict_run(hb_tb_env& env, const hb_run_cfg& run_cfg) {
     if (!snapshot) missing.push_back(i);
     copies.push_back(snapshot ? *snapshot : env.srams[i]->mem);
   }
-  hb_run_result result = predict_from(env, run_cfg, copies);
+  hb_run_result result = predict_from(env, run_cfg, copies, program);
   for (int i : missing)
     if (result.mems[i].tested)
       env.error("mem %d is tested by the run but its window never opened, so its start "

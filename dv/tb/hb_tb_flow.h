@@ -17,8 +17,10 @@ uint32_t groups_of(hb_tb_env& env, uint32_t mem_mask);
 
 // Prediction of the last run, from the snapshots taken as each window opened. Functional
 // masters keep writing until they grant, so a copy taken before the start is too early.
+// A program, where given, is loaded into the model's program store first.
 void arm_snapshots(hb_tb_env& env);
-hb_run_result predict_run(hb_tb_env& env, const hb_run_cfg& run_cfg);
+hb_run_result predict_run(hb_tb_env& env, const hb_run_cfg& run_cfg,
+                          const std::vector<uint64_t>& program = {});
 
 // Prediction from the memories as they are now, for results that do not depend on the
 // contents (sessions, slots, MEM_DONE)

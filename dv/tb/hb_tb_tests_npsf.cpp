@@ -164,21 +164,10 @@ hb_fault npsf_fault(const hb_mem_cfg& cfg, std::mt19937_64& rng, int pick, int m
 // The model's result for the memories as the last run's windows found them, under the
 // four-operation list
 hb_run_result predict_four_op(hb_tb_env& env, const hb_run_cfg& run_cfg) {
-  hb_ref_model model(env.build, env.mems, env.nmem);
-  std::vector<uint64_t> program = hb_ref_model::procedure_2_four_op();
-  for (size_t k = 0; k < program.size(); k++) model.prog_write(static_cast<int>(k), program[k]);
-  std::vector<hb_mem_model> copies;
-  copies.reserve(env.nmem);
-  for (int i = 0; i < env.nmem; i++) {
-    const hb_mem_model* snapshot = env.srams[i]->snapshot();
-    copies.push_back(snapshot ? *snapshot : env.srams[i]->mem);
-  }
-  std::vector<hb_mem_model*> pointers;
-  for (auto& copy : copies) pointers.push_back(&copy);
   hb_run_cfg four = run_cfg;
   four.alg = HB_ALG_USER;
   four.ustart = 0;
-  return model.run(four, pointers);
+  return predict_run(env, four, hb_ref_model::procedure_2_four_op());
 }
 
 // The specification's bound for a run of one memory: the issue slots of the stream (193N
