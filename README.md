@@ -123,9 +123,11 @@ is `doc/design.rst`, and the verification environment is described in
 
 The test, coverage, formal and mutation figures come from a clean clone of commit 3bbc773
 run by `.ci/run` with an empty HOME. The synthesis and layout figures come from `make synth` and
-`make pnr` on a clean clone of the same commit. The later commits change documents and two
-helpers of the model's checks, and `.ci/run` passed again on commit ca9b940 with the same
-results.
+`make pnr` on a clean clone of the same commit. The later commits change documents and
+helpers of the model and testbench only. `.ci/run` passed again on commit ca9b940 with the
+same results, and the tests that the two later helper changes touch (`tb_lane_npsf`,
+`tb_lane`, `tb_safe_lane`, `npsf_blocked_*` and six lines that predict runs) passed after
+them.
 
 | figure | target | measured | make target |
 |---|---|---|---|
